@@ -1,0 +1,587 @@
+Marmande-UWB architecture
+=========================
+
+The block is eleven units on one clock. Samples enter two per cycle, are
+cleaned, derotated and matched-filtered, and then feed two consumers: the
+correlator, which builds the CIR in lag-parallel banks, and the checker,
+which sees the same samples later through a delay line and accumulates
+per-pulse statistics at 64 candidate lags. The scheduler turns the keyed
+STS into pulse events that both consumers read with their own pointers.
+The sequencer runs one job at a time from a queue of descriptors and forms
+one record per job, which the DMA writes to memory.
+
+.. code-block:: text
+
+   ADC / AXIS -> ingress -> derot -> mf -+-> corr ---rows---> fp ---+
+                                         |                          | first path
+                                         +-> delay -> chk <---------+
+   key store -> stsgen -> sched -> event buffer -> corr, chk
+   regs <-> seq (queue, record) -> dma -> AXI4 write master
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Role
+   * - ``mrm_ingress``
+     - ADC front end, frame-start edges and binding, DC removal, saturation
+       count, sample timestamp, frame-relative index, sample-gap detection
+   * - ``mrm_derot``
+     - Sliced 32-bit NCO with two phases per cycle, table-and-multiplier
+       rotator on both samples
+   * - ``mrm_mf``
+     - 16-tap matched filter in RAM-based distributed arithmetic, four real
+       outputs per cycle, shadow tables with generations
+   * - ``mrm_stsgen``
+     - Key slots, high-water marks, iterative AES-128, keystream FIFO,
+       zeroization
+   * - ``mrm_sched``
+     - Fractional position accumulator, pulse events, event buffer with two
+       read pointers, residual mean
+   * - ``mrm_corr``
+     - Row-task CIR accumulator with 128 sign-add lanes over 128 banks
+   * - ``mrm_fp``
+     - Lag energy, noise floor, threshold, peak, search-back, template fit
+   * - ``mrm_chk``
+     - Delay line, 16-lane checker over 64 lags, block sums, metrics and
+       verdict
+   * - ``mrm_seq``
+     - Job queue, validation, admission, binding, record
+   * - ``mrm_dma``
+     - AXI4 write master for records, CIR snapshots and metrics blocks
+   * - ``mrm_regs``
+     - AXI4-Lite slave, register map, interrupts, counters
+
+Conventions
+-----------
+
+Every unit has ``clk`` and ``rst_n`` (the synchronized reset). Signals are
+named after the unit that drives them (``ing_``, ``rot_``, ``mf_``,
+``sts_``, ``sch_``, ``cor_``, ``fp_``, ``chk_``, ``seq_``, ``dma_``,
+``reg_``). A valid/ready pair transfers when both are high, and data is
+stable while valid waits for ready. A pulse is high for one cycle. Widths
+and field positions come from ``rtl/include/mrm_defs.vh``.
+
+Job signals
+~~~~~~~~~~~
+
+The sequencer drives the job signals that every datapath unit uses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``seq_desc``
+     - 1024
+     - Descriptor of the current job, stable from the key check to the job's
+       end
+   * - ``seq_arm``
+     - 1
+     - Level, high from arm to job end
+   * - ``seq_bound``
+     - 1
+     - Level, high from the binding to job end
+   * - ``seq_end``
+     - 1
+     - Pulse, job ends; every unit drops per-job state, flushes its FIFOs
+       and returns to idle. The CIR banks and the checker's per-lag results
+       stay readable.
+   * - ``seq_mf_gen``, ``seq_fp_gen``
+     - 4
+     - Table generations the job needs
+
+Sample bus
+~~~~~~~~~~
+
+Ingress, derot and mf pass two samples per cycle with the same bus,
+prefixed ``ing_``, ``rot_`` and ``mf_``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``_valid``
+     - 1
+     - Both samples valid
+   * - ``_sof``
+     - 1
+     - First pair of the frame (index 0)
+   * - ``_idx``
+     - 20
+     - Frame-relative index of sample 0 (even)
+   * - ``_i0``, ``_q0``, ``_i1``, ``_q1``
+     - 9, 10, 12
+     - Samples of index idx and idx + 1
+
+There is no backpressure. Within a job, pairs arrive in index order from
+index 0 without holes; a hole ends the job with SAMPLE_GAP before it
+reaches derot. Ingress sends only samples of the bound job's span.
+
+Unit ports
+----------
+
+mrm_ingress
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``adc_*``
+     - in
+     -
+     - ADC port of `interface.rst`
+   * - ``seq_desc``, ``seq_arm``, ``seq_end``
+     - in
+     -
+     - Uses DC_EN, DC_LOG2, EARLY_EN, EARLIEST
+   * - ``sch_span_valid``, ``sch_span_end``
+     - in
+     - 1, 20
+     - Span end t_last + W, valid once the last event exists
+   * - ``ing_edge``
+     - out
+     - 1
+     - Pulse, any frame-start edge
+   * - ``ing_bind``
+     - out
+     - 1
+     - Pulse, the armed job binds to this edge
+   * - ``ing_frame_ts``
+     - out
+     - 48
+     - FRAME_TS, valid from ``ing_bind`` to the next bind
+   * - ``ing_gap``
+     - out
+     - 1
+     - Pulse, sample gap inside the span
+   * - ``ing_span_done``
+     - out
+     - 1
+     - Level, every sample of the span has been sent
+   * - ``ing_sat_count``
+     - out
+     - 16
+     - Saturated samples of the current job's span, saturating
+   * - ``ing_sat_inc``
+     - out
+     - 2
+     - Saturated samples counted this cycle, for CNT_SAT
+   * - ``ing_*`` sample bus
+     - out
+     - 9
+     - DC-removed samples
+
+mrm_derot
+~~~~~~~~~
+
+Inputs ``seq_desc`` (NCO_INC, NCO_PHASE0) and the ``ing_`` bus; output the
+``rot_`` bus. The phase restarts at NCO_PHASE0 on ``ing_sof``.
+
+mrm_mf
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``seq_desc``, ``seq_mf_gen``, ``ing_bind``
+     - in
+     -
+     - Uses MF_SHIFT; swaps to the shadow tables at ``ing_bind`` when
+       ``seq_mf_gen`` differs from the active generation
+   * - ``rot_`` bus
+     - in
+     -
+     -
+   * - ``reg_mf_tap_we``, ``reg_mf_tap_idx``, ``reg_mf_tap_wdata``
+     - in
+     - 1, 4, 8
+     - Shadow tap write
+   * - ``reg_mf_commit``
+     - in
+     - 1
+     - Pulse, commit the shadow taps
+   * - ``mf_taps``
+     - out
+     - 128
+     - Shadow taps for read-back, tap k in bits 8k+7:8k
+   * - ``mf_gen_active``, ``mf_gen_committed``
+     - out
+     - 4
+     -
+   * - ``mf_pending``, ``mf_building``
+     - out
+     - 1
+     -
+   * - ``mf_`` bus
+     - out
+     - 12
+     - Filtered samples
+
+mrm_stsgen
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``reg_key_stage_we``, ``reg_key_stage_idx``, ``reg_key_stage_wdata``
+     - in
+     - 1, 2, 32
+     - Key staging word write
+   * - ``reg_key_cmd_we``, ``reg_key_cmd``
+     - in
+     - 1, 11
+     - KEY_CMD write (already checked by regs)
+   * - ``sts_loaded``, ``sts_exhausted``
+     - out
+     - 8
+     -
+   * - ``sts_busy``
+     - out
+     - 1
+     - Zeroize in progress
+   * - ``seq_desc``, ``seq_key_req``
+     - in
+     - 1024, 1
+     - Pulse, check and reserve the job's counter range
+   * - ``sts_key_ack``, ``sts_key_ok``
+     - out
+     - 1
+     - Pulse with the result; on success the FIFO starts filling
+   * - ``seq_arm``, ``seq_end``
+     - in
+     - 1
+     - ``seq_end`` flushes the FIFO and squashes a block in flight
+   * - ``sts_zeroize_job``
+     - out
+     - 1
+     - Pulse, a zeroize covered the armed or running job's slot
+   * - ``sts_blk_valid``, ``sts_blk_ready``, ``sts_blk_data``
+     - out, in, out
+     - 1, 1, 128
+     - Keystream blocks in counter order, byte 0 in bits 127:120
+
+mrm_sched
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``seq_desc``, ``seq_arm``, ``seq_end``
+     - in
+     -
+     - Starts at arm, before the binding
+   * - ``sts_blk_*``
+     - in
+     -
+     - Keystream blocks
+   * - ``sch_c_valid``, ``sch_c_ready``, ``sch_c_event``
+     - out, in, out
+     - 1, 1, 52
+     - Events for the correlator
+   * - ``sch_k_valid``, ``sch_k_ready``, ``sch_k_event``
+     - out, in, out
+     - 1, 1, 52
+     - Events for the checker
+   * - ``sch_span_valid``, ``sch_span_end``
+     - out
+     - 1, 20
+     - t_last + W
+   * - ``sch_resid_valid``, ``sch_resid_q6``
+     - out
+     - 1, 16
+     - Level once RESID_Q6 is known
+   * - ``sch_n_checked``
+     - out
+     - 16
+     - N, valid with ``sch_resid_valid``
+
+Both event streams carry every pulse of the frame in order. The event
+fields (``MRM_EV_*``) are: pulse index, position t_p, NEG (polarity -1),
+segment, checker block, CIR (pulse forms the final CIR), CIR_FIRST (the
+pulse's first task on each row writes instead of adding: pulse 0, and with
+PLACE = 1 the first pulse of segment 2), CHECKED, CHK_FIRST (first checked
+pulse), BLOCK_LAST (last pulse of its block), SEG1_LAST (last pulse of
+segment 1), LAST (last pulse of the frame) and SEG_FIRST. The buffer holds
+256 events, and the scheduler stalls when either reader is 256 events
+behind.
+
+mrm_corr
+~~~~~~~~
+
+Parameters ``LANES`` (128) and ``WMAX`` (1024); rows = WMAX / LANES.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``seq_desc``, ``seq_arm``, ``seq_end``
+     - in
+     -
+     - Uses WINDOW and PLACE
+   * - ``mf_`` bus, ``sch_c_*``
+     - in
+     -
+     -
+   * - ``cor_done``
+     - out
+     - 1
+     - Level, every task of the frame has landed; low at arm
+   * - ``cor_overrun``
+     - out
+     - 1
+     - Pulse, window overrun or late event
+   * - ``cor_wb_valid``, ``cor_wb_row``, ``cor_wb_i``, ``cor_wb_q``
+     - out
+     - 1, 3, LANES x 26
+     - Row written by the last pulse of segment 1 (PLACE = 1 only)
+   * - ``fp_rd_req``, ``fp_rd_row``
+     - in
+     - 1, 3
+     - Row read request, fp
+   * - ``dma_rd_req``, ``dma_rd_row``
+     - in
+     - 1, 3
+     - Row read request, DMA; fp wins when both ask
+   * - ``cor_rd_valid``, ``cor_rd_tag``, ``cor_rd_row``, ``cor_rd_i``, ``cor_rd_q``
+     - out
+     - 1, 1, 3, LANES x 26
+     - Read data; tag 0 answers fp and 1 the DMA. A request is answered a
+       fixed number of cycles later, and the requester must take it.
+
+Lane k of a row holds lag 128 j + k in bits 26k+25:26k.
+
+mrm_fp
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``seq_desc``, ``seq_arm``, ``seq_end``, ``seq_fp_gen``, ``ing_bind``
+     - in
+     -
+     - Template swap at ``ing_bind`` as for the MF
+   * - ``reg_fp_tpl_we``, ``reg_fp_tpl_idx``, ``reg_fp_tpl_wdata``
+     - in
+     - 1, 4, 8
+     - Index 0 to 7 is TPL0, 8 to 15 is TPL1
+   * - ``reg_fp_commit``
+     - in
+     - 1
+     -
+   * - ``fp_tpl``, ``fp_gen_active``, ``fp_gen_committed``, ``fp_pending``, ``fp_building``
+     - out
+     - 128, 4, 4, 1, 1
+     - As for the MF
+   * - ``cor_wb_*``, ``cor_done``, ``cor_rd_*``
+     - in
+     -
+     -
+   * - ``fp_rd_req``, ``fp_rd_row``
+     - out
+     -
+     -
+   * - ``fp_place_valid``, ``fp_place_found``, ``fp_place_lag``
+     - out
+     - 1, 1, 11
+     - Pulse with the leading edge of segment 1's CIR (PLACE = 1)
+   * - ``fp_done``
+     - out
+     - 1
+     - Pulse, final first path known
+   * - ``fp_no_path``, ``fp_lag``, ``fp_q6``, ``fp_peak_lag``, ``fp_floor``, ``fp_thr``
+     - out
+     - 1, 11, 18, 11, 32, 32
+     - Results, stable from ``fp_done`` to the next arm
+   * - ``fp_busy``
+     - out
+     - 1
+     - fp still reads the CIR
+
+mrm_chk
+~~~~~~~
+
+Parameter ``DELAY_EN`` (1 inline, 0 verify).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``seq_desc``, ``seq_arm``, ``seq_end``
+     - in
+     -
+     -
+   * - ``mf_`` bus, ``sch_k_*``
+     - in
+     -
+     -
+   * - ``fp_place_*``, ``fp_done``, ``fp_no_path``, ``fp_lag``
+     - in
+     -
+     - Placement and final first path (inline)
+   * - ``chk_done``
+     - out
+     - 1
+     - Pulse, metrics and verdict final
+   * - ``chk_overrun``
+     - out
+     - 1
+     - Pulse, checker window overrun or late event
+   * - ``chk_reason``
+     - out
+     - 6
+     - Reason bits 5:0
+   * - ``chk_base``, ``chk_n``, ``chk_e_fp``, ``chk_early``, ``chk_agree``, ``chk_disp``, ``chk_cnt``, ``chk_t_i``, ``chk_t_q``
+     - out
+     - 11, 16, 32, 32, 7, 7, 16, 26, 26
+     - Record fields, stable from ``chk_done`` to the next arm
+   * - ``dma_met_req``, ``dma_met_idx``
+     - in
+     - 1, 7
+     - Metrics beat request
+   * - ``chk_met_valid``, ``chk_met_data``
+     - out
+     - 1, 64
+     - The metrics beat in its memory format, a fixed number of cycles
+       after the request
+
+mrm_seq
+~~~~~~~
+
+The sequencer takes ``reg_desc`` (1024), ``reg_push`` and ``reg_abort``
+from regs and reports ``seq_queue_count`` and ``seq_next_seq``. It drives
+the job signals, ``seq_key_req``, and the record hand-off to the DMA:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``seq_rec_valid``, ``dma_rec_ready``, ``seq_rec_data``
+     - out, in, out
+     - 1, 1, 512
+     - Record
+   * - ``seq_rec_snap``, ``seq_rec_met``, ``seq_rec_window``
+     - out
+     - 1, 1, 11
+     - Blocks to write after the record
+   * - ``seq_rec_snap_addr``, ``seq_rec_met_addr``
+     - out
+     - 64
+     -
+   * - ``dma_src_busy``
+     - in
+     - 1
+     - The DMA still reads a job's CIR or metrics
+   * - ``dma_ring_free``
+     - in
+     - 1
+     - A ring slot is free beyond the records already accepted
+   * - ``seq_cnt_frames``, ``seq_cnt_ignored``, ``seq_cnt_in_job``, ``seq_cnt_missed``
+     - out
+     - 1
+     - Counter pulses
+   * - ``seq_irq_verdict``, ``seq_irq_missed``
+     - out
+     - 1
+     - Interrupt pulses
+   * - ``seq_armed``, ``seq_running``
+     - out
+     - 1
+     - STATUS bits
+
+mrm_dma
+~~~~~~~
+
+The DMA takes the record hand-off, ``reg_ring_base``, ``reg_ring_size``
+and ``reg_ring_rd``, drives ``m_axi_*`` and ``dma_ring_wr``, reads the
+CIR through ``dma_rd_*`` and the metrics through ``dma_met_*``, and
+reports ``dma_irq_rec_written``, ``dma_irq_block_done``, ``dma_irq_err``
+with ``dma_err_seq`` and ``dma_err_kind``, ``dma_busy``,
+``dma_src_busy`` and ``dma_ring_free``.
+
+mrm_regs
+~~~~~~~~
+
+The register slave owns the AXI4-Lite port, the register map, the
+interrupt logic and the counters, and drives the ``reg_*`` signals above.
+It computes every SLVERR case from the status inputs (queue count, MF and
+fp PENDING, key BUSY, the armed job's slot).
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Size at full scale
+     - Implementation
+   * - CIR banks
+     - 128 banks of 8 x 52 bits
+     - Flops through the RAM wrapper
+   * - Correlator sample window
+     - 128 banks, a few hundred samples
+     - Flops
+   * - Event buffer
+     - 256 events of 52 bits
+     - RAM wrapper
+   * - Checker delay line
+     - 1,280 samples of 24 bits
+     - RAM wrapper, macros
+   * - Block-sum RAM
+     - 256 x 640 bits
+     - RAM wrapper, macros
+   * - fp energy RAM
+     - 1,024 x 32 bits
+     - RAM wrapper, macros
+   * - Job queue
+     - 4 descriptors
+     - Flops
+   * - Key slots
+     - 8 x 128 bits
+     - Flops
+
+Budgets
+-------
+
+No pipeline stage holds more than one add of 26 bits. Wider accumulators
+(NCO phase, timestamp, position accumulator, 64-bit TS_Q6) are split into
+slices with a registered carry. The correlator issues at most one task per
+cycle, and W / 128 tasks per pulse never exceed the spacing in chips. The
+first-path verdict must be final within 2,048 cycles of the last pulse's
+nominal sample.

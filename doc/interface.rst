@@ -1,0 +1,1182 @@
+Marmande-UWB interface specification
+====================================
+
+Marmande-UWB correlates a keyed scrambled timestamp sequence (STS) against
+the received signal, finds the first path of the channel impulse response
+(CIR), checks per-pulse energy consistency at that path and writes one
+record per job to memory. This page specifies everything you can see at the
+ports and registers of the two builds, with the arithmetic that the
+bit-exact reference model reproduces.
+
+The inline build (``mrm_inline``) takes a parallel ADC port and computes the
+whole CIR, the first path, the checks and the timestamp. The verify build
+(``mrm_verify``) takes samples over AXI4-Stream with the host's first-path
+candidate and returns the check metrics and a verdict. Both builds have a
+32-bit AXI4-Lite register port, a 64-bit AXI4 write master and a level
+interrupt.
+
+Clock and reset
+---------------
+
+There is one clock, ``clk``, at 499.2 MHz. Every cycle carries two complex
+samples (998.4 MS/s), so one sample period is 1.0016 ns.
+
+``rst_n`` is active low. It is asserted asynchronously and released through
+a two-flop synchronizer, so the block leaves reset on the second rising edge
+of ``clk`` after ``rst_n`` rises. While the block is in reset:
+
+* ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, and
+  ``s_axil_bvalid`` and ``s_axil_rvalid`` are low.
+* ``m_axi_awvalid`` and ``m_axi_wvalid`` are low and ``m_axi_bready`` is low.
+* ``s_axis_tready`` (verify build) is low and the ADC port is ignored.
+* ``irq`` is low.
+
+Reset clears every register to the reset value given in the register map,
+empties the job queue, clears all eight key slots and their high-water
+marks, clears the MF taps and fp templates (generation 0, all zero) and
+restarts the sample timestamp at zero. A transfer offered in the first cycle
+after reset ends is accepted and sees the reset values. A write burst or a
+record that was in flight when ``rst_n`` was asserted is abandoned; the
+memory model must not expect its remaining beats. There is no other reset.
+
+Ports
+-----
+
+Common ports
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 499.2 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous active-low reset
+   * - ``s_axil_awvalid``, ``s_axil_awready``
+     - in, out
+     - 1
+     - AXI4-Lite write address handshake
+   * - ``s_axil_awaddr``
+     - in
+     - 12
+     - Byte address; bits 1:0 are ignored
+   * - ``s_axil_awprot``
+     - in
+     - 3
+     - Ignored
+   * - ``s_axil_wvalid``, ``s_axil_wready``
+     - in, out
+     - 1
+     - Write data handshake
+   * - ``s_axil_wdata``
+     - in
+     - 32
+     - Write data
+   * - ``s_axil_wstrb``
+     - in
+     - 4
+     - Must be 4'hF; any other value gives SLVERR and writes nothing
+   * - ``s_axil_bvalid``, ``s_axil_bready``
+     - out, in
+     - 1
+     - Write response handshake
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - OKAY or SLVERR
+   * - ``s_axil_arvalid``, ``s_axil_arready``
+     - in, out
+     - 1
+     - Read address handshake
+   * - ``s_axil_araddr``
+     - in
+     - 12
+     - Byte address
+   * - ``s_axil_arprot``
+     - in
+     - 3
+     - Ignored
+   * - ``s_axil_rvalid``, ``s_axil_rready``
+     - out, in
+     - 1
+     - Read data handshake
+   * - ``s_axil_rdata``
+     - out
+     - 32
+     - Read data
+   * - ``s_axil_rresp``
+     - out
+     - 2
+     - OKAY or SLVERR
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 1
+     - AXI4 write address handshake
+   * - ``m_axi_awid``
+     - out
+     - 4
+     - Always 0
+   * - ``m_axi_awaddr``
+     - out
+     - 64
+     - Burst start address, 8-byte aligned
+   * - ``m_axi_awlen``
+     - out
+     - 8
+     - Beats minus one, at most 15
+   * - ``m_axi_awsize``
+     - out
+     - 3
+     - Always 3 (8 bytes)
+   * - ``m_axi_awburst``
+     - out
+     - 2
+     - Always INCR (2'b01)
+   * - ``m_axi_awlock``, ``m_axi_awcache``, ``m_axi_awprot``
+     - out
+     - 1, 4, 3
+     - Always 0, 4'b0011 and 3'b000
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
+     - 1
+     - Write data handshake
+   * - ``m_axi_wdata``
+     - out
+     - 64
+     - Write data, little-endian
+   * - ``m_axi_wstrb``
+     - out
+     - 8
+     - Always 8'hFF
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     - Last beat of a burst
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - 1
+     - Write response handshake
+   * - ``m_axi_bid``
+     - in
+     - 4
+     - Ignored
+   * - ``m_axi_bresp``
+     - in
+     - 2
+     - OKAY or EXOKAY count as success; SLVERR and DECERR are errors
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero
+
+The master issues write channels only and has no read channels. It issues
+at most four bursts whose responses are outstanding, and it never sends
+write data ahead of the burst's address. Bursts never cross a 4 KB boundary.
+
+Inline build ADC port
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``adc_valid``
+     - in
+     - 1
+     - Both samples of this cycle are valid
+   * - ``adc_frame_start``
+     - in
+     - 1
+     - Frame-start strobe; a rising edge marks sample 0 of its cycle
+   * - ``adc_i0``, ``adc_q0``
+     - in
+     - 8
+     - Earlier sample of the cycle, two's complement
+   * - ``adc_i1``, ``adc_q1``
+     - in
+     - 8
+     - Later sample of the cycle
+
+The ADC port is real time and has no backpressure. Sample 0 of a cycle
+is one sample period earlier than sample 1.
+
+Verify build stream port
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - 1
+     - AXI4-Stream handshake
+   * - ``s_axis_tdata``
+     - in
+     - 64
+     - Time tag or four samples
+   * - ``s_axis_tuser``
+     - in
+     - 1
+     - High on a time-tag beat
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - Last data beat of a capture
+
+A capture is a time-tag beat followed by data beats, the last with TLAST.
+A time-tag beat carries in ``tdata[47:0]`` the timestamp of the first sample
+of the next data beat. A data beat carries four samples in time order,
+sample k in ``tdata[16k+15:16k]`` with I in the low byte and Q in the high
+byte. The port accepts at most one data beat every two cycles. The verify
+build is not built yet; its rules for binding and stalls are in
+`Verify build jobs`_.
+
+Sample timestamp and frames
+---------------------------
+
+The sample timestamp is a 48-bit count of sample periods. In the inline
+build it starts at zero when reset ends and advances by two every cycle,
+whether or not ``adc_valid`` is high; sample 0 of cycle c after reset has
+timestamp 2c and sample 1 has 2c + 1. It wraps modulo 2^48.
+
+A rising edge of ``adc_frame_start`` (high in this cycle, low in the
+previous cycle; the previous value resets to 0) is a frame-start edge, and
+its frame timestamp is the timestamp of sample 0 of its cycle. A strobe held
+for several cycles is one edge. Edges are handled as follows:
+
+* When a job is armed and has not bound, the first edge whose timestamp is
+  not earlier than the job's EARLIEST field (when EARLY_EN is set) binds the
+  job. Earlier is wrap-safe: timestamp t is earlier than e when
+  (t - e) mod 2^48 is 2^47 or more. The job's FRAME_TS is that edge's
+  timestamp. CNT_FRAMES counts the binding.
+* An edge while a job is bound and running is counted in CNT_IN_JOB and in
+  the record's STROBES field. It changes nothing else.
+* An edge while the head job waits for a free record ring slot is counted
+  in CNT_MISSED and raises IRQ MISSED.
+* Every other edge (no job armed, or earlier than EARLIEST) is counted in
+  CNT_IGNORED.
+
+Frame-relative sample index n is the sample's timestamp minus FRAME_TS. The
+datapath works on n only, never on cycle counts.
+
+Jobs
+----
+
+You describe each frame in a descriptor of 32 words, written to the DESC
+staging registers and pushed with DESC_PUSH. The queue holds four jobs. A
+push into a full queue gives SLVERR and pushes nothing. Each push takes the
+next 16-bit sequence number (0 after reset) and records the MF and fp
+table generations that were last committed, so a job always runs on the
+taps and templates that were committed before its push.
+
+The head job goes through these steps:
+
+#. Validation. A descriptor that breaks a rule of `Descriptor`_ gives an
+   INVALID record at once and touches nothing else.
+#. Admission. The head job waits until the previous job has released the
+   CIR and the checker's metrics (its snapshot and metrics blocks have
+   been read out by the DMA), a record ring slot is free for it, and the
+   table generations it needs are built.
+#. Key check. The key slot must be loaded and the job's counter range must
+   pass the high-water check of `Keystream`_. Otherwise the job gives a KEY
+   record and no keystream is generated.
+#. Arm. The keystream FIFO starts filling and the scheduler starts
+   producing pulse events. The job waits for its frame-start edge.
+#. Bind and run. At the edge the job's configuration takes effect in every
+   unit (DC window, NCO, frame-relative index, new MF or fp tables when the
+   job needs a newer generation). Samples flow until the end of the job's
+   span.
+#. Result. When the verdict is final the record is formed and handed to the
+   DMA, which raises IRQ VERDICT. The record is written to the ring, then
+   the optional CIR snapshot and metrics block.
+
+Records leave in push order, one per job, whatever the outcome.
+
+Abort
+~~~~~
+
+Writing 1 to CTRL.ABORT ends the armed or running job and every queued job
+with ABORTED records, in order. A job whose record has already been handed
+to the DMA keeps that record. An abort with an empty queue and no job does
+nothing. The abort flushes the keystream FIFO, squashes any AES block in
+flight and empties the pulse event buffer. Counter ranges reserved by the
+aborted job stay used.
+
+Job end
+~~~~~~~
+
+At every job end, for any reason, the keystream FIFO is flushed, an AES
+block in flight is squashed and the pulse event buffer is emptied, so the
+next job never sees this job's polarities.
+
+Descriptor
+----------
+
+The descriptor is 32 words (DESC0 to DESC31). Reserved bits are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning and range
+   * - 0
+     - 1:0
+     - SPACING
+     - Pulse spacing: 0 = 4 chips, 1 = 8 chips, 2 = 16 chips; 3 is invalid.
+       The spacing S in samples is 8, 16 or 32.
+   * - 0
+     - 3:2
+     - NSEG
+     - Segments minus one (1 to 4 segments)
+   * - 0
+     - 6:4
+     - SLOT
+     - Key slot
+   * - 0
+     - 7
+     - PLACE
+     - Checker placement: 0 = PLACE_LAG (register), 1 = previous segment
+   * - 0
+     - 8
+     - SNAP_EN
+     - Write the CIR snapshot (inline build)
+   * - 0
+     - 9
+     - MET_EN
+     - Write the metrics block
+   * - 0
+     - 10
+     - DC_EN
+     - Remove DC with a per-frame mean
+   * - 0
+     - 11
+     - EARLY_EN
+     - Bind only to an edge not earlier than EARLIEST
+   * - 0
+     - 15:12
+     - DC_LOG2
+     - DC window is 2^DC_LOG2 samples, 4 to 10
+   * - 0
+     - 19:16
+     - MF_SHIFT
+     - MF output shift, 0 to 12
+   * - 0
+     - 23:20
+     - FP_SHIFT
+     - CIR shift before lag energy, 0 to 10
+   * - 0
+     - 27:24
+     - NF_LOG2
+     - Noise-floor region is 2^NF_LOG2 lags, 3 to 8
+   * - 1
+     - 10:0
+     - WINDOW
+     - Lags W, a multiple of 128 from 256 to 1,024 and at most 128 times the
+       spacing in chips
+   * - 1
+     - 31:16
+     - STS_OFFSET
+     - Frame-relative sample index of pulse 0
+   * - 2
+     - 12:0, 28:16
+     - SEG_LEN0, SEG_LEN1
+     - Pulses in segments 1 and 2, 64 to 4,096
+   * - 3
+     - 12:0, 28:16
+     - SEG_LEN2, SEG_LEN3
+     - Pulses in segments 3 and 4, 64 to 4,096 when used
+   * - 4
+     - 15:0, 31:16
+     - GAP0, GAP1
+     - Extra chips after segments 1 and 2
+   * - 5
+     - 15:0
+     - GAP2
+     - Extra chips after segment 3
+   * - 5
+     - 31:16
+     - TAG
+     - Software tag, copied to the record
+   * - 6
+     - 31:0
+     - DRIFT
+     - Timing drift, signed, in units of 2^-30
+   * - 7
+     - 31:0
+     - NCO_INC
+     - Carrier phase step per sample, signed, in turns times 2^32
+   * - 8
+     - 31:0
+     - NCO_PHASE0
+     - Carrier phase at n = 0, in turns times 2^32
+   * - 9 to 12
+     - 31:0
+     - SEED
+     - 128-bit counter seed; word 9 bits 31:24 is counter byte 0
+   * - 13, 14
+     - 31:0, 15:0
+     - EARLIEST
+     - Earliest frame timestamp, bits 31:0 and 47:32
+   * - 15
+     - 7:0
+     - THR_FACTOR
+     - Threshold factor over the noise floor, unsigned Q4.4
+   * - 15
+     - 17:8
+     - SB_SPAN
+     - Search-back span in lags, 0 to 1,023
+   * - 16
+     - 31:0
+     - THR_MIN
+     - Absolute minimum threshold
+   * - 17
+     - 10:0
+     - PLACE_LAG
+     - Placing first path for register placement (in the verify build, the
+       host's candidate)
+   * - 17
+     - 21:16
+     - PRE_OFFSET
+     - Checked lags start PRE_OFFSET lags before the placing first path
+   * - 17
+     - 29:24
+     - EARLY_SPAN
+     - Early-lag span, at most PRE_OFFSET
+   * - 18
+     - 15:0
+     - OVR_THR
+     - Per-pulse energy threshold
+   * - 18
+     - 31:16
+     - OVR_MAX
+     - Largest passing count of over-energy pulses
+   * - 19
+     - 7:0
+     - COH_THR
+     - Coherence threshold, 1/256 units
+   * - 19
+     - 9:8
+     - PHA_TOL
+     - Phase tolerance shift
+   * - 19
+     - 22:16
+     - PHA_MIN
+     - Smallest passing count of agreeing blocks, 0 to 64
+   * - 20
+     - 31:0
+     - E_FLOOR
+     - Energy floor for the coherence test
+   * - 21
+     - 7:0, 15:8
+     - DISP_HI, DISP_LO
+     - Block energy bounds over the mean, unsigned Q4.4
+   * - 21
+     - 22:16
+     - DISP_MAX
+     - Largest passing count of outlying blocks
+   * - 21
+     - 31:24
+     - EARLY_THR
+     - Early energy bound over the first-path energy, unsigned Q4.4
+   * - 22, 23
+     - 31:0
+     - SNAP_ADDR
+     - CIR snapshot address, bits 31:0 and 63:32, 8-byte aligned
+   * - 24, 25
+     - 31:0
+     - MET_ADDR
+     - Metrics block address, 8-byte aligned
+
+Validation
+~~~~~~~~~~
+
+A descriptor gives an INVALID record when any of these holds:
+
+* SPACING is 3.
+* A used segment length is outside 64 to 4,096.
+* WINDOW is not a multiple of 128, is below 256 or above 1,024, or is above
+  128 times the spacing in chips.
+* DRIFT is outside -42,950 to 42,950 (the specification's limit of
+  40 ppm).
+* DC_EN is set and DC_LOG2 is outside 4 to 10, or STS_OFFSET is below
+  2^DC_LOG2 + 16. With DC_EN clear, STS_OFFSET is below 16.
+* MF_SHIFT is above 12, FP_SHIFT is above 10, NF_LOG2 is outside 3 to 8.
+* EARLY_SPAN is above PRE_OFFSET.
+* PLACE is 0 and PLACE_LAG is below PRE_OFFSET or
+  PLACE_LAG - PRE_OFFSET + 64 is above WINDOW.
+* PLACE is 1 and there is one segment, or the build is the verify build.
+* SNAP_EN or MET_EN is set and its address is not 8-byte aligned.
+
+Keystream
+---------
+
+Key slots
+~~~~~~~~~
+
+There are eight write-only key slots. You write the key to KEY_STAGE0 to
+KEY_STAGE3 (KEY_STAGE0 bits 31:24 is key byte 0, KEY_STAGE3 bits 7:0 is key
+byte 15) and commit it with KEY_CMD.COMMIT. The commit copies the staging
+words into the slot, marks the slot loaded, sets its high-water mark to
+zero and clears the staging words. Reads of KEY_STAGE return zero, and no
+register or memory write ever carries key or keystream bits.
+
+A commit to the slot of the armed or running job gives SLVERR and changes
+nothing.
+
+Counter range and high-water mark
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A job with Np pulses in all uses NB = ceil(Np / 128) counter blocks, with
+counter values SEED to SEED + NB - 1. At the key check the range is
+computed at 129 bits. The job is refused (KEY) when the slot is not loaded,
+when SEED is below the slot's high-water mark, or when SEED + NB exceeds
+2^128 (the range would wrap). Otherwise the mark becomes SEED + NB; a mark of
+2^128 means the slot is exhausted (KEY_STATUS.EXHAUSTED) and refuses every
+further job. The range stays used whether the job completes, fails or is
+aborted, so no counter value is ever used twice under one key.
+
+Bit order
+~~~~~~~~~
+
+Pulses are numbered p = 0 to Np - 1 across all segments. Counter block
+i = p div 128 is AES-128 under the slot key of the 16-byte big-endian value
+SEED + i. The keystream bit of pulse p is bit 7 - (p mod 8) of byte
+(p div 8) mod 16 of that block (bit 7 is the byte's most significant bit).
+Its polarity s_p is +1 when the bit is 0 and -1 when the bit is 1.
+
+Zeroization
+~~~~~~~~~~~
+
+KEY_CMD.ZEROIZE clears one slot and KEY_CMD.ZEROIZE_ALL clears all eight.
+A cleared slot holds zero, is not loaded and has its high-water mark at
+zero. Every zeroize also clears the staging words. Every cleared item is
+zero within 16 cycles of the KEY_CMD write handshake; KEY_STATUS.BUSY is
+high until then.
+
+When the zeroize covers the slot of the armed or running job, the job ends
+with a ZEROIZED record and the AES state, round keys, keystream FIFO and
+pulse event buffer are cleared within the same bound. A zeroize of any
+other slot leaves the running job alone, and it completes normally.
+
+Sample path arithmetic
+----------------------
+
+This section gives the arithmetic that the bit-exact reference model
+reproduces. ``>>>`` is an arithmetic shift right (rounding toward minus
+infinity) and ``>>`` a logical shift right.
+
+Ingress
+~~~~~~~
+
+Input samples x[n] are 8-bit two's complement I and Q. With DC_EN set and
+K = DC_LOG2, the DC estimate is taken from the first 2^K samples of the
+frame, separately for I and Q:
+
+``dc = (sum over n < 2^K of x[n] + 2^(K-1)) >>> K``
+
+and the output is d[n] = x[n] - dc for n of 2^K or more and 0 for n below
+2^K. With DC_EN clear, d[n] = x[n]. The output is 9-bit and cannot
+overflow.
+
+A sample is saturated when its I or Q is -128 or +127. Saturated samples
+in the job's span (n from 0 to the span end) are counted into the record's
+SAT_CNT (16 bits, saturating) and into CNT_SAT.
+
+The job's span ends at sample t_last + W, where t_last is the position of
+the frame's last pulse. When ``adc_valid`` is low in any cycle that holds a
+sample of the span, the job ends with SAMPLE_GAP.
+
+Derotation
+~~~~~~~~~~
+
+The carrier phase of sample n is
+
+``phase[n] = (NCO_PHASE0 + n * NCO_INC) mod 2^32``
+
+The rotator uses the top ten bits a = phase[n][31:22] and a quarter-wave
+table C[k] = round(255 * cos(2 pi k / 1024)) for k = 0 to 256, rounded to
+the nearest integer. With q = a[9:8] and k = a[7:0]:
+
+.. list-table::
+   :header-rows: 1
+
+   * - q
+     - cos
+     - sin
+   * - 0
+     - C[k]
+     - C[256 - k]
+   * - 1
+     - -C[256 - k]
+     - C[k]
+   * - 2
+     - -C[k]
+     - -C[256 - k]
+   * - 3
+     - C[256 - k]
+     - -C[k]
+
+The output rotates by the negative phase:
+
+``r_i = (d_i * cos + d_q * sin + 128) >>> 8``
+
+``r_q = (d_q * cos - d_i * sin + 128) >>> 8``
+
+Both are 10-bit and cannot overflow (the largest magnitude is 508).
+
+Matched filter
+~~~~~~~~~~~~~~
+
+The matched filter is a 16-tap real filter, applied to I and Q alike, with
+signed 8-bit taps h[0] to h[15] (MF_TAP0 to MF_TAP15):
+
+``acc[n] = sum for k = 0..15 of h[k] * r[n - k]``, with r[n] = 0 for n < 0
+
+The 22-bit sum is exact. With SH = MF_SHIFT, the output is
+
+``y[n] = clamp((acc[n] + 2^(SH-1)) >>> SH, -2047, 2047)`` for SH > 0, and
+``clamp(acc[n], -2047, 2047)`` for SH = 0.
+
+The clamp is symmetric so that a negated sample always fits 12 bits. The
+filter is causal, so the CIR includes its group delay (7.5 samples for a
+symmetric filter). The record's timestamp does not remove it; you subtract
+it in software.
+
+The distributed-arithmetic tables keep every product bit, so the result is
+the direct sum above exactly (see S. A. White, "Applications of
+Distributed Arithmetic to Digital Signal Processing: A Tutorial Review",
+section "Technical Overview of Distributed Arithmetic", for the
+offset-binary tables and the Q(0) term). Because no partial sum is
+truncated, the loss of LSBs at the accumulator shift that the tutorial
+describes does not occur. Each table word needs 8 + log2(K) bits for a
+group of K taps, and the adder tree grows to the 22 bits above.
+
+Pulse positions
+~~~~~~~~~~~~~~~
+
+Pulse positions come from a Q.30 accumulator in samples. With
+R = 2^30 + DRIFT and S the spacing in samples:
+
+* A_0 = STS_OFFSET * 2^30.
+* A_(p+1) = A_p + S * R, plus 2 * GAPs * R when pulse p + 1 is the first
+  pulse of segment s + 2 (GAP0 before segment 2, GAP1 before segment 3,
+  GAP2 before segment 4).
+* The position is t_p = (A_p + 2^29) >> 30 and the residual is
+  r_p = A_p - t_p * 2^30, in -2^29 to 2^29 - 1.
+
+Because the rounding follows the drift, the spacing between two pulses is
+occasionally one sample longer or shorter than S (a slip), and a slip can
+fall at a segment gap.
+
+CIR pulses and checked pulses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With register placement (PLACE = 0) every pulse forms the CIR and every
+pulse is checked. With previous-segment placement (PLACE = 1) segment 1
+only places the checker: the CIR of segment 1 gives the placing first path,
+and then the CIR is restarted, so the final CIR, the first path, the
+residual correction and the checker all use segments 2 onward. Every pulse
+that forms the reported first path is therefore checked.
+
+Correlation
+~~~~~~~~~~~
+
+For lag l from 0 to W - 1, over the CIR pulses:
+
+``CIR[l] = sum over p of s_p * y[t_p + l]``
+
+separately for I and Q. The 26-bit sums cannot overflow.
+
+First path
+~~~~~~~~~~
+
+#. Lag amplitude: a[l] = clamp(CIR[l] >>> FP_SHIFT, -32768, 32767) for I
+   and Q, and lag energy e[l] = a_i[l]^2 + a_q[l]^2 (32 bits unsigned).
+#. Noise floor: F = (sum of e[l] for l < 2^NF_LOG2) >> NF_LOG2.
+#. Threshold: THR = max(min((F * THR_FACTOR) >> 4, 2^32 - 1), THR_MIN).
+#. Peak: the smallest lag with the largest e.
+#. If e[peak] is not above THR, there is no path: status NO_PATH.
+#. Leading edge: L is the smallest lag l in max(0, peak - SB_SPAN) to peak
+   with e[l] > THR.
+#. Template fit: for k = -4 to 3, u_k = e[L + k], or 0 when L + k is
+   outside 0 to W - 1. With m the largest u_k and b the number of bits of m
+   (0 for m = 0), sh = max(0, b - 16) and v_k = u_k >> sh.
+   NUM = sum of TPL1[k + 4] * v_k and DEN = sum of TPL0[k + 4] * v_k, with
+   the signed 8-bit templates FP_TPL1 and FP_TPL0.
+#. Fraction: when DEN is zero or negative, f = 0. Otherwise
+   q = min(floor(64 * abs(NUM) / DEN), 63) and f = q when NUM is zero or
+   more, f = -q when NUM is negative.
+#. FP_Q6 = 64 * L + f, the first path in 1/64 lag.
+
+Timestamp
+~~~~~~~~~
+
+Over the N_c CIR pulses, RSUM is the sum of r_p and
+
+``RESID_Q6 = floor((RSUM + N_c * 2^23) / (N_c * 2^24))``
+
+which is the mean residual in 1/64 sample, rounded to nearest (in -32 to
+32). The first-path timestamp in 1/64 sample is
+
+``TS_Q6 = (FRAME_TS + STS_OFFSET) * 64 + FP_Q6 - RESID_Q6`` (64 bits,
+modulo 2^64).
+
+Checker
+~~~~~~~
+
+The checker covers the 64 lags from base B to B + 63. With register
+placement B = PLACE_LAG - PRE_OFFSET. With previous-segment placement, P is
+the leading edge L found on the CIR of segment 1 and B = P - PRE_OFFSET,
+clamped to 0 to W - 64; when segment 1 has no path, B = 0.
+
+For every checked pulse p and lag l in B to B + 63 the checker forms
+v = s_p * y[t_p + l] (complex, 12 bits) and accumulates:
+
+* T[l], the sum of v (26 bits per component).
+* E[l], the sum of pe = (v_i^2 + v_q^2) >> 8 (pe is at most 32,735).
+* CNT[l], the count of pulses with pe > OVR_THR.
+* Block sums C_b[l]. With N checked pulses, q = N >> 6 and r = N mod 64,
+  the checked pulses in order form 64 blocks: blocks 0 to r - 1 hold q + 1
+  pulses and blocks r to 63 hold q. C_b is the sum of v over block b
+  (20 bits per component).
+
+The first-path lag is F = L (the leading edge of the final CIR) in the
+inline build, or PLACE_LAG in the verify build, and i = F - B. When i is
+below EARLY_SPAN or above 63, the reason bit OUTSIDE is set and the other
+metrics read zero. Otherwise, at lag F:
+
+* Coherence passes when E[F] > E_FLOOR and
+  T_i^2 + T_q^2 >= COH_THR * N * E[F], all exact.
+* Block phase agreement. Take b_T as the bit count of
+  max(abs(T_i), abs(T_q)), tsh = max(0, b_T - 15) and ts = T >>> tsh per
+  component. For each block cs = C_b >>> 4 per component and
+  z_r = cs_i * ts_i + cs_q * ts_q, z_i = cs_q * ts_i - cs_i * ts_q. The block
+  agrees when z_r > 0 and abs(z_i) <= z_r >> PHA_TOL. AGREE counts agreeing
+  blocks and the test passes when AGREE >= PHA_MIN.
+* Block energy dispersion. P_b = cs_i^2 + cs_q^2 and
+  M = (sum of P_b) >> 6. A block is outlying when 16 * P_b > M * DISP_HI or
+  16 * P_b < M * DISP_LO. DISP_CNT counts outlying blocks and the test
+  passes when DISP_CNT <= DISP_MAX.
+* Early-lag energy. EARLY = sum of E[F - k] for k = 1 to EARLY_SPAN. The
+  test passes when 16 * EARLY <= EARLY_THR * E[F].
+* Over-energy. The test passes when CNT[F] <= OVR_MAX.
+
+The verdict passes when the status is OK and every test passes. Each
+failing test sets its reason bit.
+
+Records
+-------
+
+Status codes
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+   * - 0
+     - OK
+     - The job ran to its verdict (which may still be a reject)
+   * - 1
+     - INVALID
+     - Descriptor broke a validation rule
+   * - 2
+     - KEY
+     - Key slot empty or exhausted, or counter range refused
+   * - 3
+     - ZEROIZED
+     - The job's key slot was zeroized while the job was armed or running
+   * - 4
+     - SAMPLE_GAP
+     - A sample of the span was missing
+   * - 5
+     - OVERRUN
+     - Correlator or checker sample window overrun, or a late pulse event
+   * - 6
+     - NO_PATH
+     - No lag above the threshold
+   * - 7
+     - ABORTED
+     - Ended by CTRL.ABORT
+
+Reason bits: 0 COHERENCE, 1 PHASE, 2 DISPERSION, 3 EARLY, 4 OVER_ENERGY,
+5 OUTSIDE, 6 NO_PATH.
+
+Record format
+~~~~~~~~~~~~~
+
+A record is eight 64-bit beats (64 bytes). Fields that a status does not
+produce are zero; an INVALID, KEY or ABORTED record before binding carries
+only SEQ, STATUS and TAG.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 15:0
+     - SEQ, the job's sequence number
+   * - 0
+     - 23:16
+     - STATUS
+   * - 0
+     - 24
+     - PASS
+   * - 0
+     - 38:32
+     - REASON
+   * - 0
+     - 63:48
+     - TAG
+   * - 1
+     - 47:0
+     - FRAME_TS
+   * - 1
+     - 63:48
+     - STROBES, extra edges during the job (saturating)
+   * - 2
+     - 63:0
+     - TS_Q6
+   * - 3
+     - 31:0
+     - FP_Q6, sign-extended
+   * - 3
+     - 47:32
+     - RESID_Q6, sign-extended
+   * - 3
+     - 63:48
+     - PEAK_LAG
+   * - 4
+     - 31:0
+     - Noise floor F
+   * - 4
+     - 63:32
+     - Threshold THR
+   * - 5
+     - 31:0
+     - E[F]
+   * - 5
+     - 63:32
+     - EARLY, saturating at 2^32 - 1
+   * - 6
+     - 15:0
+     - N, checked pulses
+   * - 6
+     - 22:16
+     - AGREE
+   * - 6
+     - 30:24
+     - DISP_CNT
+   * - 6
+     - 47:32
+     - CNT[F], saturating
+   * - 6
+     - 63:48
+     - SAT_CNT
+   * - 7
+     - 31:0
+     - T_i at F, sign-extended
+   * - 7
+     - 63:32
+     - T_q at F, sign-extended
+
+For NO_PATH, TS_Q6, FP_Q6 and the checker fields are zero; F, THR and
+PEAK_LAG are valid.
+
+Record ring
+~~~~~~~~~~~
+
+Records go to a ring of RING_SIZE slots of 64 bytes at RING_BASE. The DMA
+writes slot RING_WR and advances RING_WR (modulo RING_SIZE) after the
+record's write response, whether the response was OKAY or an error. The
+ring is full when (RING_WR + 1) mod RING_SIZE equals RING_RD; a record
+then waits, and no job is admitted until a slot is free for its record.
+
+CIR snapshot and metrics block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a job with status OK or NO_PATH, the CIR snapshot (SNAP_EN) and then
+the metrics block (MET_EN) follow the record. The snapshot is W beats at
+SNAP_ADDR, beat l holding CIR[l] with I sign-extended in bits 31:0 and Q in
+63:32. The metrics block is 128 beats at MET_ADDR, two per checked lag
+B + j: beat 2j holds T_i and T_q sign-extended (31:0 and 63:32), beat
+2j + 1 holds E in 31:0 and CNT in 47:32.
+
+Each block ends with a trailer beat right after its data, written after
+every data beat of the block has its response: bits 15:0 hold SEQ, bit 16
+is set when any data beat had an error response, bits 31:24 hold 8'hA5 and
+bits 63:32 hold the data beat count.
+
+Interrupts and errors
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - REC_WRITTEN
+     - RING_WR advanced after a record's write response
+   * - 1
+     - VERDICT
+     - A record was handed to the DMA (verdict final)
+   * - 2
+     - DMA_ERR
+     - Any write response was SLVERR or DECERR
+   * - 3
+     - MISSED
+     - A frame-start edge arrived while the head job waited for a ring slot
+   * - 4
+     - BLOCK_DONE
+     - A snapshot or metrics trailer was written
+
+Software waits on REC_WRITTEN to read records; a record is in memory when
+its REC_WRITTEN is set. On the first DMA_ERR since the bit was last
+cleared, DMA_ERR_INFO captures the sequence number and the kind of write.
+
+Verify build jobs
+-----------------
+
+The verify build has no frame-start strobe. A job binds at FRAME_TS =
+EARLIEST (EARLY_EN must be set), and frame-relative index n is the sample
+timestamp minus EARLIEST. ``s_axis_tready`` is low until a job is armed. A
+capture that ends before the job's first needed sample is discarded
+without error. The job ends with SAMPLE_GAP when a capture's time tag jumps
+within the span, when TLAST comes before the span ends, or when a capture
+of the armed job starts after the span's start. All compares are
+wrap-safe. The checker uses PLACE_LAG as the first path, and the record's
+fp fields are zero. The verify build is not built yet.
+
+Registers
+---------
+
+All registers are 32 bits. An address outside the map, a write to a
+read-only register or a write with WSTRB other than 4'hF gives SLVERR and
+changes nothing. A read and a write accepted in the same cycle are ordered
+read first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4D524D01
+     - Block identifier
+   * - 0x004
+     - CONFIG
+     - RO
+     - build
+     - 0 VERIFY, 15:8 correlator lanes, 31:16 largest window
+   * - 0x008
+     - CTRL
+     - WO
+     - 0
+     - 0 ABORT (write 1); reads return 0
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - 2:0 queued jobs, 3 ARMED, 4 RUNNING, 5 DMA_BUSY, 6 KEY_BUSY,
+       7 MF_PENDING, 8 FP_PENDING
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - Bits of `Interrupts and errors`_
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Same bits
+   * - 0x018
+     - DMA_ERR_INFO
+     - RO
+     - 0
+     - 15:0 SEQ, 16 VALID, 18:17 kind (0 record, 1 snapshot, 2 metrics);
+       cleared when IRQ_STATUS.DMA_ERR is cleared
+   * - 0x020
+     - CNT_FRAMES
+     - RO
+     - 0
+     - Jobs bound to a frame
+   * - 0x024
+     - CNT_IGNORED
+     - RO
+     - 0
+     - Ignored frame-start edges
+   * - 0x028
+     - CNT_IN_JOB
+     - RO
+     - 0
+     - Frame-start edges during a running job
+   * - 0x02C
+     - CNT_MISSED
+     - RO
+     - 0
+     - Frame-start edges while the head job waited for a ring slot
+   * - 0x030
+     - CNT_RECORDS
+     - RO
+     - 0
+     - Records written
+   * - 0x034
+     - CNT_SAT
+     - RO
+     - 0
+     - Saturated samples in job spans
+   * - 0x040
+     - DESC_PUSH
+     - WO
+     - 
+     - Any write pushes the staged descriptor; SLVERR when the queue is full
+   * - 0x044
+     - QUEUE
+     - RO
+     - 0
+     - 2:0 queued jobs, 31:16 sequence number of the next push
+   * - 0x080 to 0x0FC
+     - DESC0 to DESC31
+     - RW
+     - 0
+     - Descriptor staging; a push leaves it unchanged
+   * - 0x100, 0x104
+     - RING_BASE_LO, RING_BASE_HI
+     - RW
+     - 0
+     - Ring base; bits 5:0 read 0
+   * - 0x108
+     - RING_SIZE
+     - RW
+     - 2
+     - 15:0 slots, 2 or more
+   * - 0x10C
+     - RING_WR
+     - RO
+     - 0
+     - 15:0 hardware write index
+   * - 0x110
+     - RING_RD
+     - RW
+     - 0
+     - 15:0 software read index, below RING_SIZE
+   * - 0x200 to 0x23C
+     - MF_TAP0 to MF_TAP15
+     - RW
+     - 0
+     - 7:0 tap h[k], signed
+   * - 0x240
+     - MF_COMMIT
+     - RW
+     - 0
+     - Write 1 to bit 0 to commit; reads 3:0 active generation,
+       7:4 committed generation, 8 PENDING, 9 BUILDING
+   * - 0x280 to 0x29C
+     - FP_TPL0_0 to FP_TPL0_7
+     - RW
+     - 0
+     - 7:0 template TPL0[k], signed
+   * - 0x2A0 to 0x2BC
+     - FP_TPL1_0 to FP_TPL1_7
+     - RW
+     - 0
+     - 7:0 template TPL1[k], signed
+   * - 0x2C0
+     - FP_COMMIT
+     - RW
+     - 0
+     - As MF_COMMIT, for the templates
+   * - 0x300 to 0x30C
+     - KEY_STAGE0 to KEY_STAGE3
+     - WO
+     - 0
+     - Key staging; reads return 0
+   * - 0x310
+     - KEY_CMD
+     - WO
+     - 0
+     - 2:0 SLOT, 8 COMMIT, 9 ZEROIZE, 10 ZEROIZE_ALL; one of 10:8 per write
+   * - 0x314
+     - KEY_STATUS
+     - RO
+     - 0
+     - 7:0 LOADED, 15:8 EXHAUSTED, 16 BUSY
+
+Tables and generations
+~~~~~~~~~~~~~~~~~~~~~~
+
+MF taps and fp templates each have a shadow set (the registers) and an
+active set. Writing 1 to the commit register starts the table builder on
+the shadow set and gives it the next generation number (4 bits, wrapping).
+BUILDING is high while the tables are built and PENDING is high from the
+commit until a job that needs the new generation binds, when the sets swap.
+Tap or template writes and a second commit while PENDING is high give
+SLVERR and write nothing. A job that needs a generation that is still
+BUILDING is not admitted until the build ends.
+
+RING_BASE and RING_SIZE writes give SLVERR unless the queue is empty and no
+job is armed, running or being written out. A RING_SIZE write sets RING_WR
+and RING_RD to zero. A RING_RD write of RING_SIZE or more gives SLVERR.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Push into a full queue
+     - SLVERR, nothing pushed, staging unchanged
+   * - Tap or template write while a committed set waits
+     - SLVERR, nothing written
+   * - Zeroize of the running job's slot
+     - Job ends ZEROIZED, keystream state flushed, slot cleared
+   * - Zeroize of another slot during a job
+     - Slot cleared, the job completes normally
+   * - Zeroize and key commit
+     - The register port takes one write at a time, so they apply in bus
+       order; a commit during KEY_STATUS.BUSY gives SLVERR
+   * - Key commit to the armed or running job's slot
+     - SLVERR, nothing written
+   * - Abort at a job's end
+     - A record already handed to the DMA stands; otherwise ABORTED
+   * - Frame-start edge during a job
+     - Counted in CNT_IN_JOB and STROBES; the job is not re-bound
+   * - Strobe held for two or more cycles
+     - One edge
+   * - Full record ring
+     - The record waits; no job is admitted; edges for the waiting head job
+       are counted as missed
+   * - fp and the DMA both want the CIR
+     - fp reads first; the snapshot follows the record
+   * - Next job while the DMA still reads metrics or CIR
+     - The next job is not admitted until both are read out
