@@ -1,0 +1,134 @@
+# Marmande-UWB checks and flows
+#
+#   make ci        lint, elaboration and every test of dv/tests.txt
+#   make lint      Verilator -Wall and slang on each build
+#   make elab      Yosys elaboration of each build, no latch, loop or bad net
+#   make test      every test of dv/tests.txt (lint and elab are the first two)
+#   make coverage  tests with coverage, line and branch percentages of rtl/
+#   make formal    every proof in dv/formal
+#   make mutants   every row of dv/mutants/mutants.tsv against its test
+#   make synth     full-size synthesis and slow-corner timing of mrm_inline
+#   make pnr       OpenROAD flow on mrm_inline at reduced size
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+PYTHON ?= python3
+JOBS ?= 4
+TEST_TIMEOUT ?= 600
+TESTS ?=
+
+# Verilator line coverage counts statement blocks and branch coverage counts
+# if, else and case arms. Both must reach this percentage.
+COVERAGE_GOAL ?= 90
+
+# Shipped builds as <file list>:<top>, each only once its list exists
+BUILD_LISTS ?= $(strip $(if $(wildcard rtl/inline.f),rtl/inline.f:mrm_inline) \
+	$(if $(wildcard rtl/verify.f),rtl/verify.f:mrm_verify))
+MACRO_MODELS := -f rtl/common/macros_sim/macros_sim.f
+
+# Waived slang warnings as -Wno-<name>, each with its reason above it
+SLANG_WAIVERS :=
+
+# Synthesis and layout
+DESIGN ?= mrm_inline
+DESIGN_LIST ?= rtl/inline.f
+SYNTH_DIR ?= build/synth
+PNR_DIR ?= build/pnr
+# Parameter overrides of the top for the reduced-size layout, as "NAME value ..."
+PNR_PARAMS ?=
+NUM_CORES ?= $(shell nproc)
+
+need = for tool in $(1); do command -v $$tool >/dev/null || \
+	{ echo "$@: FAIL, $$tool not found on PATH"; exit 2; }; done
+need_builds = test -n "$(BUILD_LISTS)" || { echo "$@: FAIL, no build file list exists \
+	(rtl/inline.f with top mrm_inline, rtl/verify.f with top mrm_verify)"; exit 1; }
+need_flow = test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
+	{ echo "$@: FAIL, FLOW_HOME does not point to OpenROAD-flow-scripts"; exit 2; }
+
+.PHONY: help ci lint elab test coverage formal mutants synth pnr clean
+help:
+	@sed -n '3,11p' Makefile
+
+ci: test
+
+lint:
+	@$(call need,verilator slang)
+	@$(need_builds)
+	@for build in $(BUILD_LISTS); do \
+	  list=$${build%%:*}; top=$${build##*:}; \
+	  echo "lint: verilator -Wall on $$list (top $$top)"; \
+	  verilator --lint-only -Wall -Irtl/include --top-module $$top rtl/lint_waivers.vlt \
+	    $(MACRO_MODELS) -f $$list || { echo "lint: FAIL, verilator on $$list"; exit 1; }; \
+	  echo "lint: slang on $$list (top $$top)"; \
+	  slang --std 1364-2005 -Wextra -Werror $(SLANG_WAIVERS) --top $$top -Irtl/include \
+	    $(MACRO_MODELS) -f $$list || { echo "lint: FAIL, slang on $$list"; exit 1; }; \
+	done
+	@echo "lint: PASS"
+
+elab:
+	@$(call need,yosys)
+	@$(need_builds)
+	@for build in $(BUILD_LISTS); do \
+	  list=$${build%%:*}; top=$${build##*:}; \
+	  scripts/elab.sh $$list $$top build/elab/$$top; \
+	done
+	@echo "elab: PASS"
+
+test:
+	@$(call need,$(PYTHON))
+	$(PYTHON) scripts/run_tests.py -j $(JOBS) --timeout $(TEST_TIMEOUT) $(TESTS)
+
+coverage:
+	@$(call need,$(PYTHON) verilator_coverage)
+	@rm -rf build/coverage && mkdir -p build/coverage
+	@find build/sim -name coverage.dat -delete 2>/dev/null || true
+	COVERAGE=1 $(PYTHON) scripts/run_tests.py -j $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --exclude lint --exclude elab --log-dir build/coverage/logs $(TESTS)
+	@files=$$(find build/sim -name coverage.dat | sort); \
+	test -n "$$files" || { echo "coverage: FAIL, no coverage.dat written"; exit 1; }; \
+	echo "coverage: merging $$(echo $$files | wc -w) files"; \
+	verilator_coverage --write build/coverage/merged.dat $$files
+	verilator_coverage --annotate build/coverage/annotated build/coverage/merged.dat
+	$(PYTHON) scripts/coverage.py build/coverage/merged.dat --goal $(COVERAGE_GOAL) \
+	  --misses build/coverage/misses.txt
+
+formal:
+	@$(MAKE) --no-print-directory -C dv/formal
+
+mutants:
+	@$(call need,$(PYTHON) verilator)
+	$(PYTHON) scripts/mutants.py -j 2 --timeout $(TEST_TIMEOUT) $(MUTANT_IDS)
+
+synth:
+	@$(call need,yosys sta)
+	@$(need_flow)
+	@test -f $(DESIGN_LIST) || { echo "synth: FAIL, $(DESIGN_LIST) does not exist"; exit 1; }
+	@echo "synth: $(DESIGN) at full size, log in $(SYNTH_DIR)"
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	  WORK_HOME=$(CURDIR)/$(SYNTH_DIR) DESIGN_NAME=$(DESIGN) DESIGN_LIST=$(CURDIR)/$(DESIGN_LIST) \
+	  SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 NUM_CORES=$(NUM_CORES) synth
+	@echo "synth: cells per unit"
+	@awk '/=== design hierarchy ===/ {on = 1} on && /^ *[0-9]/ {seen = 1} \
+	  on && seen && /^ *$$/ {exit} on' \
+	  $(SYNTH_DIR)/reports/asap7/$(DESIGN)/base/synth_stat.txt
+	@echo "synth: timing at the slow corner, report in $(SYNTH_DIR)/sta.log"
+	RESULTS=$(CURDIR)/$(SYNTH_DIR) DESIGN=$(DESIGN) sta -no_init -exit syn/sta.tcl 2>&1 \
+	  | grep -v "^Warning 1212" > $(SYNTH_DIR)/sta.log
+	@grep -E "^(tns|wns|timing:)" $(SYNTH_DIR)/sta.log
+	@grep -q "^timing: PASS" $(SYNTH_DIR)/sta.log || { echo "synth: FAIL, negative slack"; exit 1; }
+	@echo "synth: PASS"
+
+pnr:
+	@$(call need,openroad yosys)
+	@$(need_flow)
+	@test -f $(DESIGN_LIST) || { echo "pnr: FAIL, $(DESIGN_LIST) does not exist"; exit 1; }
+	@echo "pnr: $(DESIGN) with parameters '$(PNR_PARAMS)', log in $(PNR_DIR)"
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	  WORK_HOME=$(CURDIR)/$(PNR_DIR) DESIGN_NAME=$(DESIGN) DESIGN_LIST=$(CURDIR)/$(DESIGN_LIST) \
+	  VERILOG_TOP_PARAMS="$(PNR_PARAMS)" NUM_CORES=$(NUM_CORES) \
+	  RULES_JSON=$(CURDIR)/syn/pnr/rules.json metadata
+	@echo "pnr: PASS, routed with no DRC error and no negative setup or hold slack"
+
+clean:
+	rm -rf build/sim build/test build/elab build/coverage build/formal build/mutants \
+	  build/synth build/pnr

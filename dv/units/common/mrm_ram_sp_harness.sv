@@ -1,0 +1,125 @@
+// Single-port RAM stimulus and scoreboard
+
+`timescale 1ns / 1ps
+
+module mrm_ram_sp_harness #(
+    parameter string NAME  = "ram_sp",
+    parameter int    DEPTH = 256,
+    parameter int    WIDTH = 32,
+    parameter int    SEED  = 1,
+    parameter int    READS = 4000
+) (
+    input  logic clk,
+    output logic done,
+    output int   errors,
+    output logic complete
+);
+
+  localparam int AddrWidth = $clog2(DEPTH);
+
+  logic                 en;
+  logic                 wr_en;
+  logic [AddrWidth-1:0] addr;
+  logic [    WIDTH-1:0] wr_data;
+  logic [    WIDTH-1:0] rd_data;
+
+  mrm_ram_sp #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) dut (
+      .clk    (clk),
+      .en     (en),
+      .wr_en  (wr_en),
+      .addr   (addr),
+      .wr_data(wr_data),
+      .rd_data(rd_data)
+  );
+
+  // Reference array
+  logic [    WIDTH-1:0] model_data   [DEPTH];
+  bit                   model_known  [DEPTH];
+  bit                   expect_read;
+  bit                   expect_known;
+  logic [    WIDTH-1:0] expect_data;
+  logic [AddrWidth-1:0] last_addr;
+  logic [         31:0] rng;
+  int                   reads;
+  bit                   top_row_read;
+
+  function automatic logic [31:0] next_random(input logic [31:0] state);
+    logic [31:0] value;
+    value = state;
+    value ^= value << 13;
+    value ^= value >> 17;
+    value ^= value << 5;
+    return value;
+  endfunction
+
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH-1:0] word;
+    for (int bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
+      rng  = next_random(rng);
+      word = (word << 32) | WIDTH'(rng);
+    end
+    return word;
+  endfunction
+
+  // Check the read issued last cycle, then record this cycle
+  always @(posedge clk) begin
+    if (expect_read && expect_known) begin
+      reads <= reads + 1;
+      if (rd_data != expect_data) begin
+        errors <= errors + 1;
+        $display("%s: read %h, expected %h", NAME, rd_data, expect_data);
+      end
+    end
+    expect_read  = en && !wr_en;
+    expect_known = model_known[addr];
+    expect_data  = model_data[addr];
+    if (expect_read && expect_known && addr == AddrWidth'(DEPTH - 1)) begin
+      top_row_read = 1'b1;
+    end
+    if (en && wr_en) begin
+      model_data[addr]  = wr_data;
+      model_known[addr] = 1'b1;
+    end
+
+    // Drive random traffic, often reading back the last address
+    rng = next_random(rng);
+    en <= (rng % 100) < 80;
+    rng = next_random(rng);
+    wr_en   <= (rng % 100) < 50;
+    wr_data <= random_word();
+    rng = next_random(rng);
+    if (rng % 3 == 0) begin
+      addr <= last_addr;
+    end else begin
+      rng = next_random(rng);
+      addr <= AddrWidth'(rng % DEPTH);
+    end
+    last_addr = addr;
+  end
+
+  initial begin
+    rng          = SEED;
+    done         = 1'b0;
+    errors       = 0;
+    reads        = 0;
+    top_row_read = 1'b0;
+    expect_read  = 1'b0;
+    en           = 1'b0;
+    wr_en        = 1'b0;
+    addr         = '0;
+    last_addr    = '0;
+    wr_data      = '0;
+    for (int index = 0; index < DEPTH; index++) begin
+      model_known[index] = 1'b0;
+    end
+    wait (reads >= READS);
+    @(posedge clk);
+    complete = top_row_read;
+    $display("%s: %0d reads checked, last address read %0b", NAME, reads, top_row_read);
+    done = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/common/mrm_rst_sync.v
+rtl/common/mrm_ram_sp.v
+rtl/common/mrm_ram_1r1w.v
+rtl/common/mrm_fifo.v

@@ -1,0 +1,123 @@
+// Synchronous FIFO
+
+// A flush empties the FIFO and holds in_ready low for that cycle, so a beat
+// offered with it is not taken. A pop in the flush cycle completes normally.
+// in_ready stays low in reset and in the first cycle after it.
+// Storage of up to FLOP_LIMIT bits is a flop array with a combinational read.
+// Larger storage sits in mrm_ram_1r1w and a pushed word becomes visible two
+// cycles after its push.
+module mrm_fifo #(
+    parameter DEPTH       = 16,
+    parameter WIDTH       = 32,
+    parameter ADDR_WIDTH  = $clog2(DEPTH),
+    parameter COUNT_WIDTH = $clog2(DEPTH + 1)
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   flush,
+    input  wire                   in_valid,
+    output wire                   in_ready,
+    input  wire [      WIDTH-1:0] in_data,
+    output wire                   out_valid,
+    input  wire                   out_ready,
+    output wire [      WIDTH-1:0] out_data,
+    output wire [COUNT_WIDTH-1:0] count
+);
+
+  localparam FLOP_LIMIT = 4096;
+  localparam [COUNT_WIDTH-1:0] FULL_COUNT = DEPTH;
+
+  reg  [ ADDR_WIDTH-1:0] wr_ptr_q;
+  reg  [ ADDR_WIDTH-1:0] rd_ptr_q;
+  reg  [COUNT_WIDTH-1:0] count_q;
+  reg                    active_q;
+  wire                   push;
+  wire                   pop;
+
+  // Leave reset one cycle late
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Handshakes
+  assign in_ready = active_q && (count_q != FULL_COUNT) && !flush;
+  assign push = in_valid && in_ready;
+  assign pop = out_valid && out_ready;
+  assign count = count_q;
+
+  // Update pointers and count
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q <= {ADDR_WIDTH{1'b0}};
+      rd_ptr_q <= {ADDR_WIDTH{1'b0}};
+      count_q  <= {COUNT_WIDTH{1'b0}};
+    end else if (flush) begin
+      wr_ptr_q <= {ADDR_WIDTH{1'b0}};
+      rd_ptr_q <= {ADDR_WIDTH{1'b0}};
+      count_q  <= {COUNT_WIDTH{1'b0}};
+    end else begin
+      if (push) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+      if (push && !pop) begin
+        count_q <= count_q + 1'b1;
+      end else if (pop && !push) begin
+        count_q <= count_q - 1'b1;
+      end
+    end
+  end
+
+  generate
+    if (DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
+      reg [WIDTH-1:0] memory[0:DEPTH-1];
+
+      // Store pushed word
+      always @(posedge clk) begin
+        if (push) begin
+          memory[wr_ptr_q] <= in_data;
+        end
+      end
+
+      assign out_valid = (count_q != {COUNT_WIDTH{1'b0}});
+      assign out_data  = memory[rd_ptr_q];
+    end else begin : g_ram
+      reg                   push_q;
+      wire [ADDR_WIDTH-1:0] head_addr;
+
+      // Note the push whose word the RAM cannot return yet
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          push_q <= 1'b0;
+        end else begin
+          push_q <= push;
+        end
+      end
+
+      // Read the next head every cycle, so out_data holds while stalled
+      assign head_addr = pop ? rd_ptr_q + 1'b1 : rd_ptr_q;
+      assign out_valid = (count_q > {{(COUNT_WIDTH - 1) {1'b0}}, push_q});
+
+      mrm_ram_1r1w #(
+          .DEPTH(DEPTH),
+          .WIDTH(WIDTH)
+      ) storage (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .wr_en  (push),
+          .wr_addr(wr_ptr_q),
+          .wr_data(in_data),
+          .rd_en  (1'b1),
+          .rd_addr(head_addr),
+          .rd_data(out_data)
+      );
+    end
+  endgenerate
+
+endmodule

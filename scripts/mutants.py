@@ -1,0 +1,149 @@
+#!/usr/bin/env python3
+"""Apply each mutant of dv/mutants/mutants.tsv to a copy and run its test."""
+
+import argparse
+import concurrent.futures
+import os
+import shutil
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_tests  # noqa: E402
+
+ROOT = run_tests.ROOT
+OUT = os.path.join(ROOT, "build", "mutants")
+
+
+def read_mutants(path):
+    """Return the table rows as dicts, skipping comments and the header."""
+    rows = []
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            cells = line.rstrip("\n").split("\t")
+            if cells[0] == "id":
+                continue
+            if len(cells) < 6:
+                sys.exit(f"{path}:{number}: expected id, file, line, old, new, test")
+            rows.append({"id": cells[0], "file": cells[1], "line": int(cells[2]),
+                         "old": cells[3], "new": cells[4], "test": cells[5],
+                         "waiver": cells[6] if len(cells) > 6 else ""})
+    return rows
+
+
+def copy_tree(target):
+    """Copy the work tree without build output or git data."""
+    shutil.rmtree(target, ignore_errors=True)
+    shutil.copytree(ROOT, target, symlinks=True,
+                    ignore=lambda folder, names: [n for n in names
+                                                  if folder == ROOT and n in ("build", ".git")])
+
+
+def run_in_copy(name, tree, command, timeout):
+    """Run one test command in a copy; return (verdict, reason)."""
+    reason, _, _ = run_tests.run_one(name, command, OUT, timeout, cwd=tree)
+    if reason is None:
+        return "passed", ""
+    with open(os.path.join(OUT, name + ".log"), encoding="utf-8", errors="replace") as log:
+        text = log.read()
+    # A test built by scripts/vsim.mk that never finished its build was not run
+    if "vsim: building" in text and "vsim: build of" not in text:
+        return "build error", reason
+    return "failed", reason
+
+
+def apply_mutant(row, tree):
+    """Change one line in the copy; return an error text or None."""
+    path = os.path.join(tree, row["file"])
+    if not os.path.exists(path):
+        return f"{row['file']} is gone"
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.readlines()
+    index = row["line"] - 1
+    if index >= len(lines) or lines[index].split("//")[0].strip() != row["old"].strip():
+        return f"line {row['line']} of {row['file']} no longer reads '{row['old']}'"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"].strip() + "\n"
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.writelines(lines)
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("ids", nargs="*", help="run only these mutant ids")
+    parser.add_argument("--table", default=os.path.join(ROOT, "dv", "mutants", "mutants.tsv"))
+    parser.add_argument("-j", "--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=float, default=600.0)
+    args = parser.parse_args()
+
+    tests = dict(run_tests.read_table(os.path.join(ROOT, "dv", "tests.txt")))
+    rows = [r for r in read_mutants(args.table) if not args.ids or r["id"] in args.ids]
+    if not rows:
+        print("mutants: FAIL, no mutant selected")
+        return 1
+    os.makedirs(OUT, exist_ok=True)
+    results = {}
+    runnable = []
+    for row in rows:
+        if row["test"] not in tests:
+            results[row["id"]] = ("not run", f"test '{row['test']}' is not in dv/tests.txt")
+        else:
+            runnable.append(row)
+
+    # Each named test must pass on an unchanged copy, or its kills mean nothing
+    baseline = {}
+    names = sorted({r["test"] for r in runnable})
+    if names:
+        tree = os.path.join(OUT, "baseline")
+        print(f"mutants: baseline run of {', '.join(names)}", flush=True)
+        copy_tree(tree)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            futures = {pool.submit(run_in_copy, "baseline_" + name, tree, tests[name],
+                                   args.timeout): name for name in names}
+            for future in concurrent.futures.as_completed(futures):
+                baseline[futures[future]] = future.result()
+
+    def evaluate(row):
+        verdict, reason = baseline[row["test"]]
+        if verdict != "passed":
+            return "not run", f"test {row['test']} fails without the mutant: {reason}"
+        tree = os.path.join(OUT, row["id"])
+        copy_tree(tree)
+        error = apply_mutant(row, tree)
+        if error:
+            return "not run", error
+        verdict, reason = run_in_copy(row["id"], tree, tests[row["test"]], args.timeout)
+        if verdict == "failed":
+            return "killed", reason
+        if verdict == "build error":
+            return "build error", reason
+        if row["waiver"]:
+            return "waived", row["waiver"]
+        return "survived", "test still passes"
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(evaluate, row): row for row in runnable}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            results[row["id"]] = future.result()
+            verdict, reason = results[row["id"]]
+            print(f"mutants: {row['id']} {verdict} ({row['file']}:{row['line']}, "
+                  f"{row['test']}): {reason}", flush=True)
+
+    counts = {}
+    for row in rows:
+        verdict, reason = results[row["id"]]
+        counts[verdict] = counts.get(verdict, 0) + 1
+        if verdict == "not run" and row not in runnable:
+            print(f"mutants: {row['id']} not run: {reason}")
+    summary = ", ".join(f"{counts.get(v, 0)} {v}" for v in
+                        ("killed", "survived", "waived", "build error", "not run"))
+    print(f"mutants: {summary}")
+    bad = sum(counts.get(v, 0) for v in ("survived", "build error", "not run"))
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

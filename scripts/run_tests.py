@@ -1,0 +1,135 @@
+#!/usr/bin/env python3
+"""Test runner for dv/tests.txt."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import signal
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+FAIL_MARKERS = ("TEST FAILED", "%Error", "%Fatal", "Assertion failed", "ASSERT FAILED")
+
+
+def read_table(path):
+    """Return (name, rest) pairs from a two-column file, skipping comments."""
+    rows = []
+    if not os.path.exists(path):
+        return rows
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            parts = line.split(None, 1)
+            if len(parts) < 2:
+                sys.exit(f"{path}:{number}: expected '<name> <text>'")
+            rows.append((parts[0], parts[1]))
+    return rows
+
+
+def judge(exit_code, log_text):
+    """Return None on a pass, otherwise the reason for the failure."""
+    if exit_code != 0:
+        return f"exit code {exit_code}"
+    for marker in FAIL_MARKERS:
+        if marker in log_text:
+            return f"log contains '{marker}'"
+    if "TEST PASSED" not in (line.strip() for line in log_text.splitlines()):
+        return "no 'TEST PASSED' line"
+    return None
+
+
+def run_one(name, command, log_dir, timeout, cwd=ROOT, env=None):
+    """Run one test command; return (reason or None, seconds, started)."""
+    log_path = os.path.join(log_dir, name + ".log")
+    start = time.monotonic()
+    try:
+        with open(log_path, "w", encoding="utf-8") as log:
+            log.write(f"# {command}\n")
+            log.flush()
+            process = subprocess.Popen(command, shell=True, cwd=cwd, env=env, stdout=log,
+                                       stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                       start_new_session=True)
+            try:
+                exit_code = process.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return f"time-out after {timeout} s", time.monotonic() - start, True
+    except OSError as error:
+        return f"could not start: {error}", time.monotonic() - start, False
+    with open(log_path, encoding="utf-8", errors="replace") as log:
+        reason = judge(exit_code, log.read())
+    return reason, time.monotonic() - start, True
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("patterns", nargs="*", help="run only tests matching these globs")
+    parser.add_argument("-j", "--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=float, default=600.0, help="seconds per test")
+    parser.add_argument("--exclude", action="append", default=[], help="glob of tests to skip")
+    parser.add_argument("--tests", default=os.path.join(ROOT, "dv", "tests.txt"))
+    parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_issues.txt"))
+    parser.add_argument("--log-dir", default=os.path.join(ROOT, "build", "test"))
+    args = parser.parse_args()
+
+    tests = read_table(args.tests)
+    known = dict(read_table(args.known))
+    names = [name for name, _ in tests]
+    if len(set(names)) != len(names):
+        sys.exit("dv/tests.txt lists a test name twice")
+    for name in known:
+        if name not in names:
+            print(f"warning: known issue '{name}' is not in the test list")
+    if args.patterns:
+        tests = [t for t in tests if any(fnmatch.fnmatch(t[0], p) for p in args.patterns)]
+    tests = [t for t in tests if not any(fnmatch.fnmatch(t[0], p) for p in args.exclude)]
+    os.makedirs(args.log_dir, exist_ok=True)
+    print(f"running {len(tests)} tests, {args.jobs} at a time, logs in {args.log_dir}",
+          flush=True)
+
+    passed, failed, not_started = [], [], []
+    known_failed, known_passed = [], []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(run_one, name, command, args.log_dir, args.timeout): name
+                   for name, command in tests}
+        for future in concurrent.futures.as_completed(futures):
+            name = futures[future]
+            reason, seconds, started = future.result()
+            if not started:
+                not_started.append(name)
+            if reason is None:
+                passed.append(name)
+                if name in known:
+                    known_passed.append(name)
+                    print(f"PASS   {name} ({seconds:.1f} s) but it is listed as a known issue",
+                          flush=True)
+                else:
+                    print(f"PASS   {name} ({seconds:.1f} s)", flush=True)
+            elif name in known and started:
+                known_failed.append(name)
+                print(f"KNOWN  {name} ({seconds:.1f} s): {reason}; known issue: {known[name]}",
+                      flush=True)
+            else:
+                failed.append(name)
+                print(f"FAIL   {name} ({seconds:.1f} s): {reason}", flush=True)
+
+    for name in known_passed:
+        print(f"*** known issue '{name}' now passes: remove it from dv/known_issues.txt ***")
+    if known_failed:
+        print(f"{len(known_failed)} known issues: {', '.join(sorted(known_failed))}")
+    if failed:
+        print(f"failed: {', '.join(sorted(failed))}")
+    if not tests:
+        print("no test was run")
+    print(f"{len(passed)} passed, {len(failed)} failed", flush=True)
+    return 1 if failed or not_started or not tests else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,43 @@
+# Verilator build and run of one testbench
+#
+# make -f scripts/vsim.mk NAME=<test> TOP=<tb top> FILES="<files or -f lists>"
+#      [ARGS="<plusargs>"] [SEED=<n>] [COVERAGE=1]
+
+NAME ?=
+TOP ?=
+FILES ?=
+ARGS ?=
+SEED ?= 1
+COVERAGE ?= 0
+
+VERILATOR ?= verilator
+SIM_DIR := build/sim/$(NAME)
+MACRO_MODELS := -f rtl/common/macros_sim/macros_sim.f
+CHECKERS := $(filter-out dv/checkers/mrm_binds.sv,$(sort $(wildcard dv/checkers/*.sv))) \
+	dv/checkers/mrm_binds.sv
+
+VERILATOR_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique \
+	-Wno-fatal -Irtl/include -j 2 --top-module $(TOP) -Mdir $(SIM_DIR)/obj \
+	-o $(TOP)
+ifeq ($(COVERAGE),1)
+  VERILATOR_FLAGS += --coverage-line --coverage-user
+  RUN_COVERAGE := +verilator+coverage+file+$(SIM_DIR)/coverage.dat
+endif
+
+.PHONY: all build run
+all: run
+
+build:
+	@test -n "$(NAME)" -a -n "$(TOP)" -a -n "$(FILES)" || \
+	  { echo "vsim: NAME, TOP and FILES are required"; exit 2; }
+	@command -v $(VERILATOR) >/dev/null || { echo "vsim: $(VERILATOR) not found"; exit 2; }
+	@mkdir -p $(SIM_DIR)
+	@echo "vsim: building $(NAME) (top $(TOP), coverage $(COVERAGE))"
+	$(VERILATOR) $(VERILATOR_FLAGS) $(MACRO_MODELS) $(CHECKERS) $(FILES)
+	@echo "vsim: build of $(NAME) done"
+
+run: build
+	@echo "vsim: running $(NAME) with seed $(SEED)"
+	@rm -f $(SIM_DIR)/coverage.dat
+	$(SIM_DIR)/obj/$(TOP) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  $(RUN_COVERAGE) $(ARGS)
