@@ -750,7 +750,7 @@ For every checked pulse p and lag l in B to B + 63 the checker forms
 v = s_p * y[t_p + l] (complex, 12 bits) and accumulates:
 
 * T[l], the sum of v (26 bits per component).
-* E[l], the sum of pe = (v_i^2 + v_q^2) >> 8 (pe is at most 32,735).
+* E[l], the sum of pe = (v_i^2 + v_q^2) >> 8 (pe is at most 32,736).
 * CNT[l], the count of pulses with pe > OVR_THR.
 * Block sums C_b[l]. With N checked pulses, q = N >> 6 and r = N mod 64,
   the checked pulses in order form 64 blocks: blocks 0 to r - 1 hold q + 1

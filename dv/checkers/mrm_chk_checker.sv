@@ -1,0 +1,118 @@
+// Checker assertions
+
+module mrm_chk_checker #(
+    parameter int WINDOW_SAMPLES = 256,
+    parameter int MET_LATENCY    = 2
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        seq_arm,
+    input logic        seq_end,
+    input logic        sch_k_valid,
+    input logic        sch_k_ready,
+    input logic [51:0] sch_k_event,
+    input logic        dma_met_req,
+    input logic [ 6:0] dma_met_idx,
+    input logic        chk_met_valid,
+    input logic        chk_done,
+    input logic        chk_overrun,
+    input logic [ 5:0] chk_reason,
+    input logic        running_q,
+    input logic        task_issue,
+    input logic        task_overrun,
+    input logic [ 1:0] task_group_q,
+    input logic [20:0] task_start_q,
+    input logic [20:0] written_q,
+    input logic        base_ready_q,
+    input logic        eval_start,
+    input logic        tasks_done_q,
+    input logic        blk_wr_en,
+    input logic        blk_rd_en,
+    input logic        lane_valid
+);
+
+  // Reset closes the event port and quiets every pulse
+  a_reset_closed :
+  assert property (@(posedge clk) !rst_n |-> !sch_k_ready && !chk_done && !chk_overrun &&
+                   !chk_met_valid)
+  else $error("mrm_chk %m: output active in reset");
+
+  // Event handshake
+  a_ready_only_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_k_ready |-> running_q)
+  else $error("mrm_chk %m: event taken outside a job");
+
+  a_event_held :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_end)
+                   sch_k_valid && !sch_k_ready |=> sch_k_valid && $stable(
+      sch_k_event
+  ))
+  else $error("mrm_chk %m: event dropped or changed while waiting");
+
+  // Metrics port answers a fixed number of cycles later
+  a_met_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_met_req |-> ##MET_LATENCY chk_met_valid)
+  else $error("mrm_chk %m: metrics request not answered");
+
+  a_met_no_spurious :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_met_valid |-> $past(
+      dma_met_req, MET_LATENCY
+  ))
+  else $error("mrm_chk %m: metrics answer without request");
+
+  a_met_index_known :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_met_req |-> !$isunknown(dma_met_idx))
+  else $error("mrm_chk %m: unknown metrics index");
+
+  // Pulses last one cycle
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_done |=> !chk_done)
+  else $error("mrm_chk %m: done held");
+
+  a_overrun_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_overrun |=> !chk_overrun)
+  else $error("mrm_chk %m: overrun held");
+
+  a_done_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_done |-> running_q && seq_arm)
+  else $error("mrm_chk %m: done outside a job");
+
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {sch_k_ready, chk_done, chk_overrun, chk_met_valid}
+  ))
+  else $error("mrm_chk %m: unknown control output");
+
+  a_reason_known :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_done |-> !$isunknown(chk_reason))
+  else $error("mrm_chk %m: unknown reason at done");
+
+  // Tasks
+  a_task_placed :
+  assert property (@(posedge clk) disable iff (!rst_n) task_issue |-> base_ready_q)
+  else $error("mrm_chk %m: task issued before the base is known");
+
+  a_task_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   task_issue && !task_overrun |->
+                   (written_q >= task_start_q + 21'd16) &&
+                   (written_q - task_start_q <= 21'(WINDOW_SAMPLES)))
+  else $error("mrm_chk %m: task reads outside the window");
+
+  a_group_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   task_issue && task_group_q != 2'd3 |=> task_group_q == $past(
+      task_group_q
+  ) + 2'd1)
+  else $error("mrm_chk %m: lag groups out of order");
+
+  // Evaluation
+  a_eval_after_tasks :
+  assert property (@(posedge clk) disable iff (!rst_n) eval_start |-> tasks_done_q)
+  else $error("mrm_chk %m: evaluation before the last task landed");
+
+  a_no_block_write_in_eval :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_rd_en |-> !blk_wr_en && !lane_valid)
+  else $error("mrm_chk %m: block RAM written during evaluation");
+
+endmodule

@@ -1,0 +1,77 @@
+#!/usr/bin/env python3
+"""Build the checker testbench if needed, write one test's vectors and run it."""
+
+import fcntl
+import os
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+BUILD = ROOT / "build" / "chk"
+HERE = Path(__file__).resolve().parent
+
+
+def sources():
+    files = [line.strip() for line in (ROOT / "rtl/chk/mrm_chk.f").read_text().splitlines()
+             if line.strip() and not line.startswith("+")]
+    files += ["rtl/common/mrm_ram_1r1w.v", "rtl/common/mrm_ram_sp.v"]
+    files += ["rtl/common/macros_sim/" + name for name in
+              ("mrm_sim_regfile.v", "mrm_sim_sram.v", "fakeregfile_128x64.v",
+               "fakeregfile_64x64.v", "fakeregfile_32x46.v", "fakeram7_64x256.v",
+               "fakeram7_256x256.v", "fakeram7_128x64.v", "fakeram7_256x32.v",
+               "fakeram7_256x34.v", "fakeram7_2048x39.v", "fakeram7_64x21.v",
+               "fakeram7_64x25.v", "fakeram7_64x28.v")]
+    files += ["dv/checkers/mrm_chk_checker.sv", "dv/checkers/mrm_chk_bind.sv",
+              "dv/units/chk/tb_chk.sv"]
+    return files
+
+
+def build(delay_en):
+    obj = BUILD / ("obj_delay%d" % delay_en)
+    binary = obj / "Vtb_chk"
+    files = sources()
+    newest = max(os.path.getmtime(ROOT / f) for f in files)
+    BUILD.mkdir(parents=True, exist_ok=True)
+    # Tests of one build may start together, so only one of them compiles
+    with open(BUILD / ("build_delay%d.lock" % delay_en), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if binary.exists() and os.path.getmtime(binary) > newest:
+            return binary
+        compile_testbench(delay_en, obj, files)
+    return binary
+
+
+def compile_testbench(delay_en, obj, files):
+    print("building testbench with DELAY_EN=%d" % delay_en, flush=True)
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-j", "2", "-Wno-fatal",
+           "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
+           "-Irtl/include", "--top-module", "tb_chk", "-GDELAY_EN=%d" % delay_en,
+           "--Mdir", str(obj), "-o", "Vtb_chk", "-CFLAGS", "-O1"] + files
+    subprocess.run(cmd, cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
+
+
+def main():
+    test = sys.argv[1]
+    seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
+    delay_en = 0 if test == "verify" else 1
+    run_dir = BUILD / ("%s_%d" % (test, seed))
+    run_dir.mkdir(parents=True, exist_ok=True)
+    vectors = run_dir / "vectors.txt"
+    print("writing vectors for %s, seed %d" % (test, seed), flush=True)
+    subprocess.run([sys.executable, str(HERE / "chk_vectors.py"), test, str(seed), str(vectors)],
+                   check=True)
+    binary = build(delay_en)
+    print("running %s" % test, flush=True)
+    result = subprocess.run([str(binary), "+vectors=%s" % vectors, "+verilator+seed+%d" % seed,
+                             "+verilator+rand+reset+2"], cwd=run_dir, text=True,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, timeout=300)
+    print(result.stdout, end="")
+    log = result.stdout.splitlines()
+    passed = result.returncode == 0 and "TEST PASSED" in log and not any(
+        "TEST FAILED" in line or "%Error" in line or "Assertion failed" in line for line in log)
+    sys.exit(0 if passed else 1)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,424 @@
+// Checker unit testbench
+
+module tb_chk;
+
+  parameter int DELAY_EN = 1;
+
+  localparam int MET_LATENCY = 2;
+  localparam int MAX_PAIRS = 40000;
+  localparam int MAX_EVENTS = 5000;
+
+  logic          clk;
+  logic          rst_n;
+  logic [1023:0] seq_desc;
+  logic          seq_arm;
+  logic          seq_end;
+  logic          mf_valid;
+  logic          mf_sof;
+  logic [  19:0] mf_idx;
+  logic [  11:0] mf_i0;
+  logic [  11:0] mf_q0;
+  logic [  11:0] mf_i1;
+  logic [  11:0] mf_q1;
+  logic          sch_k_valid;
+  logic          sch_k_ready;
+  logic [  51:0] sch_k_event;
+  logic          fp_place_valid;
+  logic          fp_place_found;
+  logic [  10:0] fp_place_lag;
+  logic          fp_done;
+  logic          fp_no_path;
+  logic [  10:0] fp_lag;
+  logic          chk_done;
+  logic          chk_overrun;
+  logic [   5:0] chk_reason;
+  logic [  10:0] chk_base;
+  logic [  15:0] chk_n;
+  logic [  31:0] chk_e_fp;
+  logic [  31:0] chk_early;
+  logic [   6:0] chk_agree;
+  logic [   6:0] chk_disp;
+  logic [  15:0] chk_cnt;
+  logic [  25:0] chk_t_i;
+  logic [  25:0] chk_t_q;
+  logic          dma_met_req;
+  logic [   6:0] dma_met_idx;
+  logic          chk_met_valid;
+  logic [  63:0] chk_met_data;
+
+  mrm_chk #(
+      .DELAY_EN(DELAY_EN)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .seq_desc      (seq_desc),
+      .seq_arm       (seq_arm),
+      .seq_end       (seq_end),
+      .mf_valid      (mf_valid),
+      .mf_sof        (mf_sof),
+      .mf_idx        (mf_idx),
+      .mf_i0         (mf_i0),
+      .mf_q0         (mf_q0),
+      .mf_i1         (mf_i1),
+      .mf_q1         (mf_q1),
+      .sch_k_valid   (sch_k_valid),
+      .sch_k_ready   (sch_k_ready),
+      .sch_k_event   (sch_k_event),
+      .fp_place_valid(fp_place_valid),
+      .fp_place_found(fp_place_found),
+      .fp_place_lag  (fp_place_lag),
+      .fp_done       (fp_done),
+      .fp_no_path    (fp_no_path),
+      .fp_lag        (fp_lag),
+      .chk_done      (chk_done),
+      .chk_overrun   (chk_overrun),
+      .chk_reason    (chk_reason),
+      .chk_base      (chk_base),
+      .chk_n         (chk_n),
+      .chk_e_fp      (chk_e_fp),
+      .chk_early     (chk_early),
+      .chk_agree     (chk_agree),
+      .chk_disp      (chk_disp),
+      .chk_cnt       (chk_cnt),
+      .chk_t_i       (chk_t_i),
+      .chk_t_q       (chk_t_q),
+      .dma_met_req   (dma_met_req),
+      .dma_met_idx   (dma_met_idx),
+      .chk_met_valid (chk_met_valid),
+      .chk_met_data  (chk_met_data)
+  );
+
+  // Job vectors
+  int unsigned        head         [        12];
+  logic        [31:0] desc_words   [        32];
+  int                 pairs;
+  int                 event_count;
+  logic        [11:0] pair_data    [ MAX_PAIRS] [4];
+  logic        [51:0] events       [MAX_EVENTS];
+  logic        [31:0] expect_fields[        10];
+  logic        [63:0] expect_beats [       128];
+
+  int                 errors;
+  int                 checks;
+  int                 cycle;
+  int                 fd;
+
+  initial clk = 1'b0;
+  always #2 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Count accepted events
+  int events_taken;
+  always @(posedge clk) begin
+    if (sch_k_valid && sch_k_ready) events_taken <= events_taken + 1;
+  end
+
+  // Check metrics answers against their requests
+  logic [MET_LATENCY-1:0] req_pipe;
+  logic [            6:0] idx_pipe [MET_LATENCY];
+  int                     answers;
+
+  always @(posedge clk) begin
+    req_pipe    <= {req_pipe[MET_LATENCY-2:0], dma_met_req && rst_n};
+    idx_pipe[0] <= dma_met_idx;
+    idx_pipe[1] <= idx_pipe[0];
+    if (rst_n && (req_pipe[MET_LATENCY-1] !== chk_met_valid)) begin
+      $display("TEST FAILED: metrics answer at cycle %0d, valid %b, expected %b", cycle,
+               chk_met_valid, req_pipe[MET_LATENCY-1]);
+      errors++;
+    end
+    if (rst_n && req_pipe[MET_LATENCY-1]) begin
+      checks++;
+      answers <= answers + 1;
+      if (chk_met_data !== expect_beats[idx_pipe[MET_LATENCY-1]]) begin
+        $display("TEST FAILED: metrics beat %0d is %h, expected %h", idx_pipe[MET_LATENCY-1],
+                 chk_met_data, expect_beats[idx_pipe[MET_LATENCY-1]]);
+        errors++;
+      end
+    end
+  end
+
+  // Track the window lead at each task
+  int max_lead;
+  always @(posedge clk) begin
+    if (dut.task_issue && int'(dut.written_q - dut.task_start_q) > max_lead)
+      max_lead <= int'(dut.written_q - dut.task_start_q);
+  end
+
+  // Record done and overrun pulses
+  int done_cycle;
+  int done_pulses;
+  int overrun_pulses;
+  int eval_start_cycle;
+  always @(posedge clk) begin
+    if (chk_done) begin
+      done_pulses <= done_pulses + 1;
+      done_cycle  <= cycle;
+    end
+    if (chk_overrun) overrun_pulses <= overrun_pulses + 1;
+    if (dut.eval_start) eval_start_cycle <= cycle;
+  end
+
+  task automatic read_job();
+    int code;
+    foreach (head[k]) code = $fscanf(fd, "%h", head[k]);
+    foreach (desc_words[k]) code = $fscanf(fd, "%h", desc_words[k]);
+    code = $fscanf(fd, "%h %h", pairs, event_count);
+    if (pairs > MAX_PAIRS || event_count > MAX_EVENTS) $fatal(1, "vector file too large");
+    for (int k = 0; k < pairs; k++) begin
+      code = $fscanf(fd, "%h %h %h %h", pair_data[k][0], pair_data[k][1], pair_data[k][2],
+                     pair_data[k][3]);
+    end
+    for (int k = 0; k < event_count; k++) code = $fscanf(fd, "%h", events[k]);
+    foreach (expect_fields[k]) code = $fscanf(fd, "%h", expect_fields[k]);
+    foreach (expect_beats[k]) code = $fscanf(fd, "%h", expect_beats[k]);
+    if (code != 1) $fatal(1, "vector file ended early");
+  endtask
+
+  task automatic compare(string name, logic [31:0] got, logic [31:0] want);
+    checks++;
+    if (got !== want) begin
+      $display("TEST FAILED: %s is %h, expected %h", name, got, want);
+      errors++;
+    end
+  endtask
+
+  task automatic compare_results();
+    compare("chk_base", 32'(chk_base), expect_fields[0]);
+    compare("chk_n", 32'(chk_n), expect_fields[1]);
+    compare("chk_reason", 32'(chk_reason), expect_fields[2]);
+    compare("chk_e_fp", chk_e_fp, expect_fields[3]);
+    compare("chk_early", chk_early, expect_fields[4]);
+    compare("chk_agree", 32'(chk_agree), expect_fields[5]);
+    compare("chk_disp", 32'(chk_disp), expect_fields[6]);
+    compare("chk_cnt", 32'(chk_cnt), expect_fields[7]);
+    compare("chk_t_i", 32'(chk_t_i), expect_fields[8]);
+    compare("chk_t_q", 32'(chk_t_q), expect_fields[9]);
+  endtask
+
+  // Drive one job, cycle by cycle on the falling edge
+  task automatic run_job(int job);
+    int unsigned abort_at = head[0];
+    bit expect_overrun = head[1][0];
+    int hold = head[2];
+    int sof_delay = head[3];
+    int place_at = head[4];
+    int done_at = head[7];
+    int last_sample = head[10];
+    bit by_reset = head[11][0];
+    bit place_mode = desc_words[0][7];
+    int sof_cycle;
+    int start;
+    int pair;
+    int limit;
+    int fp_done_cycle;
+    bit ended;
+    bit offering;
+    bit end_first;
+
+    for (int k = 0; k < 32; k++) seq_desc[32*k+:32] = desc_words[k];
+    events_taken   = 0;
+    max_lead       = 0;
+    done_pulses    = 0;
+    overrun_pulses = 0;
+    @(negedge clk);
+    seq_arm       = 1'b1;
+    start         = cycle;
+    sof_cycle     = start + sof_delay;
+    pair          = 0;
+    offering      = 1'b0;
+    ended         = 1'b0;
+    fp_done_cycle = 0;
+    limit         = sof_cycle + pairs + 2 * 640 + 3000;
+
+    while (!ended) begin
+      @(negedge clk);
+
+      // Samples
+      if (cycle >= sof_cycle && pair < pairs) begin
+        mf_valid = 1'b1;
+        mf_sof   = (pair == 0);
+        mf_idx   = 20'(2 * pair);
+        mf_i0    = pair_data[pair][0];
+        mf_q0    = pair_data[pair][1];
+        mf_i1    = pair_data[pair][2];
+        mf_q1    = pair_data[pair][3];
+        pair++;
+      end else begin
+        mf_valid = 1'b0;
+        mf_sof   = 1'b0;
+        mf_i0    = 12'($urandom);
+        mf_q0    = 12'($urandom);
+        mf_i1    = 12'($urandom);
+        mf_q1    = 12'($urandom);
+      end
+
+      // Events, held while offered and not taken
+      if (sch_k_valid && events_taken < event_count && sch_k_event == events[events_taken]) begin
+        offering = 1'b1;
+      end else begin
+        offering = (events_taken < event_count) && (hold == 0 || cycle - sof_cycle >= hold) &&
+            ($urandom_range(0, 7) != 0);
+      end
+      sch_k_valid    = offering;
+      sch_k_event    = offering ? events[events_taken] : 52'($urandom);
+
+      // First-path strobes
+      fp_place_valid = DELAY_EN != 0 && place_mode && (cycle == sof_cycle + place_at);
+      fp_place_found = head[5][0];
+      fp_place_lag   = 11'(head[6]);
+      fp_done        = DELAY_EN != 0 && (cycle == sof_cycle + done_at);
+      fp_no_path     = head[8][0];
+      fp_lag         = 11'(head[9]);
+      if (fp_done) fp_done_cycle = cycle + 1;
+
+      // End of the job
+      seq_end = 1'b0;
+      if (abort_at != 32'hFFFF_FFFF && cycle == sof_cycle + int'(abort_at)) begin
+        if (by_reset) rst_n = 1'b0;
+        else seq_end = 1'b1;
+        seq_arm = 1'b0;
+        ended   = 1'b1;
+        $display("job %0d: job ended at cycle %0d after the first pair, evaluation started %b",
+                 job, abort_at, dut.eval_started_q);
+      end else if (expect_overrun && overrun_pulses > 0) begin
+        seq_end = 1'b1;
+        seq_arm = 1'b0;
+        ended   = 1'b1;
+        $display("job %0d: overrun flagged, ending the job", job);
+      end else if (done_pulses > 0) begin
+        ended = 1'b1;
+      end else if (cycle > limit) begin
+        $display("TEST FAILED: job %0d timed out", job);
+        errors++;
+        seq_end = 1'b1;
+        seq_arm = 1'b0;
+        ended   = 1'b1;
+      end
+    end
+
+    sch_k_valid    = 1'b0;
+    mf_valid       = 1'b0;
+    fp_done        = 1'b0;
+    fp_place_valid = 1'b0;
+
+    if (abort_at != 32'hFFFF_FFFF) begin
+      // Nothing may finish after the job is ended
+      @(negedge clk);
+      seq_end = 1'b0;
+      if (by_reset) begin
+        repeat (2) @(negedge clk);
+        rst_n = 1'b1;
+        $display("job %0d: reset released, next job arms in the first cycle", job);
+      end else begin
+        // Arm the next job while the ended job's samples are still in the delay line
+        repeat ($urandom_range(2, 10)) @(negedge clk);
+      end
+      checks++;
+      if (done_pulses != 0 || overrun_pulses != 0) begin
+        $display("TEST FAILED: job %0d finished after seq_end", job);
+        errors++;
+      end
+    end else if (expect_overrun) begin
+      @(negedge clk);
+      seq_end = 1'b0;
+      checks++;
+      if (overrun_pulses != 1 || done_pulses != 0) begin
+        $display("TEST FAILED: job %0d overrun %0d done %0d", job, overrun_pulses, done_pulses);
+        errors++;
+      end
+      repeat (700) @(negedge clk);
+    end else begin
+      if (errors == 0) begin
+        $display(
+            "job %0d: done %0d cycles after fp_done, %0d after the last checked sample, evaluation %0d cycles",
+            job, DELAY_EN != 0 ? done_cycle - fp_done_cycle : 0,
+            done_cycle - (sof_cycle + last_sample / 2), done_cycle - eval_start_cycle);
+      end
+      compare_results();
+
+      // End the job before or after the metrics read, which must work both ways
+      end_first = $urandom_range(0, 1) != 0;
+      if (end_first) begin
+        seq_end = 1'b1;
+        seq_arm = 1'b0;
+        @(negedge clk);
+        seq_end = 1'b0;
+      end
+
+      // Read the metrics block with random gaps
+      for (int beat = 0; beat < 128; beat++) begin
+        dma_met_req = 1'b1;
+        dma_met_idx = 7'($urandom_range(0, 1) != 0 ? beat : 127 - beat);
+        @(negedge clk);
+        dma_met_req = 1'b0;
+        dma_met_idx = 7'($urandom);
+        repeat ($urandom_range(0, 2)) @(negedge clk);
+      end
+      repeat (4) @(negedge clk);
+
+      // Results hold until the next job
+      compare_results();
+      checks++;
+      if (done_pulses != 1) begin
+        $display("TEST FAILED: job %0d gave %0d done pulses", job, done_pulses);
+        errors++;
+      end
+      if (!end_first) begin
+        seq_end = 1'b1;
+        seq_arm = 1'b0;
+        @(negedge clk);
+        seq_end = 1'b0;
+      end
+    end
+    seq_arm = 1'b0;
+    if (!by_reset) repeat ($urandom_range(1, 20)) @(negedge clk);
+    $display("job %0d: checked, largest window lead %0d samples, %0d errors so far", job, max_lead,
+             errors);
+  endtask
+
+  initial begin
+    string path;
+    int jobs;
+    int code;
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    rst_n = 1'b1;
+    seq_desc = '0;
+    seq_arm = 1'b0;
+    seq_end = 1'b0;
+    mf_valid = 1'b0;
+    mf_sof = 1'b0;
+    mf_idx = '0;
+    sch_k_valid = 1'b0;
+    sch_k_event = '0;
+    fp_place_valid = 1'b0;
+    fp_place_found = 1'b0;
+    fp_place_lag = '0;
+    fp_done = 1'b0;
+    fp_no_path = 1'b0;
+    fp_lag = '0;
+    dma_met_req = 1'b0;
+    dma_met_idx = '0;
+    if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors= given");
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    code = $fscanf(fd, "%h", jobs);
+    $display("running %0d jobs from %s", jobs, path);
+    #1 rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    for (int job = 0; job < jobs; job++) begin
+      read_job();
+      run_job(job);
+    end
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,590 @@
+// Marmande-UWB checker
+
+module mrm_chk #(
+    parameter integer DELAY_EN    = 1,
+    parameter integer WINDOW_ROWS = 16
+) (
+    input  wire          clk,
+    input  wire          rst_n,
+    // Job
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the checker fields of the descriptor are used
+    input  wire [1023:0] seq_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire          seq_arm,
+    input  wire          seq_end,
+    // Filtered samples
+    input  wire          mf_valid,
+    input  wire          mf_sof,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The inline build rebuilds the index after the delay line
+    input  wire [  19:0] mf_idx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [  11:0] mf_i0,
+    input  wire [  11:0] mf_q0,
+    input  wire [  11:0] mf_i1,
+    input  wire [  11:0] mf_q1,
+    // Pulse events
+    input  wire          sch_k_valid,
+    output wire          sch_k_ready,
+    input  wire [  51:0] sch_k_event,
+    // First path
+    input  wire          fp_place_valid,
+    input  wire          fp_place_found,
+    input  wire [  10:0] fp_place_lag,
+    input  wire          fp_done,
+    input  wire          fp_no_path,
+    input  wire [  10:0] fp_lag,
+    // Results
+    output wire          chk_done,
+    output reg           chk_overrun,
+    output wire [   5:0] chk_reason,
+    output wire [  10:0] chk_base,
+    output wire [  15:0] chk_n,
+    output wire [  31:0] chk_e_fp,
+    output wire [  31:0] chk_early,
+    output wire [   6:0] chk_agree,
+    output wire [   6:0] chk_disp,
+    output wire [  15:0] chk_cnt,
+    output wire [  25:0] chk_t_i,
+    output wire [  25:0] chk_t_q,
+    // Metrics read port
+    input  wire          dma_met_req,
+    input  wire [   6:0] dma_met_idx,
+    output reg           chk_met_valid,
+    output reg  [  63:0] chk_met_data
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mrm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer LANES = MRM_CHK_LANES;
+  localparam integer LAGS = MRM_CHK_LAGS;
+  localparam integer GROUPS = LAGS / LANES;
+  localparam integer GROUP_W = $clog2(GROUPS);
+  localparam integer OFFSET_W = $clog2(LAGS);
+  localparam integer BLOCK_ID_W = MRM_EV_BLOCK_W;
+  localparam integer BLK_ADDR_W = BLOCK_ID_W + GROUP_W;
+  localparam integer BLK_WORD_W = LANES * 2 * MRM_BLK_W;
+  localparam integer SAMPLE_W = 2 * MRM_MF_W;
+  localparam integer WINDOW_SAMPLES = LANES * WINDOW_ROWS;
+  localparam integer WINDOW_INDEX_W = $clog2(WINDOW_SAMPLES);
+  localparam integer COUNT_W = MRM_IDX_W + 1;
+  localparam integer TAG_W = GROUP_W + 5 + BLOCK_ID_W;
+  localparam integer TALLY_W = MRM_D_PHA_MIN_W;
+  localparam integer BYTE_W = 8;
+  localparam integer DELAY_CYCLES = MRM_DELAY_SAMPLES / 2;
+  localparam integer SPAN_W = MRM_D_PRE_OFFSET_W;
+  localparam [COUNT_W-1:0] LANE_STEP = LANES[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] OVERRUN_LIMIT = WINDOW_SAMPLES[COUNT_W-1:0] - LANE_STEP;
+  localparam [GROUP_W-1:0] LAST_GROUP = {GROUP_W{1'b1}};
+  localparam [MRM_LAG_W-1:0] LAG_SPAN = LAGS[MRM_LAG_W-1:0];
+
+  // Descriptor fields
+  wire                    place;
+  wire [   MRM_LAG_W-1:0] window;
+  wire [   MRM_LAG_W-1:0] place_lag;
+  wire [      SPAN_W-1:0] pre_offset;
+  wire [      SPAN_W-1:0] early_span;
+  wire [    MRM_PE_W-1:0] ovr_thr;
+  wire [   MRM_SEQ_W-1:0] ovr_max;
+  wire [      BYTE_W-1:0] coh_thr;
+  wire [             1:0] pha_tol;
+  wire [     TALLY_W-1:0] pha_min;
+  wire [MRM_ENERGY_W-1:0] e_floor;
+  wire [      BYTE_W-1:0] disp_hi;
+  wire [      BYTE_W-1:0] disp_lo;
+  wire [     TALLY_W-1:0] disp_max;
+  wire [      BYTE_W-1:0] early_thr;
+
+  assign place      = seq_desc[MRM_D_PLACE_LSB];
+  assign window     = seq_desc[MRM_D_WINDOW_LSB+:MRM_LAG_W];
+  assign place_lag  = seq_desc[MRM_D_PLACE_LAG_LSB+:MRM_LAG_W];
+  assign pre_offset = seq_desc[MRM_D_PRE_OFFSET_LSB+:SPAN_W];
+  assign early_span = seq_desc[MRM_D_EARLY_SPAN_LSB+:SPAN_W];
+  assign ovr_thr    = seq_desc[MRM_D_OVR_THR_LSB+:MRM_PE_W];
+  assign ovr_max    = seq_desc[MRM_D_OVR_MAX_LSB+:MRM_SEQ_W];
+  assign coh_thr    = seq_desc[MRM_D_COH_THR_LSB+:MRM_D_COH_THR_W];
+  assign pha_tol    = seq_desc[MRM_D_PHA_TOL_LSB+:MRM_D_PHA_TOL_W];
+  assign pha_min    = seq_desc[MRM_D_PHA_MIN_LSB+:MRM_D_PHA_MIN_W];
+  assign e_floor    = seq_desc[MRM_D_E_FLOOR_LSB+:MRM_ENERGY_W];
+  assign disp_hi    = seq_desc[MRM_D_DISP_HI_LSB+:BYTE_W];
+  assign disp_lo    = seq_desc[MRM_D_DISP_LO_LSB+:BYTE_W];
+  assign disp_max   = seq_desc[MRM_D_DISP_MAX_LSB+:MRM_D_DISP_MAX_W];
+  assign early_thr  = seq_desc[MRM_D_EARLY_THR_LSB+:BYTE_W];
+
+  // Job state
+  reg  running_q;
+  wire job_start;
+
+  assign job_start = !running_q && seq_arm && !seq_end;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else if (seq_end) begin
+      running_q <= 1'b0;
+    end else if (job_start) begin
+      running_q <= 1'b1;
+    end
+  end
+
+  // Delay the sample stream
+  wire                  stream_valid;
+  wire                  stream_sof;
+  wire [ MRM_IDX_W-1:0] stream_index;
+  wire [2*SAMPLE_W-1:0] stream_data;
+
+  generate
+    if (DELAY_EN != 0) begin : g_delay
+      wire                 delayed_valid;
+      wire [ 2*SAMPLE_W:0] delayed_word;
+      reg  [MRM_IDX_W-1:0] next_index_q;
+
+      mrm_chk_delay #(
+          .WIDTH (2 * SAMPLE_W + 1),
+          .CYCLES(DELAY_CYCLES)
+      ) delay (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .flush    (seq_end),
+          .in_valid (mf_valid),
+          .in_data  ({mf_sof, mf_q1, mf_i1, mf_q0, mf_i0}),
+          .out_valid(delayed_valid),
+          .out_data (delayed_word)
+      );
+
+      // Rebuild the index, which counts up from the frame's first pair
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          next_index_q <= {MRM_IDX_W{1'b0}};
+        end else if (delayed_valid) begin
+          next_index_q <= stream_index + {{(MRM_IDX_W - 2) {1'b0}}, 2'd2};
+        end
+      end
+
+      assign stream_valid = delayed_valid;
+      assign stream_sof   = delayed_word[2*SAMPLE_W];
+      assign stream_data  = delayed_word[2*SAMPLE_W-1:0];
+      assign stream_index = stream_sof ? {MRM_IDX_W{1'b0}} : next_index_q;
+    end else begin : g_direct
+      assign stream_valid = mf_valid;
+      assign stream_sof   = mf_sof;
+      assign stream_data  = {mf_q1, mf_i1, mf_q0, mf_i0};
+      assign stream_index = mf_idx;
+    end
+  endgenerate
+
+  // Fill the sample window from the frame's first pair
+  reg                halted_q;
+  reg                got_sof_q;
+  reg  [COUNT_W-1:0] written_q;
+  wire               window_write;
+
+  assign window_write = running_q && !halted_q && stream_valid && (stream_sof || got_sof_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      got_sof_q <= 1'b0;
+      written_q <= {COUNT_W{1'b0}};
+    end else if (job_start) begin
+      got_sof_q <= 1'b0;
+      written_q <= {COUNT_W{1'b0}};
+    end else if (window_write) begin
+      got_sof_q <= 1'b1;
+      written_q <= {1'b0, stream_index} + {{(COUNT_W - 2) {1'b0}}, 2'd2};
+    end
+  end
+
+  // Place the checked lags
+  reg  [MRM_LAG_W-1:0] base_q;
+  reg                  base_valid_q;
+  reg                  base_ready_q;
+  reg  [  COUNT_W-1:0] base_need_q;
+  wire [  MRM_LAG_W:0] place_diff;
+  wire [MRM_LAG_W-1:0] base_limit;
+  wire [MRM_LAG_W-1:0] placed_base;
+
+  assign place_diff = {1'b0, fp_place_lag} - {{(MRM_LAG_W + 1 - SPAN_W) {1'b0}}, pre_offset};
+  assign base_limit = window - LAG_SPAN;
+  assign placed_base = !fp_place_found ? {MRM_LAG_W{1'b0}} :
+      place_diff[MRM_LAG_W] ? {MRM_LAG_W{1'b0}} :
+      (place_diff[MRM_LAG_W-1:0] > base_limit) ? base_limit : place_diff[MRM_LAG_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_q       <= {MRM_LAG_W{1'b0}};
+      base_valid_q <= 1'b0;
+      base_ready_q <= 1'b0;
+      base_need_q  <= {COUNT_W{1'b0}};
+    end else if (job_start) begin
+      base_q <= place ? {MRM_LAG_W{1'b0}} : place_lag - {{(MRM_LAG_W - SPAN_W) {1'b0}}, pre_offset};
+      base_valid_q <= !place;
+      base_ready_q <= 1'b0;
+    end else begin
+      if (running_q && !base_valid_q && fp_place_valid) begin
+        base_q       <= placed_base;
+        base_valid_q <= 1'b1;
+      end
+      base_ready_q <= base_valid_q;
+      base_need_q  <= {{(COUNT_W - MRM_LAG_W) {1'b0}}, base_q} + LANE_STEP;
+    end
+  end
+
+  // Take pulse events
+  reg                   event_valid_q;
+  reg  [  MRM_EV_W-1:0] event_q;
+  wire                  event_checked;
+  wire                  event_load;
+  wire                  event_drop;
+  wire                  event_take;
+  wire [ MRM_IDX_W-1:0] event_position;
+
+  reg                   task_valid_q;
+  reg  [   GROUP_W-1:0] task_group_q;
+  reg  [   COUNT_W-1:0] task_start_q;
+  reg  [   COUNT_W-1:0] task_need_q;
+  reg                   task_neg_q;
+  reg                   task_first_q;
+  reg                   task_block_start_q;
+  reg                   task_block_last_q;
+  reg  [BLOCK_ID_W-1:0] task_block_id_q;
+  reg                   task_last_q;
+  reg                   previous_block_last_q;
+  reg                   last_issued_q;
+  reg  [ MRM_SEQ_W-1:0] checked_q;
+  wire                  task_issue;
+  wire                  task_issue_last;
+  wire                  task_overrun;
+  wire [   COUNT_W-1:0] task_lead;
+
+  assign event_checked = event_q[MRM_EV_CHECKED_LSB];
+  assign event_position = event_q[MRM_EV_POS_LSB+:MRM_IDX_W];
+  assign task_issue = running_q && !halted_q && task_valid_q && (written_q >= task_need_q);
+  assign task_issue_last = task_issue && (task_group_q == LAST_GROUP);
+  assign task_lead = written_q - task_need_q;
+  assign task_overrun = task_issue && (task_lead > OVERRUN_LIMIT);
+  assign event_load = event_valid_q && event_checked && base_ready_q && !last_issued_q &&
+      (!task_valid_q || task_issue_last);
+  assign event_drop = event_valid_q && !event_checked;
+  assign event_take = event_load || event_drop;
+  assign sch_k_ready = running_q && !halted_q && (!event_valid_q || event_take);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_valid_q <= 1'b0;
+    end else if (job_start || seq_end) begin
+      event_valid_q <= 1'b0;
+    end else if (sch_k_ready) begin
+      event_valid_q <= sch_k_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sch_k_ready && sch_k_valid) begin
+      event_q <= sch_k_event;
+    end
+  end
+
+  // Issue one 16-lag task per cycle once its last sample is in
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      task_valid_q          <= 1'b0;
+      task_group_q          <= {GROUP_W{1'b0}};
+      task_start_q          <= {COUNT_W{1'b0}};
+      task_need_q           <= {COUNT_W{1'b0}};
+      task_neg_q            <= 1'b0;
+      task_first_q          <= 1'b0;
+      task_block_start_q    <= 1'b0;
+      task_block_last_q     <= 1'b0;
+      task_block_id_q       <= {BLOCK_ID_W{1'b0}};
+      task_last_q           <= 1'b0;
+      previous_block_last_q <= 1'b0;
+      last_issued_q         <= 1'b0;
+      checked_q             <= {MRM_SEQ_W{1'b0}};
+    end else if (job_start || seq_end) begin
+      task_valid_q          <= 1'b0;
+      previous_block_last_q <= 1'b0;
+      last_issued_q         <= 1'b0;
+      if (job_start) begin
+        checked_q <= {MRM_SEQ_W{1'b0}};
+      end
+    end else begin
+      if (event_load) begin
+        task_valid_q          <= 1'b1;
+        task_group_q          <= {GROUP_W{1'b0}};
+        task_start_q          <= {1'b0, event_position} + {{(COUNT_W - MRM_LAG_W) {1'b0}}, base_q};
+        task_need_q           <= {1'b0, event_position} + base_need_q;
+        task_neg_q            <= event_q[MRM_EV_NEG_LSB];
+        task_first_q          <= event_q[MRM_EV_CHK_FIRST_LSB];
+        task_block_start_q    <= event_q[MRM_EV_CHK_FIRST_LSB] || previous_block_last_q;
+        task_block_last_q     <= event_q[MRM_EV_BLOCK_LAST_LSB];
+        task_block_id_q       <= event_q[MRM_EV_BLOCK_LSB+:BLOCK_ID_W];
+        task_last_q           <= event_q[MRM_EV_LAST_LSB];
+        previous_block_last_q <= event_q[MRM_EV_BLOCK_LAST_LSB];
+        checked_q             <= checked_q + 1'b1;
+      end else if (task_issue_last) begin
+        task_valid_q <= 1'b0;
+      end else if (task_issue) begin
+        task_group_q <= task_group_q + 1'b1;
+        task_start_q <= task_start_q + LANE_STEP;
+        task_need_q  <= task_need_q + LANE_STEP;
+      end
+      if (task_issue_last && task_last_q) begin
+        last_issued_q <= 1'b1;
+      end
+    end
+  end
+
+  // Flag a window overrun or a late event and stop
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halted_q    <= 1'b0;
+      chk_overrun <= 1'b0;
+    end else if (job_start) begin
+      halted_q    <= 1'b0;
+      chk_overrun <= 1'b0;
+    end else begin
+      chk_overrun <= task_overrun;
+      if (task_overrun) begin
+        halted_q <= 1'b1;
+      end
+    end
+  end
+
+  // Sample window
+  wire                      lane_valid;
+  wire [         TAG_W-1:0] lane_tag;
+  wire [LANES*SAMPLE_W-1:0] lane_data;
+
+  mrm_chk_window #(
+      .LANES    (LANES),
+      .ROWS     (WINDOW_ROWS),
+      .SAMPLE_W (SAMPLE_W),
+      .TAG_WIDTH(TAG_W)
+  ) sample_window (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_valid(window_write),
+      .wr_index(stream_index[WINDOW_INDEX_W-1:1]),
+      .wr_data(stream_data),
+      .rd_valid(task_issue && !task_overrun),
+      .rd_start(task_start_q[WINDOW_INDEX_W-1:0]),
+      .rd_tag({
+        task_group_q,
+        task_neg_q,
+        task_first_q,
+        task_block_start_q,
+        task_block_last_q,
+        task_block_id_q,
+        task_last_q
+      }),
+      .out_valid(lane_valid),
+      .out_tag(lane_tag),
+      .out_data(lane_data)
+  );
+
+  // Lane accumulators
+  wire                    blk_wr_en;
+  wire [  BLK_ADDR_W-1:0] blk_wr_addr;
+  wire [  BLK_WORD_W-1:0] blk_wr_data;
+  wire                    last_done;
+  wire [    OFFSET_W-1:0] met_lag;
+  wire [   MRM_CIR_W-1:0] met_t_i;
+  wire [   MRM_CIR_W-1:0] met_t_q;
+  wire [MRM_ENERGY_W-1:0] met_e;
+  wire [   MRM_SEQ_W-1:0] met_cnt;
+  wire [    OFFSET_W-1:0] eval_lag;
+  wire [   MRM_CIR_W-1:0] eval_t_i;
+  wire [   MRM_CIR_W-1:0] eval_t_q;
+  wire [MRM_ENERGY_W-1:0] eval_e;
+  wire [   MRM_SEQ_W-1:0] eval_cnt;
+
+  mrm_chk_lanes #(
+      .LANES     (LANES),
+      .GROUPS    (GROUPS),
+      .SAMPLE_W  (MRM_MF_W),
+      .SUM_W     (MRM_CIR_W),
+      .BLOCK_W   (MRM_BLK_W),
+      .PE_W      (MRM_PE_W),
+      .ENERGY_W  (MRM_ENERGY_W),
+      .COUNT_W   (MRM_SEQ_W),
+      .BLOCK_ID_W(BLOCK_ID_W)
+  ) lanes (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ovr_thr       (ovr_thr),
+      .in_valid      (lane_valid),
+      .in_group      (lane_tag[TAG_W-1-:GROUP_W]),
+      .in_neg        (lane_tag[BLOCK_ID_W+4]),
+      .in_first      (lane_tag[BLOCK_ID_W+3]),
+      .in_block_start(lane_tag[BLOCK_ID_W+2]),
+      .in_block_last (lane_tag[BLOCK_ID_W+1]),
+      .in_block_id   (lane_tag[1+:BLOCK_ID_W]),
+      .in_last       (lane_tag[0]),
+      .in_data       (lane_data),
+      .blk_wr_en     (blk_wr_en),
+      .blk_wr_addr   (blk_wr_addr),
+      .blk_wr_data   (blk_wr_data),
+      .last_done     (last_done),
+      .met_lag       (met_lag),
+      .met_t_i       (met_t_i),
+      .met_t_q       (met_t_q),
+      .met_e         (met_e),
+      .met_cnt       (met_cnt),
+      .eval_lag      (eval_lag),
+      .eval_t_i      (eval_t_i),
+      .eval_t_q      (eval_t_q),
+      .eval_e        (eval_e),
+      .eval_cnt      (eval_cnt)
+  );
+
+  // Block-sum RAM. Lanes write it only while tasks run and the evaluation
+  // reads it only after the last task, so one port serves both.
+  wire                  blk_rd_en;
+  wire [BLK_ADDR_W-1:0] blk_rd_addr;
+  wire [BLK_WORD_W-1:0] blk_rd_data;
+
+  mrm_ram_sp #(
+      .DEPTH(MRM_BLOCKS * GROUPS),
+      .WIDTH(BLK_WORD_W)
+  ) block_ram (
+      .clk    (clk),
+      .en     (blk_wr_en || blk_rd_en),
+      .wr_en  (blk_wr_en),
+      .addr   (blk_wr_en ? blk_wr_addr : blk_rd_addr),
+      .wr_data(blk_wr_data),
+      .rd_data(blk_rd_data)
+  );
+
+  // Wait for the last task and the first path
+  reg                  tasks_done_q;
+  reg                  fp_seen_q;
+  reg                  fp_no_path_q;
+  reg  [MRM_LAG_W-1:0] fp_lag_q;
+  reg                  eval_started_q;
+  wire                 eval_start;
+  wire                 eval_done;
+  wire                 path_known;
+
+  assign path_known = (DELAY_EN == 0) || fp_seen_q;
+  assign eval_start = running_q && !halted_q && !eval_started_q && tasks_done_q && path_known;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tasks_done_q   <= 1'b0;
+      fp_seen_q      <= 1'b0;
+      fp_no_path_q   <= 1'b0;
+      fp_lag_q       <= {MRM_LAG_W{1'b0}};
+      eval_started_q <= 1'b0;
+    end else if (job_start) begin
+      tasks_done_q   <= 1'b0;
+      fp_seen_q      <= 1'b0;
+      fp_no_path_q   <= 1'b0;
+      eval_started_q <= 1'b0;
+    end else begin
+      if (last_done && last_issued_q) begin
+        tasks_done_q <= 1'b1;
+      end
+      if (running_q && fp_done && !fp_seen_q) begin
+        fp_seen_q    <= 1'b1;
+        fp_no_path_q <= fp_no_path;
+        fp_lag_q     <= fp_lag;
+      end
+      if (eval_start) begin
+        eval_started_q <= 1'b1;
+      end
+    end
+  end
+
+  // Evaluate at the first path
+  wire [TALLY_W-1:0] eval_agree;
+  wire [TALLY_W-1:0] eval_disp;
+
+  mrm_chk_eval #(
+      .LANES   (LANES),
+      .GROUPS  (GROUPS),
+      .BLOCKS  (MRM_BLOCKS),
+      .SUM_W   (MRM_CIR_W),
+      .BLOCK_W (MRM_BLK_W),
+      .ENERGY_W(MRM_ENERGY_W),
+      .COUNT_W (MRM_SEQ_W),
+      .LAG_W   (MRM_LAG_W)
+  ) eval (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (eval_start),
+      .abort      (seq_end),
+      .no_path    ((DELAY_EN != 0) && fp_no_path_q),
+      .first_lag  ((DELAY_EN != 0) ? fp_lag_q : place_lag),
+      .base       (base_q),
+      .checked    (checked_q),
+      .early_span (early_span),
+      .coh_thr    (coh_thr),
+      .e_floor    (e_floor),
+      .pha_tol    (pha_tol),
+      .pha_min    (pha_min),
+      .disp_hi    (disp_hi),
+      .disp_lo    (disp_lo),
+      .disp_max   (disp_max),
+      .early_thr  (early_thr),
+      .ovr_max    (ovr_max),
+      .lag_rd     (eval_lag),
+      .lag_t_i    (eval_t_i),
+      .lag_t_q    (eval_t_q),
+      .lag_e      (eval_e),
+      .lag_cnt    (eval_cnt),
+      .blk_rd_en  (blk_rd_en),
+      .blk_rd_addr(blk_rd_addr),
+      .blk_rd_data(blk_rd_data),
+      .done       (eval_done),
+      .reason     (chk_reason),
+      .e_fp       (chk_e_fp),
+      .early      (chk_early),
+      .agree      (eval_agree),
+      .disp       (eval_disp),
+      .cnt        (chk_cnt),
+      .t_i        (chk_t_i),
+      .t_q        (chk_t_q)
+  );
+
+  assign chk_done  = eval_done && running_q;
+  assign chk_agree = eval_agree;
+  assign chk_disp  = eval_disp;
+  assign chk_base  = base_q;
+  assign chk_n     = checked_q;
+
+  // Answer metrics reads two cycles after the request
+  reg                met_req_q;
+  reg [OFFSET_W-1:0] met_lag_q;
+  reg                met_odd_q;
+
+  assign met_lag = met_lag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      met_req_q     <= 1'b0;
+      chk_met_valid <= 1'b0;
+    end else begin
+      met_req_q     <= dma_met_req;
+      chk_met_valid <= met_req_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    met_lag_q <= dma_met_idx[OFFSET_W:1];
+    met_odd_q <= dma_met_idx[0];
+    if (met_odd_q) begin
+      chk_met_data <= {16'd0, met_cnt, met_e};
+    end else begin
+      chk_met_data <= {
+        {(32 - MRM_CIR_W) {met_t_q[MRM_CIR_W-1]}},
+        met_t_q,
+        {(32 - MRM_CIR_W) {met_t_i[MRM_CIR_W-1]}},
+        met_t_i
+      };
+    end
+  end
+
+endmodule

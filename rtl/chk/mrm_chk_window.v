@@ -1,0 +1,116 @@
+// Checker sample window
+
+module mrm_chk_window #(
+    parameter integer LANES     = 16,
+    parameter integer ROWS      = 16,
+    parameter integer SAMPLE_W  = 24,
+    parameter integer TAG_WIDTH = 13,
+    parameter integer INDEX_W   = $clog2(LANES * ROWS)
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      wr_valid,
+    input  wire [       INDEX_W-1:1] wr_index,
+    input  wire [    2*SAMPLE_W-1:0] wr_data,
+    input  wire                      rd_valid,
+    input  wire [       INDEX_W-1:0] rd_start,
+    input  wire [     TAG_WIDTH-1:0] rd_tag,
+    output reg                       out_valid,
+    output reg  [     TAG_WIDTH-1:0] out_tag,
+    output reg  [LANES*SAMPLE_W-1:0] out_data
+);
+
+  localparam integer BANK_W = $clog2(LANES);
+  localparam integer ROW_W = $clog2(ROWS);
+
+  wire [        BANK_W-2:0] wr_pair;
+  wire [         ROW_W-1:0] wr_row;
+  wire [        BANK_W-1:0] rd_rotate;
+  wire [         ROW_W-1:0] rd_row;
+  wire [LANES*SAMPLE_W-1:0] bank_data;
+  reg                       valid_s1;
+  reg  [     TAG_WIDTH-1:0] tag_s1;
+  reg  [        BANK_W-1:0] rotate_s1;
+
+  assign wr_pair   = wr_index[BANK_W-1:1];
+  assign wr_row    = wr_index[BANK_W+:ROW_W];
+  assign rd_rotate = rd_start[BANK_W-1:0];
+  assign rd_row    = rd_start[BANK_W+:ROW_W];
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < LANES; bank = bank + 1) begin : g_bank
+      localparam [BANK_W-1:0] BANK = bank;
+
+      wire                bank_wr_en;
+      wire [SAMPLE_W-1:0] bank_wr_data;
+      wire [   ROW_W-1:0] bank_rd_row;
+
+      // Write even banks from sample 0 and odd banks from sample 1
+      assign bank_wr_en   = wr_valid && (wr_pair == BANK[BANK_W-1:1]);
+      assign bank_wr_data = wr_data[(bank%2)*SAMPLE_W+:SAMPLE_W];
+
+      // Banks below the start bank hold the next row
+      /* verilator lint_off CMPCONST */
+      assign bank_rd_row  = (BANK < rd_rotate) ? rd_row + 1'b1 : rd_row;
+      /* verilator lint_on CMPCONST */
+
+      mrm_ram_1r1w #(
+          .DEPTH(ROWS),
+          .WIDTH(SAMPLE_W)
+      ) ram (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .wr_en  (bank_wr_en),
+          .wr_addr(wr_row),
+          .wr_data(bank_wr_data),
+          .rd_en  (rd_valid),
+          .rd_addr(bank_rd_row),
+          .rd_data(bank_data[bank*SAMPLE_W+:SAMPLE_W])
+      );
+    end
+  endgenerate
+
+  // Track read in flight
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= rd_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_s1    <= rd_tag;
+    rotate_s1 <= rd_rotate;
+  end
+
+  // Rotate banks onto lanes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= valid_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    out_tag <= tag_s1;
+  end
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      localparam [BANK_W-1:0] LANE = lane;
+
+      wire [BANK_W-1:0] source_bank;
+
+      assign source_bank = rotate_s1 + LANE;
+
+      always @(posedge clk) begin
+        out_data[lane*SAMPLE_W+:SAMPLE_W] <= bank_data[source_bank*SAMPLE_W+:SAMPLE_W];
+      end
+    end
+  endgenerate
+
+endmodule
