@@ -1,0 +1,106 @@
+// DMA protocol checker
+
+module mrm_dma_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        m_axi_awvalid,
+    input logic        m_axi_awready,
+    input logic [63:0] m_axi_awaddr,
+    input logic [ 7:0] m_axi_awlen,
+    input logic        m_axi_wvalid,
+    input logic        m_axi_wready,
+    input logic [63:0] m_axi_wdata,
+    input logic        m_axi_wlast,
+    input logic        m_axi_bvalid,
+    input logic        m_axi_bready,
+    input logic        seq_rec_valid,
+    input logic        dma_rec_ready,
+    input logic [15:0] dma_ring_wr,
+    input logic [15:0] reg_ring_size,
+    input logic        reg_ring_clear,
+    input logic        beat_push,
+    input logic        beat_room,
+    input logic        cir_response,
+    input logic        lane_known
+);
+
+  int unsigned bursts_open;
+  int unsigned beats_owed;
+  int unsigned awaiting_response;
+
+  // Track bursts, data beats and responses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bursts_open       <= 0;
+      beats_owed        <= 0;
+      awaiting_response <= 0;
+    end else begin
+      bursts_open <= bursts_open + (m_axi_awvalid && m_axi_awready) -
+          (m_axi_wvalid && m_axi_wready && m_axi_wlast);
+      beats_owed <= beats_owed + ((m_axi_awvalid && m_axi_awready) ? m_axi_awlen + 1 : 0) -
+          (m_axi_wvalid && m_axi_wready);
+      awaiting_response <= awaiting_response + (m_axi_awvalid && m_axi_awready) -
+          (m_axi_bvalid && m_axi_bready);
+    end
+  end
+
+  // Hold address and data while stalled
+  mrm_dma_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ));
+
+  mrm_dma_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wlast
+  ));
+
+  // Burst shape
+  mrm_dma_burst_len :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awlen <= 8'd15);
+
+  mrm_dma_no_4k_cross :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> ({1'b0, m_axi_awaddr[11:0]} + {m_axi_awlen, 3'd0}) < 13'h1000);
+
+  mrm_dma_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awaddr[2:0] == 3'd0);
+
+  // Data never runs ahead of its address
+  mrm_dma_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> beats_owed != 0);
+
+  mrm_dma_wlast_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && m_axi_wlast |-> bursts_open != 0);
+
+  mrm_dma_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) awaiting_response <= 4);
+
+  mrm_dma_no_orphan_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid && m_axi_bready |-> awaiting_response != 0);
+
+  // Ring index stays in range
+  // A RING_SIZE write lands with the clear, one cycle before the index follows
+  mrm_dma_ring_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !reg_ring_clear |-> dma_ring_wr < reg_ring_size);
+
+  mrm_dma_no_accept_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !dma_rec_ready);
+
+  // Internal credit invariants
+  mrm_dma_beat_room :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_room);
+
+  mrm_dma_lane_known :
+  assert property (@(posedge clk) disable iff (!rst_n) cir_response |-> lane_known);
+
+endmodule

@@ -1,0 +1,400 @@
+// Record and snapshot DMA
+
+module mrm_dma #(
+    parameter LANES = 128,
+    parameter WMAX  = 1024
+) (
+    input  wire                clk,
+    input  wire                rst_n,
+    // Record hand-off
+    input  wire                seq_rec_valid,
+    output wire                dma_rec_ready,
+    input  wire [   REC_W-1:0] seq_rec_data,
+    input  wire                seq_rec_snap,
+    input  wire                seq_rec_met,
+    input  wire [        10:0] seq_rec_window,
+    input  wire [        63:0] seq_rec_snap_addr,
+    input  wire [        63:0] seq_rec_met_addr,
+    // Ring
+    input  wire [        63:0] reg_ring_base,
+    input  wire [        15:0] reg_ring_size,
+    input  wire [        15:0] reg_ring_rd,
+    input  wire                reg_ring_clear,
+    output reg  [        15:0] dma_ring_wr,
+    output wire                dma_ring_free,
+    // Sources
+    output wire                dma_rd_req,
+    output wire [   ROW_W-1:0] dma_rd_row,
+    input  wire                cor_rd_valid,
+    input  wire                cor_rd_tag,
+    input  wire [LANES*26-1:0] cor_rd_i,
+    input  wire [LANES*26-1:0] cor_rd_q,
+    output wire                dma_met_req,
+    output wire [         6:0] dma_met_idx,
+    input  wire                chk_met_valid,
+    input  wire [        63:0] chk_met_data,
+    // Status and interrupts
+    output reg                 dma_irq_rec_written,
+    output reg                 dma_irq_block_done,
+    output reg                 dma_irq_err,
+    output reg  [        15:0] dma_err_seq,
+    output reg  [         1:0] dma_err_kind,
+    output wire                dma_busy,
+    output wire                dma_src_busy,
+    // AXI4 write master
+    output wire                m_axi_awvalid,
+    input  wire                m_axi_awready,
+    output wire [         3:0] m_axi_awid,
+    output wire [        63:0] m_axi_awaddr,
+    output wire [         7:0] m_axi_awlen,
+    output wire [         2:0] m_axi_awsize,
+    output wire [         1:0] m_axi_awburst,
+    output wire                m_axi_awlock,
+    output wire [         3:0] m_axi_awcache,
+    output wire [         2:0] m_axi_awprot,
+    output wire                m_axi_wvalid,
+    input  wire                m_axi_wready,
+    output wire [        63:0] m_axi_wdata,
+    output wire [         7:0] m_axi_wstrb,
+    output wire                m_axi_wlast,
+    input  wire                m_axi_bvalid,
+    output wire                m_axi_bready,
+    input  wire [         3:0] m_axi_bid,
+    input  wire [         1:0] m_axi_bresp
+);
+
+  `include "mrm_defs.vh"
+
+  localparam REC_W = 512;
+  localparam ROWS = WMAX / LANES;
+  localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam SLICE_W = 26;
+
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_RING_WAIT = 4'd1;
+  localparam [3:0] ST_SLOT_LOW = 4'd2;
+  localparam [3:0] ST_SLOT_MID = 4'd3;
+  localparam [3:0] ST_SLOT_HIGH = 4'd4;
+  localparam [3:0] ST_RECORD = 4'd5;
+  localparam [3:0] ST_SNAP = 4'd6;
+  localparam [3:0] ST_SNAP_TRAILER = 4'd7;
+  localparam [3:0] ST_METRICS = 4'd8;
+  localparam [3:0] ST_METRICS_TRAILER = 4'd9;
+
+  localparam [1:0] SRC_RECORD = 2'd0;
+  localparam [1:0] SRC_CIR = 2'd1;
+  localparam [1:0] SRC_METRICS = 2'd2;
+  localparam [1:0] SRC_TRAILER = 2'd3;
+
+  localparam [1:0] KIND_RECORD = 2'd0;
+  localparam [1:0] KIND_SNAP = 2'd1;
+  localparam [1:0] KIND_METRICS = 2'd2;
+
+  localparam [7:0] TRAILER_MARK = 8'hA5;
+
+  reg  [      3:0] state_q;
+  reg  [REC_W-1:0] record_q;
+  reg              snap_q;
+  reg              met_q;
+  reg  [     10:0] window_q;
+  reg  [     63:0] snap_addr_q;
+  reg  [     63:0] met_addr_q;
+  reg              rec_unwritten_q;
+  reg  [     15:0] ring_next_q;
+  reg  [     15:0] ring_next2_q;
+  reg              out_of_reset_q;
+  reg              dma_src_busy_c;
+  wire             fetch_busy;
+  wire             fetch_active;
+  wire             ring_one_left;
+  reg  [SLICE_W:0] slot_low_q;
+  reg  [SLICE_W:0] slot_mid_q;
+
+  reg              blk_start;
+  reg              blk_continue;
+  reg  [      1:0] blk_src;
+  reg  [     10:0] blk_beats;
+  reg  [     63:0] blk_addr;
+  wire             blk_done;
+  wire             blk_err;
+  wire             b_err;
+  wire [     63:0] blk_trailer;
+  wire             beat_valid;
+  wire             beat_ready;
+  wire [     63:0] beat_data;
+  wire             ring_full;
+  wire [     15:0] ring_after;
+  wire [      1:0] err_kind;
+  wire [     15:0] seq_number;
+
+  assign seq_number = record_q[MRM_R_SEQ_LSB+:MRM_SEQ_W];
+  // The synchronized reset releases on a clock edge, so gating with it is clean
+  assign dma_rec_ready = (state_q == ST_IDLE) && rst_n;
+  assign dma_busy = (state_q != ST_IDLE);
+
+  // Hold the sources until the last CIR or metrics beat has been read
+  assign fetch_active = blk_start || fetch_busy;
+  always @(*) begin
+    case (state_q)
+      ST_RING_WAIT, ST_SLOT_LOW, ST_SLOT_MID, ST_SLOT_HIGH, ST_RECORD:
+      dma_src_busy_c = snap_q || met_q;
+      ST_SNAP: dma_src_busy_c = met_q || fetch_active;
+      ST_SNAP_TRAILER: dma_src_busy_c = met_q;
+      ST_METRICS: dma_src_busy_c = fetch_active;
+      default: dma_src_busy_c = 1'b0;
+    endcase
+  end
+  assign dma_src_busy = dma_src_busy_c;
+
+  // A record waiting to be written needs a second free slot for the next job
+  assign ring_full = (ring_next_q == reg_ring_rd);
+  assign ring_one_left = (ring_next2_q == reg_ring_rd);
+  assign dma_ring_free = !ring_full && !(rec_unwritten_q && ring_one_left);
+  assign ring_after = (ring_next2_q + 1'b1 == reg_ring_size) ? 16'd0 : ring_next2_q + 1'b1;
+
+  // Trailer of the data block just written
+  assign blk_trailer = {
+    21'd0,
+    (state_q == ST_SNAP_TRAILER) ? window_q : 11'd128,
+    TRAILER_MARK,
+    7'd0,
+    blk_err,
+    seq_number
+  };
+
+  // Take a record and walk its blocks
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q         <= ST_IDLE;
+      record_q        <= {REC_W{1'b0}};
+      snap_q          <= 1'b0;
+      met_q           <= 1'b0;
+      window_q        <= 11'd0;
+      snap_addr_q     <= 64'd0;
+      met_addr_q      <= 64'd0;
+      rec_unwritten_q <= 1'b0;
+      slot_low_q      <= {(SLICE_W + 1) {1'b0}};
+      slot_mid_q      <= {(SLICE_W + 1) {1'b0}};
+      blk_start       <= 1'b0;
+      blk_continue    <= 1'b0;
+      blk_src         <= SRC_RECORD;
+      blk_beats       <= 11'd0;
+      blk_addr        <= 64'd0;
+    end else begin
+      blk_start <= 1'b0;
+      case (state_q)
+        ST_IDLE: begin
+          if (seq_rec_valid) begin
+            record_q        <= seq_rec_data;
+            snap_q          <= seq_rec_snap;
+            met_q           <= seq_rec_met;
+            window_q        <= seq_rec_window;
+            snap_addr_q     <= seq_rec_snap_addr;
+            met_addr_q      <= seq_rec_met_addr;
+            rec_unwritten_q <= 1'b1;
+            state_q         <= ST_RING_WAIT;
+          end
+        end
+
+        ST_RING_WAIT: begin
+          if (!ring_full) begin
+            state_q <= ST_SLOT_LOW;
+          end
+        end
+
+        // Form the slot address a slice per cycle
+        ST_SLOT_LOW: begin
+          slot_low_q <= {1'b0, reg_ring_base[SLICE_W-1:0]} + {5'd0, dma_ring_wr, 6'd0};
+          state_q    <= ST_SLOT_MID;
+        end
+
+        ST_SLOT_MID: begin
+          slot_mid_q <= {1'b0, reg_ring_base[2*SLICE_W-1:SLICE_W]} + slot_low_q[SLICE_W];
+          state_q    <= ST_SLOT_HIGH;
+        end
+
+        ST_SLOT_HIGH: begin
+          blk_addr <= {
+            reg_ring_base[63:2*SLICE_W] + slot_mid_q[SLICE_W],
+            slot_mid_q[SLICE_W-1:0],
+            slot_low_q[SLICE_W-1:0]
+          };
+          blk_start <= 1'b1;
+          blk_continue <= 1'b0;
+          blk_src <= SRC_RECORD;
+          blk_beats <= MRM_REC_BEATS[10:0];
+          state_q <= ST_RECORD;
+        end
+
+        ST_RECORD: begin
+          if (blk_done) begin
+            rec_unwritten_q <= 1'b0;
+            if (snap_q) begin
+              blk_start    <= 1'b1;
+              blk_continue <= 1'b0;
+              blk_src      <= SRC_CIR;
+              blk_beats    <= window_q;
+              blk_addr     <= snap_addr_q;
+              state_q      <= ST_SNAP;
+            end else if (met_q) begin
+              blk_start    <= 1'b1;
+              blk_continue <= 1'b0;
+              blk_src      <= SRC_METRICS;
+              blk_beats    <= 11'd128;
+              blk_addr     <= met_addr_q;
+              state_q      <= ST_METRICS;
+            end else begin
+              state_q <= ST_IDLE;
+            end
+          end
+        end
+
+        ST_SNAP: begin
+          if (blk_done) begin
+            blk_start    <= 1'b1;
+            blk_continue <= 1'b1;
+            blk_src      <= SRC_TRAILER;
+            blk_beats    <= 11'd1;
+            state_q      <= ST_SNAP_TRAILER;
+          end
+        end
+
+        ST_SNAP_TRAILER: begin
+          if (blk_done) begin
+            if (met_q) begin
+              blk_start    <= 1'b1;
+              blk_continue <= 1'b0;
+              blk_src      <= SRC_METRICS;
+              blk_beats    <= 11'd128;
+              blk_addr     <= met_addr_q;
+              state_q      <= ST_METRICS;
+            end else begin
+              state_q <= ST_IDLE;
+            end
+          end
+        end
+
+        ST_METRICS: begin
+          if (blk_done) begin
+            blk_start    <= 1'b1;
+            blk_continue <= 1'b1;
+            blk_src      <= SRC_TRAILER;
+            blk_beats    <= 11'd1;
+            state_q      <= ST_METRICS_TRAILER;
+          end
+        end
+
+        ST_METRICS_TRAILER: begin
+          if (blk_done) begin
+            state_q <= ST_IDLE;
+          end
+        end
+
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Advance the ring after the record's response, error or not
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_ring_wr  <= 16'd0;
+      ring_next_q  <= 16'd1;
+      ring_next2_q <= 16'd0;
+    end else if (reg_ring_clear) begin
+      dma_ring_wr  <= 16'd0;
+      ring_next_q  <= 16'd1;
+      ring_next2_q <= (reg_ring_size == 16'd2) ? 16'd0 : 16'd2;
+    end else if ((state_q == ST_RECORD) && blk_done) begin
+      dma_ring_wr  <= ring_next_q;
+      ring_next_q  <= ring_next2_q;
+      ring_next2_q <= ring_after;
+    end
+  end
+
+
+  // Raise interrupts and report errors
+  assign err_kind = (state_q == ST_RECORD) ? KIND_RECORD :
+      ((state_q == ST_SNAP) || (state_q == ST_SNAP_TRAILER)) ? KIND_SNAP : KIND_METRICS;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_irq_rec_written <= 1'b0;
+      dma_irq_block_done  <= 1'b0;
+      dma_irq_err         <= 1'b0;
+      dma_err_seq         <= 16'd0;
+      dma_err_kind        <= 2'd0;
+    end else begin
+      dma_irq_rec_written <= (state_q == ST_RECORD) && blk_done;
+      dma_irq_block_done  <= ((state_q == ST_SNAP_TRAILER) || (state_q == ST_METRICS_TRAILER)) &&
+          blk_done;
+      dma_irq_err <= b_err;
+      if (b_err) begin
+        dma_err_seq  <= seq_number;
+        dma_err_kind <= err_kind;
+      end
+    end
+  end
+
+  mrm_dma_fetch #(
+      .LANES(LANES),
+      .WMAX (WMAX)
+  ) fetch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .blk_start    (blk_start),
+      .blk_src      (blk_src),
+      .blk_beats    (blk_beats),
+      .blk_record   (record_q),
+      .blk_trailer  (blk_trailer),
+      .fetch_busy   (fetch_busy),
+      .dma_rd_req   (dma_rd_req),
+      .dma_rd_row   (dma_rd_row),
+      .cor_rd_valid (cor_rd_valid),
+      .cor_rd_tag   (cor_rd_tag),
+      .cor_rd_i     (cor_rd_i),
+      .cor_rd_q     (cor_rd_q),
+      .dma_met_req  (dma_met_req),
+      .dma_met_idx  (dma_met_idx),
+      .chk_met_valid(chk_met_valid),
+      .chk_met_data (chk_met_data),
+      .beat_valid   (beat_valid),
+      .beat_ready   (beat_ready),
+      .beat_data    (beat_data)
+  );
+
+  mrm_dma_burst burst (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .blk_start    (blk_start),
+      .blk_continue (blk_continue),
+      .blk_addr     (blk_addr),
+      .blk_beats    (blk_beats),
+      .blk_done     (blk_done),
+      .blk_err      (blk_err),
+      .b_err        (b_err),
+      .beat_valid   (beat_valid),
+      .beat_ready   (beat_ready),
+      .beat_data    (beat_data),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock (m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp)
+  );
+
+endmodule

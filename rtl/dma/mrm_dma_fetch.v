@@ -1,0 +1,184 @@
+// DMA beat fetch
+
+module mrm_dma_fetch #(
+    parameter LANES = 128,
+    parameter WMAX  = 1024
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    // Block to fetch
+    input  wire                   blk_start,
+    input  wire [            1:0] blk_src,
+    input  wire [           10:0] blk_beats,
+    input  wire [          511:0] blk_record,
+    input  wire [           63:0] blk_trailer,
+    output wire                   fetch_busy,
+    // Correlator read port
+    output reg                    dma_rd_req,
+    output reg  [      ROW_W-1:0] dma_rd_row,
+    input  wire                   cor_rd_valid,
+    input  wire                   cor_rd_tag,
+    input  wire [LANES*CIR_W-1:0] cor_rd_i,
+    input  wire [LANES*CIR_W-1:0] cor_rd_q,
+    // Checker metrics port
+    output reg                    dma_met_req,
+    output reg  [            6:0] dma_met_idx,
+    input  wire                   chk_met_valid,
+    input  wire [           63:0] chk_met_data,
+    // Beats out
+    output wire                   beat_valid,
+    input  wire                   beat_ready,
+    output wire [           63:0] beat_data
+);
+
+  `include "mrm_defs.vh"
+
+  localparam CIR_W = 26;
+  localparam ROWS = WMAX / LANES;
+  localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam LANE_W = $clog2(LANES);
+  localparam BEAT_DEPTH = 8;
+  localparam CREDIT_W = 4;
+
+  localparam [1:0] SRC_RECORD = 2'd0;
+  localparam [1:0] SRC_CIR = 2'd1;
+  localparam [1:0] SRC_METRICS = 2'd2;
+  localparam [1:0] SRC_TRAILER = 2'd3;
+
+  reg  [         1:0] src_q;
+  reg  [        10:0] beats_left_q;
+  reg  [        10:0] beat_index_q;
+  reg  [       511:0] record_q;
+  reg  [        63:0] trailer_q;
+  reg  [CREDIT_W-1:0] in_flight_q;
+  wire [         3:0] fifo_count;
+  wire                fifo_in_ready;
+  reg                 push_valid;
+  reg  [        63:0] push_data;
+  wire                issue;
+  wire                room;
+
+  // Lane of each outstanding CIR request
+  wire                lane_out_valid;
+  wire [  LANE_W-1:0] lane_out;
+  wire [        31:0] cir_i_word;
+  wire [        31:0] cir_q_word;
+  wire [   CIR_W-1:0] cir_i_lane;
+  wire [   CIR_W-1:0] cir_q_lane;
+
+  assign room = ({1'b0, fifo_count} + {1'b0, in_flight_q}) < BEAT_DEPTH;
+  assign issue = (beats_left_q != 11'd0) && room;
+  assign fetch_busy = (beats_left_q != 11'd0) || (in_flight_q != {CREDIT_W{1'b0}});
+
+  // Latch the block
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      src_q        <= SRC_RECORD;
+      beats_left_q <= 11'd0;
+      beat_index_q <= 11'd0;
+      record_q     <= 512'd0;
+      trailer_q    <= 64'd0;
+    end else if (blk_start) begin
+      src_q        <= blk_src;
+      beats_left_q <= blk_beats;
+      beat_index_q <= 11'd0;
+      record_q     <= blk_record;
+      trailer_q    <= blk_trailer;
+    end else if (issue) begin
+      beats_left_q <= beats_left_q - 1'b1;
+      beat_index_q <= beat_index_q + 1'b1;
+    end
+  end
+
+  // Issue remote reads
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_rd_req  <= 1'b0;
+      dma_rd_row  <= {ROW_W{1'b0}};
+      dma_met_req <= 1'b0;
+      dma_met_idx <= 7'd0;
+    end else begin
+      dma_rd_req  <= issue && (src_q == SRC_CIR);
+      dma_rd_row  <= beat_index_q[LANE_W+ROW_W-1:LANE_W];
+      dma_met_req <= issue && (src_q == SRC_METRICS);
+      dma_met_idx <= beat_index_q[6:0];
+    end
+  end
+
+  // Count beats from issue until they enter the FIFO
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_q <= {CREDIT_W{1'b0}};
+    end else begin
+      case ({
+        issue, push_valid
+      })
+        2'b10:   in_flight_q <= in_flight_q + 1'b1;
+        2'b01:   in_flight_q <= in_flight_q - 1'b1;
+        default: in_flight_q <= in_flight_q;
+      endcase
+    end
+  end
+
+  mrm_fifo #(
+      .DEPTH(BEAT_DEPTH),
+      .WIDTH(LANE_W)
+  ) lane_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (issue && (src_q == SRC_CIR)),
+      .in_ready (),
+      .in_data  (beat_index_q[LANE_W-1:0]),
+      .out_valid(lane_out_valid),
+      .out_ready(cor_rd_valid && cor_rd_tag),
+      .out_data (lane_out),
+      .count    ()
+  );
+
+  // Select the lane of a CIR row
+  assign cir_i_lane = cor_rd_i[lane_out*CIR_W+:CIR_W];
+  assign cir_q_lane = cor_rd_q[lane_out*CIR_W+:CIR_W];
+  assign cir_i_word = {{(32 - CIR_W) {cir_i_lane[CIR_W-1]}}, cir_i_lane};
+  assign cir_q_word = {{(32 - CIR_W) {cir_q_lane[CIR_W-1]}}, cir_q_lane};
+
+  // Form the beat to push
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_valid <= 1'b0;
+      push_data  <= 64'd0;
+    end else if (cor_rd_valid && cor_rd_tag) begin
+      push_valid <= 1'b1;
+      push_data  <= {cir_q_word, cir_i_word};
+    end else if (chk_met_valid) begin
+      push_valid <= 1'b1;
+      push_data  <= chk_met_data;
+    end else if (issue && (src_q == SRC_RECORD)) begin
+      push_valid <= 1'b1;
+      push_data  <= record_q[beat_index_q[2:0]*64+:64];
+    end else if (issue && (src_q == SRC_TRAILER)) begin
+      push_valid <= 1'b1;
+      push_data  <= trailer_q;
+    end else begin
+      push_valid <= 1'b0;
+    end
+  end
+
+  // Credits keep the FIFO from overflowing, so in_ready is always high here
+  mrm_fifo #(
+      .DEPTH(BEAT_DEPTH),
+      .WIDTH(64)
+  ) beat_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (push_valid),
+      .in_ready (fifo_in_ready),
+      .in_data  (push_data),
+      .out_valid(beat_valid),
+      .out_ready(beat_ready),
+      .out_data (beat_data),
+      .count    (fifo_count)
+  );
+
+endmodule
