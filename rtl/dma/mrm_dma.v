@@ -2,14 +2,16 @@
 
 module mrm_dma #(
     parameter LANES = 128,
-    parameter WMAX  = 1024
+    parameter WMAX  = 1024,
+    parameter ROWS  = WMAX / LANES,
+    parameter ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1
 ) (
     input  wire                clk,
     input  wire                rst_n,
     // Record hand-off
     input  wire                seq_rec_valid,
     output wire                dma_rec_ready,
-    input  wire [   REC_W-1:0] seq_rec_data,
+    input  wire [       511:0] seq_rec_data,
     input  wire                seq_rec_snap,
     input  wire                seq_rec_met,
     input  wire [        10:0] seq_rec_window,
@@ -66,8 +68,6 @@ module mrm_dma #(
   `include "mrm_defs.vh"
 
   localparam REC_W = 512;
-  localparam ROWS = WMAX / LANES;
-  localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam SLICE_W = 26;
 
   localparam [3:0] ST_IDLE = 4'd0;

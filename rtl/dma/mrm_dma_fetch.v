@@ -2,40 +2,40 @@
 
 module mrm_dma_fetch #(
     parameter LANES = 128,
-    parameter WMAX  = 1024
+    parameter WMAX  = 1024,
+    parameter ROWS  = WMAX / LANES,
+    parameter ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
+    input  wire                clk,
+    input  wire                rst_n,
     // Block to fetch
-    input  wire                   blk_start,
-    input  wire [            1:0] blk_src,
-    input  wire [           10:0] blk_beats,
-    input  wire [          511:0] blk_record,
-    input  wire [           63:0] blk_trailer,
-    output wire                   fetch_busy,
+    input  wire                blk_start,
+    input  wire [         1:0] blk_src,
+    input  wire [        10:0] blk_beats,
+    input  wire [       511:0] blk_record,
+    input  wire [        63:0] blk_trailer,
+    output wire                fetch_busy,
     // Correlator read port
-    output reg                    dma_rd_req,
-    output reg  [      ROW_W-1:0] dma_rd_row,
-    input  wire                   cor_rd_valid,
-    input  wire                   cor_rd_tag,
-    input  wire [LANES*CIR_W-1:0] cor_rd_i,
-    input  wire [LANES*CIR_W-1:0] cor_rd_q,
+    output reg                 dma_rd_req,
+    output reg  [   ROW_W-1:0] dma_rd_row,
+    input  wire                cor_rd_valid,
+    input  wire                cor_rd_tag,
+    input  wire [LANES*26-1:0] cor_rd_i,
+    input  wire [LANES*26-1:0] cor_rd_q,
     // Checker metrics port
-    output reg                    dma_met_req,
-    output reg  [            6:0] dma_met_idx,
-    input  wire                   chk_met_valid,
-    input  wire [           63:0] chk_met_data,
+    output reg                 dma_met_req,
+    output reg  [         6:0] dma_met_idx,
+    input  wire                chk_met_valid,
+    input  wire [        63:0] chk_met_data,
     // Beats out
-    output wire                   beat_valid,
-    input  wire                   beat_ready,
-    output wire [           63:0] beat_data
+    output wire                beat_valid,
+    input  wire                beat_ready,
+    output wire [        63:0] beat_data
 );
 
   `include "mrm_defs.vh"
 
   localparam CIR_W = 26;
-  localparam ROWS = WMAX / LANES;
-  localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam LANE_W = $clog2(LANES);
   localparam BEAT_DEPTH = 8;
   localparam CREDIT_W = 4;

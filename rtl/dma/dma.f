@@ -1,0 +1,3 @@
+rtl/dma/mrm_dma_fetch.v
+rtl/dma/mrm_dma_burst.v
+rtl/dma/mrm_dma.v

@@ -1,0 +1,1 @@
+rtl/top/mrm_inline.v
