@@ -1,0 +1,120 @@
+// First-path checker
+
+module mrm_fp_checker #(
+    parameter int ROW_W = 3,
+    parameter int GEN_W = 4,
+    parameter int TPL_BITS = 128
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                seq_arm,
+    input logic                seq_end,
+    input logic [   GEN_W-1:0] seq_fp_gen,
+    input logic                ing_bind,
+    input logic                cor_done,
+    input logic                cor_wb_valid,
+    input logic [   ROW_W-1:0] cor_wb_row,
+    input logic                fp_rd_req,
+    input logic                row_load,
+    input logic                row_busy,
+    input logic                last_group,
+    input logic                outstanding,
+    input logic                fp_done,
+    input logic                fp_place_valid,
+    input logic                fp_busy,
+    input logic [TPL_BITS-1:0] fp_tpl,
+    input logic [   GEN_W-1:0] fp_gen_active,
+    input logic [   GEN_W-1:0] fp_gen_committed,
+    input logic                fp_pending,
+    input logic                fp_building
+);
+
+  logic [ROW_W:0] wb_next_q;
+
+  // Expect write-back rows in order from row 0 within a job
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_next_q <= '0;
+    end else if (seq_end || !seq_arm) begin
+      wb_next_q <= '0;
+    end else if (cor_wb_valid) begin
+      wb_next_q <= wb_next_q + 1'b1;
+    end
+  end
+
+  // Reset quiets every output strobe
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !fp_rd_req && !fp_done && !fp_place_valid)
+  else $error("mrm_fp %m: strobe in reset");
+
+  // Reads follow cor_done, one at a time
+  a_read_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) fp_rd_req |-> cor_done)
+  else $error("mrm_fp %m: row read before cor_done");
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) fp_rd_req |-> !outstanding)
+  else $error("mrm_fp %m: second row read while one is outstanding");
+
+  // A row never lands on a row still being digested
+  a_row_free :
+  assert property (@(posedge clk) disable iff (!rst_n) row_load && row_busy |-> last_group)
+  else $error("mrm_fp %m: row loaded over a busy row buffer");
+
+  a_wb_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cor_wb_valid |-> cor_wb_row == wb_next_q[ROW_W-1:0])
+  else $error("mrm_fp %m: write-back row %0d out of order", cor_wb_row);
+
+  // The final result needs the whole CIR
+  a_done_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) fp_done |-> cor_done && !fp_busy)
+  else $error("mrm_fp %m: fp_done while the CIR is still read");
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) fp_done |=> !fp_done)
+  else $error("mrm_fp %m: fp_done longer than one cycle");
+
+  // Template generations move only at commit or at a binding
+  a_swap_at_bind :
+  assert property (@(posedge clk) disable iff (!rst_n) fp_gen_active != $past(
+      fp_gen_active
+  ) |-> $past(
+      ing_bind
+  ))
+  else $error("mrm_fp %m: active generation changed away from a binding");
+
+  a_pending_clears_at_bind :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(fp_pending) |-> $past(ing_bind))
+  else $error("mrm_fp %m: PENDING fell away from a binding");
+
+  a_shadow_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      fp_pending
+  ) && fp_pending |-> fp_tpl == $past(
+      fp_tpl
+  ))
+  else $error("mrm_fp %m: shadow templates changed while a committed set waits");
+
+  a_building_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) fp_building |-> fp_pending)
+  else $error("mrm_fp %m: BUILDING without PENDING");
+
+  a_no_bind_while_building :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_bind && fp_pending && seq_fp_gen != fp_gen_active |-> !fp_building)
+  else $error("mrm_fp %m: a job bound to a generation that is still being built");
+
+  a_build_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      fp_building
+  ) |-> ##[1:140] !fp_building)
+  else $error("mrm_fp %m: table build took too long");
+
+  c_swap :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(fp_pending));
+
+  c_read_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) row_load && row_busy);
+
+endmodule

@@ -1,0 +1,596 @@
+// Scheduler unit testbench
+
+`timescale 1ns / 1ps
+
+module mrm_sched_tb;
+
+  `include "mrm_defs.vh"
+
+  localparam int BlockBits = 128;
+  localparam int BufferDepth = 256;
+  localparam int JobTimeout = 200000;
+
+  typedef struct {
+    string name;
+    int    spacing;
+    int    nseg;
+    bit    place;
+    int    window;
+    int    sts_offset;
+    int    seg_len[4];
+    int    gap[3];
+    int    drift;
+    int    blk_pct;
+    int    c_ready_pct;
+    int    k_ready_pct;
+    int    k_hold;
+    int    abort_after;
+    bit    abort_by_reset;
+    bit    check_rate;
+  } job_t;
+
+  logic                  clk;
+  logic                  rst_n;
+  logic [MRM_DESC_W-1:0] seq_desc;
+  logic                  seq_arm;
+  logic                  seq_end;
+  logic                  sts_blk_valid;
+  logic                  sts_blk_ready;
+  logic [ BlockBits-1:0] sts_blk_data;
+  logic                  sch_c_valid;
+  logic                  sch_c_ready;
+  logic [  MRM_EV_W-1:0] sch_c_event;
+  logic                  sch_k_valid;
+  logic                  sch_k_ready;
+  logic [  MRM_EV_W-1:0] sch_k_event;
+  logic                  sch_span_valid;
+  logic [ MRM_IDX_W-1:0] sch_span_end;
+  logic                  sch_resid_valid;
+  logic [          15:0] sch_resid_q6;
+  logic [          15:0] sch_n_checked;
+
+  mrm_sched dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_desc       (seq_desc),
+      .seq_arm        (seq_arm),
+      .seq_end        (seq_end),
+      .sts_blk_valid  (sts_blk_valid),
+      .sts_blk_ready  (sts_blk_ready),
+      .sts_blk_data   (sts_blk_data),
+      .sch_c_valid    (sch_c_valid),
+      .sch_c_ready    (sch_c_ready),
+      .sch_c_event    (sch_c_event),
+      .sch_k_valid    (sch_k_valid),
+      .sch_k_ready    (sch_k_ready),
+      .sch_k_event    (sch_k_event),
+      .sch_span_valid (sch_span_valid),
+      .sch_span_end   (sch_span_end),
+      .sch_resid_valid(sch_resid_valid),
+      .sch_resid_q6   (sch_resid_q6),
+      .sch_n_checked  (sch_n_checked)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Reference results for the current job
+  logic [ MRM_EV_W-1:0] expected      [$];
+  logic [BlockBits-1:0] blocks        [$];
+  int                   exp_resid;
+  int                   exp_span;
+  int                   exp_n;
+  int                   slips;
+  int                   gap_slips;
+
+  // Stimulus and scoreboard state
+  int                   errors;
+  int                   blk_idx;
+  int                   c_idx;
+  int                   k_idx;
+  int                   c_first_cycle;
+  int                   c_last_cycle;
+  int                   cycle;
+  int                   stall_cycles;
+  bit                   running;
+  job_t                 cur;
+
+  // Floor division for a positive divisor
+  function automatic longint floor_div(longint a, longint b);
+    longint q;
+    q = a / b;
+    if ((a % b) != 0 && a < 0) q = q - 1;
+    return q;
+  endfunction
+
+  function automatic longint round_pos(longint a);
+    return (a + (64'sd1 <<< 29)) >>> 30;
+  endfunction
+
+  // Position model: returns every t_p and r_p of a job
+  function automatic void positions(input job_t j, output longint t[$], output longint r[$]);
+    longint acc;
+    longint ratio;
+    int     samples;
+    int     p;
+    t = {};
+    r = {};
+    ratio = (64'sd1 <<< 30) + longint'(j.drift);
+    samples = 8 << j.spacing;
+    acc = longint'(j.sts_offset) <<< 30;
+    p = 0;
+    for (int s = 0; s <= j.nseg; s++) begin
+      for (int i = 0; i < j.seg_len[s]; i++) begin
+        if (p > 0) begin
+          acc += longint'(samples) * ratio;
+          if (i == 0) acc += 2 * longint'(j.gap[s-1]) * ratio;
+        end
+        t.push_back(round_pos(acc));
+        r.push_back(acc - (round_pos(acc) <<< 30));
+        p++;
+      end
+    end
+  endfunction
+
+  // Event model from the specification
+  task automatic build_expected(input job_t j);
+    longint                t           [$];
+    longint                r           [$];
+    longint                rsum;
+    int                    n;
+    int                    q;
+    int                    rem;
+    int                    p;
+    int                    checked_idx;
+    int                    samples;
+    logic   [MRM_EV_W-1:0] ev;
+
+    positions(j, t, r);
+    samples = 8 << j.spacing;
+    expected = {};
+    n = 0;
+    for (int s = 0; s <= j.nseg; s++) if (!j.place || s > 0) n += j.seg_len[s];
+    q = n >> 6;
+    rem = n % 64;
+    rsum = 0;
+    slips = 0;
+    gap_slips = 0;
+    p = 0;
+    checked_idx = 0;
+    for (int s = 0; s <= j.nseg; s++) begin
+      for (int i = 0; i < j.seg_len[s]; i++) begin
+        bit chk;
+        int blk;
+        int blk_start;
+        int blk_size;
+        chk = !j.place || s > 0;
+        if (chk) begin
+          if (checked_idx < rem * (q + 1)) begin
+            blk = checked_idx / (q + 1);
+            blk_start = blk * (q + 1);
+            blk_size = q + 1;
+          end else begin
+            blk = rem + (checked_idx - rem * (q + 1)) / q;
+            blk_start = rem * (q + 1) + (blk - rem) * q;
+            blk_size = q;
+          end
+        end else begin
+          blk = 0;
+          blk_start = 0;
+          blk_size = 0;
+        end
+        if (p > 0) begin
+          longint nominal;
+          nominal = samples + ((i == 0) ? 2 * j.gap[s-1] : 0);
+          if (t[p] - t[p-1] != nominal) begin
+            slips++;
+            if (i == 0) gap_slips++;
+          end
+        end
+        ev = '0;
+        ev[MRM_EV_PULSE_LSB+:MRM_EV_PULSE_W] = p[MRM_EV_PULSE_W-1:0];
+        ev[MRM_EV_POS_LSB+:MRM_IDX_W] = t[p][MRM_IDX_W-1:0];
+        ev[MRM_EV_NEG_LSB] = blocks[p/128][127-(p%128)];
+        ev[MRM_EV_SEG_LSB+:2] = s[1:0];
+        ev[MRM_EV_BLOCK_LSB+:MRM_EV_BLOCK_W] = blk[MRM_EV_BLOCK_W-1:0];
+        ev[MRM_EV_CIR_LSB] = chk;
+        ev[MRM_EV_CIR_FIRST_LSB] = (p == 0) || (j.place && s == 1 && i == 0);
+        ev[MRM_EV_CHECKED_LSB] = chk;
+        ev[MRM_EV_CHK_FIRST_LSB] = chk && checked_idx == 0;
+        ev[MRM_EV_BLOCK_LAST_LSB] = chk && (checked_idx == blk_start + blk_size - 1);
+        ev[MRM_EV_SEG1_LAST_LSB] = (s == 0) && (i == j.seg_len[0] - 1);
+        ev[MRM_EV_LAST_LSB] = (s == j.nseg) && (i == j.seg_len[s] - 1);
+        ev[MRM_EV_SEG_FIRST_LSB] = (i == 0);
+        expected.push_back(ev);
+        if (chk) begin
+          rsum += r[p];
+          checked_idx++;
+        end
+        p++;
+      end
+    end
+    exp_n = n;
+    exp_resid =
+        int'(floor_div(rsum + longint'(n) * (64'sd1 <<< 23), longint'(n) * (64'sd1 <<< 24)));
+    exp_span = int'(t[p-1]) + j.window;
+  endtask
+
+  function automatic int total_pulses(job_t j);
+    int n;
+    n = 0;
+    for (int s = 0; s <= j.nseg; s++) n += j.seg_len[s];
+    return n;
+  endfunction
+
+  function automatic logic [MRM_DESC_W-1:0] make_desc(job_t j);
+    logic [MRM_DESC_W-1:0] d;
+    d = '0;
+    d[MRM_D_SPACING_LSB+:MRM_D_SPACING_W] = j.spacing[1:0];
+    d[MRM_D_NSEG_LSB+:MRM_D_NSEG_W] = j.nseg[1:0];
+    d[MRM_D_PLACE_LSB] = j.place;
+    d[MRM_D_WINDOW_LSB+:MRM_D_WINDOW_W] = j.window[MRM_D_WINDOW_W-1:0];
+    d[MRM_D_STS_OFFSET_LSB+:MRM_D_STS_OFFSET_W] = j.sts_offset[15:0];
+    d[MRM_D_SEG_LEN0_LSB+:MRM_D_SEG_LEN_W] = j.seg_len[0][12:0];
+    d[MRM_D_SEG_LEN1_LSB+:MRM_D_SEG_LEN_W] = j.seg_len[1][12:0];
+    d[MRM_D_SEG_LEN2_LSB+:MRM_D_SEG_LEN_W] = j.seg_len[2][12:0];
+    d[MRM_D_SEG_LEN3_LSB+:MRM_D_SEG_LEN_W] = j.seg_len[3][12:0];
+    d[MRM_D_GAP0_LSB+:MRM_D_GAP_W] = j.gap[0][15:0];
+    d[MRM_D_GAP1_LSB+:MRM_D_GAP_W] = j.gap[1][15:0];
+    d[MRM_D_GAP2_LSB+:MRM_D_GAP_W] = j.gap[2][15:0];
+    d[MRM_D_DRIFT_LSB+:MRM_D_DRIFT_W] = j.drift;
+    // Unused fields carry noise so that decoding mistakes show
+    d[MRM_D_SLOT_LSB+:MRM_D_SLOT_W] = $urandom;
+    d[MRM_D_TAG_LSB+:MRM_D_TAG_W] = $urandom;
+    d[MRM_D_NCO_INC_LSB+:32] = $urandom;
+    d[MRM_D_SEED_LSB+:32] = $urandom;
+    return d;
+  endfunction
+
+  function automatic job_t default_job(string name);
+    job_t j;
+    j.name = name;
+    j.spacing = 1;
+    j.nseg = 0;
+    j.place = 0;
+    j.window = 1024;
+    j.sts_offset = 40;
+    j.seg_len = '{300, 64, 64, 64};
+    j.gap = '{0, 0, 0};
+    j.drift = 0;
+    j.blk_pct = 100;
+    j.c_ready_pct = 100;
+    j.k_ready_pct = 100;
+    j.k_hold = 0;
+    j.abort_after = -1;
+    j.abort_by_reset = 0;
+    j.check_rate = 0;
+    return j;
+  endfunction
+
+  // Compare one delivered event
+  task automatic compare_event(string reader, int idx, logic [MRM_EV_W-1:0] got);
+    logic [MRM_EV_W-1:0] exp;
+    if (idx >= expected.size()) begin
+      errors++;
+      $display("  %s: %s event %0d beyond the %0d expected", cur.name, reader, idx,
+               expected.size());
+      return;
+    end
+    exp = expected[idx];
+    if (got !== exp) begin
+      errors++;
+      if (errors < 20)
+        $display(
+            "  %s: %s event %0d: got %013h expected %013h (pos %0d/%0d, flags %0h/%0h)",
+            cur.name,
+            reader,
+            idx,
+            got,
+            exp,
+            got[MRM_EV_POS_LSB+:MRM_IDX_W],
+            exp[MRM_EV_POS_LSB+:MRM_IDX_W],
+            got[MRM_EV_W-1:MRM_EV_NEG_LSB],
+            exp[MRM_EV_W-1:MRM_EV_NEG_LSB]
+        );
+    end
+  endtask
+
+  // Keystream source with random valid
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!running) begin
+      sts_blk_valid <= 1'b0;
+    end else begin
+      if (sts_blk_valid && sts_blk_ready) blk_idx = blk_idx + 1;
+      if (blk_idx < blocks.size() && ($urandom % 100) < cur.blk_pct) begin
+        sts_blk_valid <= 1'b1;
+        sts_blk_data  <= blocks[blk_idx];
+      end else if (!(sts_blk_valid && !sts_blk_ready)) begin
+        sts_blk_valid <= 1'b0;
+        sts_blk_data  <= {BlockBits{1'bx}};
+      end
+    end
+  end
+
+  // Two readers with their own ready patterns
+  always @(posedge clk) begin
+    if (running) begin
+      if (sch_c_valid && sch_c_ready) begin
+        compare_event("corr", c_idx, sch_c_event);
+        if (c_idx == 0) c_first_cycle = cycle;
+        c_last_cycle = cycle;
+        c_idx = c_idx + 1;
+      end
+      if (sch_k_valid && sch_k_ready) begin
+        compare_event("chk", k_idx, sch_k_event);
+        k_idx = k_idx + 1;
+      end
+      if (!dut.room) stall_cycles = stall_cycles + 1;
+      sch_c_ready <= ($urandom % 100) < cur.c_ready_pct;
+      sch_k_ready <= (stall_cycles >= cur.k_hold) ? (($urandom % 100) < cur.k_ready_pct) : 1'b0;
+    end else begin
+      sch_c_ready <= 1'b0;
+      sch_k_ready <= 1'b0;
+    end
+  end
+
+  // Run one job to its end, or abort it after some events
+  task automatic run_job(job_t j);
+    int nblocks;
+    int waited;
+    int np;
+    cur = j;
+    np = total_pulses(j);
+    nblocks = (np + 127) / 128;
+    blocks = {};
+    for (int b = 0; b < nblocks; b++) blocks.push_back({$urandom, $urandom, $urandom, $urandom});
+    build_expected(j);
+    $display(
+        "job %s: %0d pulses, spacing %0d, %0d segments, drift %0d, place %0d, %0d slips (%0d at a gap)",
+        j.name, np, 8 << j.spacing, j.nseg + 1, j.drift, j.place, slips, gap_slips);
+    blk_idx = 0;
+    c_idx = 0;
+    k_idx = 0;
+    stall_cycles = 0;
+    seq_desc <= make_desc(j);
+    @(posedge clk);
+    seq_arm <= 1'b1;
+    running = 1'b1;
+    waited  = 0;
+    if (j.abort_after >= 0) begin
+      while (c_idx < j.abort_after && waited < JobTimeout) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (j.abort_by_reset) begin
+        // Reset in mid-traffic with the job still armed
+        rst_n   <= 1'b0;
+        seq_arm <= 1'b0;
+        running = 1'b0;
+        @(posedge clk);
+        if (sch_c_valid || sch_k_valid || sts_blk_ready || sch_span_valid) begin
+          errors++;
+          $display("  %s: outputs active in reset", j.name);
+        end
+        rst_n <= 1'b1;
+        $display("job %s: reset after %0d corr and %0d chk events", j.name, c_idx, k_idx);
+        return;
+      end
+      seq_end <= 1'b1;
+      @(posedge clk);
+      seq_end <= 1'b0;
+      seq_arm <= 1'b0;
+      running = 1'b0;
+      repeat (2) @(posedge clk);
+      if (sch_c_valid || sch_k_valid) begin
+        errors++;
+        $display("  %s: events still offered after seq_end", j.name);
+      end
+      if (sch_span_valid) begin
+        errors++;
+        $display("  %s: span still valid after seq_end", j.name);
+      end
+      $display("job %s: ended after %0d corr and %0d chk events", j.name, c_idx, k_idx);
+      repeat (5) @(posedge clk);
+      return;
+    end
+    while ((c_idx < np || k_idx < np || !sch_resid_valid) && waited < JobTimeout) begin
+      @(posedge clk);
+      waited++;
+      if (sch_span_valid && sch_span_end !== exp_span[MRM_IDX_W-1:0]) begin
+        errors++;
+        $display("  %s: span end %0d, expected %0d", j.name, sch_span_end, exp_span);
+        break;
+      end
+    end
+    if (waited >= JobTimeout) begin
+      errors++;
+      $display("  %s: timed out with %0d/%0d corr and %0d/%0d chk events", j.name, c_idx, np,
+               k_idx, np);
+    end
+    repeat (4) @(posedge clk);
+    if (sch_c_valid || sch_k_valid) begin
+      errors++;
+      $display("  %s: extra events after the last", j.name);
+    end
+    if (!sch_span_valid || sch_span_end !== exp_span[MRM_IDX_W-1:0]) begin
+      errors++;
+      $display("  %s: span %0d valid %0d, expected %0d", j.name, sch_span_end, sch_span_valid,
+               exp_span);
+    end
+    if ($signed(sch_resid_q6) !== exp_resid[15:0] || sch_n_checked !== exp_n[15:0]) begin
+      errors++;
+      $display("  %s: RESID_Q6 %0d N %0d, expected %0d and %0d", j.name, $signed(sch_resid_q6),
+               sch_n_checked, exp_resid, exp_n);
+    end
+    if (j.check_rate && (c_last_cycle - c_first_cycle) > 2 * (np - 1) + 4) begin
+      errors++;
+      $display("  %s: %0d events took %0d cycles", j.name, np, c_last_cycle - c_first_cycle);
+    end
+    if (j.k_hold > 0 && stall_cycles == 0) begin
+      errors++;
+      $display("  %s: the buffer never filled", j.name);
+    end
+    $display("job %s: RESID_Q6 %0d, N %0d, span end %0d, %0d full-buffer cycles, %0d cycles",
+             j.name, exp_resid, exp_n, exp_span, stall_cycles, waited);
+    seq_end <= 1'b1;
+    @(posedge clk);
+    seq_end <= 1'b0;
+    seq_arm <= 1'b0;
+    running = 1'b0;
+    repeat (3) @(posedge clk);
+  endtask
+
+  // Pick a segment-1 length whose gap interval slips
+  function automatic job_t slip_at_gap(job_t j);
+    longint t[$];
+    longint r[$];
+    for (int len = 64; len <= 4096; len++) begin
+      j.seg_len[0] = len;
+      positions(j, t, r);
+      if (t[len] - t[len-1] != (8 << j.spacing) + 2 * j.gap[0]) return j;
+    end
+    $display("  no slip at the first gap found");
+    errors++;
+    return j;
+  endfunction
+
+  initial begin
+    job_t j;
+    errors  = 0;
+    cycle   = 0;
+    running = 1'b0;
+    // Drive a falling edge so that the asynchronous reset acts before the first clock
+    rst_n   = 1'b1;
+    #0.2 rst_n = 1'b0;
+    seq_arm = 1'b0;
+    seq_end = 1'b0;
+    seq_desc = '0;
+    sts_blk_valid = 1'b0;
+    sch_c_ready = 1'b0;
+    sch_k_ready = 1'b0;
+    void'($urandom(32'd7));
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    // One segment, both readers always ready, full rate
+    j = default_job("one_segment");
+    j.spacing = 0;
+    j.seg_len[0] = 1000;
+    j.check_rate = 1;
+    run_job(j);
+
+    // Four segments with gaps of 0 and 512 chips, +40 ppm
+    j = default_job("four_segments_plus");
+    j.nseg = 3;
+    j.seg_len = '{700, 900, 520, 1100};
+    j.gap = '{0, 512, 512};
+    j.drift = 42950;
+    j.check_rate = 1;
+    run_job(j);
+
+    // -40 ppm with a slip at the first gap
+    j = default_job("slip_at_gap_minus");
+    j.nseg = 3;
+    j.spacing = 1;
+    j.seg_len = '{64, 300, 200, 64};
+    j.gap = '{512, 0, 512};
+    j.drift = -42950;
+    j = slip_at_gap(j);
+    run_job(j);
+
+    // +40 ppm with a slip at the first gap
+    j = default_job("slip_at_gap_plus");
+    j.nseg = 1;
+    j.spacing = 2;
+    j.seg_len = '{64, 200, 64, 64};
+    j.gap = '{512, 0, 0};
+    j.drift = 42950;
+    j = slip_at_gap(j);
+    run_job(j);
+
+    // Previous-segment placement with random ready and a slow checker
+    j = default_job("place_slow_checker");
+    j.nseg = 2;
+    j.place = 1;
+    j.seg_len = '{600, 1300, 333, 64};
+    j.gap = '{512, 7, 0};
+    j.drift = -20001;
+    j.c_ready_pct = 70;
+    j.k_ready_pct = 60;
+    j.k_hold = 20;
+    j.blk_pct = 50;
+    run_job(j);
+
+    // Checker held off until the buffer fills, then both random
+    j = default_job("buffer_full");
+    j.nseg = 1;
+    j.place = 1;
+    j.seg_len = '{800, 900, 64, 64};
+    j.drift = 31337;
+    j.c_ready_pct = 90;
+    j.k_ready_pct = 30;
+    j.k_hold = 300;
+    run_job(j);
+
+    // Job ended in mid-frame, then a clean job
+    j = default_job("end_mid_job");
+    j.nseg = 2;
+    j.seg_len = '{700, 700, 700, 64};
+    j.k_ready_pct = 50;
+    j.abort_after = 450;
+    run_job(j);
+    j = default_job("after_end");
+    j.seg_len[0] = 500;
+    j.drift = -1;
+    run_job(j);
+
+    // Reset in mid-frame, then a job armed in the first cycle after it
+    j = default_job("reset_mid_job");
+    j.nseg = 1;
+    j.seg_len = '{900, 900, 64, 64};
+    j.c_ready_pct = 80;
+    j.abort_after = 333;
+    j.abort_by_reset = 1;
+    run_job(j);
+    j = default_job("after_reset");
+    j.seg_len[0] = 400;
+    j.drift = 12345;
+    j.check_rate = 1;
+    run_job(j);
+
+    // Largest positions: 4 x 4,096 pulses, spacing 32, longest gaps
+    j = default_job("longest");
+    j.nseg = 3;
+    j.spacing = 2;
+    j.seg_len = '{4096, 4096, 4096, 4096};
+    j.gap = '{65535, 65535, 65535};
+    j.sts_offset = 65535;
+    j.drift = 42950;
+    j.check_rate = 1;
+    run_job(j);
+
+    // Random jobs on fixed seeds
+    for (int k = 0; k < 6; k++) begin
+      j = default_job($sformatf("random_%0d", k));
+      j.spacing = $urandom % 3;
+      j.nseg = $urandom % 4;
+      j.place = (j.nseg > 0) ? $urandom % 2 : 0;
+      j.sts_offset = 16 + $urandom % 2000;
+      for (int s = 0; s < 4; s++) j.seg_len[s] = 64 + $urandom % 900;
+      for (int g = 0; g < 3; g++) j.gap[g] = ($urandom % 2) ? $urandom % 1024 : 0;
+      j.drift = int'($urandom % 85901) - 42950;
+      j.window = 256 + 128 * ($urandom % 7);
+      j.c_ready_pct = 40 + $urandom % 61;
+      j.k_ready_pct = 40 + $urandom % 61;
+      j.blk_pct = 30 + $urandom % 71;
+      run_job(j);
+    end
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,319 @@
+// Template fit
+
+module mrm_fp_fit (
+    clk,
+    rst_n,
+    start,
+    lead_lag,
+    window_words,
+    rd_en,
+    rd_addr,
+    rd_data,
+    lookup_en,
+    lookup_addr,
+    lookup_num,
+    lookup_den,
+    q0_num,
+    q0_den,
+    done,
+    q6
+);
+
+  `include "mrm_defs.vh"
+
+  parameter integer WORD_W = 8;
+
+  localparam integer PAR = 4;
+
+  localparam integer LAG_W = WORD_W + 2;
+  localparam integer TAPS = MRM_FIT_TAPS;
+  localparam integer READS = 3;
+  localparam integer SPAN_LAGS = READS * PAR;
+  localparam integer V_W = 16;
+  localparam integer V_BITS_W = 4;
+  localparam integer BITLEN_W = 6;
+  localparam integer TABLE_W = 12;
+  localparam integer ACC_W = TABLE_W + 2;
+  localparam integer NUM_W = 28;
+  localparam integer FRAC_W = 7;
+  localparam integer BASE_W = LAG_W + 1;
+  localparam [BASE_W-1:0] HALF_TAPS = 4;
+  localparam [BITLEN_W-1:0] V_LEN = 16;
+  localparam [1:0] LAST_READ = 2'd3;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_READ = 3'd1;
+  localparam [2:0] ST_SELECT = 3'd2;
+  localparam [2:0] ST_NORMALIZE = 3'd3;
+  localparam [2:0] ST_SHIFT = 3'd4;
+  localparam [2:0] ST_PRODUCT = 3'd5;
+  localparam [2:0] ST_FINISH = 3'd6;
+  localparam [2:0] ST_DIVIDE = 3'd7;
+
+  input wire clk;
+  input wire rst_n;
+  input wire start;
+  input wire [LAG_W-1:0] lead_lag;
+  input wire [WORD_W:0] window_words;
+  output wire rd_en;
+  output wire [WORD_W-1:0] rd_addr;
+  input wire [PAR*MRM_ENERGY_W-1:0] rd_data;
+  output wire lookup_en;
+  output wire [6:0] lookup_addr;
+  input wire [TABLE_W-1:0] lookup_num;
+  input wire [TABLE_W-1:0] lookup_den;
+  input wire [TABLE_W-1:0] q0_num;
+  input wire [TABLE_W-1:0] q0_den;
+  output wire done;
+  output wire [MRM_Q6_W-1:0] q6;
+
+  reg  [                 2:0] state_q;
+  reg  [                 1:0] count_q;
+  reg  [           LAG_W-1:0] lead_q;
+  reg  [          BASE_W-1:0] base_q;
+  reg                         read_valid_s1;
+  reg                         read_live_s1;
+  reg  [                 1:0] read_index_s1;
+  reg  [PAR*MRM_ENERGY_W-1:0] words_q         [    0:READS-1];
+  reg  [    MRM_ENERGY_W-1:0] u_q             [     0:TAPS-1];
+  reg  [        BITLEN_W-1:0] bitlen_q;
+  reg  [             V_W-1:0] v_q             [     0:TAPS-1];
+  reg  [          V_BITS_W:0] step_q;
+  reg                         lookup_valid_s1;
+  reg                         lookup_plus_s1;
+  reg  [           ACC_W-1:0] num_acc_q;
+  reg  [           ACC_W-1:0] den_acc_q;
+  // Bit 0 of the kept low bits is the even part of 2y and is dropped, as is
+  // the redundant sign bit of the top word
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [             V_W-1:0] num_low_q;
+  reg  [             V_W-1:0] den_low_q;
+  wire [           ACC_W-1:0] num_top;
+  wire [           ACC_W-1:0] den_top;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [           NUM_W-1:0] num_q;
+  reg  [           NUM_W-1:0] den_q;
+  reg                         divide_start_q;
+  reg                         done_q;
+  reg  [        MRM_Q6_W-1:0] q6_q;
+  wire [          BASE_W-1:0] word_signed;
+  wire                        word_live;
+  wire                        reading;
+  wire [    MRM_ENERGY_W-1:0] span_lag        [0:SPAN_LAGS-1];
+  wire [    MRM_ENERGY_W-1:0] any_bits;
+  wire [            TAPS-1:0] step_bits;
+  wire [           ACC_W-1:0] num_sum;
+  wire [           ACC_W-1:0] den_sum;
+  wire [          V_BITS_W:0] shift;
+  wire                        divide_done;
+  wire [          FRAC_W-1:0] frac;
+
+  // Word index of each read, signed because L - 4 can be negative
+  assign word_signed = {{2{base_q[BASE_W-1]}}, base_q[BASE_W-1:2]} +
+      {{(BASE_W - 2) {1'b0}}, count_q};
+  assign word_live = !word_signed[BASE_W-1] && (word_signed[BASE_W-2:0] < {1'b0, window_words});
+  assign reading = (state_q == ST_READ) && (count_q != LAST_READ);
+  assign rd_en = reading && word_live;
+  assign rd_addr = word_signed[WORD_W-1:0];
+
+  // Capture the three words, zero outside the window. The fourth read cycle
+  // only waits for the last word to land.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_s1 <= 1'b0;
+      read_live_s1  <= 1'b0;
+      read_index_s1 <= 2'd0;
+    end else begin
+      read_valid_s1 <= reading;
+      read_live_s1  <= word_live;
+      read_index_s1 <= count_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_valid_s1) begin
+      words_q[read_index_s1] <= read_live_s1 ? rd_data : {PAR * MRM_ENERGY_W{1'b0}};
+    end
+  end
+
+  // Select u_k and find the bit length of the largest
+  genvar lag_index;
+  generate
+    for (lag_index = 0; lag_index < SPAN_LAGS; lag_index = lag_index + 1) begin : g_span
+      assign span_lag[lag_index] = words_q[lag_index/PAR][(lag_index%PAR)*MRM_ENERGY_W+:MRM_ENERGY_W];
+    end
+  endgenerate
+
+  assign any_bits = u_q[0] | u_q[1] | u_q[2] | u_q[3] | u_q[4] | u_q[5] | u_q[6] | u_q[7];
+
+  function automatic [BITLEN_W-1:0] bit_length;
+    input [MRM_ENERGY_W-1:0] value;
+    integer i;
+    begin
+      bit_length = {BITLEN_W{1'b0}};
+      for (i = 0; i < MRM_ENERGY_W; i = i + 1) begin
+        if (value[i]) begin
+          bit_length = i[BITLEN_W-1:0] + 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Scale the selected energies to 16 bits
+  assign shift = (bitlen_q > V_LEN) ? bitlen_q[V_BITS_W:0] - V_LEN[V_BITS_W:0] :
+      {(V_BITS_W + 1) {1'b0}};
+
+  function automatic [V_W-1:0] scale;
+    input [MRM_ENERGY_W-1:0] value;
+    input [V_BITS_W:0] amount;
+    // The shift leaves the upper bits zero by construction
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [MRM_ENERGY_W-1:0] shifted;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      shifted = value >> amount;
+      scale   = shifted[V_W-1:0];
+    end
+  endfunction
+
+  // Form the address of one bit plane; tap 0 picks the sign
+  genvar tap;
+  generate
+    for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_plane
+      assign step_bits[tap] = v_q[tap][step_q[V_BITS_W-1:0]];
+    end
+  endgenerate
+
+  assign lookup_en = (state_q == ST_PRODUCT) && !step_q[V_BITS_W];
+  assign lookup_addr = step_bits[0] ? step_bits[TAPS-1:1] : ~step_bits[TAPS-1:1];
+
+  // Accumulate and shift, keeping the bit that leaves, so no product bit is
+  // lost. The accumulator starts at Q(0), and Q(0) is taken off the final
+  // word once more because the inputs are unsigned.
+  assign num_sum = lookup_plus_s1 ?
+      num_acc_q + {{(ACC_W - TABLE_W) {lookup_num[TABLE_W-1]}}, lookup_num} :
+      num_acc_q - {{(ACC_W - TABLE_W) {lookup_num[TABLE_W-1]}}, lookup_num};
+  assign den_sum = lookup_plus_s1 ?
+      den_acc_q + {{(ACC_W - TABLE_W) {lookup_den[TABLE_W-1]}}, lookup_den} :
+      den_acc_q - {{(ACC_W - TABLE_W) {lookup_den[TABLE_W-1]}}, lookup_den};
+  assign num_top = num_acc_q - {{(ACC_W - TABLE_W) {q0_num[TABLE_W-1]}}, q0_num};
+  assign den_top = den_acc_q - {{(ACC_W - TABLE_W) {q0_den[TABLE_W-1]}}, q0_den};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q         <= ST_IDLE;
+      count_q         <= 2'd0;
+      lookup_valid_s1 <= 1'b0;
+      lookup_plus_s1  <= 1'b0;
+      divide_start_q  <= 1'b0;
+      done_q          <= 1'b0;
+      step_q          <= {(V_BITS_W + 1) {1'b0}};
+    end else begin
+      divide_start_q  <= 1'b0;
+      done_q          <= 1'b0;
+      lookup_valid_s1 <= lookup_en;
+      lookup_plus_s1  <= step_bits[0];
+      case (state_q)
+        ST_IDLE: begin
+          if (start) begin
+            count_q <= 2'd0;
+            state_q <= ST_READ;
+          end
+        end
+        ST_READ: begin
+          count_q <= count_q + 1'b1;
+          if (count_q == LAST_READ) begin
+            state_q <= ST_SELECT;
+          end
+        end
+        ST_SELECT: begin
+          state_q <= ST_NORMALIZE;
+        end
+        ST_NORMALIZE: begin
+          state_q <= ST_SHIFT;
+        end
+        ST_SHIFT: begin
+          step_q  <= {(V_BITS_W + 1) {1'b0}};
+          state_q <= ST_PRODUCT;
+        end
+        ST_PRODUCT: begin
+          if (!step_q[V_BITS_W]) begin
+            step_q <= step_q + 1'b1;
+          end else if (!lookup_valid_s1) begin
+            state_q <= ST_FINISH;
+          end
+        end
+        ST_FINISH: begin
+          divide_start_q <= 1'b1;
+          state_q        <= ST_DIVIDE;
+        end
+        default: begin
+          if (divide_done) begin
+            done_q  <= 1'b1;
+            state_q <= ST_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Datapath registers
+  integer k;
+  always @(posedge clk) begin
+    if (start && state_q == ST_IDLE) begin
+      lead_q <= lead_lag;
+      base_q <= {1'b0, lead_lag} - HALF_TAPS;
+    end
+    if (state_q == ST_SELECT) begin
+      for (k = 0; k < TAPS; k = k + 1) begin
+        u_q[k] <= span_lag[{2'b00, base_q[1:0]}+k[3:0]];
+      end
+    end
+    if (state_q == ST_NORMALIZE) begin
+      bitlen_q <= bit_length(any_bits);
+    end
+    if (state_q == ST_SHIFT) begin
+      for (k = 0; k < TAPS; k = k + 1) begin
+        v_q[k] <= scale(u_q[k], shift);
+      end
+    end
+    if (state_q == ST_SHIFT) begin
+      num_acc_q <= {{(ACC_W - TABLE_W) {q0_num[TABLE_W-1]}}, q0_num};
+      den_acc_q <= {{(ACC_W - TABLE_W) {q0_den[TABLE_W-1]}}, q0_den};
+    end
+    if (lookup_valid_s1) begin
+      num_acc_q <= {num_sum[ACC_W-1], num_sum[ACC_W-1:1]};
+      den_acc_q <= {den_sum[ACC_W-1], den_sum[ACC_W-1:1]};
+      num_low_q <= {num_sum[0], num_low_q[V_W-1:1]};
+      den_low_q <= {den_sum[0], den_low_q[V_W-1:1]};
+    end
+    if (state_q == ST_FINISH) begin
+      num_q <= {num_top[NUM_W-V_W:0], num_low_q[V_W-1:1]};
+      den_q <= {den_top[NUM_W-V_W:0], den_low_q[V_W-1:1]};
+    end
+  end
+
+  mrm_fp_divider divider (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(divide_start_q),
+      .num  (num_q),
+      .den  (den_q),
+      .done (divide_done),
+      .frac (frac)
+  );
+
+  // FP_Q6 = 64 L + f
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q6_q <= {MRM_Q6_W{1'b0}};
+    end else if (divide_done) begin
+      q6_q <= {{(MRM_Q6_W - LAG_W - 6) {1'b0}}, lead_q, 6'd0} +
+          {{(MRM_Q6_W - FRAC_W) {frac[FRAC_W-1]}}, frac};
+    end
+  end
+
+  assign done = done_q;
+  assign q6   = q6_q;
+
+endmodule

@@ -1,0 +1,178 @@
+// Noise floor and threshold
+
+module mrm_fp_floor (
+    clk,
+    rst_n,
+    clear,
+    nf_log2,
+    thr_factor,
+    thr_min,
+    in_valid,
+    in_word,
+    in_energy,
+    floor_value,
+    thr,
+    thr_valid
+);
+
+  `include "mrm_defs.vh"
+
+  parameter integer WORD_W = 8;
+
+  localparam integer PAR = 4;
+
+  localparam [3:0] PAR_LOG2 = 4'd2;
+  localparam integer HALF_W = MRM_ENERGY_W / 2;
+  localparam integer ACC_W = 25;
+  localparam integer TOTAL_W = ACC_W + HALF_W;
+  localparam integer FACTOR_W = MRM_D_THR_FACTOR_W;
+  localparam integer PART_W = HALF_W + FACTOR_W;
+  localparam integer PROD_W = MRM_ENERGY_W + FACTOR_W;
+  localparam integer STEPS = 6;
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire [MRM_D_NF_LOG2_W-1:0] nf_log2;
+  input wire [FACTOR_W-1:0] thr_factor;
+  input wire [MRM_ENERGY_W-1:0] thr_min;
+  input wire in_valid;
+  input wire [WORD_W-1:0] in_word;
+  input wire [PAR*MRM_ENERGY_W-1:0] in_energy;
+  output wire [MRM_ENERGY_W-1:0] floor_value;
+  output wire [MRM_ENERGY_W-1:0] thr;
+  output wire thr_valid;
+
+  wire [WORD_W-1:0] last_word;
+  wire in_floor;
+  reg valid_s1;
+  reg valid_s2;
+  reg last_s1;
+  reg last_s2;
+  reg last_s3;
+  reg [HALF_W+1:0] low_pair_s1[0:1];
+  reg [HALF_W+1:0] high_pair_s1[0:1];
+  reg [HALF_W+1:0] low_quad_s2;
+  reg [HALF_W+1:0] high_quad_s2;
+  reg [ACC_W-1:0] low_acc_q;
+  reg [ACC_W-1:0] high_acc_q;
+  reg [STEPS-1:0] step_q;
+  reg [TOTAL_W-1:0] total_q;
+  reg [MRM_ENERGY_W-1:0] floor_q;
+  // The low four product bits fall below the shift by four
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [PART_W-1:0] part_low_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [PART_W-1:0] part_high_q;
+  reg [PROD_W-5:0] product_q;
+  reg [MRM_ENERGY_W-1:0] scaled_q;
+  reg [MRM_ENERGY_W-1:0] thr_q;
+  reg thr_valid_q;
+  wire scaled_above_min;
+
+  assign last_word = ({{(WORD_W - 1) {1'b0}}, 1'b1} << (nf_log2 - PAR_LOG2)) - 1'b1;
+  assign in_floor  = in_word <= last_word;
+
+  // Add the four lanes in two stages, per half
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      last_s1  <= 1'b0;
+      last_s2  <= 1'b0;
+      last_s3  <= 1'b0;
+    end else if (clear) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      last_s1  <= 1'b0;
+      last_s2  <= 1'b0;
+      last_s3  <= 1'b0;
+    end else begin
+      valid_s1 <= in_valid && in_floor;
+      last_s1  <= in_valid && in_word == last_word;
+      valid_s2 <= valid_s1;
+      last_s2  <= last_s1;
+      last_s3  <= last_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    low_pair_s1[0] <= {2'b00, in_energy[0+:HALF_W]} + {2'b00, in_energy[32+:HALF_W]};
+    low_pair_s1[1] <= {2'b00, in_energy[64+:HALF_W]} + {2'b00, in_energy[96+:HALF_W]};
+    high_pair_s1[0] <= {2'b00, in_energy[16+:HALF_W]} + {2'b00, in_energy[48+:HALF_W]};
+    high_pair_s1[1] <= {2'b00, in_energy[80+:HALF_W]} + {2'b00, in_energy[112+:HALF_W]};
+    low_quad_s2 <= low_pair_s1[0] + low_pair_s1[1];
+    high_quad_s2 <= high_pair_s1[0] + high_pair_s1[1];
+  end
+
+  // Accumulate each half. The halves are joined only once, so no stage holds
+  // an add wider than 25 bits.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_acc_q  <= {ACC_W{1'b0}};
+      high_acc_q <= {ACC_W{1'b0}};
+    end else if (clear) begin
+      low_acc_q  <= {ACC_W{1'b0}};
+      high_acc_q <= {ACC_W{1'b0}};
+    end else if (valid_s2) begin
+      low_acc_q  <= low_acc_q + {{(ACC_W - HALF_W - 2) {1'b0}}, low_quad_s2};
+      high_acc_q <= high_acc_q + {{(ACC_W - HALF_W - 2) {1'b0}}, high_quad_s2};
+    end
+  end
+
+  // Join, scale, multiply, saturate and floor at THR_MIN, one step a cycle.
+  // The product is formed from two 16 x 8 partial products.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q <= {STEPS{1'b0}};
+    end else if (clear) begin
+      step_q <= {STEPS{1'b0}};
+    end else begin
+      step_q <= {step_q[STEPS-2:0], last_s3};
+    end
+  end
+
+  assign scaled_above_min = (scaled_q[31:16] > thr_min[31:16]) ||
+      (scaled_q[31:16] == thr_min[31:16] && scaled_q[15:0] > thr_min[15:0]);
+
+  always @(posedge clk) begin
+    if (step_q[0]) begin
+      total_q <= {high_acc_q + {{HALF_W{1'b0}}, low_acc_q[ACC_W-1:HALF_W]}, low_acc_q[HALF_W-1:0]};
+    end
+    if (step_q[1]) begin
+      floor_q <= total_q[{2'b00, nf_log2}+:MRM_ENERGY_W];
+    end
+    if (step_q[2]) begin
+      part_low_q  <= floor_q[HALF_W-1:0] * thr_factor;
+      part_high_q <= floor_q[MRM_ENERGY_W-1:HALF_W] * thr_factor;
+    end
+    if (step_q[3]) begin
+      product_q <= {
+        part_high_q + {{HALF_W{1'b0}}, part_low_q[PART_W-1:HALF_W]}, part_low_q[HALF_W-1:4]
+      };
+    end
+    if (step_q[4]) begin
+      scaled_q <= (|product_q[PROD_W-5:MRM_ENERGY_W]) ? {MRM_ENERGY_W{1'b1}} :
+          product_q[MRM_ENERGY_W-1:0];
+    end
+    if (step_q[5]) begin
+      thr_q <= scaled_above_min ? scaled_q : thr_min;
+    end
+  end
+
+  // Hold the threshold valid from the last step until the next pass
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      thr_valid_q <= 1'b0;
+    end else if (clear) begin
+      thr_valid_q <= 1'b0;
+    end else if (step_q[5]) begin
+      thr_valid_q <= 1'b1;
+    end
+  end
+
+  assign thr_valid   = thr_valid_q;
+  assign thr         = thr_q;
+  assign floor_value = floor_q;
+
+endmodule

@@ -1,0 +1,165 @@
+// Pulse event buffer
+
+module mrm_sched_evbuf (
+    clk,
+    rst_n,
+    flush,
+    issue_ptr,
+    room,
+    wr_en,
+    wr_data,
+    c_valid,
+    c_ready,
+    c_event,
+    k_valid,
+    k_ready,
+    k_event
+);
+
+  `include "mrm_defs.vh"
+
+  localparam integer DEPTH = 256;
+  localparam integer ADDR_W = 8;
+  localparam integer PTR_W = ADDR_W + 1;
+  localparam integer QUEUE_DEPTH = 4;
+  localparam [3:0] QUEUE_LIMIT = 4'd4;
+  localparam integer QUEUE_COUNT_W = 3;
+  localparam integer READERS = 2;
+  localparam integer CORR = 0;
+  localparam integer CHK = 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+  input wire [PTR_W-1:0] issue_ptr;
+  output wire room;
+  input wire wr_en;
+  input wire [MRM_EV_W-1:0] wr_data;
+  output wire c_valid;
+  input wire c_ready;
+  output wire [MRM_EV_W-1:0] c_event;
+  output wire k_valid;
+  input wire k_ready;
+  output wire [MRM_EV_W-1:0] k_event;
+
+  reg  [        PTR_W-1:0] wr_ptr_q;
+  reg  [        PTR_W-1:0] fetch_ptr_q  [0:READERS-1];
+  reg  [        PTR_W-1:0] consume_ptr_q[0:READERS-1];
+  reg  [      READERS-1:0] inflight_q;
+  reg                      priority_q;
+  wire [      READERS-1:0] want;
+  wire [      READERS-1:0] grant;
+  wire [      READERS-1:0] out_valid;
+  wire [      READERS-1:0] out_ready;
+  // Read only by the bound checker, which asserts that a fetch always finds room
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [      READERS-1:0] queue_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [     MRM_EV_W-1:0] out_event    [0:READERS-1];
+  wire [QUEUE_COUNT_W-1:0] queue_count  [0:READERS-1];
+  wire [        PTR_W-1:0] behind       [0:READERS-1];
+  wire                     rd_en;
+  wire [       ADDR_W-1:0] rd_addr;
+  wire [     MRM_EV_W-1:0] rd_data;
+
+  assign out_ready[CORR] = c_ready;
+  assign out_ready[CHK]  = k_ready;
+
+  genvar reader;
+  generate
+    for (reader = 0; reader < READERS; reader = reader + 1) begin : g_reader
+      // Fetch when data is written and the queue has a free entry for it.
+      // One RAM read port serves both readers, and the reservation means that
+      // returned data never needs a stall.
+      assign want[reader] = (fetch_ptr_q[reader] != wr_ptr_q) &&
+          ({1'b0, queue_count[reader]} + {{QUEUE_COUNT_W{1'b0}}, inflight_q[reader]} <
+           QUEUE_LIMIT);
+      assign behind[reader] = issue_ptr - consume_ptr_q[reader];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fetch_ptr_q[reader]   <= {PTR_W{1'b0}};
+          consume_ptr_q[reader] <= {PTR_W{1'b0}};
+          inflight_q[reader]    <= 1'b0;
+        end else if (flush) begin
+          fetch_ptr_q[reader]   <= {PTR_W{1'b0}};
+          consume_ptr_q[reader] <= {PTR_W{1'b0}};
+          inflight_q[reader]    <= 1'b0;
+        end else begin
+          inflight_q[reader] <= grant[reader];
+          if (grant[reader]) begin
+            fetch_ptr_q[reader] <= fetch_ptr_q[reader] + 1'b1;
+          end
+          if (out_valid[reader] && out_ready[reader]) begin
+            consume_ptr_q[reader] <= consume_ptr_q[reader] + 1'b1;
+          end
+        end
+      end
+
+      mrm_fifo #(
+          .DEPTH(QUEUE_DEPTH),
+          .WIDTH(MRM_EV_W)
+      ) queue (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .flush    (flush),
+          .in_valid (inflight_q[reader] && !flush),
+          .in_ready (queue_ready[reader]),
+          .in_data  (rd_data),
+          .out_valid(out_valid[reader]),
+          .out_ready(out_ready[reader]),
+          .out_data (out_event[reader]),
+          .count    (queue_count[reader])
+      );
+    end
+  endgenerate
+
+  // Alternate the read port when both readers want it
+  assign grant[CORR] = !flush && want[CORR] && (!want[CHK] || !priority_q);
+  assign grant[CHK] = !flush && want[CHK] && (!want[CORR] || priority_q);
+  assign rd_en = |grant;
+  assign rd_addr = grant[CORR] ? fetch_ptr_q[CORR][ADDR_W-1:0] : fetch_ptr_q[CHK][ADDR_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      priority_q <= 1'b0;
+    end else if (&want) begin
+      priority_q <= ~priority_q;
+    end
+  end
+
+  // Count written events
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q <= {PTR_W{1'b0}};
+    end else if (flush) begin
+      wr_ptr_q <= {PTR_W{1'b0}};
+    end else if (wr_en) begin
+      wr_ptr_q <= wr_ptr_q + 1'b1;
+    end
+  end
+
+  mrm_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(MRM_EV_W)
+  ) ram (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (wr_en && !flush),
+      .wr_addr(wr_ptr_q[ADDR_W-1:0]),
+      .wr_data(wr_data),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data)
+  );
+
+  // Stall the producer when either reader is a whole buffer behind. Room is
+  // counted against consumed events, not fetched ones.
+  assign room = !behind[CORR][ADDR_W] && !behind[CHK][ADDR_W];
+
+  assign c_valid = out_valid[CORR];
+  assign c_event = out_event[CORR];
+  assign k_valid = out_valid[CHK];
+  assign k_event = out_event[CHK];
+
+endmodule
