@@ -82,7 +82,8 @@ The sequencer drives the job signals that every datapath unit uses.
        end
    * - ``seq_arm``
      - 1
-     - Level, high from arm to job end
+     - Level, high from arm to job end, and low for at least one cycle
+       between jobs; units start a job on its rising edge
    * - ``seq_bound``
      - 1
      - Level, high from the binding to job end
@@ -324,9 +325,12 @@ segment, checker block, CIR (pulse forms the final CIR), CIR_FIRST (the
 pulse's first task on each row writes instead of adding: pulse 0, and with
 PLACE = 1 the first pulse of segment 2), CHECKED, CHK_FIRST (first checked
 pulse), BLOCK_LAST (last pulse of its block), SEG1_LAST (last pulse of
-segment 1), LAST (last pulse of the frame) and SEG_FIRST. The buffer holds
-256 events, and the scheduler stalls when either reader is 256 events
-behind.
+segment 1), LAST (last pulse of the frame) and SEG_FIRST. SEG1_LAST is set whatever PLACE is. BLOCK and BLOCK_LAST are 0
+on unchecked pulses, and with PLACE = 1 pulse 0 has CIR_FIRST set and CIR
+clear. The buffer holds 256 events, and the scheduler stalls when either
+reader is 256 events behind. ``seq_end`` empties the buffer.
+``sch_resid_valid``, RESID_Q6 and N hold until the next arm, and
+``sch_span_valid`` drops at ``seq_end``.
 
 mrm_corr
 ~~~~~~~~
@@ -351,7 +355,8 @@ Parameters ``LANES`` (128) and ``WMAX`` (1024); rows = WMAX / LANES.
    * - ``cor_done``
      - out
      - 1
-     - Level, every task of the frame has landed; low at arm
+     - Level, every task of the frame has landed; low no later than the
+       cycle after ``seq_arm`` rises
    * - ``cor_overrun``
      - out
      - 1
@@ -367,7 +372,8 @@ Parameters ``LANES`` (128) and ``WMAX`` (1024); rows = WMAX / LANES.
    * - ``dma_rd_req``, ``dma_rd_row``
      - in
      - 1, 3
-     - Row read request, DMA; fp wins when both ask
+     - Row read request, DMA. The DMA reads only after fp has finished
+       with the CIR, so the two never ask in one cycle
    * - ``cor_rd_valid``, ``cor_rd_tag``, ``cor_rd_row``, ``cor_rd_i``, ``cor_rd_q``
      - out
      - 1, 1, 3, LANES x 26
@@ -474,8 +480,7 @@ Parameter ``DELAY_EN`` (1 inline, 0 verify).
    * - ``chk_met_valid``, ``chk_met_data``
      - out
      - 1, 64
-     - The metrics beat in its memory format, a fixed number of cycles
-       after the request
+     - The metrics beat in its memory format, two cycles after the request
 
 mrm_seq
 ~~~~~~~
@@ -565,9 +570,9 @@ Memories
      - RAM wrapper, macros
    * - Block-sum RAM
      - 256 x 640 bits
-     - RAM wrapper, macros
+     - Single-port RAM wrapper, three 256 x 256 macros
    * - fp energy RAM
-     - 1,024 x 32 bits
+     - 256 x 128 bits (four energies a word)
      - RAM wrapper, macros
    * - Job queue
      - 4 descriptors

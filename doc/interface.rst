@@ -571,8 +571,9 @@ zero within 16 cycles of the KEY_CMD write handshake; KEY_STATUS.BUSY is
 high until then.
 
 When the zeroize covers the slot of the armed or running job, the job ends
-with a ZEROIZED record and the AES state, round keys, keystream FIFO and
-pulse event buffer are cleared within the same bound. A zeroize of any
+with a ZEROIZED record. The AES state, round keys and keystream FIFO are
+cleared and the pulse event buffer is emptied within the same bound, so no
+polarity of the job can be read afterwards. A zeroize of any
 other slot leaves the running job alone, and it completes normally.
 
 Sample path arithmetic
@@ -751,7 +752,8 @@ v = s_p * y[t_p + l] (complex, 12 bits) and accumulates:
 
 * T[l], the sum of v (26 bits per component).
 * E[l], the sum of pe = (v_i^2 + v_q^2) >> 8 (pe is at most 32,736).
-* CNT[l], the count of pulses with pe > OVR_THR.
+* CNT[l], the count of pulses with pe > OVR_THR (it cannot exceed 16,384,
+  so it never saturates).
 * Block sums C_b[l]. With N checked pulses, q = N >> 6 and r = N mod 64,
   the checked pulses in order form 64 blocks: blocks 0 to r - 1 hold q + 1
   pulses and blocks r to 63 hold q. C_b is the sum of v over block b
@@ -759,8 +761,8 @@ v = s_p * y[t_p + l] (complex, 12 bits) and accumulates:
 
 The first-path lag is F = L (the leading edge of the final CIR) in the
 inline build, or PLACE_LAG in the verify build, and i = F - B. When i is
-below EARLY_SPAN or above 63, the reason bit OUTSIDE is set and the other
-metrics read zero. Otherwise, at lag F:
+negative, below EARLY_SPAN or above 63, the reason bit OUTSIDE is set and
+the other metrics read zero. Otherwise, at lag F:
 
 * Coherence passes when E[F] > E_FLOOR and
   T_i^2 + T_q^2 >= COH_THR * N * E[F], all exact.
@@ -902,7 +904,8 @@ only SEQ, STATUS and TAG.
      - T_q at F, sign-extended
 
 For NO_PATH, TS_Q6, FP_Q6 and the checker fields are zero; F, THR and
-PEAK_LAG are valid.
+PEAK_LAG are valid. The checker still accumulates every checked pulse, so
+the metrics block of a NO_PATH job holds the per-lag sums.
 
 Record ring
 ~~~~~~~~~~~

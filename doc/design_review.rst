@@ -1,0 +1,181 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in
+it. Each row below is a fault they could show with a concrete case, the fix
+that is now in the specification, and the test or run that covers it.
+"Not yet covered" means that no test in the suite exercises the case yet.
+
+Architecture review
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - At W = 1,024 with the CIR snapshot on, a record written after the
+       snapshot lands past the 2,048-cycle verdict limit.
+     - serious
+     - The record is written as soon as the verdict is final. The snapshot
+       and metrics block follow, each with a trailer word, and write errors
+       go to a sticky status with the sequence number.
+     - Not yet covered
+   * - R2
+     - A 2,048-sample correlator window with the CIR in flops makes the
+       correlator about 346,000 cells.
+     - serious
+     - Tasks of one pulse against one row start as soon as that row's
+       samples arrive, so the window shrinks to a few hundred samples.
+     - Not yet covered
+   * - R3
+     - One 64-pulse segment at spacing 4 gives one-pulse blocks, 64 block
+       sums every four cycles against a narrow RAM port.
+     - serious
+     - The block-sum RAM takes one 640-bit word (16 lags) per cycle,
+       written by the lanes that close the block.
+     - Not yet covered
+   * - R4
+     - The NCO phase, the timestamp counter and the position accumulator
+       each put a wide add in a one-cycle loop.
+     - serious
+     - Each is split into narrow slices with a registered carry and skewed
+       outputs, bit-exact.
+     - Not yet covered
+   * - R5
+     - Seed 2^128 - 1 with 128 blocks passes a plain high-water compare and
+       reuses counters after the wrap.
+     - serious
+     - The range check is done at 129 bits, a wrap is refused and the mark
+       saturates.
+     - Not yet covered
+   * - R6
+     - A checker base equal to the candidate puts the first path at lag
+       index 0, so the early-lag span is never accumulated.
+     - serious
+     - The base is the placing first path minus PRE_OFFSET, and the
+       descriptor check makes the early span fit.
+     - Not yet covered
+   * - R7
+     - One scheduler feeding both the correlator and the later checker
+       through a shallow FIFO makes the checker late, so every frame ends
+       with OVERRUN.
+     - serious
+     - Row-ready tasks and a pulse event buffer that the correlator and
+       the checker read with their own pointers.
+     - Not yet covered
+   * - R8
+     - Previous-segment placement needs fp's result before segment 2's
+       first checked pulse, which a 512-chip gap at W = 1,024 breaks.
+     - serious
+     - Segment 1's finished rows stream from the correlator's write-back to
+       fp, and the checker's input runs through a 1,280-sample delay line.
+     - Not yet covered
+   * - R9
+     - Tap writes for the next job race a frame start, so a frame runs on
+       half-new taps.
+     - serious
+     - Commit register, generations recorded per descriptor at push, swap
+       only at the binding of the first job that needs the new generation,
+       SLVERR on tap writes while a committed set waits.
+     - Not yet covered
+   * - R10
+     - An abort mid-frame leaves keystream blocks in the FIFO and one in
+       flight, and the next job on that slot takes them.
+     - serious
+     - The FIFO is flushed and the block in flight squashed at every job
+       end, and the whole counter range is reserved at the key check.
+     - Not yet covered
+   * - R11
+     - A second frame-start strobe mid-STS, or one held two cycles, re-bases
+       the job.
+     - serious
+     - Edge detection, one binding per job, later edges only counted.
+     - Not yet covered
+   * - R12
+     - Verify build: a capture whose TLAST comes early, or whose first tag
+       is past the span's start, leaves the job waiting forever.
+     - serious
+     - SAMPLE_GAP in both cases, with wrap-safe compares.
+     - Not yet covered (verify build not built)
+   * - R13
+     - Zeroize flushes the keystream FIFO but not the polarities already in
+       the event path.
+     - minor
+     - A zeroize that ends the job also flushes the pulse event buffer.
+     - Not yet covered
+   * - R14
+     - E = 0 at the candidate lag lets the coherence test pass with nothing
+       received.
+     - minor
+     - The coherence test requires E above E_FLOOR.
+     - Not yet covered
+   * - R15
+     - The plan did not say whether the ring's write index advances when a
+       record write fails.
+     - minor
+     - It advances, and the error is sticky with the sequence number.
+     - Not yet covered
+   * - R16
+     - The latency budget left out the front-end pipeline.
+     - minor
+     - Added to the budget.
+     - Not yet covered
+
+Second review
+-------------
+
+A second reading of the plan found five more cases, all of which held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - With previous-segment placement, an attacker active only in
+       segment 1 shapes the final CIR while the checker sees segment 2
+       alone, so a shortened distance passes every check.
+     - serious
+     - The CIR restarts at segment 2 and the residual mean uses the same
+       pulses, so every pulse that forms the reported first path is
+       checked.
+     - Not yet covered
+   * - S2
+     - The next job overwrites the checker's per-lag results while the DMA
+       is still writing the previous job's metrics block.
+     - serious
+     - A job is admitted only after the DMA has read the previous job's
+       CIR snapshot and metrics block.
+     - Not yet covered
+   * - S3
+     - A job that ends before its frame (KEY, INVALID) leaves that frame to
+       the next job, and every later job binds one frame early.
+     - serious
+     - The descriptor carries EARLIEST, and an armed job ignores earlier
+       edges. In the verify build the stream is stalled until a job is
+       armed, and a capture that ends before the span is discarded.
+     - Not yet covered
+   * - S4
+     - An interrupt raised at the record hand-off can be cleared before the
+       record is in memory, so software sleeps on a record that lands later.
+     - serious
+     - REC_WRITTEN is set when the write index advances after the record's
+       write response. VERDICT stays a separate bit for latency.
+     - Not yet covered
+   * - S5
+     - Zeroizing an unrelated key slot clears the running job's keystream
+       and pulse events.
+     - serious
+     - Only a zeroize that covers the running job's slot clears the AES
+       state, keystream FIFO and event buffer and ends the job.
+     - Not yet covered
