@@ -149,7 +149,8 @@ mrm_ingress
    * - ``sch_span_valid``, ``sch_span_end``
      - in
      - 1, 20
-     - Span end t_last + W, valid once the last event exists
+     - Last sample of the span, t_last + W, valid once the last event
+       exists
    * - ``ing_edge``
      - out
      - 1
@@ -169,11 +170,13 @@ mrm_ingress
    * - ``ing_span_done``
      - out
      - 1
-     - Level, every sample of the span has been sent
+     - Level, from the cycle in which the last pair of the span is on the
+       ``ing_`` bus
    * - ``ing_sat_count``
      - out
      - 16
-     - Saturated samples of the current job's span, saturating
+     - Saturated samples of the current job's span, saturating; cleared at
+       ``ing_bind`` and held until the next bind
    * - ``ing_sat_inc``
      - out
      - 2

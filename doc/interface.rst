@@ -250,7 +250,9 @@ Sample timestamp and frames
 ---------------------------
 
 The sample timestamp is a 48-bit count of sample periods. In the inline
-build it starts at zero when reset ends and advances by two every cycle,
+build sample 0 of the first cycle after reset ends (the first cycle in which
+a register transfer is accepted) has timestamp zero, and the count advances
+by two every cycle,
 whether or not ``adc_valid`` is high; sample 0 of cycle c after reset has
 timestamp 2c and sample 1 has 2c + 1. It wraps modulo 2^48.
 
@@ -597,12 +599,14 @@ and the output is d[n] = x[n] - dc for n of 2^K or more and 0 for n below
 overflow.
 
 A sample is saturated when its I or Q is -128 or +127. Saturated samples
-in the job's span (n from 0 to the span end) are counted into the record's
-SAT_CNT (16 bits, saturating) and into CNT_SAT.
+in the job's span are counted into the record's SAT_CNT (16 bits,
+saturating) and into CNT_SAT. A job that never bound has SAT_CNT zero.
 
-The job's span ends at sample t_last + W, where t_last is the position of
-the frame's last pulse. When ``adc_valid`` is low in any cycle that holds a
-sample of the span, the job ends with SAMPLE_GAP.
+The job's span is samples n = 0 to t_last + W inclusive, where t_last is the
+position of the frame's last pulse. (The correlator needs samples up to
+t_last + W - 1; the span includes one more.) When ``adc_valid`` is low in
+any cycle that holds a sample of the span, the job ends with SAMPLE_GAP,
+and no sample at or after the hole is passed on.
 
 Derotation
 ~~~~~~~~~~

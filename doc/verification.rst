@@ -222,6 +222,10 @@ design is missing, whose build fails or whose run times out fails.
    * - ``top_s8_w{512,1024}_n{1024,4096}_{clean,noisy}``
      - Spacing 8, one segment, 12.5 ppm, per-pulse SNR +10 or -10 dB
      - Record bit-exact, verdict latency
+   * - ``top_s16_w1024_short``
+     - Spacing 16, one 123-pulse segment, W = 1,024, 32 ppm, checked lags
+       from 365
+     - Record bit-exact
    * - ``top_snap_w1024_bp``
      - W = 1,024, -40 ppm, snapshot and metrics, AXI backpressure
      - Record, snapshot, metrics, trailers, latency

@@ -1,0 +1,88 @@
+// Ingress checker
+
+module mrm_ingress_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        seq_arm,
+    input logic        seq_end,
+    input logic        ing_edge,
+    input logic        ing_bind,
+    input logic        ing_gap,
+    input logic        ing_span_done,
+    input logic [ 1:0] ing_sat_inc,
+    input logic        ing_valid,
+    input logic        ing_sof,
+    input logic [19:0] ing_idx
+);
+
+  logic        bound_q;
+  logic        gap_q;
+  logic        started_q;
+  logic [19:0] last_idx_q;
+
+  // Track the job as seen at the ports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_q    <= 1'b0;
+      gap_q      <= 1'b0;
+      started_q  <= 1'b0;
+      last_idx_q <= '0;
+    end else begin
+      if (seq_end) begin
+        bound_q   <= 1'b0;
+        gap_q     <= 1'b0;
+        started_q <= 1'b0;
+      end else begin
+        if (ing_bind) bound_q <= 1'b1;
+        if (ing_gap) gap_q <= 1'b1;
+        if (ing_valid) started_q <= 1'b1;
+      end
+      if (ing_valid) last_idx_q <= ing_idx;
+    end
+  end
+
+  // Binding
+  a_bind_on_edge :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_bind |-> ing_edge)
+  else $error("mrm_ingress %m: bind without an edge");
+
+  a_bind_when_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_bind |-> $past(seq_arm))
+  else $error("mrm_ingress %m: bind with no armed job");
+
+  a_one_bind_per_job :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_bind |-> !bound_q)
+  else $error("mrm_ingress %m: second bind in one job");
+
+  // Gap and span
+  a_gap_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_gap |-> bound_q && !gap_q)
+  else $error("mrm_ingress %m: gap outside a job or twice");
+
+  a_done_not_after_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_span_done |-> !gap_q && !ing_gap)
+  else $error("mrm_ingress %m: span done after a gap");
+
+  a_sat_inc_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_sat_inc <= 2'd2)
+  else $error("mrm_ingress %m: more than two saturated samples in a pair");
+
+  // Sample bus
+  a_sof_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_sof |-> ing_valid && ing_idx == '0)
+  else $error("mrm_ingress %m: sof without valid or at index %0d", ing_idx);
+
+  a_first_pair_is_sof :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_valid && !started_q |-> ing_sof)
+  else $error("mrm_ingress %m: job starts without sof");
+
+  a_idx_continues :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_valid && !ing_sof && started_q |-> ing_idx == last_idx_q + 20'd2)
+  else $error("mrm_ingress %m: index %0d after %0d", ing_idx, last_idx_q);
+
+  a_valid_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_valid |-> bound_q)
+  else $error("mrm_ingress %m: sample outside a job");
+
+endmodule
