@@ -531,12 +531,22 @@ the job signals, ``seq_key_req``, and the record hand-off to the DMA:
      - out
      - 1
      - STATUS bits
+   * - ``seq_slot_busy``, ``seq_slot``
+     - out
+     - 1, 3
+     - Key slot of the job, from the cycle before the key request to the
+       job's end, for the key-commit SLVERR
+
+``seq_end`` pulses at every job end, also for INVALID and KEY records and
+for jobs aborted before arming, and ``seq_arm`` is low in that cycle. A job
+counts in ``seq_queue_count`` until its record is offered to the DMA.
 
 mrm_dma
 ~~~~~~~
 
-The DMA takes the record hand-off, ``reg_ring_base``, ``reg_ring_size``
-and ``reg_ring_rd``, drives ``m_axi_*`` and ``dma_ring_wr``, reads the
+The DMA takes the record hand-off, ``reg_ring_base``, ``reg_ring_size``,
+``reg_ring_rd`` and ``reg_ring_clear`` (a pulse with every RING_SIZE write,
+in the cycle the new size appears), drives ``m_axi_*`` and ``dma_ring_wr``, reads the
 CIR through ``dma_rd_*`` and the metrics through ``dma_met_*``, and
 reports ``dma_irq_rec_written``, ``dma_irq_block_done``, ``dma_irq_err``
 with ``dma_err_seq`` and ``dma_err_kind``, ``dma_busy``,

@@ -313,8 +313,8 @@ Abort
 ~~~~~
 
 Writing 1 to CTRL.ABORT ends the armed or running job and every queued job
-with ABORTED records, in order. A job whose record has already been handed
-to the DMA keeps that record. An abort with an empty queue and no job does
+with ABORTED records, in order. A job whose record has already been formed
+(the sequencer has offered it to the DMA) keeps that record. An abort with an empty queue and no job does
 nothing. The abort flushes the keystream FIFO, squashes any AES block in
 flight and empties the pulse event buffer. Counter ranges reserved by the
 aborted job stay used.
@@ -831,8 +831,12 @@ Record format
 ~~~~~~~~~~~~~
 
 A record is eight 64-bit beats (64 bytes). Fields that a status does not
-produce are zero; an INVALID, KEY or ABORTED record before binding carries
-only SEQ, STATUS and TAG.
+produce are zero. An INVALID or KEY record, and an ABORTED or ZEROIZED
+record of a job that never bound, carry only SEQ, STATUS and TAG. A job that
+bound and then ended with ABORTED, ZEROIZED, SAMPLE_GAP or OVERRUN also
+carries FRAME_TS, STROBES and SAT_CNT. When several causes end a job in the
+same cycle, the status is the first of ABORTED, ZEROIZED, OVERRUN,
+SAMPLE_GAP, NO_PATH and OK.
 
 .. list-table::
    :header-rows: 1
@@ -907,8 +911,8 @@ only SEQ, STATUS and TAG.
      - 63:32
      - T_q at F, sign-extended
 
-For NO_PATH, TS_Q6, FP_Q6 and the checker fields are zero; F, THR and
-PEAK_LAG are valid. The checker still accumulates every checked pulse, so
+For NO_PATH, TS_Q6, FP_Q6 and the checker fields are zero; F, THR,
+PEAK_LAG and RESID_Q6 are valid. The checker still accumulates every checked pulse, so
 the metrics block of a NO_PATH job holds the per-lag sums.
 
 Record ring

@@ -48,16 +48,15 @@ specification and is not copied from the RTL. Every wide quantity is held
 as a Python integer or a 64-bit NumPy integer, so no sum in the model can
 overflow where the hardware does not.
 
-The self-test checks descriptor and record field positions against
-``rtl/include/mrm_defs.vh``, the AES-128 known answer of FIPS-197 with the
-specification's counter and bit order, the derotation against a complex
-rotation, the position accumulator, CIR and matched filter against plain
-loops, the checker's block sizes, a hand-worked first-path case and a clean
-frame end to end.
+The self-test checks register offsets and descriptor and record field
+positions against ``rtl/include/mrm_defs.vh``, the AES-128 known answer of
+FIPS-197 with the specification's counter and bit order, the derotation
+against a complex rotation, the position accumulator, CIR and matched
+filter against plain loops, the checker's block sizes, a hand-worked
+first-path case and a clean frame end to end.
 
 Where the specification leaves a choice open, the model takes the
-following reading. A test that depends on one of them says so in its
-scenario.
+following reading:
 
 * Cycle 0 of the timestamp is the cycle that follows the second rising
   edge after ``rst_n`` rises, so inputs driven in it are sampled on the
@@ -65,7 +64,7 @@ scenario.
 * The span of a job includes sample t_last + W.
 * When OUTSIDE is set, every checker field of the record is zero except N.
 * A NO_PATH record keeps RESID_Q6, SAT_CNT, FRAME_TS and STROBES, and its N
-  is zero. Its snapshot and metrics block are written as for OK.
+  is zero.
 * For SAMPLE_GAP and ZEROIZED records only SEQ, STATUS and TAG are
   compared.
 
@@ -122,8 +121,8 @@ One clock offset in ppm sets both the timing drift and the carrier offset.
 The carrier is taken at channel 9 (7,987.2 MHz). At 40 ppm DRIFT is 42,950
 and NCO_INC is 1,374,390, and over the longest STS (16,384 pulses at 32
 samples) the carrier turns 167.8 times and the timing drifts by 21.0
-samples. The testbench hands the generator's own phase and increment to the
-block through NCO_PHASE0 and NCO_INC.
+samples. The scenarios set NCO_INC to the generator's carrier step, so the
+derotated frame keeps only a constant phase.
 
 Two attacks place the attacker's pulses 3.3 samples (1 m) ahead of the true
 first path, at -10 to +20 dB relative to it:
@@ -177,8 +176,8 @@ A scenario is a program of one command a line:
 
    * - Command
      - Action
-   * - ``W addr data resp``
-     - AXI4-Lite write and expected BRESP
+   * - ``W addr data resp [strobe]``
+     - AXI4-Lite write with WSTRB (4'hF when omitted) and expected BRESP
    * - ``R addr data mask resp``
      - AXI4-Lite read and expected value under the mask
    * - ``P addr mask value timeout``
@@ -231,7 +230,8 @@ design is missing, whose build fails or whose run times out fails.
      - Record, snapshot, metrics, trailers, latency
    * - ``top_bresp_error``
      - SLVERR on every snapshot burst
-     - Trailer error bit, DMA_ERR, record and metrics intact
+     - Trailer error bit, DMA_ERR and DMA_ERR_INFO, record and metrics
+       intact
    * - ``top_place_seg4_gaps``
      - Four segments, gaps of 0, 512 and a GAP2 chosen so a slip falls at
        the third gap, +40 ppm, PLACE = 1
@@ -258,9 +258,11 @@ design is missing, whose build fails or whose run times out fails.
      - Zeroize of another slot, then of the running job's slot
      - ZEROIZED record, KEY_STATUS, next job on a new key bit-exact
    * - ``top_edges_and_errors``
-     - Register errors (read-only, unmapped, WSTRB, RING_RD), counter range
-       at 2^128, an edge before EARLIEST, strobes in mid-job
-     - SLVERR, KEY record, EXHAUSTED, CNT_IGNORED, STROBES and CNT_IN_JOB
+     - Tap, template and commit writes while a commit waits, register
+       errors (read-only, unmapped, WSTRB, RING_RD), counter range at
+       2^128, an edge before EARLIEST, strobes in mid-job
+     - SLVERR, generations, KEY record, EXHAUSTED, CNT_IGNORED, STROBES and
+       CNT_IN_JOB
    * - ``top_random40``
      - 40 frames with random spacing, segments, gaps, window, drift, DC
        window, placement, blocks, SNR and attacks
@@ -289,8 +291,8 @@ The scenarios are built to reach these conditions. They are not yet
 collected as functional coverage.
 
 * Spacing 4, 8 and 16 chips, one and four segments, W = 256, 512 and 1,024.
-* Drift at +40 ppm and -40 ppm, a slip at a segment gap, NCO wrap over
-  many turns.
+* Drift at +40 ppm and -40 ppm, a slip at a segment gap, an NCO phase
+  that wraps several times in a frame.
 * PLACE = 0 and PLACE = 1.
 * Status OK with pass and with reject, NO_PATH, INVALID, KEY, ZEROIZED,
   SAMPLE_GAP and ABORTED.
@@ -331,13 +333,14 @@ each kind:
        rejected in all
      - at least 99%
 
-The false-alarm target is met and the detection target is missed. Most
-missed frames have a first path at -15 to -7 dB, where the attacker's
-per-pulse energy at the moved lag stays under OVR_THR. In both runs the
-over-energy count was the only test that separated the two populations.
-Most attack frames do not move the first path at all, because the attacker's
-random polarities raise the CIR floor at every lag one pulse period apart,
-including the noise-floor lags, so the threshold rises with them.
+The false-alarm target is met and the detection target is missed. Of the
+14 missed frames, 13 have a first path below -6 dB, where the attacker's
+per-pulse energy at the moved lag can stay under OVR_THR. In the threshold
+grid the over-energy test was the only one that separated the two
+populations. Most attack frames do not move the first path at all. A likely
+cause is that random polarities spread the attacker's energy over every lag
+one pulse period apart, the noise-floor lags included, so the threshold
+rises with it.
 
 The default thresholds are THR_FACTOR 0xC0, SB_SPAN 15 (one lag short of
 the pulse period at spacing 8, so the peak's own sidelobe one period
@@ -358,6 +361,18 @@ With the fraction rounded to nearest
 (``q = min(floor((128 * abs(NUM) + DEN) / (2 * DEN)), 63)``, option
 ``--round-fraction``) the same frames gave 397 of 400 (99.25%).
 
+Top-level results
+-----------------
+
+The 24 top-level tests and the self-test were run through
+``scripts/run_tests.py`` on the inline build. 22 top-level tests pass
+bit-exact. ``top_s16_w1024_short`` and ``top_random40`` fail because the
+bound checker assertion ``a_group_order`` of ``mrm_chk`` fires at the end of
+the 123-pulse frame with spacing 16 and W = 1,024 (frame 25 of the random
+set). With assertions disabled, the record of that frame matches the model,
+and all 40 random frames match (8,919 words, no mismatch). The worst
+verdict latency measured was 1,051 cycles, at W = 1,024.
+
 Running
 -------
 
@@ -377,4 +392,4 @@ Run one top-level scenario, which builds the testbench against
 
    python3 dv/tb/run_top.py snap_w1024_bp --seed 1
 
-The vectors, the testbench binary and its log go under ``build/model``.
+The vectors and the testbench binary go under ``build/model``.

@@ -1,0 +1,116 @@
+// Sequencer checker
+
+module mrm_seq_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         reg_push,
+    input logic         reg_abort,
+    input logic [  2:0] seq_queue_count,
+    input logic [ 15:0] seq_next_seq,
+    input logic         seq_arm,
+    input logic         seq_bound,
+    input logic         seq_end,
+    input logic         seq_key_req,
+    input logic         sts_key_ack,
+    input logic         seq_rec_valid,
+    input logic         dma_rec_ready,
+    input logic [511:0] seq_rec_data,
+    input logic         seq_rec_snap,
+    input logic         seq_rec_met,
+    input logic         dma_src_busy,
+    input logic         fp_busy,
+    input logic         dma_ring_free
+);
+
+  logic [15:0] offered_seq;
+  logic [15:0] jobs_open;
+  logic        pushed;
+  logic        handed;
+  logic        in_job;
+  logic        key_open;
+
+  assign pushed = reg_push && (seq_queue_count != 3'd4);
+  assign handed = seq_rec_valid && dma_rec_ready;
+
+  // Track sequence numbers and open jobs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered_seq <= 16'd0;
+      jobs_open   <= 16'd0;
+      in_job      <= 1'b0;
+      key_open    <= 1'b0;
+    end else begin
+      if (handed) offered_seq <= offered_seq + 16'd1;
+      jobs_open <= jobs_open + 16'(pushed) - 16'(handed);
+      if ($rose(seq_arm)) in_job <= 1'b1;
+      else if (seq_end) in_job <= 1'b0;
+      if (seq_key_req) key_open <= 1'b1;
+      else if (sts_key_ack) key_open <= 1'b0;
+    end
+  end
+
+  // One record per pushed job, in push order
+  a_record_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) handed |-> seq_rec_data[15:0] == offered_seq)
+  else $error("mrm_seq: record %0d handed off, expected %0d", seq_rec_data[15:0], offered_seq);
+
+  a_no_record_without_job :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_rec_valid |-> jobs_open != 16'd0)
+  else $error("mrm_seq: record offered with no job open");
+
+  a_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_queue_count == jobs_open[2:0] &&
+                   jobs_open <= 16'd4)
+  else $error("mrm_seq: queue count does not follow pushes and hand-offs");
+
+  a_next_seq :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_next_seq == 16'(offered_seq + jobs_open))
+  else $error("mrm_seq: next sequence number skips");
+
+  // Record offer holds until taken
+  a_record_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_rec_valid && !dma_rec_ready |=> seq_rec_valid && $stable(
+      seq_rec_data
+  ) && $stable(
+      seq_rec_snap
+  ) && $stable(
+      seq_rec_met
+  ))
+  else $error("mrm_seq: record offer changed before it was taken");
+
+  // Exactly one end per armed job
+  a_end_once :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_end |-> !seq_arm)
+  else $error("mrm_seq: arm still high at the end pulse");
+
+  a_armed_job_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(seq_arm) |-> seq_end)
+  else $error("mrm_seq: armed job dropped without an end pulse");
+
+  a_end_single :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_end |=> !seq_end)
+  else $error("mrm_seq: end pulse longer than one cycle");
+
+  a_no_record_while_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_arm |-> !seq_rec_valid)
+  else $error("mrm_seq: record offered while a job is armed");
+
+  // Admission
+  a_arm_sources_free :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(seq_arm) |-> !dma_src_busy && !fp_busy)
+  else $error("mrm_seq: job armed while the CIR or metrics are still read");
+
+  a_bound_inside_arm :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_bound |-> seq_arm)
+  else $error("mrm_seq: bound without arm");
+
+  a_key_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_key_req |-> !key_open)
+  else $error("mrm_seq: key request while one is answered");
+
+  a_arm_after_key :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(seq_arm) |-> $past(sts_key_ack))
+  else $error("mrm_seq: arm without a key answer");
+
+endmodule

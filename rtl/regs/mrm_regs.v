@@ -1,0 +1,630 @@
+// Register slave
+
+module mrm_regs #(
+    parameter VERIFY = 0,
+    parameter LANES  = 128,
+    parameter WMAX   = 1024
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // AXI4-Lite slave
+    input  wire        s_axil_awvalid,
+    output wire        s_axil_awready,
+    input  wire [11:0] s_axil_awaddr,
+    input  wire [ 2:0] s_axil_awprot,
+    input  wire        s_axil_wvalid,
+    output wire        s_axil_wready,
+    input  wire [31:0] s_axil_wdata,
+    input  wire [ 3:0] s_axil_wstrb,
+    output wire        s_axil_bvalid,
+    input  wire        s_axil_bready,
+    output wire [ 1:0] s_axil_bresp,
+    input  wire        s_axil_arvalid,
+    output wire        s_axil_arready,
+    input  wire [11:0] s_axil_araddr,
+    input  wire [ 2:0] s_axil_arprot,
+    output wire        s_axil_rvalid,
+    input  wire        s_axil_rready,
+    output wire [31:0] s_axil_rdata,
+    output wire [ 1:0] s_axil_rresp,
+    output wire        irq,
+
+    // Sequencer
+    output wire [1023:0] reg_desc,
+    output wire          reg_push,
+    output wire          reg_abort,
+    input  wire [   2:0] seq_queue_count,
+    input  wire [  15:0] seq_next_seq,
+    input  wire          seq_armed,
+    input  wire          seq_running,
+    input  wire          seq_slot_busy,
+    input  wire [   2:0] seq_slot,
+    input  wire          seq_cnt_frames,
+    input  wire          seq_cnt_ignored,
+    input  wire          seq_cnt_in_job,
+    input  wire          seq_cnt_missed,
+    input  wire          seq_irq_verdict,
+    input  wire          seq_irq_missed,
+
+    // Matched filter taps
+    output wire         reg_mf_tap_we,
+    output wire [  3:0] reg_mf_tap_idx,
+    output wire [  7:0] reg_mf_tap_wdata,
+    output wire         reg_mf_commit,
+    input  wire [127:0] mf_taps,
+    input  wire [  3:0] mf_gen_active,
+    input  wire [  3:0] mf_gen_committed,
+    input  wire         mf_pending,
+    input  wire         mf_building,
+
+    // First-path templates
+    output wire         reg_fp_tpl_we,
+    output wire [  3:0] reg_fp_tpl_idx,
+    output wire [  7:0] reg_fp_tpl_wdata,
+    output wire         reg_fp_commit,
+    input  wire [127:0] fp_tpl,
+    input  wire [  3:0] fp_gen_active,
+    input  wire [  3:0] fp_gen_committed,
+    input  wire         fp_pending,
+    input  wire         fp_building,
+
+    // Key store
+    output wire        reg_key_stage_we,
+    output wire [ 1:0] reg_key_stage_idx,
+    output wire [31:0] reg_key_stage_wdata,
+    output wire        reg_key_cmd_we,
+    output wire [10:0] reg_key_cmd,
+    input  wire [ 7:0] sts_loaded,
+    input  wire [ 7:0] sts_exhausted,
+    input  wire        sts_busy,
+
+    // Record ring and DMA
+    output wire [63:0] reg_ring_base,
+    output wire [15:0] reg_ring_size,
+    output wire [15:0] reg_ring_rd,
+    output wire        reg_ring_clear,
+    input  wire [15:0] dma_ring_wr,
+    input  wire        dma_busy,
+    input  wire        dma_irq_rec_written,
+    input  wire        dma_irq_block_done,
+    input  wire        dma_irq_err,
+    input  wire [15:0] dma_err_seq,
+    input  wire [ 1:0] dma_err_kind,
+
+    // Ingress
+    input wire [1:0] ing_sat_inc
+);
+
+  // The shared definitions carry every unit's constants
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mrm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Word addresses
+  localparam integer WORD_W = MRM_REG_ADDR_W - 2;
+  localparam [WORD_W-1:0] W_ID = MRM_A_ID[11:2];
+  localparam [WORD_W-1:0] W_CONFIG = MRM_A_CONFIG[11:2];
+  localparam [WORD_W-1:0] W_CTRL = MRM_A_CTRL[11:2];
+  localparam [WORD_W-1:0] W_STATUS = MRM_A_STATUS[11:2];
+  localparam [WORD_W-1:0] W_IRQ_STATUS = MRM_A_IRQ_STATUS[11:2];
+  localparam [WORD_W-1:0] W_IRQ_ENABLE = MRM_A_IRQ_ENABLE[11:2];
+  localparam [WORD_W-1:0] W_DMA_ERR = MRM_A_DMA_ERR[11:2];
+  localparam [WORD_W-1:0] W_CNT_FRAMES = MRM_A_CNT_FRAMES[11:2];
+  localparam [WORD_W-1:0] W_CNT_IGNORED = MRM_A_CNT_IGNORED[11:2];
+  localparam [WORD_W-1:0] W_CNT_IN_JOB = MRM_A_CNT_IN_JOB[11:2];
+  localparam [WORD_W-1:0] W_CNT_MISSED = MRM_A_CNT_MISSED[11:2];
+  localparam [WORD_W-1:0] W_CNT_RECORDS = MRM_A_CNT_RECORDS[11:2];
+  localparam [WORD_W-1:0] W_CNT_SAT = MRM_A_CNT_SAT[11:2];
+  localparam [WORD_W-1:0] W_DESC_PUSH = MRM_A_DESC_PUSH[11:2];
+  localparam [WORD_W-1:0] W_QUEUE = MRM_A_QUEUE[11:2];
+  localparam [WORD_W-1:0] W_RING_BASE_LO = MRM_A_RING_BASE_LO[11:2];
+  localparam [WORD_W-1:0] W_RING_BASE_HI = MRM_A_RING_BASE_HI[11:2];
+  localparam [WORD_W-1:0] W_RING_SIZE = MRM_A_RING_SIZE[11:2];
+  localparam [WORD_W-1:0] W_RING_WR = MRM_A_RING_WR[11:2];
+  localparam [WORD_W-1:0] W_RING_RD = MRM_A_RING_RD[11:2];
+  localparam [WORD_W-1:0] W_MF_COMMIT = MRM_A_MF_COMMIT[11:2];
+  localparam [WORD_W-1:0] W_FP_COMMIT = MRM_A_FP_COMMIT[11:2];
+  localparam [WORD_W-1:0] W_KEY_CMD = MRM_A_KEY_CMD[11:2];
+  localparam [WORD_W-1:0] W_KEY_STATUS = MRM_A_KEY_STATUS[11:2];
+
+  // Register groups of 2^n words share the upper word-address bits
+  localparam [WORD_W-6:0] G_DESC = MRM_A_DESC0[11:7];
+  localparam [WORD_W-5:0] G_MF_TAP = MRM_A_MF_TAP0[11:6];
+  localparam [WORD_W-4:0] G_FP_TPL0 = MRM_A_FP_TPL0[11:5];
+  localparam [WORD_W-4:0] G_FP_TPL1 = MRM_A_FP_TPL1[11:5];
+  localparam [WORD_W-3:0] G_KEY_STAGE = MRM_A_KEY_STAGE0[11:4];
+
+  // Field positions
+  localparam integer KEY_COMMIT_BIT = 8;
+  localparam integer KEY_ZEROIZE_ALL_BIT = 10;
+  localparam integer KEY_CMD_W = 11;
+  localparam integer RING_IDX_W = 16;
+  localparam integer RING_ALIGN = 6;
+  localparam [RING_IDX_W-1:0] RING_SIZE_RESET = 16'd2;
+  localparam [31:0] CONFIG_VALUE = {WMAX[15:0], LANES[7:0], 7'd0, VERIFY[0]};
+
+  // Handshake state
+  reg                      open_q;
+  reg                      aw_held_q;
+  reg     [    WORD_W-1:0] aw_word_q;
+  reg                      w_held_q;
+  reg     [          31:0] w_data_q;
+  reg     [           3:0] w_strb_q;
+  reg                      b_valid_q;
+  reg     [           1:0] b_resp_q;
+  reg                      ar_held_q;
+  reg     [    WORD_W-1:0] ar_word_q;
+  reg                      r_valid_q;
+  reg     [          31:0] r_data_q;
+  reg     [           1:0] r_resp_q;
+
+  // Register state
+  reg     [          31:0] desc_q         [0:MRM_DESC_WORDS-1];
+  reg     [ MRM_IRQ_W-1:0] irq_status_q;
+  reg     [ MRM_IRQ_W-1:0] irq_enable_q;
+  reg                      err_valid_q;
+  reg     [          15:0] err_seq_q;
+  reg     [           1:0] err_kind_q;
+  reg     [          63:0] ring_base_q;
+  reg     [RING_IDX_W-1:0] ring_size_q;
+  reg     [RING_IDX_W-1:0] ring_rd_q;
+
+  // Output pulses
+  reg                      push_q;
+  reg                      abort_q;
+  reg                      mf_tap_we_q;
+  reg                      mf_commit_q;
+  reg                      fp_tpl_we_q;
+  reg                      fp_commit_q;
+  reg     [           3:0] table_idx_q;
+  reg     [           7:0] table_data_q;
+  reg                      key_stage_we_q;
+  reg                      key_cmd_we_q;
+  reg     [          31:0] key_data_q;
+  reg                      ring_clear_q;
+
+  // Write decode
+  wire                     wr_go;
+  wire    [    WORD_W-1:0] wr_word;
+  wire    [          31:0] wr_data;
+  wire                     wr_strb_ok;
+  wire                     wr_desc;
+  wire                     wr_mf_tap;
+  wire                     wr_fp_tpl0;
+  wire                     wr_fp_tpl1;
+  wire                     wr_key_stage;
+  wire                     wr_read_only;
+  wire                     wr_mapped;
+  wire                     ring_idle;
+  wire    [           2:0] key_actions;
+  wire                     key_cmd_bad;
+  reg                      wr_error;
+  wire                     wr_ok;
+  wire    [ MRM_IRQ_W-1:0] irq_events;
+  wire    [ MRM_IRQ_W-1:0] irq_clear;
+  wire                     err_capture;
+
+  // Read decode
+  wire                     rd_go;
+  reg     [          31:0] rd_data;
+  reg                      rd_error;
+  wire    [          31:0] cnt_frames;
+  wire    [          31:0] cnt_ignored;
+  wire    [          31:0] cnt_in_job;
+  wire    [          31:0] cnt_missed;
+  wire    [          31:0] cnt_records;
+  wire    [          31:0] cnt_sat;
+  wire    [           3:0] tap_idx;
+
+  integer                  word;
+
+  // The protection bits and the byte offset within a word carry no meaning here
+  wire                     unused_inputs;
+  assign unused_inputs = ^{s_axil_awprot, s_axil_arprot, s_axil_awaddr[1:0], s_axil_araddr[1:0]};
+
+  // Open the port one cycle after reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
+
+  // One write and one read in flight
+  assign s_axil_awready = open_q && !aw_held_q && !b_valid_q;
+  assign s_axil_wready  = open_q && !w_held_q && !b_valid_q;
+  assign s_axil_arready = open_q && !ar_held_q && !r_valid_q;
+  assign s_axil_bvalid  = b_valid_q;
+  assign s_axil_bresp   = b_resp_q;
+  assign s_axil_rvalid  = r_valid_q;
+  assign s_axil_rdata   = r_data_q;
+  assign s_axil_rresp   = r_resp_q;
+
+  assign wr_go          = aw_held_q && w_held_q;
+  assign rd_go          = ar_held_q;
+
+  // Hold write address and data
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_held_q <= 1'b0;
+      aw_word_q <= {WORD_W{1'b0}};
+      w_held_q  <= 1'b0;
+      w_data_q  <= 32'd0;
+      w_strb_q  <= 4'd0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) begin
+        aw_held_q <= 1'b1;
+        aw_word_q <= s_axil_awaddr[11:2];
+      end else if (wr_go) begin
+        aw_held_q <= 1'b0;
+      end
+
+      if (s_axil_wvalid && s_axil_wready) begin
+        w_held_q <= 1'b1;
+        w_data_q <= s_axil_wdata;
+        w_strb_q <= s_axil_wstrb;
+      end else if (wr_go) begin
+        // Drop the data once used so no key word lingers in the port
+        w_held_q <= 1'b0;
+        w_data_q <= 32'd0;
+      end
+    end
+  end
+
+  // Write response
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+      b_resp_q  <= MRM_RESP_OKAY;
+    end else if (wr_go) begin
+      b_valid_q <= 1'b1;
+      b_resp_q  <= wr_error ? MRM_RESP_SLVERR : MRM_RESP_OKAY;
+    end else if (s_axil_bready) begin
+      b_valid_q <= 1'b0;
+    end
+  end
+
+  // Decode the write
+  assign wr_word = aw_word_q;
+  assign wr_data = w_data_q;
+  assign wr_strb_ok = (w_strb_q == 4'hF);
+  assign wr_desc = (wr_word[WORD_W-1:5] == G_DESC);
+  assign wr_mf_tap = (wr_word[WORD_W-1:4] == G_MF_TAP);
+  assign wr_fp_tpl0 = (wr_word[WORD_W-1:3] == G_FP_TPL0);
+  assign wr_fp_tpl1 = (wr_word[WORD_W-1:3] == G_FP_TPL1);
+  assign wr_key_stage = (wr_word[WORD_W-1:2] == G_KEY_STAGE);
+  assign wr_read_only = (wr_word == W_ID) || (wr_word == W_CONFIG) || (wr_word == W_STATUS) ||
+      (wr_word == W_DMA_ERR) || (wr_word == W_CNT_FRAMES) || (wr_word == W_CNT_IGNORED) ||
+      (wr_word == W_CNT_IN_JOB) || (wr_word == W_CNT_MISSED) || (wr_word == W_CNT_RECORDS) ||
+      (wr_word == W_CNT_SAT) || (wr_word == W_QUEUE) || (wr_word == W_RING_WR) ||
+      (wr_word == W_KEY_STATUS);
+  assign wr_mapped = wr_desc || wr_mf_tap || wr_fp_tpl0 || wr_fp_tpl1 || wr_key_stage ||
+      (wr_word == W_CTRL) || (wr_word == W_IRQ_STATUS) || (wr_word == W_IRQ_ENABLE) ||
+      (wr_word == W_DESC_PUSH) || (wr_word == W_RING_BASE_LO) || (wr_word == W_RING_BASE_HI) ||
+      (wr_word == W_RING_SIZE) || (wr_word == W_RING_RD) || (wr_word == W_MF_COMMIT) ||
+      (wr_word == W_FP_COMMIT) || (wr_word == W_KEY_CMD);
+
+  // Ring settings move only with no job in the queue and the DMA idle
+  assign ring_idle = (seq_queue_count == 3'd0) && !seq_armed && !seq_running && !dma_busy;
+
+  assign key_actions = wr_data[KEY_ZEROIZE_ALL_BIT:KEY_COMMIT_BIT];
+  assign key_cmd_bad = (key_actions != 3'b000) && (key_actions != 3'b001) &&
+      (key_actions != 3'b010) && (key_actions != 3'b100);
+
+  // Find the SLVERR cases
+  always @(*) begin
+    wr_error = 1'b0;
+    if (!wr_strb_ok || wr_read_only || !wr_mapped) begin
+      wr_error = 1'b1;
+    end else if (wr_mf_tap && mf_pending) begin
+      wr_error = 1'b1;
+    end else if ((wr_fp_tpl0 || wr_fp_tpl1) && fp_pending) begin
+      wr_error = 1'b1;
+    end else if ((wr_word == W_MF_COMMIT) && wr_data[0] && mf_pending) begin
+      wr_error = 1'b1;
+    end else if ((wr_word == W_FP_COMMIT) && wr_data[0] && fp_pending) begin
+      wr_error = 1'b1;
+    end else if ((wr_word == W_DESC_PUSH) && (seq_queue_count >= MRM_QUEUE_DEPTH[2:0])) begin
+      wr_error = 1'b1;
+    end else if ((wr_word == W_KEY_CMD) && key_cmd_bad) begin
+      wr_error = 1'b1;
+    end else if ((wr_word == W_KEY_CMD) && wr_data[KEY_COMMIT_BIT] &&
+                 (sts_busy || (seq_slot_busy && (wr_data[2:0] == seq_slot)))) begin
+      wr_error = 1'b1;
+    end else if (((wr_word == W_RING_BASE_LO) || (wr_word == W_RING_BASE_HI) ||
+                  (wr_word == W_RING_SIZE)) && !ring_idle) begin
+      wr_error = 1'b1;
+    end else if ((wr_word == W_RING_SIZE) && (wr_data[RING_IDX_W-1:0] < RING_SIZE_RESET)) begin
+      wr_error = 1'b1;
+    end else if ((wr_word == W_RING_RD) && (wr_data[RING_IDX_W-1:0] >= ring_size_q)) begin
+      wr_error = 1'b1;
+    end
+  end
+
+  assign wr_ok = wr_go && !wr_error;
+
+  // Store descriptor staging
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (word = 0; word < MRM_DESC_WORDS; word = word + 1) begin
+        desc_q[word] <= 32'd0;
+      end
+    end else if (wr_ok && wr_desc) begin
+      desc_q[wr_word[4:0]] <= wr_data;
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < MRM_DESC_WORDS; g = g + 1) begin : g_desc
+      assign reg_desc[32*g+:32] = desc_q[g];
+    end
+  endgenerate
+
+  // Store ring settings
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_base_q <= 64'd0;
+      ring_size_q <= RING_SIZE_RESET;
+      ring_rd_q   <= {RING_IDX_W{1'b0}};
+    end else if (wr_ok) begin
+      if (wr_word == W_RING_BASE_LO) begin
+        ring_base_q[31:RING_ALIGN] <= wr_data[31:RING_ALIGN];
+      end
+      if (wr_word == W_RING_BASE_HI) begin
+        ring_base_q[63:32] <= wr_data;
+      end
+      if (wr_word == W_RING_SIZE) begin
+        ring_size_q <= wr_data[RING_IDX_W-1:0];
+        ring_rd_q   <= {RING_IDX_W{1'b0}};
+      end
+      if (wr_word == W_RING_RD) begin
+        ring_rd_q <= wr_data[RING_IDX_W-1:0];
+      end
+    end
+  end
+
+  assign reg_ring_base = ring_base_q;
+  assign reg_ring_size = ring_size_q;
+  assign reg_ring_rd = ring_rd_q;
+
+  // Interrupt sources
+  assign irq_events[MRM_IRQ_REC_WRITTEN] = dma_irq_rec_written;
+  assign irq_events[MRM_IRQ_VERDICT] = seq_irq_verdict;
+  assign irq_events[MRM_IRQ_DMA_ERR] = dma_irq_err;
+  assign irq_events[MRM_IRQ_MISSED] = seq_irq_missed;
+  assign irq_events[MRM_IRQ_BLOCK_DONE] = dma_irq_block_done;
+
+  assign irq_clear = (wr_ok && (wr_word == W_IRQ_STATUS)) ? wr_data[MRM_IRQ_W-1:0] :
+      {MRM_IRQ_W{1'b0}};
+
+  // Set wins over clear so that no event is lost
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= {MRM_IRQ_W{1'b0}};
+      irq_enable_q <= {MRM_IRQ_W{1'b0}};
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_events;
+      if (wr_ok && (wr_word == W_IRQ_ENABLE)) begin
+        irq_enable_q <= wr_data[MRM_IRQ_W-1:0];
+      end
+    end
+  end
+
+  assign irq = |(irq_status_q & irq_enable_q);
+
+  // Capture the first DMA error after the bit was cleared
+  assign err_capture = dma_irq_err &&
+      (!irq_status_q[MRM_IRQ_DMA_ERR] || irq_clear[MRM_IRQ_DMA_ERR]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+      err_seq_q   <= 16'd0;
+      err_kind_q  <= 2'd0;
+    end else if (err_capture) begin
+      err_valid_q <= 1'b1;
+      err_seq_q   <= dma_err_seq;
+      err_kind_q  <= dma_err_kind;
+    end else if (irq_clear[MRM_IRQ_DMA_ERR]) begin
+      err_valid_q <= 1'b0;
+      err_seq_q   <= 16'd0;
+      err_kind_q  <= 2'd0;
+    end
+  end
+
+  // Issue command pulses
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_q         <= 1'b0;
+      abort_q        <= 1'b0;
+      mf_tap_we_q    <= 1'b0;
+      mf_commit_q    <= 1'b0;
+      fp_tpl_we_q    <= 1'b0;
+      fp_commit_q    <= 1'b0;
+      table_idx_q    <= 4'd0;
+      table_data_q   <= 8'd0;
+      key_stage_we_q <= 1'b0;
+      key_cmd_we_q   <= 1'b0;
+      key_data_q     <= 32'd0;
+      ring_clear_q   <= 1'b0;
+    end else begin
+      push_q         <= wr_ok && (wr_word == W_DESC_PUSH);
+      abort_q        <= wr_ok && (wr_word == W_CTRL) && wr_data[0];
+      mf_tap_we_q    <= wr_ok && wr_mf_tap;
+      mf_commit_q    <= wr_ok && (wr_word == W_MF_COMMIT) && wr_data[0];
+      fp_tpl_we_q    <= wr_ok && (wr_fp_tpl0 || wr_fp_tpl1);
+      fp_commit_q    <= wr_ok && (wr_word == W_FP_COMMIT) && wr_data[0];
+      key_stage_we_q <= wr_ok && wr_key_stage;
+      key_cmd_we_q   <= wr_ok && (wr_word == W_KEY_CMD);
+      ring_clear_q   <= wr_ok && (wr_word == W_RING_SIZE);
+
+      if (wr_ok && (wr_mf_tap || wr_fp_tpl0 || wr_fp_tpl1)) begin
+        table_idx_q  <= wr_mf_tap ? wr_word[3:0] : {wr_fp_tpl1, wr_word[2:0]};
+        table_data_q <= wr_data[7:0];
+      end else if (wr_ok && wr_key_stage) begin
+        table_idx_q <= {2'b00, wr_word[1:0]};
+      end
+
+      // Keep key words only for the cycle they are passed on
+      if (wr_ok && (wr_key_stage || (wr_word == W_KEY_CMD))) begin
+        key_data_q <= wr_key_stage ? wr_data : {21'd0, wr_data[KEY_CMD_W-1:0]};
+      end else begin
+        key_data_q <= 32'd0;
+      end
+    end
+  end
+
+  assign reg_push            = push_q;
+  assign reg_abort           = abort_q;
+  assign reg_mf_tap_we       = mf_tap_we_q;
+  assign reg_mf_tap_idx      = table_idx_q;
+  assign reg_mf_tap_wdata    = table_data_q;
+  assign reg_mf_commit       = mf_commit_q;
+  assign reg_fp_tpl_we       = fp_tpl_we_q;
+  assign reg_fp_tpl_idx      = table_idx_q;
+  assign reg_fp_tpl_wdata    = table_data_q;
+  assign reg_fp_commit       = fp_commit_q;
+  assign reg_key_stage_we    = key_stage_we_q;
+  assign reg_key_stage_idx   = table_idx_q[1:0];
+  assign reg_key_stage_wdata = key_stage_we_q ? key_data_q : 32'd0;
+  assign reg_key_cmd_we      = key_cmd_we_q;
+  assign reg_key_cmd         = key_cmd_we_q ? key_data_q[KEY_CMD_W-1:0] : {KEY_CMD_W{1'b0}};
+  assign reg_ring_clear      = ring_clear_q;
+
+  // Event counters
+  mrm_regs_counter #(
+      .INC_W(1)
+  ) frames_counter (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .inc  (seq_cnt_frames),
+      .count(cnt_frames)
+  );
+
+  mrm_regs_counter #(
+      .INC_W(1)
+  ) ignored_counter (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .inc  (seq_cnt_ignored),
+      .count(cnt_ignored)
+  );
+
+  mrm_regs_counter #(
+      .INC_W(1)
+  ) in_job_counter (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .inc  (seq_cnt_in_job),
+      .count(cnt_in_job)
+  );
+
+  mrm_regs_counter #(
+      .INC_W(1)
+  ) missed_counter (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .inc  (seq_cnt_missed),
+      .count(cnt_missed)
+  );
+
+  mrm_regs_counter #(
+      .INC_W(1)
+  ) records_counter (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .inc  (dma_irq_rec_written),
+      .count(cnt_records)
+  );
+
+  mrm_regs_counter #(
+      .INC_W(2)
+  ) sat_counter (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .inc  (ing_sat_inc),
+      .count(cnt_sat)
+  );
+
+  // Hold read address
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_held_q <= 1'b0;
+      ar_word_q <= {WORD_W{1'b0}};
+    end else if (s_axil_arvalid && s_axil_arready) begin
+      ar_held_q <= 1'b1;
+      ar_word_q <= s_axil_araddr[11:2];
+    end else if (rd_go) begin
+      ar_held_q <= 1'b0;
+    end
+  end
+
+  assign tap_idx = ar_word_q[3:0];
+
+  // Select read data
+  always @(*) begin
+    rd_data  = 32'd0;
+    rd_error = 1'b0;
+    if (ar_word_q[WORD_W-1:5] == G_DESC) begin
+      rd_data = desc_q[ar_word_q[4:0]];
+    end else if (ar_word_q[WORD_W-1:4] == G_MF_TAP) begin
+      rd_data = {24'd0, mf_taps[8*tap_idx+:8]};
+    end else if (ar_word_q[WORD_W-1:3] == G_FP_TPL0) begin
+      rd_data = {24'd0, fp_tpl[8*{1'b0, tap_idx[2:0]}+:8]};
+    end else if (ar_word_q[WORD_W-1:3] == G_FP_TPL1) begin
+      rd_data = {24'd0, fp_tpl[8*{1'b1, tap_idx[2:0]}+:8]};
+    end else if (ar_word_q[WORD_W-1:2] == G_KEY_STAGE) begin
+      rd_data = 32'd0;
+    end else begin
+      case (ar_word_q)
+        W_ID: rd_data = MRM_ID_VALUE;
+        W_CONFIG: rd_data = CONFIG_VALUE;
+        W_CTRL: rd_data = 32'd0;
+        W_STATUS:
+        rd_data = {
+          23'd0, fp_pending, mf_pending, sts_busy, dma_busy, seq_running, seq_armed, seq_queue_count
+        };
+        W_IRQ_STATUS: rd_data = {{(32 - MRM_IRQ_W) {1'b0}}, irq_status_q};
+        W_IRQ_ENABLE: rd_data = {{(32 - MRM_IRQ_W) {1'b0}}, irq_enable_q};
+        W_DMA_ERR: rd_data = {13'd0, err_kind_q, err_valid_q, err_seq_q};
+        W_CNT_FRAMES: rd_data = cnt_frames;
+        W_CNT_IGNORED: rd_data = cnt_ignored;
+        W_CNT_IN_JOB: rd_data = cnt_in_job;
+        W_CNT_MISSED: rd_data = cnt_missed;
+        W_CNT_RECORDS: rd_data = cnt_records;
+        W_CNT_SAT: rd_data = cnt_sat;
+        W_DESC_PUSH: rd_data = 32'd0;
+        W_QUEUE: rd_data = {seq_next_seq, 13'd0, seq_queue_count};
+        W_RING_BASE_LO: rd_data = ring_base_q[31:0];
+        W_RING_BASE_HI: rd_data = ring_base_q[63:32];
+        W_RING_SIZE: rd_data = {16'd0, ring_size_q};
+        W_RING_WR: rd_data = {16'd0, dma_ring_wr};
+        W_RING_RD: rd_data = {16'd0, ring_rd_q};
+        W_MF_COMMIT: rd_data = {22'd0, mf_building, mf_pending, mf_gen_committed, mf_gen_active};
+        W_FP_COMMIT: rd_data = {22'd0, fp_building, fp_pending, fp_gen_committed, fp_gen_active};
+        W_KEY_CMD: rd_data = 32'd0;
+        W_KEY_STATUS: rd_data = {15'd0, sts_busy, sts_exhausted, sts_loaded};
+        default: rd_error = 1'b1;
+      endcase
+    end
+  end
+
+  // Read response
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+      r_data_q  <= 32'd0;
+      r_resp_q  <= MRM_RESP_OKAY;
+    end else if (rd_go) begin
+      r_valid_q <= 1'b1;
+      r_data_q  <= rd_data;
+      r_resp_q  <= rd_error ? MRM_RESP_SLVERR : MRM_RESP_OKAY;
+    end else if (s_axil_rready) begin
+      r_valid_q <= 1'b0;
+    end
+  end
+
+endmodule

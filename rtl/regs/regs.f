@@ -1,0 +1,2 @@
+rtl/regs/mrm_regs_counter.v
+rtl/regs/mrm_regs.v

@@ -1,0 +1,512 @@
+// Job sequencer
+
+module mrm_seq #(
+    parameter VERIFY = 0
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Register port
+    input  wire [1023:0] reg_desc,
+    input  wire          reg_push,
+    input  wire          reg_abort,
+    output wire [   2:0] seq_queue_count,
+    output wire [  15:0] seq_next_seq,
+    output wire          seq_armed,
+    output wire          seq_running,
+    output wire          seq_slot_busy,
+    output wire [   2:0] seq_slot,
+    output wire          seq_cnt_frames,
+    output wire          seq_cnt_ignored,
+    output wire          seq_cnt_in_job,
+    output wire          seq_cnt_missed,
+    output wire          seq_irq_verdict,
+    output wire          seq_irq_missed,
+
+    // Job signals
+    output wire [1023:0] seq_desc,
+    output wire          seq_arm,
+    output wire          seq_bound,
+    output wire          seq_end,
+    output wire [   3:0] seq_mf_gen,
+    output wire [   3:0] seq_fp_gen,
+
+    // Table generations
+    input wire [3:0] mf_gen_committed,
+    input wire       mf_building,
+    input wire [3:0] fp_gen_committed,
+    input wire       fp_building,
+
+    // Key check
+    output wire seq_key_req,
+    input  wire sts_key_ack,
+    input  wire sts_key_ok,
+    input  wire sts_zeroize_job,
+
+    // Ingress
+    input wire        ing_edge,
+    input wire        ing_bind,
+    input wire [47:0] ing_frame_ts,
+    input wire        ing_gap,
+    input wire [15:0] ing_sat_count,
+
+    // Results
+    input wire        cor_overrun,
+    input wire        fp_done,
+    input wire        fp_no_path,
+    input wire [17:0] fp_q6,
+    input wire [10:0] fp_peak_lag,
+    input wire [31:0] fp_floor,
+    input wire [31:0] fp_thr,
+    input wire        fp_busy,
+    input wire        chk_done,
+    input wire        chk_overrun,
+    input wire [ 5:0] chk_reason,
+    input wire [15:0] chk_n,
+    input wire [31:0] chk_e_fp,
+    input wire [31:0] chk_early,
+    input wire [ 6:0] chk_agree,
+    input wire [ 6:0] chk_disp,
+    input wire [15:0] chk_cnt,
+    input wire [25:0] chk_t_i,
+    input wire [25:0] chk_t_q,
+    input wire        sch_resid_valid,
+    input wire [15:0] sch_resid_q6,
+
+    // Record hand-off
+    output wire         seq_rec_valid,
+    input  wire         dma_rec_ready,
+    output wire [511:0] seq_rec_data,
+    output wire         seq_rec_snap,
+    output wire         seq_rec_met,
+    output wire [ 10:0] seq_rec_window,
+    output wire [ 63:0] seq_rec_snap_addr,
+    output wire [ 63:0] seq_rec_met_addr,
+    input  wire         dma_src_busy,
+    input  wire         dma_ring_free
+);
+
+  // The shared definitions carry every unit's constants
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mrm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer DEPTH = MRM_QUEUE_DEPTH;
+  localparam integer PTR_W = 2;
+  localparam integer COUNT_W = 3;
+  localparam [COUNT_W-1:0] FULL_COUNT = DEPTH[COUNT_W-1:0];
+
+  // Head job states
+  localparam integer STATE_W = 4;
+  localparam [STATE_W-1:0] ST_IDLE = 4'd0;
+  localparam [STATE_W-1:0] ST_CHECK = 4'd1;
+  localparam [STATE_W-1:0] ST_ADMIT = 4'd2;
+  localparam [STATE_W-1:0] ST_RESERVE = 4'd3;
+  localparam [STATE_W-1:0] ST_KEY = 4'd4;
+  localparam [STATE_W-1:0] ST_ARMED = 4'd5;
+  localparam [STATE_W-1:0] ST_RUN = 4'd6;
+  localparam [STATE_W-1:0] ST_RESULT = 4'd7;
+  localparam [STATE_W-1:0] ST_HANDOFF = 4'd8;
+
+  // Queue
+  reg     [  MRM_DESC_W-1:0] queue_desc       [0:DEPTH-1];
+  reg     [   MRM_SEQ_W-1:0] queue_seq        [0:DEPTH-1];
+  reg     [   MRM_GEN_W-1:0] queue_mf_gen     [0:DEPTH-1];
+  reg     [   MRM_GEN_W-1:0] queue_fp_gen     [0:DEPTH-1];
+  reg     [       PTR_W-1:0] head_q;
+  reg     [       PTR_W-1:0] tail_q;
+  reg     [     COUNT_W-1:0] count_q;
+  reg     [   MRM_SEQ_W-1:0] next_seq_q;
+  reg     [     COUNT_W-1:0] abort_left_q;
+
+  // Head job
+  reg     [     STATE_W-1:0] state_q;
+  reg     [MRM_STATUS_W-1:0] status_q;
+  reg                        key_req_q;
+  reg                        arm_q;
+  reg                        bound_q;
+  reg                        end_q;
+  reg                        fp_seen_q;
+  reg                        chk_seen_q;
+  reg     [    MRM_TS_W-1:0] frame_ts_q;
+  reg     [            15:0] strobes_q;
+  reg     [            15:0] sat_count_q;
+  reg                        record_start_q;
+
+  // Counter and interrupt pulses
+  reg                        cnt_frames_q;
+  reg                        cnt_ignored_q;
+  reg                        cnt_in_job_q;
+  reg                        cnt_missed_q;
+  reg                        irq_verdict_q;
+
+  wire    [  MRM_DESC_W-1:0] head_desc;
+  wire    [   MRM_SEQ_W-1:0] head_seq;
+  wire    [   MRM_GEN_W-1:0] head_mf_gen;
+  wire    [   MRM_GEN_W-1:0] head_fp_gen;
+  wire                       push;
+  wire                       pop;
+  wire                       head_offered;
+  wire                       marked;
+  wire                       validate_start;
+  wire                       validate_done;
+  wire                       validate_invalid;
+  wire                       tables_built;
+  wire                       admit_go;
+  wire                       bind_take;
+  wire                       results_in;
+  reg                        end_now;
+  reg     [MRM_STATUS_W-1:0] end_status;
+  wire    [MRM_STATUS_W-1:0] final_status;
+  wire                       record_done;
+  wire    [   MRM_REC_W-1:0] record;
+  wire                       status_ok;
+  wire                       status_no_path;
+  wire                       blocks_follow;
+
+  integer                    entry;
+
+  assign push = reg_push && (count_q != FULL_COUNT);
+  assign pop  = (state_q == ST_HANDOFF) && dma_rec_ready;
+
+  // Store pushed jobs
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+        queue_desc[entry]   <= {MRM_DESC_W{1'b0}};
+        queue_seq[entry]    <= {MRM_SEQ_W{1'b0}};
+        queue_mf_gen[entry] <= {MRM_GEN_W{1'b0}};
+        queue_fp_gen[entry] <= {MRM_GEN_W{1'b0}};
+      end
+    end else if (push) begin
+      queue_desc[tail_q]   <= reg_desc;
+      queue_seq[tail_q]    <= next_seq_q;
+      queue_mf_gen[tail_q] <= mf_gen_committed;
+      queue_fp_gen[tail_q] <= fp_gen_committed;
+    end
+  end
+
+  // Queue pointers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q     <= {PTR_W{1'b0}};
+      tail_q     <= {PTR_W{1'b0}};
+      count_q    <= {COUNT_W{1'b0}};
+      next_seq_q <= {MRM_SEQ_W{1'b0}};
+    end else begin
+      if (push) begin
+        tail_q     <= tail_q + 1'b1;
+        next_seq_q <= next_seq_q + 1'b1;
+      end
+      if (pop) begin
+        head_q <= head_q + 1'b1;
+      end
+      if (push && !pop) begin
+        count_q <= count_q + 1'b1;
+      end else if (pop && !push) begin
+        count_q <= count_q - 1'b1;
+      end
+    end
+  end
+
+  assign head_desc = queue_desc[head_q];
+  assign head_seq = queue_seq[head_q];
+  assign head_mf_gen = queue_mf_gen[head_q];
+  assign head_fp_gen = queue_fp_gen[head_q];
+
+  // A record is handed over once offered, so an abort no longer changes it
+  assign head_offered = (state_q == ST_HANDOFF);
+
+  // Abort covers every job whose record is not yet offered. A record packed
+  // in the abort cycle is itself aborted and leaves the count at once.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_left_q <= {COUNT_W{1'b0}};
+    end else if (reg_abort) begin
+      abort_left_q <= count_q - {{(COUNT_W - 1) {1'b0}}, head_offered || record_done};
+    end else if (record_done && (abort_left_q != 0)) begin
+      abort_left_q <= abort_left_q - 1'b1;
+    end
+  end
+
+  assign marked = reg_abort || (abort_left_q != {COUNT_W{1'b0}});
+
+  mrm_seq_validate #(
+      .VERIFY(VERIFY)
+  ) validate (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (validate_start),
+      .desc   (head_desc),
+      .done   (validate_done),
+      .invalid(validate_invalid)
+  );
+
+  assign validate_start = (state_q == ST_IDLE) && (count_q != 0);
+
+  // Admit once the last job's sources are released and the tables are built
+  assign tables_built = !(mf_building && (head_mf_gen == mf_gen_committed)) &&
+      !(fp_building && (head_fp_gen == fp_gen_committed));
+  assign admit_go = !dma_src_busy && !fp_busy && dma_ring_free && tables_built;
+
+  assign bind_take = (state_q == ST_ARMED) && ing_bind;
+
+  // Results of a bound job
+  assign results_in = (chk_seen_q || chk_done) && sch_resid_valid &&
+      ((VERIFY != 0) || fp_seen_q || fp_done);
+
+  // Pick the end of the head job, the most severe cause first
+  always @(*) begin
+    end_now    = 1'b0;
+    end_status = MRM_ST_OK;
+    case (state_q)
+      ST_CHECK: begin
+        if (marked) begin
+          end_now    = 1'b1;
+          end_status = MRM_ST_ABORTED;
+        end else if (validate_done && validate_invalid) begin
+          end_now    = 1'b1;
+          end_status = MRM_ST_INVALID;
+        end
+      end
+      ST_ADMIT, ST_RESERVE: begin
+        if (marked) begin
+          end_now    = 1'b1;
+          end_status = MRM_ST_ABORTED;
+        end
+      end
+      ST_KEY: begin
+        if (sts_key_ack) begin
+          if (marked) begin
+            end_now    = 1'b1;
+            end_status = MRM_ST_ABORTED;
+          end else if (!sts_key_ok) begin
+            end_now    = 1'b1;
+            end_status = MRM_ST_KEY;
+          end
+        end
+      end
+      ST_ARMED, ST_RUN: begin
+        if (marked) begin
+          end_now    = 1'b1;
+          end_status = MRM_ST_ABORTED;
+        end else if (sts_zeroize_job) begin
+          end_now    = 1'b1;
+          end_status = MRM_ST_ZEROIZED;
+        end else if (cor_overrun || chk_overrun) begin
+          end_now    = 1'b1;
+          end_status = MRM_ST_OVERRUN;
+        end else if (state_q == ST_RUN) begin
+          if (ing_gap) begin
+            end_now    = 1'b1;
+            end_status = MRM_ST_SAMPLE_GAP;
+          end else if (results_in) begin
+            // NO_PATH also waits for the checker, whose sums go to the metrics block
+            end_now    = 1'b1;
+            end_status = ((VERIFY == 0) && fp_no_path) ? MRM_ST_NO_PATH : MRM_ST_OK;
+          end
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // Step the head job
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q        <= ST_IDLE;
+      status_q       <= MRM_ST_OK;
+      key_req_q      <= 1'b0;
+      arm_q          <= 1'b0;
+      bound_q        <= 1'b0;
+      end_q          <= 1'b0;
+      record_start_q <= 1'b0;
+    end else begin
+      key_req_q      <= 1'b0;
+      end_q          <= 1'b0;
+      record_start_q <= 1'b0;
+
+      if (end_now) begin
+        state_q        <= ST_RESULT;
+        status_q       <= end_status;
+        arm_q          <= 1'b0;
+        end_q          <= 1'b1;
+        record_start_q <= 1'b1;
+      end else begin
+        case (state_q)
+          ST_IDLE: begin
+            if (validate_start) begin
+              state_q  <= ST_CHECK;
+              status_q <= MRM_ST_OK;
+              bound_q  <= 1'b0;
+            end
+          end
+          ST_CHECK: begin
+            if (validate_done) begin
+              state_q <= ST_ADMIT;
+            end
+          end
+          ST_ADMIT: begin
+            if (admit_go) begin
+              state_q <= ST_RESERVE;
+            end
+          end
+
+          // Hold the slot for one cycle before the request, so a key
+          // commit accepted just before cannot meet the check
+          ST_RESERVE: begin
+            state_q   <= ST_KEY;
+            key_req_q <= 1'b1;
+          end
+          ST_KEY: begin
+            if (sts_key_ack) begin
+              state_q <= ST_ARMED;
+              arm_q   <= 1'b1;
+            end
+          end
+          ST_ARMED: begin
+            if (bind_take) begin
+              state_q <= ST_RUN;
+              bound_q <= 1'b1;
+            end
+          end
+          ST_RUN:  ;
+          ST_RESULT: begin
+            if (record_done) begin
+              state_q <= ST_HANDOFF;
+            end
+          end
+          ST_HANDOFF: begin
+            if (dma_rec_ready) begin
+              state_q <= ST_IDLE;
+              bound_q <= 1'b0;
+            end
+          end
+          default: state_q <= ST_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // Collect results and per-job counts
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fp_seen_q   <= 1'b0;
+      chk_seen_q  <= 1'b0;
+      frame_ts_q  <= {MRM_TS_W{1'b0}};
+      strobes_q   <= 16'd0;
+      sat_count_q <= 16'd0;
+    end else begin
+      if (validate_start) begin
+        fp_seen_q   <= 1'b0;
+        chk_seen_q  <= 1'b0;
+        frame_ts_q  <= {MRM_TS_W{1'b0}};
+        strobes_q   <= 16'd0;
+        sat_count_q <= 16'd0;
+      end else if (state_q == ST_RUN) begin
+        if (fp_done) begin
+          fp_seen_q <= 1'b1;
+        end
+        if (chk_done) begin
+          chk_seen_q <= 1'b1;
+        end
+        if (ing_edge && !end_now && (strobes_q != 16'hFFFF)) begin
+          strobes_q <= strobes_q + 1'b1;
+        end
+        if (end_now) begin
+          sat_count_q <= ing_sat_count;
+        end
+      end else if (bind_take && !end_now) begin
+        frame_ts_q <= ing_frame_ts;
+      end
+    end
+  end
+
+  // Abort overrides any status until the record is packed
+  assign final_status = marked ? MRM_ST_ABORTED : status_q;
+
+  mrm_seq_record #(
+      .VERIFY(VERIFY)
+  ) record_former (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (record_start_q),
+      .done          (record_done),
+      .record        (record),
+      .job_seq       (head_seq),
+      .job_tag       (head_desc[MRM_D_TAG_LSB+:MRM_D_TAG_W]),
+      .job_sts_offset(head_desc[MRM_D_STS_OFFSET_LSB+:MRM_D_STS_OFFSET_W]),
+      .job_status    (final_status),
+      .job_bound     (bound_q),
+      .job_frame_ts  (frame_ts_q),
+      .job_strobes   (strobes_q),
+      .job_sat_count (sat_count_q),
+      .fp_q6         (fp_q6),
+      .fp_peak_lag   (fp_peak_lag),
+      .fp_floor      (fp_floor),
+      .fp_thr        (fp_thr),
+      .sch_resid_q6  (sch_resid_q6),
+      .chk_reason    (chk_reason),
+      .chk_n         (chk_n),
+      .chk_e_fp      (chk_e_fp),
+      .chk_early     (chk_early),
+      .chk_agree     (chk_agree),
+      .chk_disp      (chk_disp),
+      .chk_cnt       (chk_cnt),
+      .chk_t_i       (chk_t_i),
+      .chk_t_q       (chk_t_q)
+  );
+
+  assign status_ok = (seq_rec_data[MRM_R_STATUS_LSB+:MRM_STATUS_W] == MRM_ST_OK);
+  assign status_no_path = (seq_rec_data[MRM_R_STATUS_LSB+:MRM_STATUS_W] == MRM_ST_NO_PATH);
+
+  // Classify frame-start edges
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_frames_q  <= 1'b0;
+      cnt_ignored_q <= 1'b0;
+      cnt_in_job_q  <= 1'b0;
+      cnt_missed_q  <= 1'b0;
+      irq_verdict_q <= 1'b0;
+    end else begin
+      cnt_frames_q <= bind_take && !end_now;
+      cnt_in_job_q <= ing_edge && !bind_take && (state_q == ST_RUN) && !end_now;
+      cnt_missed_q <= ing_edge && !bind_take && (state_q == ST_ADMIT) && !dma_ring_free;
+      cnt_ignored_q <= ing_edge && !(bind_take && !end_now) && !((state_q == ST_RUN) && !end_now) &&
+          !((state_q == ST_ADMIT) && !dma_ring_free);
+      irq_verdict_q <= pop;
+    end
+  end
+
+  // Outputs
+  assign seq_queue_count = count_q;
+  assign seq_next_seq = next_seq_q;
+  assign seq_armed = arm_q && !bound_q;
+  assign seq_running = arm_q && bound_q;
+  assign seq_slot_busy = (state_q == ST_RESERVE) || (state_q == ST_KEY) || arm_q;
+  assign seq_slot = head_desc[MRM_D_SLOT_LSB+:MRM_D_SLOT_W];
+  assign seq_cnt_frames = cnt_frames_q;
+  assign seq_cnt_ignored = cnt_ignored_q;
+  assign seq_cnt_in_job = cnt_in_job_q;
+  assign seq_cnt_missed = cnt_missed_q;
+  assign seq_irq_verdict = irq_verdict_q;
+  assign seq_irq_missed = cnt_missed_q;
+
+  assign seq_desc = head_desc;
+  assign seq_arm = arm_q;
+  assign seq_bound = arm_q && bound_q;
+  assign seq_end = end_q;
+  assign seq_mf_gen = head_mf_gen;
+  assign seq_fp_gen = head_fp_gen;
+  assign seq_key_req = key_req_q;
+
+  assign seq_rec_valid = (state_q == ST_HANDOFF);
+  assign seq_rec_data = record;
+  assign blocks_follow = status_ok || status_no_path;
+  assign seq_rec_snap = head_desc[MRM_D_SNAP_EN_LSB] && (VERIFY == 0) && blocks_follow;
+  assign seq_rec_met = head_desc[MRM_D_MET_EN_LSB] && blocks_follow;
+  assign seq_rec_window = head_desc[MRM_D_WINDOW_LSB+:MRM_D_WINDOW_W];
+  assign seq_rec_snap_addr = head_desc[MRM_D_SNAP_ADDR_LSB+:64];
+  assign seq_rec_met_addr = head_desc[MRM_D_MET_ADDR_LSB+:64];
+
+endmodule

@@ -1,0 +1,198 @@
+// Result record
+
+module mrm_seq_record #(
+    parameter VERIFY = 0
+) (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         start,
+    output wire         done,
+    output wire [511:0] record,
+
+    // Job
+    input wire [15:0] job_seq,
+    input wire [15:0] job_tag,
+    input wire [15:0] job_sts_offset,
+    input wire [ 7:0] job_status,
+    input wire        job_bound,
+    input wire [47:0] job_frame_ts,
+    input wire [15:0] job_strobes,
+    input wire [15:0] job_sat_count,
+
+    // First path
+    input wire [17:0] fp_q6,
+    input wire [10:0] fp_peak_lag,
+    input wire [31:0] fp_floor,
+    input wire [31:0] fp_thr,
+    input wire [15:0] sch_resid_q6,
+
+    // Checker
+    input wire [ 5:0] chk_reason,
+    input wire [15:0] chk_n,
+    input wire [31:0] chk_e_fp,
+    input wire [31:0] chk_early,
+    input wire [ 6:0] chk_agree,
+    input wire [ 6:0] chk_disp,
+    input wire [15:0] chk_cnt,
+    input wire [25:0] chk_t_i,
+    input wire [25:0] chk_t_q
+);
+
+  // The shared definitions carry every unit's constants
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mrm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer STEP_W = 3;
+  localparam [STEP_W-1:0] STEP_BASE_LOW = 3'd0;
+  localparam [STEP_W-1:0] STEP_BASE_HIGH = 3'd1;
+  localparam [STEP_W-1:0] STEP_SUM_LOW = 3'd2;
+  localparam [STEP_W-1:0] STEP_SUM_MID = 3'd3;
+  localparam [STEP_W-1:0] STEP_SUM_HIGH = 3'd4;
+  localparam [STEP_W-1:0] STEP_PACK = 3'd5;
+  localparam integer TS_LOW_W = 24;
+  localparam integer TS_HIGH_W = MRM_TS_W - TS_LOW_W;
+  localparam integer SUM_LOW_W = 22;
+  localparam integer SUM_MID_W = 22;
+  localparam integer SUM_HIGH_W = 64 - SUM_LOW_W - SUM_MID_W;
+  localparam integer DIFF_W = 20;
+  localparam integer Q6_SHIFT = 6;
+
+  reg                     active_q;
+  reg  [      STEP_W-1:0] step_q;
+  reg  [           511:0] record_q;
+
+  // Timestamp slices
+  reg  [      TS_LOW_W:0] base_low_q;
+  reg  [     TS_HIGH_W:0] base_high_q;
+  reg  [      DIFF_W-1:0] diff_q;
+  reg  [     SUM_LOW_W:0] sum_low_q;
+  reg  [     SUM_MID_W:0] sum_mid_q;
+  reg  [  SUM_HIGH_W-1:0] sum_high_q;
+
+  wire [            63:0] base_q6;
+  wire [            63:0] diff_wide;
+  wire                    status_ok;
+  wire                    status_no_path;
+  wire                    fp_valid;
+  wire                    fp_stats_valid;
+  wire                    resid_valid;
+  wire [MRM_REASON_W-1:0] reason;
+  wire                    pass;
+  wire [            63:0] ts_q6;
+
+  // Walk the steps once per record
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      step_q   <= STEP_BASE_LOW;
+    end else begin
+      if (start) begin
+        active_q <= 1'b1;
+        step_q   <= STEP_BASE_LOW;
+      end else if (active_q) begin
+        if (step_q == STEP_PACK) begin
+          active_q <= 1'b0;
+        end
+        step_q <= step_q + 1'b1;
+      end
+    end
+  end
+
+  assign base_q6 = {
+    {(64 - MRM_TS_W - 1 - Q6_SHIFT) {1'b0}}, base_high_q, base_low_q[TS_LOW_W-1:0], {Q6_SHIFT{1'b0}}
+  };
+  assign diff_wide = {{(64 - DIFF_W) {diff_q[DIFF_W-1]}}, diff_q};
+
+  // Form TS_Q6 one slice per step, carries registered between slices
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_low_q  <= {(TS_LOW_W + 1) {1'b0}};
+      base_high_q <= {(TS_HIGH_W + 1) {1'b0}};
+      diff_q      <= {DIFF_W{1'b0}};
+      sum_low_q   <= {(SUM_LOW_W + 1) {1'b0}};
+      sum_mid_q   <= {(SUM_MID_W + 1) {1'b0}};
+      sum_high_q  <= {SUM_HIGH_W{1'b0}};
+    end else if (active_q) begin
+      case (step_q)
+        STEP_BASE_LOW: begin
+          base_low_q <= {1'b0, job_frame_ts[TS_LOW_W-1:0]} + {9'd0, job_sts_offset};
+          diff_q <= {{(DIFF_W - MRM_Q6_W) {fp_q6[MRM_Q6_W-1]}}, fp_q6} -
+              {{(DIFF_W - 16) {sch_resid_q6[15]}}, sch_resid_q6};
+        end
+        STEP_BASE_HIGH: begin
+          base_high_q <= {1'b0, job_frame_ts[MRM_TS_W-1:TS_LOW_W]} +
+              {{TS_HIGH_W{1'b0}}, base_low_q[TS_LOW_W]};
+        end
+        STEP_SUM_LOW: begin
+          sum_low_q <= {1'b0, base_q6[SUM_LOW_W-1:0]} + {1'b0, diff_wide[SUM_LOW_W-1:0]};
+        end
+        STEP_SUM_MID: begin
+          sum_mid_q <= {1'b0, base_q6[SUM_LOW_W+:SUM_MID_W]} +
+              {1'b0, diff_wide[SUM_LOW_W+:SUM_MID_W]} + {{SUM_MID_W{1'b0}}, sum_low_q[SUM_LOW_W]};
+        end
+        STEP_SUM_HIGH: begin
+          sum_high_q <= base_q6[63-:SUM_HIGH_W] + diff_wide[63-:SUM_HIGH_W] +
+              {{(SUM_HIGH_W - 1) {1'b0}}, sum_mid_q[SUM_MID_W]};
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign ts_q6 = {sum_high_q, sum_mid_q[SUM_MID_W-1:0], sum_low_q[SUM_LOW_W-1:0]};
+
+  // Fields each status produces
+  assign status_ok = (job_status == MRM_ST_OK);
+  assign status_no_path = (job_status == MRM_ST_NO_PATH);
+  assign fp_valid = status_ok && (VERIFY == 0);
+  assign fp_stats_valid = (status_ok || status_no_path) && (VERIFY == 0);
+  assign resid_valid = status_ok || status_no_path;
+  assign reason = {status_no_path, status_ok ? chk_reason : 6'd0};
+  assign pass = status_ok && (reason == {MRM_REASON_W{1'b0}});
+
+  // Pack the record
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_q <= {MRM_REC_W{1'b0}};
+    end else if (active_q && (step_q == STEP_PACK)) begin
+      record_q <= {MRM_REC_W{1'b0}};
+      record_q[MRM_R_SEQ_LSB+:16] <= job_seq;
+      record_q[MRM_R_STATUS_LSB+:8] <= job_status;
+      record_q[MRM_R_PASS_LSB] <= pass;
+      record_q[MRM_R_REASON_LSB+:MRM_REASON_W] <= reason;
+      record_q[MRM_R_TAG_LSB+:16] <= job_tag;
+      if (job_bound) begin
+        record_q[MRM_R_FRAME_TS_LSB+:MRM_TS_W] <= job_frame_ts;
+        record_q[MRM_R_STROBES_LSB+:16] <= job_strobes;
+        record_q[MRM_R_SAT_CNT_LSB+:16] <= job_sat_count;
+      end
+      if (fp_valid) begin
+        record_q[MRM_R_TS_Q6_LSB+:64] <= ts_q6;
+        record_q[MRM_R_FP_Q6_LSB+:32] <= {{(32 - MRM_Q6_W) {fp_q6[MRM_Q6_W-1]}}, fp_q6};
+      end
+      if (resid_valid) begin
+        record_q[MRM_R_RESID_Q6_LSB+:16] <= sch_resid_q6;
+      end
+      if (fp_stats_valid) begin
+        record_q[MRM_R_PEAK_LAG_LSB+:16] <= {5'd0, fp_peak_lag};
+        record_q[MRM_R_FLOOR_LSB+:32] <= fp_floor;
+        record_q[MRM_R_THRESHOLD_LSB+:32] <= fp_thr;
+      end
+      if (status_ok) begin
+        record_q[MRM_R_E_FP_LSB+:32] <= chk_e_fp;
+        record_q[MRM_R_EARLY_SUM_LSB+:32] <= chk_early;
+        record_q[MRM_R_N_CHECKED_LSB+:16] <= chk_n;
+        record_q[MRM_R_AGREE_LSB+:7] <= chk_agree;
+        record_q[MRM_R_DISP_CNT_LSB+:7] <= chk_disp;
+        record_q[MRM_R_OVR_CNT_LSB+:16] <= chk_cnt;
+        record_q[MRM_R_T_I_LSB+:32] <= {{6{chk_t_i[25]}}, chk_t_i};
+        record_q[MRM_R_T_Q_LSB+:32] <= {{6{chk_t_q[25]}}, chk_t_q};
+      end
+    end
+  end
+
+  assign done   = active_q && (step_q == STEP_PACK);
+  assign record = record_q;
+
+endmodule

@@ -1,0 +1,201 @@
+// Descriptor validation
+
+module mrm_seq_validate #(
+    parameter VERIFY = 0
+) (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          start,
+    input  wire [1023:0] desc,
+    output wire          done,
+    output wire          invalid
+);
+
+  // The shared definitions carry every unit's constants
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mrm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [MRM_D_SEG_LEN_W-1:0] SEG_MIN = 13'd64;
+  localparam [MRM_D_SEG_LEN_W-1:0] SEG_MAX = 13'd4096;
+  localparam [MRM_D_WINDOW_W-1:0] WINDOW_MIN = 11'd256;
+  localparam [MRM_D_WINDOW_W-1:0] WINDOW_MAX = 11'd1024;
+  localparam [MRM_D_WINDOW_W-1:0] WINDOW_MAX_SPACING_4 = 11'd512;
+  localparam integer LAG_SUM_W = MRM_LAG_W + 1;
+  localparam [15:0] DRIFT_LOW_POS = MRM_DRIFT_MAX[15:0];
+  localparam [15:0] DRIFT_LOW_NEG = 16'd0 - MRM_DRIFT_MAX[15:0];
+  localparam [15:0] STS_OFFSET_MIN = 16'd16;
+  localparam [3:0] DC_LOG2_MIN = 4'd4;
+  localparam [3:0] DC_LOG2_MAX = 4'd10;
+  localparam [3:0] MF_SHIFT_MAX = 4'd12;
+  localparam [3:0] FP_SHIFT_MAX = 4'd10;
+  localparam [3:0] NF_LOG2_MIN = 4'd3;
+  localparam [3:0] NF_LOG2_MAX = 4'd8;
+  localparam integer ADDR_ALIGN_W = 3;
+
+  // Fields
+  wire    [   MRM_D_SPACING_W-1:0] spacing;
+  wire    [      MRM_D_NSEG_W-1:0] nseg;
+  wire                             place;
+  wire                             snap_en;
+  wire                             met_en;
+  wire                             dc_en;
+  wire    [   MRM_D_DC_LOG2_W-1:0] dc_log2;
+  wire    [  MRM_D_MF_SHIFT_W-1:0] mf_shift;
+  wire    [  MRM_D_FP_SHIFT_W-1:0] fp_shift;
+  wire    [   MRM_D_NF_LOG2_W-1:0] nf_log2;
+  wire    [    MRM_D_WINDOW_W-1:0] window;
+  wire    [MRM_D_STS_OFFSET_W-1:0] sts_offset;
+  wire    [   MRM_D_SEG_LEN_W-1:0] seg_len           [0:3];
+  wire    [     MRM_D_DRIFT_W-1:0] drift;
+  wire    [         MRM_LAG_W-1:0] place_lag;
+  wire    [MRM_D_PRE_OFFSET_W-1:0] pre_offset;
+  wire    [MRM_D_EARLY_SPAN_W-1:0] early_span;
+  wire    [      ADDR_ALIGN_W-1:0] snap_addr_low;
+  wire    [      ADDR_ALIGN_W-1:0] met_addr_low;
+
+  // Stage 1
+  reg                              busy_s1;
+  reg     [                   3:0] seg_bad_s1;
+  reg                              spacing_bad_s1;
+  reg                              window_bad_s1;
+  reg                              drift_bad_s1;
+  reg                              dc_bad_s1;
+  reg                              shift_bad_s1;
+  reg                              early_bad_s1;
+  reg                              place_mode_bad_s1;
+  reg                              addr_bad_s1;
+  reg                              place_reg_s1;
+  reg     [         MRM_LAG_W-1:0] place_lag_s1;
+  reg     [MRM_D_PRE_OFFSET_W-1:0] pre_offset_s1;
+  reg     [         LAG_SUM_W-1:0] place_end_s1;
+  reg     [         LAG_SUM_W-1:0] window_pre_s1;
+
+  // Stage 2
+  reg                              done_s2;
+  reg                              invalid_s2;
+
+  wire    [    MRM_D_WINDOW_W-1:0] window_limit;
+  reg     [                  15:0] dc_offset_min;
+  wire                             dc_log2_bad;
+  reg     [                   3:0] seg_bad;
+
+  integer                          segment;
+
+  assign spacing = desc[MRM_D_SPACING_LSB+:MRM_D_SPACING_W];
+  assign nseg = desc[MRM_D_NSEG_LSB+:MRM_D_NSEG_W];
+  assign place = desc[MRM_D_PLACE_LSB];
+  assign snap_en = desc[MRM_D_SNAP_EN_LSB];
+  assign met_en = desc[MRM_D_MET_EN_LSB];
+  assign dc_en = desc[MRM_D_DC_EN_LSB];
+  assign dc_log2 = desc[MRM_D_DC_LOG2_LSB+:MRM_D_DC_LOG2_W];
+  assign mf_shift = desc[MRM_D_MF_SHIFT_LSB+:MRM_D_MF_SHIFT_W];
+  assign fp_shift = desc[MRM_D_FP_SHIFT_LSB+:MRM_D_FP_SHIFT_W];
+  assign nf_log2 = desc[MRM_D_NF_LOG2_LSB+:MRM_D_NF_LOG2_W];
+  assign window = desc[MRM_D_WINDOW_LSB+:MRM_D_WINDOW_W];
+  assign sts_offset = desc[MRM_D_STS_OFFSET_LSB+:MRM_D_STS_OFFSET_W];
+  assign seg_len[0] = desc[MRM_D_SEG_LEN0_LSB+:MRM_D_SEG_LEN_W];
+  assign seg_len[1] = desc[MRM_D_SEG_LEN1_LSB+:MRM_D_SEG_LEN_W];
+  assign seg_len[2] = desc[MRM_D_SEG_LEN2_LSB+:MRM_D_SEG_LEN_W];
+  assign seg_len[3] = desc[MRM_D_SEG_LEN3_LSB+:MRM_D_SEG_LEN_W];
+  assign drift = desc[MRM_D_DRIFT_LSB+:MRM_D_DRIFT_W];
+  assign place_lag = desc[MRM_D_PLACE_LAG_LSB+:MRM_LAG_W];
+  assign pre_offset = desc[MRM_D_PRE_OFFSET_LSB+:MRM_D_PRE_OFFSET_W];
+  assign early_span = desc[MRM_D_EARLY_SPAN_LSB+:MRM_D_EARLY_SPAN_W];
+  assign snap_addr_low = desc[MRM_D_SNAP_ADDR_LSB+:ADDR_ALIGN_W];
+  assign met_addr_low = desc[MRM_D_MET_ADDR_LSB+:ADDR_ALIGN_W];
+
+  // Window limit of 128 lags per chip of spacing
+  assign window_limit = (spacing == MRM_SPACING_4) ? WINDOW_MAX_SPACING_4 : WINDOW_MAX;
+
+  // Smallest STS offset, 2^DC_LOG2 + 16 with the DC window on
+  assign dc_log2_bad = (dc_log2 < DC_LOG2_MIN) || (dc_log2 > DC_LOG2_MAX);
+  always @(*) begin
+    case (dc_log2)
+      4'd4: dc_offset_min = 16'd32;
+      4'd5: dc_offset_min = 16'd48;
+      4'd6: dc_offset_min = 16'd80;
+      4'd7: dc_offset_min = 16'd144;
+      4'd8: dc_offset_min = 16'd272;
+      4'd9: dc_offset_min = 16'd528;
+      4'd10: dc_offset_min = 16'd1040;
+      default: dc_offset_min = STS_OFFSET_MIN;
+    endcase
+    if (!dc_en) begin
+      dc_offset_min = STS_OFFSET_MIN;
+    end
+  end
+
+  // Flag used segments out of range
+  always @(*) begin
+    for (segment = 0; segment < 4; segment = segment + 1) begin
+      seg_bad[segment] = (segment[MRM_D_NSEG_W-1:0] <= nseg) &&
+          ((seg_len[segment] < SEG_MIN) || (seg_len[segment] > SEG_MAX));
+    end
+  end
+
+  // Check each rule
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_s1           <= 1'b0;
+      seg_bad_s1        <= 4'd0;
+      spacing_bad_s1    <= 1'b0;
+      window_bad_s1     <= 1'b0;
+      drift_bad_s1      <= 1'b0;
+      dc_bad_s1         <= 1'b0;
+      shift_bad_s1      <= 1'b0;
+      early_bad_s1      <= 1'b0;
+      place_mode_bad_s1 <= 1'b0;
+      addr_bad_s1       <= 1'b0;
+      place_reg_s1      <= 1'b0;
+      place_lag_s1      <= {MRM_LAG_W{1'b0}};
+      pre_offset_s1     <= {MRM_D_PRE_OFFSET_W{1'b0}};
+      place_end_s1      <= {LAG_SUM_W{1'b0}};
+      window_pre_s1     <= {LAG_SUM_W{1'b0}};
+    end else begin
+      busy_s1 <= start;
+      if (start) begin
+        seg_bad_s1 <= seg_bad;
+        spacing_bad_s1 <= (spacing == 2'd3);
+        window_bad_s1 <= (window[6:0] != 7'd0) || (window < WINDOW_MIN) ||
+            (window > WINDOW_MAX) || (window > window_limit);
+
+        // Compare the drift a half word at a time
+        drift_bad_s1 <= drift[31] ? ((drift[31:16] != 16'hFFFF) || (drift[15:0] < DRIFT_LOW_NEG)) :
+            ((drift[31:16] != 16'h0000) || (drift[15:0] > DRIFT_LOW_POS));
+
+        dc_bad_s1 <= (dc_en && dc_log2_bad) || (sts_offset < dc_offset_min);
+        shift_bad_s1 <= (mf_shift > MF_SHIFT_MAX) || (fp_shift > FP_SHIFT_MAX) ||
+            (nf_log2 < NF_LOG2_MIN) || (nf_log2 > NF_LOG2_MAX);
+        early_bad_s1 <= (early_span > pre_offset);
+        place_mode_bad_s1 <= place && ((nseg == 2'd0) || (VERIFY != 0));
+        addr_bad_s1 <= (snap_en && (snap_addr_low != 3'd0)) || (met_en && (met_addr_low != 3'd0));
+        place_reg_s1 <= !place;
+        place_lag_s1 <= place_lag;
+        pre_offset_s1 <= pre_offset;
+        place_end_s1 <= {1'b0, place_lag} + MRM_CHK_LAGS[LAG_SUM_W-1:0];
+        window_pre_s1 <= {1'b0, window} + {{(LAG_SUM_W - MRM_D_PRE_OFFSET_W) {1'b0}}, pre_offset};
+      end
+    end
+  end
+
+  // Combine the rules
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_s2    <= 1'b0;
+      invalid_s2 <= 1'b0;
+    end else begin
+      done_s2 <= busy_s1;
+      if (busy_s1) begin
+        invalid_s2 <= (|seg_bad_s1) || spacing_bad_s1 || window_bad_s1 || drift_bad_s1 ||
+            dc_bad_s1 || shift_bad_s1 || early_bad_s1 || place_mode_bad_s1 || addr_bad_s1 ||
+            (place_reg_s1 && ((place_lag_s1 < {5'd0, pre_offset_s1}) ||
+                              (place_end_s1 > window_pre_s1)));
+      end
+    end
+  end
+
+  assign done    = done_s2;
+  assign invalid = invalid_s2;
+
+endmodule
