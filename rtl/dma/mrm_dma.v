@@ -102,7 +102,6 @@ module mrm_dma #(
   reg              rec_unwritten_q;
   reg  [     15:0] ring_next_q;
   reg  [     15:0] ring_next2_q;
-  reg              out_of_reset_q;
   reg              dma_src_busy_c;
   wire             fetch_busy;
   wire             fetch_active;
