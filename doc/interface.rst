@@ -1177,7 +1177,13 @@ Requests that meet
      - The register port takes one write at a time, so they apply in bus
        order; a commit during KEY_STATUS.BUSY gives SLVERR
    * - Key commit to the armed or running job's slot
-     - SLVERR, nothing written
+     - SLVERR, nothing written. The job's slot counts as armed from the
+       cycle before its key check starts
+   * - Zeroize of the job's slot during its key check
+     - The check fails and the job ends with KEY; after a successful check
+       the job ends with ZEROIZED
+   * - Abort during a key check
+     - A range that has already passed the check stays reserved
    * - Abort at a job's end
      - A record already handed to the DMA stands; otherwise ABORTED
    * - Frame-start edge during a job

@@ -1,0 +1,43 @@
+// Keystream checker bind
+
+bind mrm_stsgen mrm_stsgen_checker #(
+    .SLOTS       (SLOTS),
+    .BUFFER_DEPTH(BUFFER_DEPTH),
+    .COUNT_W     (BUFFER_COUNT_W)
+) stsgen_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .reg_key_cmd_we (reg_key_cmd_we),
+    .reg_key_cmd    (reg_key_cmd),
+    .sts_busy       (sts_busy),
+    .seq_key_req    (seq_key_req),
+    .sts_key_ack    (sts_key_ack),
+    .sts_key_ok     (sts_key_ok),
+    .seq_end        (seq_end),
+    .sts_zeroize_job(sts_zeroize_job),
+    .sts_blk_valid  (sts_blk_valid),
+    .sts_blk_ready  (sts_blk_ready),
+    .sts_blk_data   (sts_blk_data),
+    .check_busy     (check_busy),
+    .job_start      (job_start),
+    .job_hit        (job_hit),
+    .job_stop       (job_stop),
+    .job_active     (job_active_q),
+    .select_mark    (select_mark),
+    .check_end      (check_end),
+    .check_blocks   (check_blocks),
+    .aes_start      (aes_start),
+    .aes_done       (aes_done),
+    .counter        (counter),
+    .inc_step       (inc_step_q),
+    .inc_carry_top  (inc_carry_out[STS_SLICES-1]),
+    .buffer_count   (buffer_count),
+    .stage          (keystore.stage_q),
+    .slot_key       (keystore.key_q),
+    .slot_mark      (keystore.mark_q),
+    .slot_loaded    (keystore.loaded_q),
+    .aes_state      (aes.state_q),
+    .aes_round_key  (aes.round_key_q),
+    .aes_cipher_key (aes.cipher_key_q),
+    .buffer_entries (ksbuf.entries_q)
+);

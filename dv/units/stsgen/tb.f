@@ -1,0 +1,2 @@
+-f rtl/stsgen/stsgen.f
+dv/units/stsgen/mrm_stsgen_tb.sv
