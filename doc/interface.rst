@@ -280,8 +280,9 @@ Jobs
 ----
 
 You describe each frame in a descriptor of 32 words, written to the DESC
-staging registers and pushed with DESC_PUSH. The queue holds four jobs. A
-push into a full queue gives SLVERR and pushes nothing. Each push takes the
+staging registers and pushed with DESC_PUSH. The queue holds four jobs,
+counting the job that is running, until each job's record is formed. A push
+into a full queue gives SLVERR and pushes nothing. Each push takes the
 next 16-bit sequence number (0 after reset) and records the MF and fp
 table generations that were last committed, so a job always runs on the
 taps and templates that were committed before its push.
@@ -726,8 +727,9 @@ First path
    NUM = sum of TPL1[k + 4] * v_k and DEN = sum of TPL0[k + 4] * v_k, with
    the signed 8-bit templates FP_TPL1 and FP_TPL0.
 #. Fraction: when DEN is zero or negative, f = 0. Otherwise
-   q = min(floor(64 * abs(NUM) / DEN), 63) and f = q when NUM is zero or
-   more, f = -q when NUM is negative.
+   q = min(floor((128 * abs(NUM) + DEN) / (2 * DEN)), 63), which is
+   64 * abs(NUM) / DEN rounded to the nearest integer, and f = q when NUM is
+   zero or more, f = -q when NUM is negative.
 #. FP_Q6 = 64 * L + f, the first path in 1/64 lag.
 
 Timestamp
@@ -766,7 +768,7 @@ v = s_p * y[t_p + l] (complex, 12 bits) and accumulates:
 The first-path lag is F = L (the leading edge of the final CIR) in the
 inline build, or PLACE_LAG in the verify build, and i = F - B. When i is
 negative, below EARLY_SPAN or above 63, the reason bit OUTSIDE is set and
-the other metrics read zero. Otherwise, at lag F:
+the other metrics read zero; N is still reported. Otherwise, at lag F:
 
 * Coherence passes when E[F] > E_FLOOR and
   T_i^2 + T_q^2 >= COH_THR * N * E[F], all exact.
@@ -1147,7 +1149,8 @@ Tables and generations
 MF taps and fp templates each have a shadow set (the registers) and an
 active set. Writing 1 to the commit register starts the table builder on
 the shadow set and gives it the next generation number (4 bits, wrapping).
-BUILDING is high while the tables are built and PENDING is high from the
+BUILDING is high while the tables are built (at most 256 cycles) and
+PENDING is high from the
 commit until a job that needs the new generation binds, when the sets swap.
 Tap or template writes and a second commit while PENDING is high give
 SLVERR and write nothing. A job that needs a generation that is still

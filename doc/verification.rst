@@ -364,14 +364,13 @@ With the fraction rounded to nearest
 Top-level results
 -----------------
 
-The 24 top-level tests and the self-test were run through
-``scripts/run_tests.py`` on the inline build. 22 top-level tests pass
-bit-exact. ``top_s16_w1024_short`` and ``top_random40`` fail because the
-bound checker assertion ``a_group_order`` of ``mrm_chk`` fires at the end of
-the 123-pulse frame with spacing 16 and W = 1,024 (frame 25 of the random
-set). With assertions disabled, the record of that frame matches the model,
-and all 40 random frames match (8,919 words, no mismatch). The worst
-verdict latency measured was 1,051 cycles, at W = 1,024.
+The self-test and the 24 top-level tests were run through
+``scripts/run_tests.py`` on the inline build, and all of them pass. The 40
+random frames of ``top_random40`` match the model in every record and
+block (8,919 words). The worst verdict latency measured was 1,051 cycles,
+at W = 1,024 with the snapshot on and AXI backpressure. ``model_ts_accuracy``
+fails on its target, as described above, and ``model_rates`` fails on the
+detection target.
 
 Running
 -------

@@ -13,9 +13,10 @@ module mrm_fp_divider (
   localparam integer VALUE_W = 28;
   localparam integer SLICE_W = VALUE_W / 2;
   localparam integer FRAC_W = 7;
-  localparam integer QUOT_W = 6;
-  localparam [QUOT_W-1:0] QUOT_MAX = 6'd63;
-  localparam [2:0] LAST_BIT = 3'd5;
+  localparam integer QUOT_W = 7;
+  localparam [QUOT_W-1:0] QUOT_MAX = 7'd127;
+  localparam [FRAC_W-1:0] FRAC_MAX = 7'd63;
+  localparam [2:0] LAST_BIT = 3'd6;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_ABS = 3'd1;
@@ -49,9 +50,12 @@ module mrm_fp_divider (
   wire [SLICE_W-1:0] sub_high;
   wire [VALUE_W-1:0] doubled;
   wire [VALUE_W-1:0] operand;
+  wire [ QUOT_W-1:0] rounded;
+  wire [ FRAC_W-1:0] magnitude;
 
   // Divide by restoring shift-subtract. Every add and subtract is split into
-  // two 14-bit slices over two cycles.
+  // two 14-bit slices over two cycles. The quotient carries one bit more than
+  // the fraction so that the last step can round it to nearest.
 
   // Absolute value, low then high slice
   assign abs_low = negative_q ? {1'b0, ~value_q[SLICE_W-1:0]} + 1'b1 : {1'b0, value_q[SLICE_W-1:0]};
@@ -64,6 +68,10 @@ module mrm_fp_divider (
   assign sub_low = {1'b0, operand[SLICE_W-1:0]} - {1'b0, den_q[SLICE_W-1:0]};
   assign sub_high = operand[VALUE_W-1:SLICE_W] - den_q[VALUE_W-1:SLICE_W] -
       {{(SLICE_W - 1) {1'b0}}, carry_q};
+
+  // Round 128 |NUM| / DEN to 64 |NUM| / DEN, clamped to 63
+  assign rounded = quotient_q[QUOT_W-1:1] + {{(QUOT_W - 1) {1'b0}}, quotient_q[0]};
+  assign magnitude = (rounded > FRAC_MAX) ? FRAC_MAX : rounded;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,7 +138,7 @@ module mrm_fp_divider (
           end
         end
         ST_DONE: begin
-          frac_q  <= negative_q ? -{1'b0, quotient_q} : {1'b0, quotient_q};
+          frac_q  <= negative_q ? -magnitude : magnitude;
           state_q <= ST_IDLE;
         end
         default: begin

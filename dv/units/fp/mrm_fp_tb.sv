@@ -211,7 +211,7 @@ module mrm_fp_tb;
     if (den <= 0) begin
       f = 0;
     end else begin
-      q = (64 * ((num < 0) ? -num : num)) / den;
+      q = (128 * ((num < 0) ? -num : num) + den) / (2 * den);
       if (q > 63) q = 63;
       f = (num < 0) ? -int'(q) : int'(q);
     end

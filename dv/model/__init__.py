@@ -1,0 +1,1 @@
+"""Marmande-UWB transaction-level reference model."""

@@ -1,0 +1,144 @@
+"""Channel, clock offset and attack generator."""
+
+import math
+
+import numpy as np
+
+from . import core
+
+SAMPLE_RATE = 998.4e6
+CARRIER = 7987.2e6
+ROLLOFF = 0.5
+CHIP = 2.0
+PULSE_REACH = 12
+ATTACK_SHIFT = 3.3
+COMMIT_DELAY = 0.5
+
+
+def rrc(t):
+    """Root-raised-cosine pulse at one chip per two samples, unit peak at 0."""
+    x = np.asarray(t, dtype=np.float64) / CHIP
+    x = np.where(np.abs(x) < 1e-9, 1e-9, x)
+    x = np.where(np.abs(np.abs(x) - 1.0 / (4.0 * ROLLOFF)) < 1e-9, x + 1e-9, x)
+    num = np.sin(math.pi * x * (1 - ROLLOFF)) + 4 * ROLLOFF * x * np.cos(math.pi * x * (1 + ROLLOFF))
+    den = math.pi * x * (1 - (4 * ROLLOFF * x) ** 2)
+    peak = (1 - ROLLOFF) + 4 * ROLLOFF / math.pi
+    return num / den / peak
+
+
+def mf_taps():
+    """Signed 8-bit taps: the pulse sampled at k - 7.5, largest tap 127."""
+    shape = rrc(np.arange(16) - 7.5)
+    return [int(v) for v in np.round(127 * shape / np.max(np.abs(shape)))]
+
+
+def fit_templates():
+    """Energy centroid over lags L to L + 2, centred on L + 1."""
+    tpl0 = [0, 0, 0, 0, 32, 64, 32, 0]
+    tpl1 = [0, 0, 0, 0, -32, 0, 32, 0]
+    return tpl0, tpl1
+
+
+PULSE_ENERGY = float(np.sum(rrc(np.arange(-64, 64) + 0.25) ** 2))
+
+
+def ppm_fields(ppm):
+    """DRIFT and NCO_INC for a combined clock offset in ppm."""
+    offset = ppm * 1e-6
+    drift = int(round(offset * (1 << 30)))
+    turns = offset * CARRIER / SAMPLE_RATE
+    inc = int(round(turns * (1 << 32)))
+    return drift, inc
+
+
+def multipath_profile(rng, strongest_first=None):
+    """A few paths with decaying power; the first path is not always the strongest."""
+    count = int(rng.integers(2, 6))
+    delays = [0.0]
+    for _ in range(count - 1):
+        delays.append(delays[-1] + rng.uniform(2.0, 12.0))
+    delays = np.array(delays)
+    power_db = -delays * rng.uniform(0.2, 0.6)
+    if strongest_first is None:
+        strongest_first = rng.random() < 0.5
+    if not strongest_first:
+        power_db[1] = rng.uniform(0.5, 6.0)
+    gains = 10 ** (power_db / 20) * np.exp(2j * math.pi * rng.random(count))
+    gains /= np.abs(gains[0])
+    return delays, gains
+
+
+def add_pulses(signal, times, amplitudes):
+    """Add amplitude * rrc(n - time) around each time."""
+    base = np.floor(times).astype(np.int64)
+    offsets = np.arange(-PULSE_REACH, PULSE_REACH + 1)
+    index = base[:, None] + offsets[None, :]
+    shape = rrc(index - times[:, None])
+    valid = (index >= 0) & (index < len(signal))
+    np.add.at(signal, index[valid], (amplitudes[:, None] * shape)[valid])
+
+
+class Frame:
+    """One received frame, frame-relative from n = 0."""
+
+    def __init__(self, desc, key, rng, snr_db=0.0, ppm=0.0, path_lag=100.0, profile=None,
+                 noise_sigma=12.0, dc=(3.0, -2.0), attack=None, attack_db=0.0, tail=64,
+                 amplitude=None):
+        self.desc = desc
+        pos, resid, segment = core.pulse_positions(desc)
+        self.exact = pos + resid / float(1 << 30)
+        npulses = len(pos)
+        pol = core.polarities(key, desc["SEED"], npulses)
+        length = int(pos[-1]) + desc["WINDOW"] + tail
+        self.length = length
+        if profile is None:
+            profile = multipath_profile(rng)
+        delays, gains = profile
+        if amplitude is None:
+            amplitude = math.sqrt(10 ** (snr_db / 10) * 2 * noise_sigma ** 2 / PULSE_ENERGY)
+        signal = np.zeros(length, dtype=np.complex128)
+        for delay, gain in zip(delays, gains):
+            add_pulses(signal, self.exact + path_lag + delay, amplitude * gain * pol)
+        self.first_lag = path_lag
+        self.attack = attack
+        if attack is not None:
+            attack_amp = amplitude * 10 ** (attack_db / 20) * np.exp(2j * math.pi * rng.random())
+            times = self.exact + path_lag - ATTACK_SHIFT
+            guess = 1 - 2 * rng.integers(0, 2, npulses)
+            if attack == "cicada":
+                add_pulses(signal, times, attack_amp * guess)
+            elif attack == "edlc":
+                self._edlc(signal, times, attack_amp, guess, pol)
+            else:
+                raise ValueError(attack)
+
+        # Carrier offset and noise
+        n = np.arange(length)
+        phase0 = rng.random()
+        turns = ppm * 1e-6 * CARRIER / SAMPLE_RATE
+        signal *= np.exp(2j * math.pi * (phase0 + turns * n))
+        noise = rng.normal(0.0, noise_sigma, (2, length))
+        x_i = np.clip(np.round(signal.real + noise[0] + dc[0]), -128, 127).astype(np.int64)
+        x_q = np.clip(np.round(signal.imag + noise[1] + dc[1]), -128, 127).astype(np.int64)
+        self.x_i = x_i
+        self.x_q = x_q
+        self.phase0 = phase0
+        self.ppm = ppm
+        self.true_phase_turns = turns
+
+    @staticmethod
+    def _edlc(signal, times, amplitude, guess, pol):
+        """Guessed pulse ahead of the true path, then the committed polarity.
+
+        The committed part can only follow the attacker's detection of the
+        true pulse, so it lands half a sample after the true first path.
+        """
+        add_pulses(signal, times, amplitude * guess)
+        add_pulses(signal, times + ATTACK_SHIFT + COMMIT_DELAY, amplitude * pol)
+
+
+def nco_fields(frame):
+    """NCO_INC and NCO_PHASE0 that a tracking loop would hand over."""
+    inc = int(round(frame.true_phase_turns * (1 << 32)))
+    phase = int(round(frame.phase0 * (1 << 32))) & 0xFFFFFFFF
+    return inc, phase

@@ -1,0 +1,320 @@
+"""Bit-exact sample path of the inline build."""
+
+import math
+
+import numpy as np
+from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
+
+from . import fields as fd
+
+MF_MAX = 2047
+AMP_MAX = 32767
+U32 = (1 << 32) - 1
+
+
+def cos_table():
+    """Quarter-wave table C[k] = round(255 cos(2 pi k / 1024)), k = 0..256."""
+    table = []
+    for k in range(257):
+        value = 255.0 * math.cos(2.0 * math.pi * k / 1024.0)
+        table.append(int(math.floor(value + 0.5)))
+    return np.array(table, dtype=np.int64)
+
+
+COS_TABLE = cos_table()
+
+
+def key_bytes_from_words(words):
+    return b"".join(int(w & 0xFFFFFFFF).to_bytes(4, "big") for w in words)
+
+
+def keystream_blocks(key, seed, count):
+    """AES-128 counter blocks SEED .. SEED + count - 1 under key."""
+    counter = (seed % (1 << 128)).to_bytes(16, "big")
+    encryptor = Cipher(algorithms.AES(key), modes.CTR(counter)).encryptor()
+    return encryptor.update(bytes(16 * count)) + encryptor.finalize()
+
+
+def polarities(key, seed, npulses):
+    """Pulse polarities s_p (+1 for a 0 bit, -1 for a 1 bit)."""
+    nblocks = (npulses + 127) // 128
+    stream = np.frombuffer(keystream_blocks(key, seed, nblocks), dtype=np.uint8)
+    bits = np.unpackbits(stream)[:npulses].astype(np.int64)
+    return 1 - 2 * bits
+
+
+def pulse_positions(desc):
+    """Positions t_p, residuals r_p and segment of every pulse."""
+    lengths = fd.seg_lengths(desc)
+    spacing = fd.spacing_samples(desc)
+    rate = (1 << 30) + desc["DRIFT"]
+    gaps = [desc["GAP0"], desc["GAP1"], desc["GAP2"]]
+    total = sum(lengths)
+    steps = np.full(total, spacing * rate, dtype=object)
+    segment = np.zeros(total, dtype=np.int64)
+    start = 0
+    for index, length in enumerate(lengths):
+        segment[start:start + length] = index
+        if index > 0:
+            steps[start] += 2 * gaps[index - 1] * rate
+        start += length
+    steps[0] = desc["STS_OFFSET"] << 30
+    acc = np.cumsum(steps)
+    pos = np.array([(a + (1 << 29)) >> 30 for a in acc], dtype=object)
+    resid = acc - pos * (1 << 30)
+    return pos.astype(np.int64), resid.astype(np.int64), segment
+
+
+def ingress(x_i, x_q, desc, span_end):
+    """DC removal and saturation count over the span."""
+    x_i = np.asarray(x_i, dtype=np.int64)
+    x_q = np.asarray(x_q, dtype=np.int64)
+    last = span_end + 1
+    window_i = x_i[:last]
+    window_q = x_q[:last]
+    saturated = (window_i == -128) | (window_i == 127) | (window_q == -128) | (window_q == 127)
+    sat_cnt = int(np.count_nonzero(saturated))
+    if desc["DC_EN"]:
+        k = desc["DC_LOG2"]
+        size = 1 << k
+        dc_i = (int(x_i[:size].sum()) + (1 << (k - 1))) >> k
+        dc_q = (int(x_q[:size].sum()) + (1 << (k - 1))) >> k
+        d_i = x_i - dc_i
+        d_q = x_q - dc_q
+        d_i[:size] = 0
+        d_q[:size] = 0
+    else:
+        d_i = x_i.copy()
+        d_q = x_q.copy()
+    return d_i, d_q, sat_cnt
+
+
+def derotate(d_i, d_q, desc):
+    """Rotate by the negative NCO phase with the quarter-wave table."""
+    n = np.arange(len(d_i), dtype=np.uint64)
+    inc = np.uint64(desc["NCO_INC"] & U32)
+    phase0 = np.uint64(desc["NCO_PHASE0"] & U32)
+    phase = (phase0 + n * inc) & np.uint64(U32)
+    angle = (phase >> np.uint64(22)).astype(np.int64)
+    quadrant = angle >> 8
+    k = angle & 0xFF
+    c_k = COS_TABLE[k]
+    c_rev = COS_TABLE[256 - k]
+    cos = np.select([quadrant == 0, quadrant == 1, quadrant == 2], [c_k, -c_rev, -c_k], c_rev)
+    sin = np.select([quadrant == 0, quadrant == 1, quadrant == 2], [c_rev, c_k, -c_rev], -c_k)
+    r_i = (d_i * cos + d_q * sin + 128) >> 8
+    r_q = (d_q * cos - d_i * sin + 128) >> 8
+    return r_i, r_q
+
+
+def matched_filter(r, taps, shift):
+    """Causal 16-tap filter with rounding shift and symmetric clamp."""
+    acc = np.convolve(np.asarray(r, dtype=np.int64), np.asarray(taps, dtype=np.int64))[:len(r)]
+    if shift > 0:
+        acc = (acc + (1 << (shift - 1))) >> shift
+    return np.clip(acc, -MF_MAX, MF_MAX)
+
+
+def front_end(x_i, x_q, desc, taps, span_end):
+    d_i, d_q, sat_cnt = ingress(x_i, x_q, desc, span_end)
+    r_i, r_q = derotate(d_i, d_q, desc)
+    y_i = matched_filter(r_i, taps, desc["MF_SHIFT"])
+    y_q = matched_filter(r_q, taps, desc["MF_SHIFT"])
+    return y_i, y_q, sat_cnt
+
+
+def correlate(y, pos, pol, lags, chunk=512):
+    """CIR[l] = sum of s_p y[t_p + l] for l < lags."""
+    windows = np.lib.stride_tricks.sliding_window_view(y, lags)
+    cir = np.zeros(lags, dtype=np.int64)
+    for start in range(0, len(pos), chunk):
+        cir += pol[start:start + chunk] @ windows[pos[start:start + chunk]]
+    return cir
+
+
+def bit_length(value):
+    return int(value).bit_length()
+
+
+def first_path(cir_i, cir_q, desc, tpl0, tpl1):
+    """Noise floor, threshold, peak, leading edge and template fit."""
+    window = len(cir_i)
+    shift = desc["FP_SHIFT"]
+    a_i = np.clip(cir_i >> shift, -32768, AMP_MAX)
+    a_q = np.clip(cir_q >> shift, -32768, AMP_MAX)
+    energy = a_i * a_i + a_q * a_q
+    nf_log2 = desc["NF_LOG2"]
+    floor = int(energy[:1 << nf_log2].sum()) >> nf_log2
+    thr = max(min((floor * desc["THR_FACTOR"]) >> 4, U32), desc["THR_MIN"])
+    peak = int(np.argmax(energy))
+    result = {"FLOOR": floor, "THR": thr, "PEAK_LAG": peak, "energy": energy}
+    if int(energy[peak]) <= thr:
+        result["NO_PATH"] = True
+        return result
+    low = max(0, peak - desc["SB_SPAN"])
+    above = np.nonzero(energy[low:peak + 1] > thr)[0]
+    lead = low + int(above[0])
+    u = [int(energy[lead + k]) if 0 <= lead + k < window else 0 for k in range(-4, 4)]
+    sh = max(0, bit_length(max(u)) - 16)
+    v = [x >> sh for x in u]
+    num = sum(int(tpl1[k]) * v[k] for k in range(8))
+    den = sum(int(tpl0[k]) * v[k] for k in range(8))
+    if den <= 0:
+        frac = 0
+    else:
+        q = min((128 * abs(num) + den) // (2 * den), 63)
+        frac = q if num >= 0 else -q
+    result.update({"NO_PATH": False, "L": lead, "FRAC": frac, "FP_Q6": 64 * lead + frac,
+                   "NUM": num, "DEN": den})
+    return result
+
+
+def block_index(count):
+    """Block of each of count checked pulses in order."""
+    q, r = count >> 6, count & 63
+    j = np.arange(count)
+    split = r * (q + 1)
+    if q == 0:
+        return j.copy()
+    return np.where(j < split, j // (q + 1), r + (j - split) // q)
+
+
+def checker_accumulate(y_i, y_q, pos, pol, base, ovr_thr):
+    """Per-lag T, E, CNT and block sums over 64 lags from base."""
+    lags = base + np.arange(64)
+    index = pos[:, None] + lags[None, :]
+    v_i = pol[:, None] * y_i[index]
+    v_q = pol[:, None] * y_q[index]
+    pe = (v_i * v_i + v_q * v_q) >> 8
+    blocks = block_index(len(pos))
+    c_i = np.zeros((64, 64), dtype=np.int64)
+    c_q = np.zeros((64, 64), dtype=np.int64)
+    np.add.at(c_i, blocks, v_i)
+    np.add.at(c_q, blocks, v_q)
+    return {
+        "T_I": v_i.sum(axis=0), "T_Q": v_q.sum(axis=0),
+        "E": pe.sum(axis=0), "CNT": (pe > ovr_thr).sum(axis=0),
+        "C_I": c_i, "C_Q": c_q,
+    }
+
+
+def checker_metrics(acc, desc, first, base, count):
+    """Metrics, tests and reason bits at the first-path lag."""
+    i = first - base
+    out = {"REASON": 0, "E_F": 0, "EARLY": 0, "AGREE": 0, "DISP_CNT": 0, "CNT": 0,
+           "T_I": 0, "T_Q": 0}
+    if i < desc["EARLY_SPAN"] or i > 63:
+        out["REASON"] = 1 << fd.RSN_OUTSIDE
+        return out
+    t_i = int(acc["T_I"][i])
+    t_q = int(acc["T_Q"][i])
+    e_f = int(acc["E"][i])
+    cnt = int(acc["CNT"][i])
+    reason = 0
+
+    # Coherence
+    if not (e_f > desc["E_FLOOR"] and t_i * t_i + t_q * t_q >= desc["COH_THR"] * count * e_f):
+        reason |= 1 << fd.RSN_COHERENCE
+
+    # Block phase agreement
+    b_t = bit_length(max(abs(t_i), abs(t_q)))
+    tsh = max(0, b_t - 15)
+    ts_i = t_i >> tsh
+    ts_q = t_q >> tsh
+    cs_i = acc["C_I"][:, i] >> 4
+    cs_q = acc["C_Q"][:, i] >> 4
+    z_r = cs_i * ts_i + cs_q * ts_q
+    z_i = cs_q * ts_i - cs_i * ts_q
+    agree = int(np.count_nonzero((z_r > 0) & (np.abs(z_i) <= (z_r >> desc["PHA_TOL"]))))
+    if agree < desc["PHA_MIN"]:
+        reason |= 1 << fd.RSN_PHASE
+
+    # Block energy dispersion
+    power = cs_i * cs_i + cs_q * cs_q
+    mean = int(power.sum()) >> 6
+    outlying = (16 * power > mean * desc["DISP_HI"]) | (16 * power < mean * desc["DISP_LO"])
+    disp = int(np.count_nonzero(outlying))
+    if disp > desc["DISP_MAX"]:
+        reason |= 1 << fd.RSN_DISPERSION
+
+    # Early-lag energy
+    early = sum(int(acc["E"][i - k]) for k in range(1, desc["EARLY_SPAN"] + 1))
+    if 16 * early > desc["EARLY_THR"] * e_f:
+        reason |= 1 << fd.RSN_EARLY
+
+    # Over-energy
+    if cnt > desc["OVR_MAX"]:
+        reason |= 1 << fd.RSN_OVER_ENERGY
+
+    out.update({"REASON": reason, "E_F": e_f, "EARLY": early, "AGREE": agree,
+                "DISP_CNT": disp, "CNT": cnt, "T_I": t_i, "T_Q": t_q})
+    return out
+
+
+def word32(value):
+    """Two's complement value as a 32-bit field."""
+    return value & 0xFFFFFFFF
+
+
+def run_frame(desc, key, taps, tpl0, tpl1, x_i, x_q, frame_ts=0, seq=0, strobes=0):
+    """One bound job from its frame-start edge to its record.
+
+    x_i and x_q hold the frame-relative ADC samples from n = 0 and must cover
+    the span. Returns the record dictionary, the CIR and the metrics beats.
+    """
+    window = desc["WINDOW"]
+    pos, resid, segment = pulse_positions(desc)
+    npulses = len(pos)
+    pol = polarities(key, desc["SEED"], npulses)
+    span_end = int(pos[-1]) + window
+    if len(x_i) <= span_end:
+        raise ValueError("samples end at %d, span ends at %d" % (len(x_i) - 1, span_end))
+    y_i, y_q, sat_cnt = front_end(x_i, x_q, desc, taps, span_end)
+
+    # Placement
+    if desc["PLACE"]:
+        first_seg = segment == 0
+        place_i = correlate(y_i, pos[first_seg], pol[first_seg], window)
+        place_q = correlate(y_q, pos[first_seg], pol[first_seg], window)
+        placing = first_path(place_i, place_q, desc, tpl0, tpl1)
+        if placing["NO_PATH"]:
+            base = 0
+        else:
+            base = min(max(placing["L"] - desc["PRE_OFFSET"], 0), window - 64)
+        used = ~first_seg
+    else:
+        base = desc["PLACE_LAG"] - desc["PRE_OFFSET"]
+        used = np.ones(npulses, dtype=bool)
+
+    # Final CIR and first path
+    cir_i = correlate(y_i, pos[used], pol[used], window)
+    cir_q = correlate(y_q, pos[used], pol[used], window)
+    fpr = first_path(cir_i, cir_q, desc, tpl0, tpl1)
+    count = int(np.count_nonzero(used))
+    rsum = int(resid[used].sum())
+    resid_q6 = (rsum + count * (1 << 23)) // (count * (1 << 24))
+
+    # Checker
+    acc = checker_accumulate(y_i, y_q, pos[used], pol[used], base, desc["OVR_THR"])
+
+    rec = {"SEQ": seq, "TAG": desc["TAG"], "FRAME_TS": frame_ts, "STROBES": strobes,
+           "FLOOR": fpr["FLOOR"], "THR": fpr["THR"], "PEAK_LAG": fpr["PEAK_LAG"],
+           "RESID_Q6": resid_q6, "SAT_CNT": sat_cnt}
+    if fpr["NO_PATH"]:
+        rec.update({"STATUS": fd.ST_NO_PATH, "PASS": 0, "REASON": 1 << fd.RSN_NO_PATH})
+    else:
+        met = checker_metrics(acc, desc, fpr["L"], base, count)
+        ts = ((frame_ts + desc["STS_OFFSET"]) * 64 + fpr["FP_Q6"] - resid_q6) % (1 << 64)
+        rec.update({"STATUS": fd.ST_OK, "PASS": int(met["REASON"] == 0), "TS_Q6": ts,
+                    "FP_Q6": fpr["FP_Q6"], "N": count})
+        rec.update(met)
+
+    snapshot = [word32(int(cir_i[l])) | word32(int(cir_q[l])) << 32
+                for l in range(window)]
+    metrics = []
+    for j in range(64):
+        metrics.append(word32(int(acc["T_I"][j])) | word32(int(acc["T_Q"][j])) << 32)
+        metrics.append(int(acc["E"][j]) | int(acc["CNT"][j]) << 32)
+    info = {"base": base, "fp": fpr, "pos": pos, "pol": pol, "resid": resid, "used": used,
+            "span_end": span_end, "acc": acc, "y_i": y_i, "y_q": y_q}
+    return rec, snapshot, metrics, info

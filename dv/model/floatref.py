@@ -1,0 +1,55 @@
+"""Floating-point twin of the sample path, without quantization after the ADC."""
+
+import math
+
+import numpy as np
+
+from . import core
+
+
+def front_end(x_i, x_q, desc, taps):
+    x = np.asarray(x_i, dtype=np.float64) + 1j * np.asarray(x_q, dtype=np.float64)
+    if desc["DC_EN"]:
+        size = 1 << desc["DC_LOG2"]
+        d = x - x[:size].mean()
+        d[:size] = 0
+    else:
+        d = x
+    n = np.arange(len(x), dtype=np.float64)
+    phase = (desc["NCO_PHASE0"] + n * desc["NCO_INC"]) / 2.0 ** 32
+    r = d * np.exp(-2j * math.pi * phase)
+    y = np.convolve(r, np.asarray(taps, dtype=np.float64))[:len(r)]
+    return y / 2.0 ** desc["MF_SHIFT"]
+
+
+def first_path(cir, desc, tpl0, tpl1):
+    window = len(cir)
+    energy = np.abs(cir / 2.0 ** desc["FP_SHIFT"]) ** 2
+    floor = energy[:1 << desc["NF_LOG2"]].mean()
+    thr = max(floor * desc["THR_FACTOR"] / 16.0, float(desc["THR_MIN"]))
+    peak = int(np.argmax(energy))
+    if energy[peak] <= thr:
+        return None
+    low = max(0, peak - desc["SB_SPAN"])
+    lead = low + int(np.nonzero(energy[low:peak + 1] > thr)[0][0])
+    u = np.array([energy[lead + k] if 0 <= lead + k < window else 0.0 for k in range(-4, 4)])
+    num = float(np.dot(tpl1, u))
+    den = float(np.dot(tpl0, u))
+    frac = 0.0 if den <= 0 else float(np.clip(64.0 * num / den, -63.0, 63.0))
+    return {"L": lead, "FP": 64.0 * lead + frac}
+
+
+def timestamp(desc, taps, tpl0, tpl1, key, x_i, x_q, frame_ts=0):
+    """First-path timestamp in 1/64 sample as a real number, or None."""
+    pos, resid, segment = core.pulse_positions(desc)
+    pol = core.polarities(key, desc["SEED"], len(pos)).astype(np.float64)
+    y = front_end(x_i, x_q, desc, taps)
+    used = segment > 0 if desc["PLACE"] else np.ones(len(pos), dtype=bool)
+    windows = np.lib.stride_tricks.sliding_window_view(y, desc["WINDOW"])
+    cir = pol[used] @ windows[pos[used]]
+    result = first_path(cir, desc, tpl0, tpl1)
+    if result is None:
+        return None
+    mean_resid = resid[used].mean() / 2.0 ** 30
+    ts = (frame_ts + desc["STS_OFFSET"]) * 64.0 + result["FP"] - 64.0 * mean_resid
+    return {"TS": ts, "L": result["L"]}

@@ -1,0 +1,195 @@
+"""Self-checks of the reference model against independent computations."""
+
+import os
+import re
+import sys
+
+import numpy as np
+
+from . import channel, core
+from . import fields as fd
+from .vectors import default_desc
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+failures = []
+
+
+def check(name, condition, detail=""):
+    print("%-52s %s %s" % (name, "ok" if condition else "FAIL", detail))
+    if not condition:
+        failures.append(name)
+
+
+def defs():
+    text = open(os.path.join(ROOT, "rtl", "include", "mrm_defs.vh")).read()
+    return {m.group(1): int(m.group(2)) for m in
+            re.finditer(r"localparam\s+integer\s+(\w+)\s*=\s*(\d+);", text)}
+
+
+def test_layout():
+    values = defs()
+    for name, (word, lsb, width, _) in fd.DESC_FIELDS.items():
+        key = "MRM_D_%s_LSB" % name
+        if key in values:
+            check("descriptor %s position" % name, values[key] == 32 * word + lsb)
+    record = {"SEQ": 1, "STATUS": 1, "PASS": 1, "REASON": 1, "TAG": 1, "FRAME_TS": 1,
+              "STROBES": 1, "TS_Q6": 1, "FP_Q6": 1, "RESID_Q6": 1, "PEAK_LAG": 1, "FLOOR": 1,
+              "THR": 1, "E_F": 1, "EARLY": 1, "N": 1, "AGREE": 1, "DISP_CNT": 1, "CNT": 1,
+              "SAT_CNT": 1, "T_I": 1, "T_Q": 1}
+    names = {"THR": "THRESHOLD", "E_F": "E_FP", "EARLY": "EARLY_SUM", "N": "N_CHECKED",
+             "CNT": "OVR_CNT"}
+    for field in record:
+        beats = fd.pack_record({field: 1})
+        bit = next(64 * k + b for k, beat in enumerate(beats) for b in range(64) if beat >> b & 1)
+        key = "MRM_R_%s_LSB" % names.get(field, field)
+        check("record %s position" % field, values.get(key) == bit, "bit %d" % bit)
+    text = open(os.path.join(ROOT, "rtl", "include", "mrm_defs.vh")).read()
+    offsets = {m.group(1): int(m.group(2), 16) for m in
+               re.finditer(r"localparam\s+\[11:0\]\s+MRM_A_(\w+)\s*=\s*12'h([0-9A-Fa-f]+);", text)}
+    for name, value in offsets.items():
+        check("register %s offset" % name, getattr(fd, "A_" + name, None) == value)
+    desc = default_desc(SEED=(1 << 127) + 12345, EARLIEST=(1 << 47) + 3, DRIFT=-42950,
+                        SNAP_ADDR=(1 << 40) + 8, MET_ADDR=16)
+    check("descriptor round trip", fd.unpack_desc(fd.pack_desc(desc)) == desc)
+
+
+def test_keystream():
+    key = bytes(range(16))
+    seed = 0x00112233445566778899AABBCCDDEEFF
+    block = core.keystream_blocks(key, seed, 2)
+    check("AES-128 known answer", block[:16].hex() == "69c4e0d86a7b0430d8cdb78070b4c55a")
+    pol = core.polarities(key, seed, 16)
+    expected = [1 - 2 * ((0x69 >> (7 - k)) & 1) for k in range(8)]
+    expected += [1 - 2 * ((0xC4 >> (7 - k)) & 1) for k in range(8)]
+    check("polarity bit order", list(pol) == expected)
+    wrap = core.polarities(key, (1 << 128) - 1, 256)
+    check("counter wraps modulo 2^128", len(wrap) == 256)
+
+
+def test_cos():
+    table = core.COS_TABLE
+    check("cos table ends", table[0] == 255 and table[256] == 0 and table[128] == 180)
+    angles = np.arange(1024)
+    d_i = np.full(1024, 100, dtype=np.int64)
+    d_q = np.zeros(1024, dtype=np.int64)
+    desc = {"NCO_INC": 1 << 22, "NCO_PHASE0": 0}
+    r_i, r_q = core.derotate(d_i, d_q, desc)
+    exact = 100 * np.exp(-2j * np.pi * angles / 1024) * 255 / 256
+    error = max(np.max(np.abs(r_i - exact.real)), np.max(np.abs(r_q - exact.imag)))
+    check("derotation against complex rotation", error <= 1.0, "max error %.2f" % error)
+
+
+def test_positions():
+    desc = default_desc(NSEG=2, SEG_LEN0=100, SEG_LEN1=80, SEG_LEN2=70, GAP0=5, GAP1=300,
+                        DRIFT=-42950, STS_OFFSET=700, SPACING=2)
+    pos, resid, seg = core.pulse_positions(desc)
+    acc = desc["STS_OFFSET"] << 30
+    rate = (1 << 30) + desc["DRIFT"]
+    ok = True
+    for p in range(len(pos)):
+        if p > 0:
+            acc += 32 * rate
+            if p == 100:
+                acc += 2 * 5 * rate
+            if p == 180:
+                acc += 2 * 300 * rate
+        t = (acc + (1 << 29)) >> 30
+        ok &= pos[p] == t and resid[p] == acc - t * (1 << 30)
+    check("positions against a plain loop", ok)
+    check("residuals in range", resid.min() >= -(1 << 29) and resid.max() < (1 << 29))
+    long = default_desc(SEG_LEN0=4096, SPACING=2, DRIFT=-42950)
+    steps = set(np.diff(core.pulse_positions(long)[0]).tolist())
+    check("slips at -40 ppm", steps == {31, 32}, str(sorted(steps)))
+    turns = 40e-6 * channel.CARRIER / channel.SAMPLE_RATE * 16384 * 32
+    check("carrier turns over the longest STS", 160 < turns < 175, "%.1f" % turns)
+
+
+def test_correlate():
+    rng = np.random.default_rng(5)
+    y = rng.integers(-2047, 2048, 3000)
+    pos = np.sort(rng.choice(2000, 50, replace=False))
+    pol = rng.choice([-1, 1], 50)
+    fast = core.correlate(y, pos, pol, 256, chunk=7)
+    slow = [sum(int(pol[p]) * int(y[pos[p] + l]) for p in range(50)) for l in range(256)]
+    check("CIR against a plain loop", list(fast) == slow)
+
+
+def test_mf():
+    rng = np.random.default_rng(6)
+    r = rng.integers(-508, 509, 200)
+    taps = rng.integers(-128, 128, 16)
+    for shift in (0, 5):
+        y = core.matched_filter(r, taps, shift)
+        ok = True
+        for n in range(200):
+            acc = sum(int(taps[k]) * int(r[n - k]) for k in range(16) if n - k >= 0)
+            if shift:
+                acc = (acc + (1 << (shift - 1))) >> shift
+            ok &= y[n] == max(-2047, min(2047, acc))
+        check("matched filter shift %d against a plain loop" % shift, ok)
+
+
+def test_blocks():
+    for count in (64, 100, 127, 128, 1000):
+        blocks = core.block_index(count)
+        sizes = np.bincount(blocks, minlength=64)
+        q, r = count >> 6, count & 63
+        expected = [q + 1] * r + [q] * (64 - r)
+        check("block sizes for %d pulses" % count,
+              list(sizes) == expected and np.all(np.diff(blocks) >= 0))
+
+
+def test_first_path():
+    desc = default_desc(FP_SHIFT=0, NF_LOG2=3, THR_FACTOR=0x30, THR_MIN=10, SB_SPAN=5)
+    cir_i = np.zeros(256, dtype=np.int64)
+    cir_q = np.zeros(256, dtype=np.int64)
+    cir_i[:8] = 2
+    cir_i[40:44] = [3, 20, 60, 30]
+    cir_q[50] = 100
+    tpl0, tpl1 = channel.fit_templates()
+    res = core.first_path(cir_i, cir_q, desc, tpl0, tpl1)
+    check("noise floor and threshold", res["FLOOR"] == 4 and res["THR"] == 12)
+    check("peak and search-back", res["PEAK_LAG"] == 50 and not res["NO_PATH"] and res["L"] == 50)
+    desc["SB_SPAN"] = 20
+    res = core.first_path(cir_i, cir_q, desc, tpl0, tpl1)
+    num = 32 * 900 - 32 * 400
+    den = 32 * 400 + 64 * 3600 + 32 * 900
+    frac = min(64 * abs(num) // den, 63)
+    check("leading edge and fit", res["L"] == 41 and res["FP_Q6"] == 64 * 41 + frac,
+          "FP_Q6 %d" % res["FP_Q6"])
+    cir_i[:] = 0
+    cir_q[:] = 0
+    res = core.first_path(cir_i, cir_q, desc, tpl0, tpl1)
+    check("all-zero CIR gives no path", res["NO_PATH"] and res["THR"] == 10)
+
+
+def test_frame():
+    rng = np.random.default_rng(9)
+    desc = default_desc(SEG_LEN0=1024, WINDOW=256, FP_SHIFT=4, PLACE_LAG=108, SB_SPAN=12)
+    key = bytes(range(16))
+    profile = (np.array([0.0, 5.0]), np.array([1.0, 0.5j]))
+    frame = channel.Frame(desc, key, rng, snr_db=5.0, path_lag=100.0, profile=profile)
+    rec, snap, met, info = core.run_frame(desc, key, channel.mf_taps(), *channel.fit_templates(),
+                                          frame.x_i, frame.x_q)
+    lag = rec["FP_Q6"] / 64.0
+    check("clean frame finds the first path", rec["STATUS"] == fd.ST_OK and 100 < lag < 112,
+          "lag %.2f" % lag)
+    check("clean frame passes the checks", rec["PASS"] == 1, "reason %x" % rec["REASON"])
+    check("snapshot and metrics sizes", len(snap) == 256 and len(met) == 128)
+
+
+def main():
+    print("model self-test")
+    for test in (test_layout, test_keystream, test_cos, test_positions, test_correlate, test_mf,
+                 test_blocks, test_first_path, test_frame):
+        test()
+    if failures:
+        print("%d checks failed: %s" % (len(failures), ", ".join(failures)))
+        print("TEST FAILED")
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,360 @@
+// Top-level testbench classes
+
+package mrm_tb_pkg;
+
+  localparam int LATENCY_LIMIT = 2048;
+
+  // Shared error count and reporting
+  class Log;
+    static int errors = 0;
+    static int max_report = 40;
+
+    static function void error(string text);
+      errors++;
+      if (errors <= max_report) $display("ERROR: %s", text);
+    endfunction
+  endclass
+
+  // ADC replay
+  class AdcDriver;
+    virtual mrm_tb_if vif;
+    string dir;
+    bit active;
+    int fd;
+    longint start_cycle;
+    longint frame_cycle[$];
+    int frames_done;
+
+    function new(virtual mrm_tb_if vif, string dir);
+      this.vif = vif;
+      this.dir = dir;
+      active = 0;
+      frames_done = 0;
+    endfunction
+
+    // Open a replay file to start at an absolute cycle
+    function void schedule(string name, longint at);
+      if (active) Log::error($sformatf("frame %s scheduled while a replay runs", name));
+      fd = $fopen({dir, "/", name}, "r");
+      if (fd == 0) begin
+        Log::error($sformatf("cannot open %s", name));
+        return;
+      end
+      if (at < vif.cycle)
+        Log::error($sformatf("frame %s start cycle %0d already passed", name, at));
+      start_cycle = at;
+      frame_cycle.push_back(at);
+      active = 1;
+      $display("[%0d] frame %0d from %s at cycle %0d", vif.cycle, frame_cycle.size() - 1, name, at);
+    endfunction
+
+    function void abandon();
+      if (active) $fclose(fd);
+      active = 0;
+    endfunction
+
+    // Drive one cycle at the falling edge
+    task drive();
+      int v, f, i0, q0, i1, q1, n;
+      if (!vif.run) begin
+        vif.adc_valid <= 1'b0;
+        vif.adc_frame_start <= 1'b0;
+        return;
+      end
+      if (active && vif.cycle >= start_cycle) begin
+        n = $fscanf(fd, "%h %h %h %h %h %h\n", v, f, i0, q0, i1, q1);
+        if (n == 6) begin
+          vif.adc_valid <= v[0];
+          vif.adc_frame_start <= f[0];
+          vif.adc_i0 <= i0[7:0];
+          vif.adc_q0 <= q0[7:0];
+          vif.adc_i1 <= i1[7:0];
+          vif.adc_q1 <= q1[7:0];
+          return;
+        end
+        $fclose(fd);
+        active = 0;
+        frames_done++;
+        $display("[%0d] replay done", vif.cycle);
+      end
+      vif.adc_valid <= 1'b1;
+      vif.adc_frame_start <= 1'b0;
+      vif.adc_i0 <= 8'd0;
+      vif.adc_q0 <= 8'd0;
+      vif.adc_i1 <= 8'd0;
+      vif.adc_q1 <= 8'd0;
+    endtask
+  endclass
+
+  // AXI4-Lite host
+  class LiteHost;
+    virtual mrm_tb_if vif;
+
+    function new(virtual mrm_tb_if vif);
+      this.vif = vif;
+    endfunction
+
+    function void idle();
+      vif.s_axil_awvalid = 1'b0;
+      vif.s_axil_wvalid  = 1'b0;
+      vif.s_axil_bready  = 1'b0;
+      vif.s_axil_arvalid = 1'b0;
+      vif.s_axil_rready  = 1'b0;
+      vif.s_axil_awprot  = 3'd0;
+      vif.s_axil_arprot  = 3'd0;
+      vif.s_axil_wstrb   = 4'hF;
+      vif.s_axil_awaddr  = '0;
+      vif.s_axil_araddr  = '0;
+      vif.s_axil_wdata   = '0;
+    endfunction
+
+    // Address and data may be offered in either order
+    task write(bit [11:0] addr, bit [31:0] data, bit [3:0] strobe, output bit [1:0] resp);
+      bit aw_done, w_done;
+      int skew;
+      skew = $urandom_range(0, 3);
+      aw_done = 0;
+      w_done = 0;
+      vif.s_axil_awaddr = addr;
+      vif.s_axil_wdata = data;
+      vif.s_axil_wstrb = strobe;
+      vif.s_axil_awvalid = (skew != 1);
+      vif.s_axil_wvalid = (skew != 2);
+      while (!(aw_done && w_done)) begin
+        @(posedge vif.clk);
+        if (vif.s_axil_awvalid && vif.s_axil_awready) aw_done = 1;
+        if (vif.s_axil_wvalid && vif.s_axil_wready) w_done = 1;
+        @(negedge vif.clk);
+        vif.s_axil_awvalid = !aw_done;
+        vif.s_axil_wvalid  = !w_done;
+      end
+      vif.s_axil_bready = ($urandom_range(0, 3) != 0);
+      forever begin
+        @(posedge vif.clk);
+        if (vif.s_axil_bvalid && vif.s_axil_bready) begin
+          resp = vif.s_axil_bresp;
+          break;
+        end
+        @(negedge vif.clk);
+        vif.s_axil_bready = 1'b1;
+      end
+      @(negedge vif.clk);
+      vif.s_axil_bready = 1'b0;
+      vif.s_axil_wstrb  = 4'hF;
+    endtask
+
+    task read(bit [11:0] addr, output bit [31:0] data, output bit [1:0] resp);
+      vif.s_axil_araddr  = addr;
+      vif.s_axil_arvalid = 1'b1;
+      forever begin
+        @(posedge vif.clk);
+        if (vif.s_axil_arready) break;
+        @(negedge vif.clk);
+      end
+      @(negedge vif.clk);
+      vif.s_axil_arvalid = 1'b0;
+      vif.s_axil_rready  = ($urandom_range(0, 3) != 0);
+      forever begin
+        @(posedge vif.clk);
+        if (vif.s_axil_rvalid && vif.s_axil_rready) begin
+          data = vif.s_axil_rdata;
+          resp = vif.s_axil_rresp;
+          break;
+        end
+        @(negedge vif.clk);
+        vif.s_axil_rready = 1'b1;
+      end
+      @(negedge vif.clk);
+      vif.s_axil_rready = 1'b0;
+    endtask
+  endclass
+
+  // AXI4 memory with backpressure and error injection
+  class MemSlave;
+    virtual mrm_tb_if vif;
+    bit [63:0] mem[longint unsigned];
+    bit done[longint unsigned];
+    int aw_ready_pct = 100;
+    int w_ready_pct = 100;
+    int b_delay_max = 0;
+    longint unsigned err_lo = 0;
+    longint unsigned err_hi = 0;
+
+    // Accepted bursts waiting for data, and bursts waiting for B
+    longint unsigned aw_addr_q[$];
+    int aw_len_q[$];
+    longint unsigned b_addr_q[$];
+    int b_len_q[$];
+    bit [1:0] b_resp_q[$];
+    longint b_due_q[$];
+    longint unsigned beat_addr;
+    int beat_index;
+    int outstanding;
+    longint w_beats;
+    int errors_sent;
+
+    function new(virtual mrm_tb_if vif);
+      this.vif = vif;
+      reset_state();
+    endfunction
+
+    // A write in flight at reset is abandoned
+    function void reset_state();
+      aw_addr_q.delete();
+      aw_len_q.delete();
+      b_addr_q.delete();
+      b_len_q.delete();
+      b_resp_q.delete();
+      b_due_q.delete();
+      beat_index  = 0;
+      outstanding = 0;
+    endfunction
+
+    function bit in_error_range(longint unsigned addr);
+      return addr >= err_lo && addr < err_hi;
+    endfunction
+
+    // Sample handshakes before the rising edge updates the design
+    task sample ();
+      longint unsigned addr;
+      if (!vif.run) begin
+        reset_state();
+        return;
+      end
+
+      // Write address
+      if (vif.m_axi_awvalid && vif.m_axi_awready) begin
+        addr = vif.m_axi_awaddr;
+        if (vif.m_axi_awid != 0) Log::error("awid not 0");
+        if (vif.m_axi_awsize != 3) Log::error("awsize not 3");
+        if (vif.m_axi_awburst != 2'b01) Log::error("awburst not INCR");
+        if (vif.m_axi_awlen > 15) Log::error($sformatf("awlen %0d above 15", vif.m_axi_awlen));
+        if (vif.m_axi_awlock != 0 || vif.m_axi_awcache != 4'b0011 || vif.m_axi_awprot != 0)
+          Log::error("awlock, awcache or awprot wrong");
+        if (addr[2:0] != 0) Log::error($sformatf("awaddr %h not 8-byte aligned", addr));
+        if ((addr & 64'hFFF) + 8 * (64'(vif.m_axi_awlen) + 1) > 4096)
+          Log::error($sformatf("burst at %h crosses 4 KB", addr));
+        aw_addr_q.push_back(addr);
+        aw_len_q.push_back(int'(vif.m_axi_awlen));
+        outstanding++;
+        if (outstanding > 4) Log::error($sformatf("%0d bursts outstanding", outstanding));
+      end
+
+      // Write data
+      if (vif.m_axi_wvalid && vif.m_axi_wready) begin
+        if (aw_addr_q.size() == 0) begin
+          Log::error("write data ahead of its address");
+        end else begin
+          addr = aw_addr_q[0] + 8 * beat_index;
+          if (vif.m_axi_wstrb != 8'hFF) Log::error("wstrb not FF");
+          mem[addr] = vif.m_axi_wdata;
+          w_beats++;
+          if (vif.m_axi_wlast != (beat_index == aw_len_q[0]))
+            Log::error($sformatf("wlast wrong at beat %0d of %0d", beat_index, aw_len_q[0]));
+          if (beat_index == aw_len_q[0]) begin
+            b_addr_q.push_back(aw_addr_q[0]);
+            b_len_q.push_back(aw_len_q[0]);
+            b_resp_q.push_back(in_error_range(aw_addr_q[0]) ? 2'b10 : 2'b00);
+            b_due_q.push_back(vif.cycle + longint'($urandom_range(0, b_delay_max)));
+            void'(aw_addr_q.pop_front());
+            void'(aw_len_q.pop_front());
+            beat_index = 0;
+          end else begin
+            beat_index++;
+          end
+        end
+      end
+
+      // Write response
+      if (vif.m_axi_bvalid && vif.m_axi_bready) begin
+        for (int k = 0; k <= b_len_q[0]; k++) done[b_addr_q[0]+8*k] = 1;
+        if (b_resp_q[0] != 0) errors_sent++;
+        void'(b_addr_q.pop_front());
+        void'(b_len_q.pop_front());
+        void'(b_resp_q.pop_front());
+        void'(b_due_q.pop_front());
+        outstanding--;
+      end
+    endtask
+
+    task drive();
+      if (!vif.run) begin
+        vif.m_axi_awready <= 1'b0;
+        vif.m_axi_wready <= 1'b0;
+        vif.m_axi_bvalid <= 1'b0;
+        vif.m_axi_bid <= 4'd0;
+        vif.m_axi_bresp <= 2'b00;
+        return;
+      end
+      vif.m_axi_awready <= ($urandom_range(1, 100) <= aw_ready_pct);
+      vif.m_axi_wready <= ($urandom_range(1, 100) <= w_ready_pct);
+      vif.m_axi_bid <= 4'd0;
+      if (b_addr_q.size() != 0 && vif.cycle >= b_due_q[0]) begin
+        vif.m_axi_bvalid <= 1'b1;
+        vif.m_axi_bresp  <= b_resp_q[0];
+      end else begin
+        vif.m_axi_bvalid <= 1'b0;
+        vif.m_axi_bresp  <= 2'b00;
+      end
+    endtask
+  endclass
+
+  // Compares memory with the model's expected words
+  class Scoreboard;
+    MemSlave memory;
+    AdcDriver adc;
+    string dir;
+    int compared;
+    int mismatched;
+
+    function new(MemSlave memory, AdcDriver adc, string dir);
+      this.memory = memory;
+      this.adc = adc;
+      this.dir = dir;
+    endfunction
+
+    function void check(string name);
+      int fd, n, kind, frame;
+      longint unsigned addr;
+      bit [63:0] data, mask, expected, frame_ts;
+      int bad;
+      bad = 0;
+      fd  = $fopen({dir, "/", name}, "r");
+      if (fd == 0) begin
+        Log::error($sformatf("cannot open %s", name));
+        return;
+      end
+      while (!$feof(
+          fd
+      )) begin
+        n = $fscanf(fd, "%h %h %h %d %d\n", addr, data, mask, kind, frame);
+        if (n != 5) break;
+        expected = data;
+        if (kind != 0) begin
+          if (frame < 0 || frame >= adc.frame_cycle.size()) begin
+            Log::error($sformatf("%s names frame %0d, which never started", name, frame));
+            break;
+          end
+          frame_ts = (64'(adc.frame_cycle[frame]) * 2) & 64'hFFFF_FFFF_FFFF;
+          if (kind == 1) expected = data | frame_ts;
+          else expected = data + (frame_ts << 6);
+        end
+        compared++;
+        if (!memory.mem.exists(addr)) begin
+          bad++;
+          Log::error($sformatf("%s: %h never written, expected %h", name, addr, expected));
+        end else if (((memory.mem[addr] ^ expected) & mask) != 0) begin
+          bad++;
+          Log::error(
+              $sformatf(
+              "%s: %h expected %h observed %h", name, addr, expected & mask, memory.mem[addr] & mask
+              ));
+        end
+      end
+      $fclose(fd);
+      mismatched += bad;
+      $display("[%0d] %s: %0d mismatches", adc.vif.cycle, name, bad);
+    endfunction
+  endclass
+
+endpackage

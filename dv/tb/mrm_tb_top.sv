@@ -1,0 +1,313 @@
+// Inline build top-level testbench
+
+`timescale 1ns / 1ps
+
+module mrm_tb_top;
+  import mrm_tb_pkg::*;
+
+  logic clk = 1'b0;
+  always #1.0015 clk = ~clk;
+
+  mrm_tb_if tb (.clk(clk));
+
+  mrm_inline dut (
+      .clk            (clk),
+      .rst_n          (tb.rst_n),
+      .s_axil_awvalid (tb.s_axil_awvalid),
+      .s_axil_awready (tb.s_axil_awready),
+      .s_axil_awaddr  (tb.s_axil_awaddr),
+      .s_axil_awprot  (tb.s_axil_awprot),
+      .s_axil_wvalid  (tb.s_axil_wvalid),
+      .s_axil_wready  (tb.s_axil_wready),
+      .s_axil_wdata   (tb.s_axil_wdata),
+      .s_axil_wstrb   (tb.s_axil_wstrb),
+      .s_axil_bvalid  (tb.s_axil_bvalid),
+      .s_axil_bready  (tb.s_axil_bready),
+      .s_axil_bresp   (tb.s_axil_bresp),
+      .s_axil_arvalid (tb.s_axil_arvalid),
+      .s_axil_arready (tb.s_axil_arready),
+      .s_axil_araddr  (tb.s_axil_araddr),
+      .s_axil_arprot  (tb.s_axil_arprot),
+      .s_axil_rvalid  (tb.s_axil_rvalid),
+      .s_axil_rready  (tb.s_axil_rready),
+      .s_axil_rdata   (tb.s_axil_rdata),
+      .s_axil_rresp   (tb.s_axil_rresp),
+      .m_axi_awvalid  (tb.m_axi_awvalid),
+      .m_axi_awready  (tb.m_axi_awready),
+      .m_axi_awid     (tb.m_axi_awid),
+      .m_axi_awaddr   (tb.m_axi_awaddr),
+      .m_axi_awlen    (tb.m_axi_awlen),
+      .m_axi_awsize   (tb.m_axi_awsize),
+      .m_axi_awburst  (tb.m_axi_awburst),
+      .m_axi_awlock   (tb.m_axi_awlock),
+      .m_axi_awcache  (tb.m_axi_awcache),
+      .m_axi_awprot   (tb.m_axi_awprot),
+      .m_axi_wvalid   (tb.m_axi_wvalid),
+      .m_axi_wready   (tb.m_axi_wready),
+      .m_axi_wdata    (tb.m_axi_wdata),
+      .m_axi_wstrb    (tb.m_axi_wstrb),
+      .m_axi_wlast    (tb.m_axi_wlast),
+      .m_axi_bvalid   (tb.m_axi_bvalid),
+      .m_axi_bready   (tb.m_axi_bready),
+      .m_axi_bid      (tb.m_axi_bid),
+      .m_axi_bresp    (tb.m_axi_bresp),
+      .irq            (tb.irq),
+      .adc_valid      (tb.adc_valid),
+      .adc_frame_start(tb.adc_frame_start),
+      .adc_i0         (tb.adc_i0),
+      .adc_q0         (tb.adc_q0),
+      .adc_i1         (tb.adc_i1),
+      .adc_q1         (tb.adc_q1)
+  );
+
+  // Time base: the block leaves reset on the second rising edge after
+  // rst_n rises, and cycle 0 is the cycle that follows that edge.
+  logic [1:0] release_count;
+  always @(posedge clk or negedge tb.rst_n) begin
+    if (!tb.rst_n) begin
+      release_count <= 2'd0;
+      tb.run <= 1'b0;
+      tb.cycle <= 0;
+    end else if (!tb.run) begin
+      release_count <= release_count + 2'd1;
+      if (release_count == 2'd1) tb.run <= 1'b1;
+    end else begin
+      tb.cycle <= tb.cycle + 1;
+    end
+  end
+
+  AdcDriver adc;
+  LiteHost host;
+  MemSlave memory;
+  Scoreboard board;
+  string dir;
+  longint max_cycles;
+  longint total_cycles = 0;
+  int latency_armed = 0;
+  longint latency_from;
+  longint latency_worst = -1;
+
+  // Per-cycle agents
+  always @(posedge clk) begin
+    total_cycles <= total_cycles + 1;
+    if (memory != null) memory.sample();
+    if (!tb.run && tb.rst_n !== 1'bx) begin
+      if (tb.s_axil_awready || tb.s_axil_wready || tb.s_axil_arready || tb.s_axil_bvalid ||
+          tb.s_axil_rvalid || tb.m_axi_awvalid || tb.m_axi_wvalid || tb.m_axi_bready || tb.irq)
+        Log::error($sformatf(
+                   "port active in reset: aw %b w %b ar %b b %b r %b maw %b mw %b mb %b irq %b",
+                   tb.s_axil_awready,
+                   tb.s_axil_wready,
+                   tb.s_axil_arready,
+                   tb.s_axil_bvalid,
+                   tb.s_axil_rvalid,
+                   tb.m_axi_awvalid,
+                   tb.m_axi_wvalid,
+                   tb.m_axi_bready,
+                   tb.irq
+                   ));
+    end
+    if (latency_armed != 0 && tb.run && tb.irq) begin
+      longint latency;
+      latency = tb.cycle - latency_from;
+      $display("[%0d] verdict latency %0d cycles from the last pulse (limit %0d)", tb.cycle,
+               latency, LATENCY_LIMIT);
+      if (latency < 0) Log::error("irq was already high before the last pulse");
+      if (latency > longint'(LATENCY_LIMIT)) Log::error($sformatf("verdict latency %0d", latency));
+      if (latency > latency_worst) latency_worst = latency;
+      latency_armed = 0;
+    end
+  end
+
+  // Drive shortly after the falling edge, so a command issued at that edge
+  // takes effect in the same cycle.
+  always @(negedge clk) begin
+    #0.2;
+    if (adc != null) adc.drive();
+    if (memory != null) memory.drive();
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (total_cycles > max_cycles) begin
+      $display("ERROR: watchdog expired after %0d cycles", total_cycles);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  task automatic apply_reset(int cycles);
+    @(negedge clk);
+    tb.rst_n = 1'b0;
+    adc.abandon();
+    host.idle();
+    memory.mem.delete();
+    memory.done.delete();
+    repeat (cycles) @(negedge clk);
+    tb.rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    if (!tb.run || tb.cycle != 0) Log::error("testbench time base out of step after reset");
+    $display("[%0d] reset released", tb.cycle);
+  endtask
+
+  task automatic poll(bit [11:0] addr, bit [31:0] mask, bit [31:0] value, longint timeout);
+    bit [31:0] data;
+    bit [1:0] resp;
+    longint start;
+    start = tb.cycle;
+    forever begin
+      host.read(addr, data, resp);
+      if ((data & mask) == value) break;
+      if (tb.cycle - start > timeout) begin
+        Log::error($sformatf(
+                   "poll of %h for %h under mask %h timed out (last %h)", addr, value, mask, data));
+        break;
+      end
+      repeat (8) @(negedge clk);
+    end
+  endtask
+
+  task automatic wait_written(longint unsigned addr, longint timeout);
+    longint start;
+    start = tb.cycle;
+    while (!memory.done.exists(
+        addr
+    )) begin
+      @(negedge clk);
+      if (tb.cycle - start > timeout) begin
+        Log::error($sformatf("no write response for %h", addr));
+        break;
+      end
+    end
+  endtask
+
+  // Program interpreter
+  initial begin
+    int fd, n, lines;
+    string line, op, name;
+    bit [31:0] a, b, c;
+    longint d;
+    bit [31:0] data;
+    bit [1:0] resp;
+
+    if (!$value$plusargs("vec=%s", dir)) dir = ".";
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 4000000;
+    adc = new(tb, dir);
+    host = new(tb);
+    memory = new(tb);
+    board = new(memory, adc, dir);
+    host.idle();
+    tb.rst_n = 1'b0;
+    tb.adc_valid = 1'b0;
+    tb.adc_frame_start = 1'b0;
+    repeat (4) @(negedge clk);
+    apply_reset(4);
+
+    fd = $fopen({dir, "/prog.txt"}, "r");
+    if (fd == 0) begin
+      $display("ERROR: cannot open %s/prog.txt", dir);
+      $display("TEST FAILED");
+      $finish;
+    end
+    lines = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      lines++;
+      if (line.len() < 1 || line[0] == "#" || line[0] == "\n") continue;
+      op = line.substr(0, 0);
+      case (op)
+        "W": begin
+          bit [31:0] strobe;
+          n = $sscanf(line, "W %h %h %d %h", a, b, c, strobe);
+          if (n < 4) strobe = 32'hF;
+          host.write(a[11:0], b, strobe[3:0], resp);
+          if (resp != c[1:0])
+            Log::error($sformatf("line %0d: write %h resp %0d, expected %0d", lines, a, resp, c));
+        end
+        "R": begin
+          bit [31:0] mask;
+          bit [31:0] want_resp;
+          n = $sscanf(line, "R %h %h %h %d", a, b, mask, want_resp);
+          host.read(a[11:0], data, resp);
+          if ((data & mask) != b || resp != want_resp[1:0])
+            Log::error($sformatf(
+                       "line %0d: read %h gave %h resp %0d, expected %h resp %0d",
+                       lines,
+                       a,
+                       data & mask,
+                       resp,
+                       b,
+                       want_resp
+                       ));
+        end
+        "P": begin
+          n = $sscanf(line, "P %h %h %h %d", a, b, c, d);
+          poll(a[11:0], b, c, d);
+        end
+        "D": begin
+          n = $sscanf(line, "D %d", d);
+          repeat (int'(d)) @(negedge clk);
+        end
+        "F": begin
+          string mode;
+          n = $sscanf(line, "F %s %d %s", mode, d, name);
+          while (adc.active) @(negedge clk);
+          if (mode == "R") d = tb.cycle + d;
+          adc.schedule(name, d);
+        end
+        "L": begin
+          int frame;
+          longint sample;
+          n = $sscanf(line, "L %d %d %d", frame, sample, d);
+          latency_from = adc.frame_cycle[frame] + sample / 2;
+          latency_armed = 1;
+        end
+        "B": begin
+          bit [63:0] lo, hi;
+          n = $sscanf(
+              line,
+              "B %d %d %d %h %h",
+              memory.aw_ready_pct,
+              memory.w_ready_pct,
+              memory.b_delay_max,
+              lo,
+              hi
+          );
+          memory.err_lo = lo;
+          memory.err_hi = hi;
+        end
+        "K": begin
+          longint target;
+          n = $sscanf(line, "K %d", d);
+          target = memory.w_beats + d;
+          while (memory.w_beats < target) @(negedge clk);
+        end
+        "T": begin
+          bit [63:0] addr;
+          n = $sscanf(line, "T %h %d", addr, d);
+          wait_written(addr, d);
+        end
+        "X": begin
+          n = $sscanf(line, "X %d", d);
+          apply_reset(int'(d));
+        end
+        "C": begin
+          n = $sscanf(line, "C %s", name);
+          board.check(name);
+        end
+        "Z": break;
+        default: Log::error($sformatf("line %0d: unknown command %s", lines, line));
+      endcase
+    end
+    $fclose(fd);
+    if (latency_worst >= 0) $display("worst verdict latency %0d cycles", latency_worst);
+    $display("%0d words compared, %0d mismatched, %0d errors", board.compared, board.mismatched,
+             Log::errors);
+    if (Log::errors == 0 && board.compared > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
