@@ -351,15 +351,14 @@ DISP_HI 0xC0, DISP_LO 0 and DISP_MAX 8.
 The timestamp script compares TS_Q6 with the floating-point twin, in which
 nothing after the ADC is quantized, on frames at -10 to +5 dB.
 
-On 400 frames (seed 7) the fixed-point TS landed within 1/64 sample of the
-floating-point TS in 345 frames (86.25%), so the target is missed. The two
-models chose different leading-edge lags in 2 frames. The fixed-point TS
-was within one LSB of the floating-point TS rounded to 1/64 sample in 398
-frames (99.5%). Most of the difference comes from the fraction, which the
-specification truncates toward zero, on top of the rounding of RESID_Q6.
-With the fraction rounded to nearest
-(``q = min(floor((128 * abs(NUM) + DEN) / (2 * DEN)), 63)``, option
-``--round-fraction``) the same frames gave 397 of 400 (99.25%).
+The specification rounds the fit fraction to nearest. On 400 frames
+(seed 7) the fixed-point TS landed within 1/64 sample of the floating-point
+TS in 397 frames (99.25%, target 99%), measured by
+``python3 -m dv.model.ts_accuracy --frames 400`` (test
+``model_ts_accuracy``). The two models chose different leading-edge lags in
+2 frames. An earlier version of the specification truncated the fraction
+toward zero, and then only 345 of the same 400 frames (86.25%) landed
+within 1/64 sample.
 
 Top-level results
 -----------------

@@ -154,7 +154,7 @@ def test_first_path():
     res = core.first_path(cir_i, cir_q, desc, tpl0, tpl1)
     num = 32 * 900 - 32 * 400
     den = 32 * 400 + 64 * 3600 + 32 * 900
-    frac = min(64 * abs(num) // den, 63)
+    frac = min((128 * abs(num) + den) // (2 * den), 63)
     check("leading edge and fit", res["L"] == 41 and res["FP_Q6"] == 64 * 41 + frac,
           "FP_Q6 %d" % res["FP_Q6"])
     cir_i[:] = 0
