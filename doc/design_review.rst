@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in
 it. Each row below is a fault they could show with a concrete case, the fix
 that is now in the specification, and the test or run that covers it.
-"Not yet covered" means that no test in the suite exercises the case yet.
+A test name refers to a line of ``dv/tests.txt`` and a ``.sby`` file to
+``dv/formal``. "Not yet covered" means that no test exercises the case yet.
 
 Architecture review
 -------------------
@@ -25,42 +26,42 @@ Architecture review
      - The record is written as soon as the verdict is final. The snapshot
        and metrics block follow, each with a trailer word, and write errors
        go to a sticky status with the sequence number.
-     - Not yet covered
+     - ``top_snap_w1024_bp`` (W = 1,024, snapshot on, AXI backpressure, verdict latency measured against 2,048 cycles)
    * - R2
      - A 2,048-sample correlator window with the CIR in flops makes the
        correlator about 346,000 cells.
      - serious
      - Tasks of one pulse against one row start as soon as that row's
        samples arrive, so the window shrinks to a few hundred samples.
-     - Not yet covered
+     - ``make synth`` (cells per unit at full size)
    * - R3
      - One 64-pulse segment at spacing 4 gives one-pulse blocks, 64 block
        sums every four cycles against a narrow RAM port.
      - serious
      - The block-sum RAM takes one 640-bit word (16 lags) per cycle,
        written by the lanes that close the block.
-     - Not yet covered
+     - ``chk_seg64_sp4`` (unit) and ``top_spacing4_seg64`` (one 64-pulse segment at spacing 4, bit-exact)
    * - R4
      - The NCO phase, the timestamp counter and the position accumulator
        each put a wide add in a one-cycle loop.
      - serious
      - Each is split into narrow slices with a registered carry and skewed
        outputs, bit-exact.
-     - Not yet covered
+     - ``derot_unit`` (+40 ppm frame over 171 carrier turns), ``ingress_unit`` and ``ingress_slice4_unit`` (binds on timestamp slice carries), ``sched_unit`` (drift at the limit); ``make synth`` timing
    * - R5
      - Seed 2^128 - 1 with 128 blocks passes a plain high-water compare and
        reuses counters after the wrap.
      - serious
      - The range check is done at 129 bits, a wrap is refused and the mark
        saturates.
-     - Not yet covered
+     - ``stsgen_unit`` (seed 2^128 - 1: one block accepted, two refused) and the ``range`` task of ``mrm_stsgen_keystream.sby``
    * - R6
      - A checker base equal to the candidate puts the first path at lag
        index 0, so the early-lag span is never accumulated.
      - serious
      - The base is the placing first path minus PRE_OFFSET, and the
        descriptor check makes the early span fit.
-     - Not yet covered
+     - ``chk_outside`` (first path below EARLY_SPAN and outside) and the passing verdicts of ``top_s8_w512_n1024_clean``; the verify-build case is not yet covered because that build is not built
    * - R7
      - One scheduler feeding both the correlator and the later checker
        through a shallow FIFO makes the checker late, so every frame ends
@@ -68,14 +69,14 @@ Architecture review
      - serious
      - Row-ready tasks and a pulse event buffer that the correlator and
        the checker read with their own pointers.
-     - Not yet covered
+     - ``chk_sp8_4096`` (W = 1,024, base at W - 64) and ``sched_unit`` (one reader held until the buffer is full)
    * - R8
      - Previous-segment placement needs fp's result before segment 2's
        first checked pulse, which a 512-chip gap at W = 1,024 breaks.
      - serious
      - Segment 1's finished rows stream from the correlator's write-back to
        fp, and the checker's input runs through a 1,280-sample delay line.
-     - Not yet covered
+     - ``top_place_seg4_gaps`` (four segments, gaps of 0 and 512 chips, W = 1,024, previous-segment placement, a slip at a gap, bit-exact)
    * - R9
      - Tap writes for the next job race a frame start, so a frame runs on
        half-new taps.
@@ -83,20 +84,20 @@ Architecture review
      - Commit register, generations recorded per descriptor at push, swap
        only at the binding of the first job that needs the new generation,
        SLVERR on tap writes while a committed set waits.
-     - Not yet covered
+     - ``mf_unit`` (commit just before a bind, writes while pending ignored), ``top_edges_and_errors`` (SLVERR on tap writes while a set waits) and ``mrm_mf_swap.sby``
    * - R10
      - An abort mid-frame leaves keystream blocks in the FIFO and one in
        flight, and the next job on that slot takes them.
      - serious
      - The FIFO is flushed and the block in flight squashed at every job
        end, and the whole counter range is reserved at the key check.
-     - Not yet covered
+     - ``stsgen_unit`` (abort, then a bit-exact job on the same slot) and ``top_abort_armed``; the ``counter`` task of ``mrm_stsgen_keystream.sby``
    * - R11
      - A second frame-start strobe mid-STS, or one held two cycles, re-bases
        the job.
      - serious
      - Edge detection, one binding per job, later edges only counted.
-     - Not yet covered
+     - ``ingress_unit`` (strobes held two and three cycles, strobes in mid-frame) and ``top_edges_and_errors``
    * - R12
      - Verify build: a capture whose TLAST comes early, or whose first tag
        is past the span's start, leaves the job waiting forever.
@@ -108,24 +109,24 @@ Architecture review
        the event path.
      - minor
      - A zeroize that ends the job also flushes the pulse event buffer.
-     - Not yet covered
+     - ``top_zeroize_mid_frame`` and ``stsgen_unit`` (keystream buffer empty within 16 cycles); ``mrm_stsgen_zeroize.sby``
    * - R14
      - E = 0 at the candidate lag lets the coherence test pass with nothing
        received.
      - minor
      - The coherence test requires E above E_FLOOR.
-     - Not yet covered
+     - ``chk_efloor`` (E at and just above E_FLOOR); the verify-build case is not yet covered
    * - R15
      - The plan did not say whether the ring's write index advances when a
        record write fails.
      - minor
      - It advances, and the error is sticky with the sequence number.
-     - Not yet covered
+     - ``top_bresp_error`` and ``dma_full_lat1`` (RING_WR advances after a record error)
    * - R16
      - The latency budget left out the front-end pipeline.
      - minor
      - Added to the budget.
-     - Not yet covered
+     - Covered by the R1 measurement in ``top_snap_w1024_bp``
 
 Second review
 -------------
@@ -149,14 +150,14 @@ A second reading of the plan found five more cases, all of which held.
      - The CIR restarts at segment 2 and the residual mean uses the same
        pulses, so every pulse that forms the reported first path is
        checked.
-     - Not yet covered
+     - ``corr_sweep`` (restart at segment 2 with the write-back rows checked) and ``top_place_seg4_gaps``; an attacker active in segment 1 only is not yet run
    * - S2
      - The next job overwrites the checker's per-lag results while the DMA
        is still writing the previous job's metrics block.
      - serious
      - A job is admitted only after the DMA has read the previous job's
        CIR snapshot and metrics block.
-     - Not yet covered
+     - ``mrm_seq_checker`` assertion (no admission while the DMA reads a previous job's CIR or metrics), ``dma_full_lat1`` (``dma_src_busy`` until the last read)
    * - S3
      - A job that ends before its frame (KEY, INVALID) leaves that frame to
        the next job, and every later job binds one frame early.
@@ -164,18 +165,18 @@ A second reading of the plan found five more cases, all of which held.
      - The descriptor carries EARLIEST, and an armed job ignores earlier
        edges. In the verify build the stream is stalled until a job is
        armed, and a capture that ends before the span is discarded.
-     - Not yet covered
+     - ``ingress_unit`` (EARLIEST in the past, in the future and across the wrap) and ``top_edges_and_errors``; the verify-build rules are not yet covered
    * - S4
      - An interrupt raised at the record hand-off can be cleared before the
        record is in memory, so software sleeps on a record that lands later.
      - serious
      - REC_WRITTEN is set when the write index advances after the record's
        write response. VERDICT stays a separate bit for latency.
-     - Not yet covered
+     - ``dma_full_lat1``, ``dma_full_lat3`` and ``dma_small`` (REC_WRITTEN only after the record's response) and ``regs_unit``
    * - S5
      - Zeroizing an unrelated key slot clears the running job's keystream
        and pulse events.
      - serious
      - Only a zeroize that covers the running job's slot clears the AES
        state, keystream FIFO and event buffer and ends the job.
-     - Not yet covered
+     - ``stsgen_unit`` and ``top_zeroize_mid_frame`` (zeroize of another slot first; the job completes bit-exact)
