@@ -18,9 +18,8 @@ for kind in SEQ INVBUF SIMPLE AO OA; do
 done
 
 echo "syn: running yosys"
-sed "s#@ABC_SCRIPT@#$FLOW_HOME/scripts/abc_speed.script#" syn/corr/synth.ys >$out/synth.ys
-yosys -q -l $out/yosys.log -s $out/synth.ys
+yosys -q -l $out/yosys.log -s syn/corr/synth.ys
 grep -i "cells" $out/stat.txt | head -3
 
-echo "syn: running OpenSTA at 2.003 ns"
-sta -exit syn/corr/sta.tcl | tee $out/sta.txt | tail -40
+echo "syn: buffering and timing at 2.003 ns in OpenROAD"
+openroad -exit -no_init syn/corr/repair.tcl | tee $out/repair.txt | grep -v WARNING | tail -60

@@ -4,7 +4,11 @@ hierarchy -check -top mrm_corr
 synth -top mrm_corr -flatten -noabc
 dfflibmap -liberty build/corr/syn/lib/seq.lib
 setundef -zero
-abc -D 2003 -script @ABC_SCRIPT@ -liberty build/corr/syn/lib/invbuf.lib -liberty build/corr/syn/lib/simple.lib -liberty build/corr/syn/lib/ao.lib -liberty build/corr/syn/lib/oa.lib
+
+# Map the generic gates onto fixed cells. yosys-abc crashes on this design
+# (its mappers and its gate mode alike), so the logic is neither restructured
+# nor sized here.
+techmap -map syn/corr/cells.v
 opt_clean -purge
-tee -o build/corr/syn/stat.txt stat -liberty build/corr/syn/lib/seq.lib -liberty build/corr/syn/lib/invbuf.lib -liberty build/corr/syn/lib/simple.lib -liberty build/corr/syn/lib/ao.lib -liberty build/corr/syn/lib/oa.lib
+tee -o build/corr/syn/stat.txt stat -liberty build/corr/syn/lib/seq.lib -liberty build/corr/syn/lib/invbuf.lib -liberty build/corr/syn/lib/simple.lib -liberty build/corr/syn/lib/ao.lib
 write_verilog -noattr build/corr/syn/mrm_corr.v

@@ -1,0 +1,43 @@
+// Correlator checker bind
+
+bind mrm_corr mrm_corr_checker #(
+    .LANES(LANES),
+    .WMAX (WMAX),
+    .ROWS (ROWS),
+    .ROW_W(ROW_W),
+    .IDX_W(IDX_W)
+) corr_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .seq_arm      (seq_arm),
+    .seq_end      (seq_end),
+    .seq_desc     (seq_desc),
+    .run          (run_q),
+    .mf_valid     (mf_valid),
+    .mf_sof       (mf_sof),
+    .mf_idx       (mf_idx),
+    .mf_i0        (mf_i0),
+    .mf_q0        (mf_q0),
+    .mf_i1        (mf_i1),
+    .mf_q1        (mf_q1),
+    .sch_c_valid  (sch_c_valid),
+    .sch_c_ready  (sch_c_ready),
+    .sch_c_event  (sch_c_event),
+    .cor_done     (cor_done),
+    .cor_overrun  (cor_overrun),
+    .cor_wb_valid (cor_wb_valid),
+    .cor_rd_valid (cor_rd_valid),
+    .fp_rd_req    (fp_rd_req),
+    .dma_rd_req   (dma_rd_req),
+    .wr_count     (u_issue.wr_count_q),
+    .table_empty  (table_empty),
+    .issue        (u_issue.issue),
+    .pipe_busy    (pipe_busy),
+    .task_valid_s3(task_valid_s3),
+    .ext_valid    (ext_valid_q),
+    .task_valid_s4(task_valid_s4),
+    .task_row_s4  (task_row_s4),
+    .task_first_s4(task_info_s4[1]),
+    .task_pulse_s4(task_info_s4[16:3]),
+    .sum_s4       (u_lanes.sum_s4)
+);

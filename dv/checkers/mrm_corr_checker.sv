@@ -1,0 +1,235 @@
+// Correlator checker
+
+// The accumulation check follows one lag. Every pair from the sample bus
+// that holds t_p + TRACK_LAG for an accepted pulse pushes that pulse's term
+// s_p * y[t_p + TRACK_LAG]. Tasks on one row land in pulse order, so each
+// landing on the lag's row pops one term and must write the previous sum of
+// the lag plus that term.
+module mrm_corr_checker #(
+    parameter int LANES     = 128,
+    parameter int WMAX      = 1024,
+    parameter int ROWS      = WMAX / LANES,
+    parameter int ROW_W     = $clog2(ROWS),
+    parameter int IDX_W     = 20,
+    parameter int TRACK_LAG = LANES + LANES / 2 + 1
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                seq_arm,
+    input logic                seq_end,
+    input logic [      1023:0] seq_desc,
+    input logic                run,
+    input logic                mf_valid,
+    input logic                mf_sof,
+    input logic [        19:0] mf_idx,
+    input logic [        11:0] mf_i0,
+    input logic [        11:0] mf_q0,
+    input logic [        11:0] mf_i1,
+    input logic [        11:0] mf_q1,
+    input logic                sch_c_valid,
+    input logic                sch_c_ready,
+    input logic [        51:0] sch_c_event,
+    input logic                cor_done,
+    input logic                cor_overrun,
+    input logic                cor_wb_valid,
+    input logic                cor_rd_valid,
+    input logic                fp_rd_req,
+    input logic                dma_rd_req,
+    input logic [   IDX_W-1:0] wr_count,
+    input logic                table_empty,
+    input logic [    ROWS-1:0] issue,
+    input logic                pipe_busy,
+    input logic                task_valid_s3,
+    input logic                ext_valid,
+    input logic                task_valid_s4,
+    input logic [   ROW_W-1:0] task_row_s4,
+    input logic                task_first_s4,
+    input logic [        13:0] task_pulse_s4,
+    input logic [LANES*52-1:0] sum_s4
+);
+
+  `include "mrm_defs.vh"
+
+  localparam int TRACK_ROW = (TRACK_LAG / LANES) % ROWS;
+  localparam int TRACK_LANE = TRACK_LAG % LANES;
+  localparam int TERMS = 256;
+  localparam int POS_LSB = MRM_EV_POS_LSB;
+  localparam int NEG_BIT = MRM_EV_NEG_LSB;
+
+  // Handshakes and bus order
+  a_reset_closed :
+  assert property (@(posedge clk) !rst_n |-> !sch_c_ready && !cor_rd_valid && !cor_wb_valid)
+  else $error("mrm_corr %m: port open in reset");
+
+  a_event_held :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_end)
+      sch_c_valid && !sch_c_ready |=> sch_c_valid && $stable(
+      sch_c_event
+  ))
+  else $error("mrm_corr %m: event dropped or changed while waiting");
+
+  a_sample_order :
+  assert property (@(posedge clk) disable iff (!rst_n) run && mf_valid |->
+      mf_idx[IDX_W-1:0] == wr_count)
+  else $error("mrm_corr %m: sample pair %0d out of order", mf_idx);
+
+  a_sof_at_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) mf_valid && mf_sof |-> mf_idx == 20'd0)
+  else $error("mrm_corr %m: start of frame at a nonzero index");
+
+  a_one_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issue))
+  else $error("mrm_corr %m: more than one task issued");
+
+  a_read_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) ext_valid |-> !task_valid_s3)
+  else $error("mrm_corr %m: CIR read requested while a task is in flight");
+
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_end)
+      (fp_rd_req || dma_rd_req) && !pipe_busy && table_empty |-> ##2 cor_rd_valid)
+  else $error("mrm_corr %m: read not answered two cycles after its request");
+
+  a_done_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cor_done && run |-> table_empty && !pipe_busy)
+  else $error("mrm_corr %m: done while tasks remain");
+
+  a_done_low_at_arm :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(seq_arm) |=> !cor_done)
+  else $error("mrm_corr %m: done high after arm");
+
+  // Terms of the tracked lag in pulse order
+  logic signed [              25:0] term_i       [TERMS];
+  logic signed [              25:0] term_q       [TERMS];
+  logic        [              13:0] term_pulse   [TERMS];
+  logic        [         IDX_W-1:0] pending_pos  [TERMS];
+  logic        [              13:0] pending_pulse[TERMS];
+  logic                             pending_neg  [TERMS];
+  int                               pending_head;
+  int                               pending_tail;
+  int                               term_head;
+  int                               term_tail;
+  logic signed [              25:0] shadow_i;
+  logic signed [              25:0] shadow_q;
+  logic                             track_active;
+  logic                             track_land;
+  logic signed [              25:0] land_i;
+  logic signed [              25:0] land_q;
+  logic signed [              25:0] expect_i;
+  logic signed [              25:0] expect_q;
+  logic                             term_ready;
+  logic                             overrun_seen;
+  logic                             lag_off;
+  logic        [MRM_D_WINDOW_W-1:0] window;
+
+  assign window = seq_desc[MRM_D_WINDOW_LSB+:MRM_D_WINDOW_W];
+
+  assign track_active = TRACK_LAG < int'(window);
+  assign track_land = task_valid_s4 && (int'(task_row_s4) == TRACK_ROW) && track_active;
+  assign land_i = sum_s4[52*TRACK_LANE+:26];
+  assign land_q = sum_s4[52*TRACK_LANE+26+:26];
+  assign term_ready = term_head != term_tail;
+  assign expect_i = (task_first_s4 ? 26'sd0 : shadow_i) + term_i[term_head%TERMS];
+  assign expect_q = (task_first_s4 ? 26'sd0 : shadow_q) + term_q[term_head%TERMS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_head <= 0;
+      pending_tail <= 0;
+      term_head    <= 0;
+      term_tail    <= 0;
+    end else if ($rose(seq_arm) || seq_end) begin
+      pending_head <= 0;
+      pending_tail <= 0;
+      term_head    <= 0;
+      term_tail    <= 0;
+    end else begin
+      int head;
+      int tail;
+      head = pending_head;
+      tail = term_tail;
+
+      // Capture accepted pulses
+      if (sch_c_valid && sch_c_ready) begin
+        pending_pos[pending_tail%TERMS]   <= sch_c_event[POS_LSB+:IDX_W];
+        pending_pulse[pending_tail%TERMS] <= sch_c_event[13:0];
+        pending_neg[pending_tail%TERMS]   <= sch_c_event[NEG_BIT];
+        pending_tail                      <= pending_tail + 1;
+      end
+
+      // Form the term when the tracked sample arrives
+      if (run && mf_valid && track_active) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          if (head != pending_tail &&
+              int'(pending_pos[head%TERMS]) + TRACK_LAG == int'(mf_idx[IDX_W-1:0]) + slot) begin
+            logic signed [11:0] value_i;
+            logic signed [11:0] value_q;
+            value_i = (slot == 0) ? mf_i0 : mf_i1;
+            value_q = (slot == 0) ? mf_q0 : mf_q1;
+            term_i[tail%TERMS] <= pending_neg[head%TERMS] ? -26'(value_i) : 26'(value_i);
+            term_q[tail%TERMS] <= pending_neg[head%TERMS] ? -26'(value_q) : 26'(value_q);
+            term_pulse[tail%TERMS] <= pending_pulse[head%TERMS];
+            head = head + 1;
+            tail = tail + 1;
+          end
+        end
+      end
+      pending_head <= head;
+      term_tail    <= tail;
+
+      if (track_land && term_ready) begin
+        term_head <= term_head + 1;
+      end
+    end
+  end
+
+  // Stop following the lag once the frame has overrun
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overrun_seen <= 1'b0;
+    end else if ($rose(seq_arm)) begin
+      overrun_seen <= 1'b0;
+    end else if (cor_overrun) begin
+      overrun_seen <= 1'b1;
+    end
+  end
+
+  assign lag_off = !rst_n || seq_end || overrun_seen || cor_overrun;
+
+  always_ff @(posedge clk) begin
+    if (track_land) begin
+      shadow_i <= land_i;
+      shadow_q <= land_q;
+    end
+  end
+
+  // Every sample updates exactly the right accumulators once
+  a_lag_term_present :
+  assert property (@(posedge clk) disable iff (lag_off) track_land |-> term_ready)
+  else $error("mrm_corr %m: lag %0d updated with no term outstanding", TRACK_LAG);
+
+  a_lag_term_pulse :
+  assert property (@(posedge clk) disable iff (lag_off)
+      track_land && term_ready |-> task_pulse_s4 == term_pulse[term_head%TERMS])
+  else $error("mrm_corr %m: lag %0d updated by pulse %0d out of order", TRACK_LAG, task_pulse_s4);
+
+  a_lag_sum :
+  assert property (@(posedge clk) disable iff (lag_off)
+      track_land && term_ready |-> land_i == expect_i && land_q == expect_q)
+  else
+    $error(
+        "mrm_corr %m: lag %0d wrote (%0d,%0d), expected (%0d,%0d)",
+        TRACK_LAG,
+        land_i,
+        land_q,
+        expect_i,
+        expect_q
+    );
+
+  a_lag_complete :
+  assert property (@(posedge clk) disable iff (lag_off) $rose(
+      cor_done
+  ) && track_active |-> !term_ready && pending_head == pending_tail)
+  else $error("mrm_corr %m: done with lag %0d terms outstanding", TRACK_LAG);
+
+endmodule

@@ -1,0 +1,627 @@
+// Correlator unit testbench
+
+module mrm_corr_tb #(
+    parameter int LANES = 8,
+    parameter int WMAX  = 32,
+    parameter int SWIN  = 32,
+    parameter int OPEN  = 16,
+    parameter int IDX_W = 20
+);
+
+  `include "mrm_defs.vh"
+
+  localparam int ROWS = WMAX / LANES;
+  localparam int ROW_W = $clog2(ROWS);
+  localparam int READ_LATENCY = 2;
+  localparam int MAX_SAMPLES = 1 << 20;
+  localparam int MAX_PULSES = 4096;
+  localparam longint ONE = 64'd1 << 30;
+
+  // Frame description
+  typedef struct {
+    string name;
+    int    window;
+    int    spacing;
+    int    seg_len[2];
+    int    segments;
+    int    gap;
+    int    offset;
+    int    drift;
+    bit    place;
+    bit    expect_overrun;
+    int    late_pulse;
+    int    valid_gap_pct;
+    int    hold_pct;
+  } frame_t;
+
+  logic                         clk = 1'b0;
+  logic                         rst_n = 1'b1;
+  logic   [     MRM_DESC_W-1:0] seq_desc = '0;
+  logic                         seq_arm = 1'b0;
+  logic                         seq_end = 1'b0;
+  logic                         mf_valid = 1'b0;
+  logic                         mf_sof = 1'b0;
+  logic   [      MRM_IDX_W-1:0] mf_idx = '0;
+  logic   [       MRM_MF_W-1:0] mf_i0 = '0;
+  logic   [       MRM_MF_W-1:0] mf_q0 = '0;
+  logic   [       MRM_MF_W-1:0] mf_i1 = '0;
+  logic   [       MRM_MF_W-1:0] mf_q1 = '0;
+  logic                         sch_c_valid = 1'b0;
+  logic                         sch_c_ready;
+  logic   [       MRM_EV_W-1:0] sch_c_event = '0;
+  logic                         cor_done;
+  logic                         cor_overrun;
+  logic                         cor_wb_valid;
+  logic   [          ROW_W-1:0] cor_wb_row;
+  logic   [LANES*MRM_CIR_W-1:0] cor_wb_i;
+  logic   [LANES*MRM_CIR_W-1:0] cor_wb_q;
+  logic                         fp_rd_req = 1'b0;
+  logic   [          ROW_W-1:0] fp_rd_row = '0;
+  logic                         dma_rd_req = 1'b0;
+  logic   [          ROW_W-1:0] dma_rd_row = '0;
+  logic                         cor_rd_valid;
+  logic                         cor_rd_tag;
+  logic   [          ROW_W-1:0] cor_rd_row;
+  logic   [LANES*MRM_CIR_W-1:0] cor_rd_i;
+  logic   [LANES*MRM_CIR_W-1:0] cor_rd_q;
+
+  // Reference state
+  int                           sample_i           [MAX_SAMPLES];
+  int                           sample_q           [MAX_SAMPLES];
+  int                           pulse_pos          [ MAX_PULSES];
+  bit                           pulse_neg          [ MAX_PULSES];
+  int                           pulse_seg          [ MAX_PULSES];
+  int                           pulse_count;
+  int                           slips;
+  int                           forward_hits;
+  int                           span;
+  int                           expect_i           [       WMAX];
+  int                           expect_q           [       WMAX];
+  int                           seg1_i             [       WMAX];
+  int                           seg1_q             [       WMAX];
+  bit                           wb_seen            [       ROWS];
+
+  int                           errors = 0;
+  int                           checks = 0;
+  int                           frames_run = 0;
+  int                           event_ptr;
+  int                           sample_ptr;
+  bit                           feeding;
+  bit                           overrun_seen;
+  bit                           accepted;
+  frame_t                       frame;
+  int                           cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  mrm_corr #(
+      .LANES(LANES),
+      .WMAX (WMAX),
+      .SWIN (SWIN),
+      .OPEN (OPEN),
+      .IDX_W(IDX_W)
+  ) dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .seq_desc    (seq_desc),
+      .seq_arm     (seq_arm),
+      .seq_end     (seq_end),
+      .mf_valid    (mf_valid),
+      .mf_sof      (mf_sof),
+      .mf_idx      (mf_idx),
+      .mf_i0       (mf_i0),
+      .mf_q0       (mf_q0),
+      .mf_i1       (mf_i1),
+      .mf_q1       (mf_q1),
+      .sch_c_valid (sch_c_valid),
+      .sch_c_ready (sch_c_ready),
+      .sch_c_event (sch_c_event),
+      .cor_done    (cor_done),
+      .cor_overrun (cor_overrun),
+      .cor_wb_valid(cor_wb_valid),
+      .cor_wb_row  (cor_wb_row),
+      .cor_wb_i    (cor_wb_i),
+      .cor_wb_q    (cor_wb_q),
+      .fp_rd_req   (fp_rd_req),
+      .fp_rd_row   (fp_rd_row),
+      .dma_rd_req  (dma_rd_req),
+      .dma_rd_row  (dma_rd_row),
+      .cor_rd_valid(cor_rd_valid),
+      .cor_rd_tag  (cor_rd_tag),
+      .cor_rd_row  (cor_rd_row),
+      .cor_rd_i    (cor_rd_i),
+      .cor_rd_q    (cor_rd_q)
+  );
+
+  function automatic int sext26(logic [MRM_CIR_W-1:0] value);
+    return int'(signed'({{6{value[MRM_CIR_W-1]}}, value}));
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR [%s] cycle %0d: %s", frame.name, cycle, message);
+  endfunction
+
+  // Build positions, polarities and samples, then the direct-sum reference
+  function automatic void build_frame();
+    longint acc;
+    longint rate;
+    int total;
+    int p;
+    int seg;
+    int n;
+    total = frame.seg_len[0] + (frame.segments > 1 ? frame.seg_len[1] : 0);
+    rate  = ONE + frame.drift;
+    acc   = longint'(frame.offset) * ONE;
+    for (p = 0; p < total; p++) begin
+      seg = (p < frame.seg_len[0]) ? 0 : 1;
+      if (p > 0) begin
+        acc += frame.spacing * rate;
+        if (p == frame.seg_len[0]) acc += 2 * frame.gap * rate;
+      end
+      pulse_pos[p] = int'((acc + (ONE >> 1)) >>> 30);
+      pulse_neg[p] = $urandom_range(1);
+      pulse_seg[p] = seg;
+    end
+    pulse_count = total;
+    slips = 0;
+    for (p = 1; p < total; p++) begin
+      if (p != frame.seg_len[0] && pulse_pos[p] - pulse_pos[p-1] != frame.spacing) slips++;
+    end
+    span = pulse_pos[total-1] + frame.window;
+    if (span % 2 == 1) span++;
+    for (n = 0; n < span; n++) begin
+      sample_i[n] = $urandom_range(4094) - 2047;
+      sample_q[n] = $urandom_range(4094) - 2047;
+    end
+    for (int l = 0; l < WMAX; l++) begin
+      expect_i[l] = 0;
+      expect_q[l] = 0;
+      seg1_i[l]   = 0;
+      seg1_q[l]   = 0;
+    end
+    for (p = 0; p < total; p++) begin
+      int sign;
+      sign = pulse_neg[p] ? -1 : 1;
+      for (int l = 0; l < frame.window; l++) begin
+        if (!frame.place || pulse_seg[p] == 1) begin
+          expect_i[l] += sign * sample_i[pulse_pos[p]+l];
+          expect_q[l] += sign * sample_q[pulse_pos[p]+l];
+        end
+        if (pulse_seg[p] == 0) begin
+          seg1_i[l] += sign * sample_i[pulse_pos[p]+l];
+          seg1_q[l] += sign * sample_q[pulse_pos[p]+l];
+        end
+      end
+    end
+  endfunction
+
+  function automatic logic [MRM_EV_W-1:0] make_event(int p);
+    logic [MRM_EV_W-1:0] ev;
+    bit restart;
+    ev = '0;
+    restart = (p == 0) || (frame.place && p == frame.seg_len[0]);
+    ev[MRM_EV_PULSE_LSB+:MRM_EV_PULSE_W] = p[MRM_EV_PULSE_W-1:0];
+    ev[MRM_EV_POS_LSB+:MRM_IDX_W] = pulse_pos[p][MRM_IDX_W-1:0];
+    ev[MRM_EV_NEG_LSB] = pulse_neg[p];
+    ev[MRM_EV_SEG_LSB+:2] = pulse_seg[p][1:0];
+    ev[MRM_EV_CIR_LSB] = !frame.place || pulse_seg[p] == 1;
+    ev[MRM_EV_CIR_FIRST_LSB] = restart;
+    ev[MRM_EV_SEG1_LAST_LSB] = (frame.segments > 1) && (p == frame.seg_len[0] - 1);
+    ev[MRM_EV_LAST_LSB] = (p == pulse_count - 1);
+    ev[MRM_EV_SEG_FIRST_LSB] = (p == 0) || (p == frame.seg_len[0]);
+    return ev;
+  endfunction
+
+  // Drive events and samples
+  always @(negedge clk) begin
+    if (seq_end || !seq_arm) begin
+      sch_c_valid <= 1'b0;
+    end else if (sch_c_valid && !accepted) begin
+      // Hold the offer until it is taken
+    end else if (feeding) begin
+      bit offer;
+      offer = (event_ptr < pulse_count);
+      if (offer && frame.hold_pct > 0 && pulse_pos[event_ptr] > sample_ptr + 64 && $urandom_range(
+              99
+          ) < frame.hold_pct) begin
+        offer = 1'b0;
+      end
+      if (offer && event_ptr == frame.late_pulse && sample_ptr <= pulse_pos[event_ptr] + 2) begin
+        offer = 1'b0;
+      end
+      sch_c_valid <= offer;
+      sch_c_event <= offer ? make_event(event_ptr) : '0;
+    end else begin
+      sch_c_valid <= 1'b0;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (feeding) begin
+      if (sample_ptr < span && $urandom_range(99) >= frame.valid_gap_pct) begin
+        mf_valid <= 1'b1;
+        mf_sof   <= (sample_ptr == 0);
+        mf_idx   <= sample_ptr[MRM_IDX_W-1:0];
+        mf_i0    <= sample_i[sample_ptr][MRM_MF_W-1:0];
+        mf_q0    <= sample_q[sample_ptr][MRM_MF_W-1:0];
+        mf_i1    <= sample_i[sample_ptr+1][MRM_MF_W-1:0];
+        mf_q1    <= sample_q[sample_ptr+1][MRM_MF_W-1:0];
+      end else begin
+        mf_valid <= 1'b0;
+        mf_sof   <= 1'b0;
+      end
+    end else begin
+      mf_valid <= 1'b0;
+      mf_sof   <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (feeding) begin
+      if (sch_c_valid && sch_c_ready) event_ptr <= event_ptr + 1;
+    end
+    accepted <= sch_c_valid && sch_c_ready;
+    if (feeding) begin
+      if (mf_valid) sample_ptr <= sample_ptr + 2;
+    end
+    if (rst_n && cor_overrun) overrun_seen <= 1'b1;
+    if (rst_n && dut.task_valid_s4 && dut.u_lanes.forward_hit) forward_hits <= forward_hits + 1;
+  end
+
+  // Check write-back rows against the reference of segment 1
+  always @(posedge clk) begin
+    if (rst_n && cor_wb_valid) begin
+      int row;
+      row = int'(cor_wb_row);
+      if (!frame.place) fail("write-back without previous-segment placement");
+      if (row >= frame.window / LANES) fail($sformatf("write-back of inactive row %0d", row));
+      else begin
+        if (wb_seen[row]) fail($sformatf("row %0d written back twice", row));
+        wb_seen[row] = 1'b1;
+        for (int k = 0; k < LANES; k++) begin
+          int lag;
+          lag = row * LANES + k;
+          checks++;
+          if (sext26(
+                  cor_wb_i[MRM_CIR_W*k+:MRM_CIR_W]
+              ) != seg1_i[lag] || sext26(
+                  cor_wb_q[MRM_CIR_W*k+:MRM_CIR_W]
+              ) != seg1_q[lag]) begin
+            fail($sformatf(
+                 "write-back lag %0d got (%0d,%0d) expected (%0d,%0d)",
+                 lag,
+                 sext26(
+                     cor_wb_i[MRM_CIR_W*k+:MRM_CIR_W]
+                 ),
+                 sext26(
+                     cor_wb_q[MRM_CIR_W*k+:MRM_CIR_W]
+                 ),
+                 seg1_i[lag],
+                 seg1_q[lag]
+                 ));
+          end
+        end
+      end
+    end
+  end
+
+  task automatic clock(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // Read one row through one requester and compare it
+  task automatic read_row(int row, bit use_dma, bit collide);
+    int waited;
+    int attempts;
+    bit answered;
+    attempts = 0;
+    answered = 1'b0;
+    while (!answered) begin
+      attempts++;
+      @(negedge clk);
+      if (use_dma) begin
+        dma_rd_req <= 1'b1;
+        dma_rd_row <= row[ROW_W-1:0];
+        if (collide && attempts == 1) begin
+          fp_rd_req <= 1'b1;
+          fp_rd_row <= ROW_W'((row + 1) % (frame.window / LANES));
+        end
+      end else begin
+        fp_rd_req <= 1'b1;
+        fp_rd_row <= row[ROW_W-1:0];
+      end
+      @(negedge clk);
+      fp_rd_req  <= 1'b0;
+      dma_rd_req <= 1'b0;
+      waited = 1;
+      while (!cor_rd_valid && waited < 8) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (!cor_rd_valid) begin
+        fail($sformatf("no read answer for row %0d", row));
+        return;
+      end
+      checks++;
+      if (waited != READ_LATENCY) fail($sformatf("read latency %0d", waited));
+      if (cor_rd_tag != use_dma) begin
+        // The other requester won; it must be fp and the DMA asks again
+        if (!(use_dma && collide && attempts == 1 && cor_rd_tag == 1'b0)) begin
+          fail($sformatf("read answered with tag %0d", cor_rd_tag));
+          return;
+        end
+        continue;
+      end
+      answered = 1'b1;
+      if (int'(cor_rd_row) != row) fail($sformatf("read row %0d answered %0d", row, cor_rd_row));
+      for (int k = 0; k < LANES; k++) begin
+        int lag;
+        lag = row * LANES + k;
+        checks++;
+        if (sext26(
+                cor_rd_i[MRM_CIR_W*k+:MRM_CIR_W]
+            ) != expect_i[lag] || sext26(
+                cor_rd_q[MRM_CIR_W*k+:MRM_CIR_W]
+            ) != expect_q[lag]) begin
+          fail($sformatf(
+               "lag %0d got (%0d,%0d) expected (%0d,%0d)",
+               lag,
+               sext26(
+                   cor_rd_i[MRM_CIR_W*k+:MRM_CIR_W]
+               ),
+               sext26(
+                   cor_rd_q[MRM_CIR_W*k+:MRM_CIR_W]
+               ),
+               expect_i[lag],
+               expect_q[lag]
+               ));
+        end
+      end
+    end
+  endtask
+
+  // Run one frame end to end
+  task automatic run_frame();
+    int timeout;
+    int rows;
+    int start_cycle;
+    build_frame();
+    rows = frame.window / LANES;
+    for (int r = 0; r < ROWS; r++) wb_seen[r] = 1'b0;
+    $display("frame %0d [%s]: W=%0d S=%0d pulses=%0d drift=%0d slips=%0d place=%0d span=%0d",
+             frames_run, frame.name, frame.window, frame.spacing, pulse_count, frame.drift, slips,
+             frame.place, span);
+
+    // Arm with the window and placement
+    @(negedge clk);
+    seq_desc = '0;
+    seq_desc[MRM_D_WINDOW_LSB+:MRM_D_WINDOW_W] = frame.window[MRM_D_WINDOW_W-1:0];
+    seq_desc[MRM_D_PLACE_LSB] = frame.place;
+    seq_desc[MRM_D_NSEG_LSB+:MRM_D_NSEG_W] = frame.segments[1:0] - 2'd1;
+    seq_arm = 1'b1;
+    overrun_seen = 1'b0;
+    forward_hits = 0;
+    event_ptr = 0;
+    sample_ptr = 0;
+    clock(2);
+    checks++;
+    if (cor_done) fail("done high after arm");
+    feeding = 1'b1;
+    start_cycle = cycle;
+
+    // Feed until the span is written and done rises
+    timeout = span + 20 * pulse_count + 200;
+    while (!(cor_done && sample_ptr >= span) && timeout > 0 && !(frame.expect_overrun && overrun_seen)) begin
+      @(negedge clk);
+      timeout--;
+    end
+    feeding = 1'b0;
+    clock(4);
+
+    checks++;
+    if (frame.expect_overrun) begin
+      if (!overrun_seen) fail("expected cor_overrun, none seen");
+      else $display("  cor_overrun raised as expected");
+    end else begin
+      if (overrun_seen) fail("unexpected cor_overrun");
+      if (!cor_done) fail("cor_done not raised");
+      $display("  done after %0d cycles, %0d samples, %0d forwarded sums", cycle - start_cycle,
+               span, forward_hits);
+      if (frame.window == LANES && frame.spacing == 2) begin
+        checks++;
+        if (forward_hits == 0) fail("one-row frame forwarded no sum");
+      end
+
+      // Read every row, alternating requesters, with one collision
+      for (int r = 0; r < rows; r++) begin
+        read_row(r, r % 2 == 1, r == 1);
+      end
+      if (frame.place) begin
+        for (int r = 0; r < rows; r++) begin
+          checks++;
+          if (!wb_seen[r]) fail($sformatf("row %0d never written back", r));
+        end
+      end
+    end
+
+    // End the job
+    @(negedge clk);
+    seq_end = 1'b1;
+    @(negedge clk);
+    seq_end = 1'b0;
+    seq_arm = 1'b0;
+    clock(3);
+    frames_run++;
+  endtask
+
+  function automatic frame_t default_frame(string name, int window, int spacing, int pulses);
+    frame_t f;
+    f.name = name;
+    f.window = window;
+    f.spacing = spacing;
+    f.seg_len[0] = pulses;
+    f.seg_len[1] = 0;
+    f.segments = 1;
+    f.gap = 0;
+    f.offset = 16 + $urandom_range(40);
+    f.drift = 0;
+    f.place = 1'b0;
+    f.expect_overrun = 1'b0;
+    f.late_pulse = -1;
+    f.valid_gap_pct = 0;
+    f.hold_pct = 0;
+    return f;
+  endfunction
+
+  function automatic int random_drift();
+    return $urandom_range(2 * MRM_DRIFT_MAX) - MRM_DRIFT_MAX;
+  endfunction
+
+  // Random window and spacing within the load limit
+  function automatic frame_t random_frame(string name, int pulses);
+    frame_t f;
+    int rows;
+    int spacing;
+    rows = 1 + $urandom_range(ROWS - 1);
+    spacing = 2 * rows + 2 * $urandom_range(3);
+    f = default_frame(name, rows * LANES, spacing, pulses);
+    f.drift = ($urandom_range(1) == 0) ? (($urandom_range(1) ? 1 : -1) * MRM_DRIFT_MAX * 200) :
+        random_drift();
+    f.valid_gap_pct = $urandom_range(1) ? 0 : 10;
+    f.hold_pct = $urandom_range(1) ? 0 : 30;
+    if (ROWS >= 2 && $urandom_range(2) == 0) begin
+      f.place = 1'b1;
+      f.segments = 2;
+      f.seg_len[0] = pulses / 2;
+      f.seg_len[1] = pulses - pulses / 2;
+      f.gap = $urandom_range(3) * spacing;
+    end
+    return f;
+  endfunction
+
+  initial begin
+    string scenario;
+    int sweeps;
+    int pulses;
+    int seed;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "sweep";
+    if (!$value$plusargs("frames=%d", sweeps)) sweeps = 20;
+    if (!$value$plusargs("pulses=%d", pulses)) pulses = 64;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    feeding = 1'b0;
+    #0.5 rst_n = 1'b0;
+    $display("mrm_corr_tb: LANES=%0d WMAX=%0d SWIN=%0d OPEN=%0d scenario=%s seed=%0d", LANES, WMAX,
+             SWIN, OPEN, scenario, seed);
+
+    clock(3);
+    rst_n = 1'b1;
+    clock(3);
+
+    if (scenario == "sweep") begin
+      // Back-to-back tasks on one row
+      frame = default_frame("one-row back-to-back", LANES, 2, pulses);
+      run_frame();
+      // Full load, one task per cycle
+      frame = default_frame("full load", WMAX, WMAX / LANES * 2, pulses);
+      frame.drift = -MRM_DRIFT_MAX * 40;
+      run_frame();
+      // Previous-segment placement
+      frame = default_frame("restart", WMAX, WMAX / LANES * 2, pulses);
+      frame.place = 1'b1;
+      frame.segments = 2;
+      frame.seg_len[0] = pulses / 2;
+      frame.seg_len[1] = pulses - pulses / 2;
+      frame.gap = 3;
+      run_frame();
+      // Late event
+      frame = default_frame("late event", WMAX, WMAX / LANES * 2, pulses);
+      frame.late_pulse = pulses / 2;
+      frame.expect_overrun = 1'b1;
+      run_frame();
+      // Load above one task per cycle
+      frame = default_frame("forced overrun", WMAX, 2, pulses);
+      frame.expect_overrun = 1'b1;
+      run_frame();
+      for (int f = 0; f < sweeps; f++) begin
+        frame = random_frame($sformatf("random %0d", f), pulses);
+        run_frame();
+      end
+    end else if (scenario == "reset") begin
+      // Reset in mid-frame, then a clean frame
+      frame = default_frame("reset victim", WMAX, WMAX / LANES * 2, pulses);
+      build_frame();
+      @(negedge clk);
+      seq_desc = '0;
+      seq_desc[MRM_D_WINDOW_LSB+:MRM_D_WINDOW_W] = frame.window[MRM_D_WINDOW_W-1:0];
+      seq_arm = 1'b1;
+      event_ptr = 0;
+      sample_ptr = 0;
+      clock(2);
+      feeding = 1'b1;
+      clock(span / 4);
+      rst_n   = 1'b0;
+      feeding = 1'b0;
+      seq_arm = 1'b0;
+      clock(2);
+      checks++;
+      if (sch_c_ready || cor_done || cor_rd_valid || cor_wb_valid) fail("outputs open in reset");
+      rst_n = 1'b1;
+      $display("reset in mid-frame released");
+      frame = default_frame("after reset", WMAX, WMAX / LANES * 2, pulses);
+      frame.drift = random_drift();
+      run_frame();
+      // End a job in mid-frame, then a clean frame
+      frame = default_frame("ended early", WMAX, WMAX / LANES * 2, pulses);
+      build_frame();
+      @(negedge clk);
+      seq_arm = 1'b1;
+      event_ptr = 0;
+      sample_ptr = 0;
+      clock(2);
+      feeding = 1'b1;
+      clock(span / 4);
+      feeding = 1'b0;
+      seq_end = 1'b1;
+      @(negedge clk);
+      seq_end = 1'b0;
+      seq_arm = 1'b0;
+      clock(3);
+      frame = default_frame("after end", WMAX, WMAX / LANES * 2, pulses);
+      run_frame();
+    end else if (scenario == "full") begin
+      // Window of 1024 lags at 8 chips
+      frame = default_frame("W=1024 S=16", 1024, 16, pulses);
+      frame.drift = -MRM_DRIFT_MAX * 40;
+      run_frame();
+      frame = default_frame("W=512 S=8", 512, 8, pulses);
+      frame.drift = MRM_DRIFT_MAX * 40;
+      frame.place = 1'b1;
+      frame.segments = 2;
+      frame.seg_len[0] = pulses / 4;
+      frame.seg_len[1] = pulses / 4;
+      frame.gap = 8;
+      run_frame();
+      frame = default_frame("one-row back-to-back", LANES, 2, pulses / 4);
+      run_frame();
+      frame = default_frame("late event", 512, 8, pulses / 4);
+      frame.late_pulse = 10;
+      frame.expect_overrun = 1'b1;
+      run_frame();
+      frame = default_frame("forced overrun", 1024, 4, pulses);
+      frame.expect_overrun = 1'b1;
+      run_frame();
+    end else begin
+      fail($sformatf("unknown scenario %s", scenario));
+    end
+
+    $display("mrm_corr_tb: %0d frames, %0d checks, %0d errors", frames_run, checks, errors);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
