@@ -380,10 +380,16 @@ Parameters ``LANES`` (128) and ``WMAX`` (1024); rows = WMAX / LANES.
    * - ``cor_rd_valid``, ``cor_rd_tag``, ``cor_rd_row``, ``cor_rd_i``, ``cor_rd_q``
      - out
      - 1, 1, 3, LANES x 26
-     - Read data; tag 0 answers fp and 1 the DMA. A request is answered a
-       fixed number of cycles later, and the requester must take it.
+     - Read data; tag 0 answers fp and 1 the DMA. A request is answered
+       exactly two cycles later, and the requester must take it. fp and the
+       DMA read only while ``cor_done`` is high, because tasks own the bank
+       read port.
 
-Lane k of a row holds lag 128 j + k in bits 26k+25:26k.
+Lane k of a row holds lag 128 j + k in bits 26k+25:26k. Row numbers are
+log2(WMAX / LANES) bits wide. The open-pulse table holds 128 pulses (W / S
++ 1 = 65 at most are open, plus the events delivered ahead) and the sample
+window holds 256 samples, LANES plus 64 cycles of backlog. An event is late
+when its position is below the number of samples already written.
 
 mrm_fp
 ~~~~~~
