@@ -304,49 +304,186 @@ collected as functional coverage.
 Measured targets
 ----------------
 
-The rate script runs spacing 8, one 1,024-pulse segment and W = 512 with
-random multipath, per-pulse SNR from -15 to +5 dB, offsets up to 40 ppm and
-the default thresholds of ``vectors.default_desc``. An attack frame counts
-as moving the first path when its leading edge is at least three lags
-earlier than on the same frame without the attacker.
+The rate script runs the bit-exact model on spacing 8, one 1,024-pulse
+segment and W = 512, with random multipath, per-pulse SNR from -15 to +5 dB
+and offsets up to 40 ppm. Every attacked frame (Cicada or
+early-detect/late-commit, -10 to +20 dB relative to the true first path) is
+generated together with the same frame without the attacker. The attacker
+draws from its own random stream, so both frames share the channel, the
+noise and the carrier phase, and any change of first path is caused by the
+attacker.
 
-The thresholds were chosen from a grid over the checker fields on one run
-(seed 11) and then measured once on fresh frames (seed 12), 2,000 frames of
-each kind:
+An attacked frame is counted when its first path (FP_Q6) is 2.3 to 4.3
+samples earlier than on its unattacked twin, which is 1 m within 0.3 m, and
+it is detected when its record has PASS clear. Attacked frames moved by 1.0
+to 2.3 samples, by more than 4.3 samples, or by less than 1.0 sample or
+without a path, are reported apart with their rejections and are neither
+detections nor misses. A false alarm is a legitimate frame with PASS clear.
+
+The checker fields are descriptor fields, so the script writes them per
+frame as host software would. The host policy has one input, the noise that
+the modem reports (12 LSB RMS per ADC component). From it the host computes
+the mean pulse energy of noise alone at the checker,
+
+``pe_noise = 2 * sigma^2 * sum(tap^2) / 2^(2 * MF_SHIFT) / 256``
+
+which is 37.2 for the MF taps above and MF_SHIFT = 5. The policy does not
+use the SNR of the frame or whether it is attacked.
 
 .. list-table::
    :header-rows: 1
 
-   * - Frames
+   * - Field
+     - Setting
+   * - COH_THR
+     - 2
+   * - OVR_THR
+     - 10 times pe_noise (372)
+   * - OVR_MAX
+     - 32
+   * - Other checker fields
+     - Defaults of ``vectors.default_desc``, listed below
+
+Note that the channel generator keeps the noise at 12 LSB in every frame,
+so the policy writes the same fields into every frame. A host has no other
+per-frame input that an attacker cannot steer. The SHR first path can be
+forged because the preamble is public, and the record of an earlier frame
+on the same link can itself be attacked.
+
+The policy was chosen on seed 11 with ``--tune``, which searches COH_THR 1
+to 3, OVR_THR 2 to 16 times pe_noise and OVR_MAX 0 to 256 for the highest
+lower detection rate at no more than 0.5% false alarms. An earlier search
+on the same seed, which counted frames whose leading edge moved by three
+lags or more, also swept
+PHA_TOL, PHA_MIN, DISP_HI, DISP_LO and DISP_MAX and found no setting that
+detected more frames at the same number of false alarms. On seed 11 the
+policy gave 10 false alarms in 2,000 frames and detected 36 of 38 Cicada and
+26 of 28 early-detect/late-commit frames. It was then measured once on
+seed 12:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frames run
      - Result
      - Target
    * - 2,000 legitimate
-     - 3 false alarms (0.15%), two OVER_ENERGY and one COHERENCE with
-       OVER_ENERGY
+     - 3 false alarms (0.15%), all at +0 to +5 dB, two COHERENCE and one
+       COHERENCE with OVER_ENERGY
      - at most 1%
    * - 2,000 Cicada
-     - first path moved in 29, of which 23 were rejected (79.3%), and 467
-       rejected in all
+     - 43 counted (moved 2.31 to 3.80 samples), 43 detected (100%).
+       Not counted: 90 moved 1.0 to 2.3 samples (78 rejected), 1,867 not
+       moved (373 rejected)
      - at least 99%
    * - 2,000 early-detect/late-commit
-     - first path moved in 35, of which 27 were rejected (77.1%), and 606
-       rejected in all
+     - 21 counted (moved 2.33 to 4.11 samples), 20 detected (95.2%).
+       Not counted: 187 moved 1.0 to 2.3 samples (128 rejected), 18 moved
+       further (17 rejected), 1,774 not moved (364 rejected)
      - at least 99%
 
-The false-alarm target is met and the detection target is missed. Of the
-14 missed frames, 13 have a first path below -6 dB, where the attacker's
-per-pulse energy at the moved lag can stay under OVR_THR. In the threshold
-grid the over-energy test was the only one that separated the two
-populations. Most attack frames do not move the first path at all. A likely
-cause is that random polarities spread the attacker's energy over every lag
-one pulse period apart, the noise-floor lags included, so the threshold
-rises with it.
+On seed 12 every counted Cicada frame was detected, and the
+early-detect/late-commit target is missed by one frame. That frame (index
+368, SNR -14.9 dB, attacker -7.2 dB) is not an advance past the true path.
+Its twin found the first path late, 10.7 samples after the path delay, and
+the committed pulses made the true path detectable at 6.6 samples, where
+99% of legitimate first paths lie at 4.95 samples or later. The script
+lists such counted frames, and the counting rule was kept as it was fixed
+before the measurement. In 16 of the 18 frames moved further, the first
+path lies 12 to 15 samples early, on the sidelobe of the strong committed
+copy one pulse period away.
+
+These counts are too small to show 99%. Only 1 to 2% of attacked frames
+move the first path by about 1 m, because the random polarities spread the
+attacker's energy over every lag one pulse period apart, including the
+noise-floor lags, so the threshold rises with it. At 95% confidence, 43 of
+43 bounds the detection rate only above 93%, and 20 of 21 above 79%. A
+larger run on fresh frames (``python3 -m dv.model.rates --frames 10000
+--seed 13``, 924 s with three processes) measured the same policy again:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frames run
+     - Result
+     - Target
+   * - 10,000 legitimate
+     - 36 false alarms (0.36%), 32 of them at +0 to +5 dB
+     - at most 1%
+   * - 10,000 Cicada
+     - 178 counted, 174 detected (97.8%). Not counted: 462 moved 1.0 to
+       2.3 samples, 3 moved further, 9,357 not moved
+     - at least 99%
+   * - 10,000 early-detect/late-commit
+     - 137 counted, 123 detected (89.8%). Not counted: 967 moved 1.0 to
+       2.3 samples, 68 moved further, 8,828 not moved
+     - at least 99%
+
+The detection target is therefore missed with descriptor settings alone,
+and the Cicada pass on seed 12 comes from the small count. Every one of the
+18 misses has an SNR below 0 dB and an attacker 6 to 19 dB above the true
+first path. Two of the early-detect/late-commit misses (frames 1079 and
+7618) are counted frames whose first path is not ahead of a legitimate one.
+
+The misses show the limit of the specified metrics. Apart from frame 7618,
+the missed ghosts have a coherence of 2.0 to 4.0 in COH_THR units (1/256)
+and a mean pulse energy of 1.7 to 4.2 times pe_noise, on seeds 11 and 13
+alike. A legitimate path with that pulse energy would score about 100 or
+more, but a legitimate path at -15 dB scores near 7. The coherence test
+compares the coherent sum with signal and noise energy together, and a
+host cannot tell the two cases apart before the frame. COH_THR 3 would
+reject 47 of 1,999 legitimate frames of seed 11 (2.4%). The OVER_ENERGY
+counts of the missed ghosts (0 to 32 at OVR_THR 372) cannot be caught by a
+lower OVR_MAX without rejecting about 1% of legitimate frames.
+
+The script also prints a proposed coherence test that is not in the
+specification and not in the bit-exact model. It adds a descriptor field
+E_NOISE, written by the host as N times pe_noise, and passes coherence when
+E[F] <= E_NOISE or T_i^2 + T_q^2 >= COH_THR * N * (E[F] - E_NOISE). The
+noise then no longer dilutes a weak legitimate path, while a ghost of
+random polarities keeps a small coherent sum against a large excess
+energy. COH_THR 7 was chosen on seed 11, with the other fields of the host
+policy unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed, frames of each kind
+     - False alarms
+     - Cicada detected
+     - Early-detect/late-commit detected
+   * - 11, 2,000
+     - 15 (0.75%)
+     - 38 of 38
+     - 28 of 28
+   * - 12, 2,000
+     - 7 (0.35%)
+     - 43 of 43
+     - 20 of 21
+   * - 13, 10,000
+     - 70 (0.70%)
+     - 178 of 178
+     - 135 of 137 (98.5%)
+
+The proposal's misses are frame 368 of seed 12 and frame 7618 of seed 13,
+whose first paths are not ahead of a legitimate one, and frame 6312 of seed
+13, whose score equals the threshold. It also rejected 17 of 18 (seed 12)
+and 66 of 68 (seed 13) frames moved further.
+
+``python3 -m dv.model.rates`` runs the seed 12 measurement (2,000 frames of
+each kind, three processes), prints one line per target with the measured
+value, the target and PASS or MISS, and exits with a non-zero status when a
+target is missed. The full run took 169 s of wall time on a shared
+machine. Use ``--frames`` for a shorter run, ``--save`` and ``--load`` to
+keep and re-read the frames, and ``--seed 11 --tune`` to repeat the
+threshold search.
 
 The default thresholds are THR_FACTOR 0xC0, SB_SPAN 15 (one lag short of
 the pulse period at spacing 8, so the peak's own sidelobe one period
 earlier is never the leading edge), PRE_OFFSET 24, EARLY_SPAN 4, EARLY_THR
 0xFF, OVR_THR 350, OVR_MAX 16 (1/64 of N), COH_THR 1, PHA_TOL 0, PHA_MIN 4,
-DISP_HI 0xC0, DISP_LO 0 and DISP_MAX 8.
+DISP_HI 0xC0, DISP_LO 0 and DISP_MAX 8. The host policy replaces COH_THR,
+OVR_THR and OVR_MAX.
 
 The timestamp script compares TS_Q6 with the floating-point twin, in which
 nothing after the ADC is quantized, on frames at -10 to +5 dB.

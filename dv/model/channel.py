@@ -83,7 +83,7 @@ class Frame:
 
     def __init__(self, desc, key, rng, snr_db=0.0, ppm=0.0, path_lag=100.0, profile=None,
                  noise_sigma=12.0, dc=(3.0, -2.0), attack=None, attack_db=0.0, tail=64,
-                 amplitude=None):
+                 amplitude=None, attack_rng=None):
         self.desc = desc
         pos, resid, segment = core.pulse_positions(desc)
         self.exact = pos + resid / float(1 << 30)
@@ -102,9 +102,12 @@ class Frame:
         self.first_lag = path_lag
         self.attack = attack
         if attack is not None:
-            attack_amp = amplitude * 10 ** (attack_db / 20) * np.exp(2j * math.pi * rng.random())
+            # Draw the attacker from attack_rng when given, so the frame keeps the
+            # noise and phase of its unattacked twin and any move is the attacker's.
+            draw = rng if attack_rng is None else attack_rng
+            attack_amp = amplitude * 10 ** (attack_db / 20) * np.exp(2j * math.pi * draw.random())
             times = self.exact + path_lag - ATTACK_SHIFT
-            guess = 1 - 2 * rng.integers(0, 2, npulses)
+            guess = 1 - 2 * draw.integers(0, 2, npulses)
             if attack == "cicada":
                 add_pulses(signal, times, attack_amp * guess)
             elif attack == "edlc":

@@ -1,0 +1,92 @@
+#!/usr/bin/env python3
+"""Prove a surviving mutant equivalent to the original RTL with eqy.
+
+The module that holds the mutated line is read twice, once from the source
+tree and once from a copy with the row's new text, and eqy compares them.
+"""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+import flist
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+MACROS = "rtl/common/macros_sim/macros_sim.f"
+
+
+def load_row(ident):
+    with open(TABLE, encoding="utf-8") as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    for row in csv.DictReader(lines, delimiter="\t"):
+        if row["id"] == ident:
+            return row
+    sys.exit(f"mutants_eqy: no row {ident} in {TABLE}")
+
+
+def sources(path):
+    """Files of the mutated unit, the shared wrappers and the macro models."""
+    folder = os.path.dirname(path)
+    names = sorted(os.path.join(folder, name) for name in os.listdir(os.path.join(ROOT, folder))
+                   if name.endswith(".v"))
+    shared = flist.expand("rtl/common/common.f") + flist.expand(MACROS)
+    return names + [os.path.relpath(name, ROOT) for name in shared]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("ids", nargs="+")
+    args = parser.parse_args()
+    failed = []
+    for ident in args.ids:
+        row = load_row(ident)
+        work = os.path.join(ROOT, "build", "mutants_eqy", ident)
+        shutil.rmtree(work, ignore_errors=True)
+        gate_tree = os.path.join(work, "gate")
+        os.makedirs(gate_tree)
+
+        # Copy the RTL and apply the row to the copy
+        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(gate_tree, "rtl"))
+        mutated = os.path.join(gate_tree, row["file"])
+        with open(mutated, encoding="utf-8") as handle:
+            lines = handle.readlines()
+        number = int(row["line"]) - 1
+        if row["old"] not in lines[number]:
+            sys.exit(f"mutants_eqy: {ident}: line {row['line']} no longer holds the old text")
+        lines[number] = lines[number].replace(row["old"], row["new"], 1)
+        with open(mutated, "w", encoding="utf-8") as handle:
+            handle.writelines(lines)
+        top = re.search(r"^\s*module\s+(\w+)", "".join(lines), re.M).group(1)
+
+        # Read both versions of the module with its unit's files
+        def reader(tree):
+            files = " ".join(os.path.join(tree, name) for name in sources(row["file"]))
+            return (f"read_slang --std 1364-2005 -I {tree}/rtl/include -I {tree}/rtl/stsgen "
+                    f"--top {top} {files}\nprep -top {top}\n")
+
+        config = os.path.join(work, f"{ident}.eqy")
+        with open(config, "w", encoding="utf-8") as handle:
+            handle.write("[gold]\n" + reader(ROOT) + "\n")
+            handle.write("[gate]\n" + reader(gate_tree) + "\n")
+            handle.write("[strategy sby]\nuse sby\ndepth 2\nengine smtbmc yices\n")
+        print(f"mutants_eqy: {ident} ({row['file']}:{row['line']}, module {top})", flush=True)
+        log = os.path.join(work, "eqy.log")
+        with open(log, "w", encoding="utf-8") as handle:
+            code = subprocess.call(["eqy", "-f", config, "-d", os.path.join(work, "run")],
+                                   cwd=work, stdout=handle, stderr=subprocess.STDOUT)
+        with open(log, encoding="utf-8") as handle:
+            proved = "Successfully proved designs equivalent" in handle.read()
+        print(f"mutants_eqy: {ident} {'equivalent' if code == 0 and proved else 'NOT proved'}"
+              f" (log {os.path.relpath(log, ROOT)})", flush=True)
+        if not (code == 0 and proved):
+            failed.append(ident)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
