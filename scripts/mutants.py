@@ -45,6 +45,9 @@ def run_in_copy(name, tree, command, timeout):
     reason, _, _ = run_tests.run_one(name, command, OUT, timeout, cwd=tree)
     if reason is None:
         return "passed", ""
+    # A wall-clock time-out is no kill; only the testbench's own watchdog is
+    if reason.startswith("time-out"):
+        return "timed out", reason
     with open(os.path.join(OUT, name + ".log"), encoding="utf-8", errors="replace") as log:
         text = log.read()
     # A test built by scripts/vsim.mk that never finished its build was not run
@@ -117,8 +120,12 @@ def main():
         verdict, reason = run_in_copy(row["id"], tree, tests[row["test"]], args.timeout)
         if verdict == "failed":
             return "killed", reason
-        if verdict == "build error":
-            return "build error", reason
+        if verdict in ("build error", "timed out"):
+            if verdict == "timed out" and row["waiver"]:
+                return "waived", row["waiver"]
+            return verdict, reason
+        if row["waiver"].startswith("equivalent"):
+            return "equivalent", row["waiver"]
         if row["waiver"]:
             return "waived", row["waiver"]
         return "survived", "test still passes"
@@ -139,9 +146,10 @@ def main():
         if verdict == "not run" and row not in runnable:
             print(f"mutants: {row['id']} not run: {reason}")
     summary = ", ".join(f"{counts.get(v, 0)} {v}" for v in
-                        ("killed", "survived", "waived", "build error", "not run"))
+                        ("killed", "equivalent", "survived", "waived", "build error", "timed out",
+                         "not run"))
     print(f"mutants: {summary}")
-    bad = sum(counts.get(v, 0) for v in ("survived", "build error", "not run"))
+    bad = sum(counts.get(v, 0) for v in ("survived", "build error", "timed out", "not run"))
     return 1 if bad else 0
 
 
