@@ -3,7 +3,11 @@
 // Every bit plane of the 16-sample window addresses its own copy of the group
 // tables, so a whole inner product is formed every cycle. The tables hold the
 // offset-binary words, which make the sum twice the filter output, and the
-// final halving is exact.
+// final halving is exact. The tables and the Q(0) term follow S. A. White,
+// "Applications of Distributed Arithmetic to Digital Signal Processing: A
+// Tutorial Review", section "Technical Overview of Distributed Arithmetic";
+// the copy per bit plane is the partition of its section "Increasing the
+// Speed of DA Multiplication".
 module mrm_mf_lane (
     input  wire         clk,
     input  wire [159:0] window,
