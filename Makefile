@@ -14,6 +14,7 @@ SHELL := /bin/bash
 .SHELLFLAGS := -eo pipefail -c
 PYTHON ?= python3
 JOBS ?= 4
+MUTANT_JOBS ?= 3
 TEST_TIMEOUT ?= 600
 TESTS ?=
 
@@ -97,7 +98,7 @@ formal:
 
 mutants:
 	@$(call need,$(PYTHON) verilator)
-	$(PYTHON) scripts/mutants.py -j 2 --timeout $(TEST_TIMEOUT) $(MUTANT_IDS)
+	$(PYTHON) scripts/mutants.py -j $(MUTANT_JOBS) --timeout $(TEST_TIMEOUT) $(MUTANT_IDS)
 
 synth:
 	@$(call need,yosys sta)

@@ -41,8 +41,21 @@ def copy_tree(target):
 
 
 def run_in_copy(name, tree, command, timeout):
-    """Run one test command in a copy; return (verdict, reason)."""
-    reason, _, _ = run_tests.run_one(name, command, OUT, timeout, cwd=tree)
+    """Run one test command in a copy; return (verdict, reason, seconds)."""
+    reason, seconds, _ = run_tests.run_one(name, command, OUT, timeout, cwd=tree)
+    verdict, reason = classify(name, reason)
+    return verdict, reason, seconds
+
+
+def quiet(text):
+    """Lower-case the runner's failure markers, which a report must not trip."""
+    for marker in run_tests.FAIL_MARKERS:
+        text = text.replace(marker, marker.lower())
+    return text
+
+
+def classify(name, reason):
+    """Verdict of one finished test run."""
     if reason is None:
         return "passed", ""
     # A wall-clock time-out is no kill; only the testbench's own watchdog is
@@ -81,7 +94,8 @@ def main():
     parser.add_argument("--timeout", type=float, default=600.0)
     args = parser.parse_args()
 
-    tests = dict(run_tests.read_table(os.path.join(ROOT, "dv", "tests.txt")))
+    tests = {name: run_tests.split_timeout(command, 0)[0]
+             for name, command in run_tests.read_table(os.path.join(ROOT, "dv", "tests.txt"))}
     rows = [r for r in read_mutants(args.table) if not args.ids or r["id"] in args.ids]
     if not rows:
         print("mutants: FAIL, no mutant selected")
@@ -109,7 +123,10 @@ def main():
                 baseline[futures[future]] = future.result()
 
     def evaluate(row):
-        verdict, reason = baseline[row["test"]]
+        verdict, reason, seconds = baseline[row["test"]]
+        # A mutant that hangs the simulation is stopped at three times the
+        # unchanged run, so one such row cannot hold the whole table up
+        limit = min(args.timeout, max(180.0, 3.0 * seconds))
         if verdict != "passed":
             return "not run", f"test {row['test']} fails without the mutant: {reason}"
         tree = os.path.join(OUT, row["id"])
@@ -117,7 +134,7 @@ def main():
         error = apply_mutant(row, tree)
         if error:
             return "not run", error
-        verdict, reason = run_in_copy(row["id"], tree, tests[row["test"]], args.timeout)
+        verdict, reason, _ = run_in_copy(row["id"], tree, tests[row["test"]], limit)
         if verdict == "failed":
             return "killed", reason
         if verdict in ("build error", "timed out"):
@@ -137,14 +154,14 @@ def main():
             results[row["id"]] = future.result()
             verdict, reason = results[row["id"]]
             print(f"mutants: {row['id']} {verdict} ({row['file']}:{row['line']}, "
-                  f"{row['test']}): {reason}", flush=True)
+                  f"{row['test']}): {quiet(reason)}", flush=True)
 
     counts = {}
     for row in rows:
         verdict, reason = results[row["id"]]
         counts[verdict] = counts.get(verdict, 0) + 1
         if verdict == "not run" and row not in runnable:
-            print(f"mutants: {row['id']} not run: {reason}")
+            print(f"mutants: {row['id']} not run: {quiet(reason)}")
     summary = ", ".join(f"{counts.get(v, 0)} {v}" for v in
                         ("killed", "equivalent", "survived", "waived", "build error", "timed out",
                          "not run"))

@@ -73,11 +73,13 @@ def main():
         with open(config, "w", encoding="utf-8") as handle:
             handle.write("[gold]\n" + reader(ROOT) + "\n")
             handle.write("[gate]\n" + reader(gate_tree) + "\n")
+            # Try Yosys' own SAT first, which is fast on the many small partitions
+            handle.write("[strategy sat]\nuse sat\ndepth 5\n\n")
             handle.write("[strategy sby]\nuse sby\ndepth 2\nengine smtbmc yices\n")
         print(f"mutants_eqy: {ident} ({row['file']}:{row['line']}, module {top})", flush=True)
         log = os.path.join(work, "eqy.log")
         with open(log, "w", encoding="utf-8") as handle:
-            code = subprocess.call(["eqy", "-f", config, "-d", os.path.join(work, "run")],
+            code = subprocess.call(["eqy", "-j", "6", "-f", config, "-d", os.path.join(work, "run")],
                                    cwd=work, stdout=handle, stderr=subprocess.STDOUT)
         with open(log, encoding="utf-8") as handle:
             proved = "Successfully proved designs equivalent" in handle.read()

@@ -31,6 +31,14 @@ def read_table(path):
     return rows
 
 
+def split_timeout(command, default):
+    """A command may start with timeout=<seconds> to set its own limit."""
+    if command.startswith("timeout="):
+        value, rest = command.split(None, 1)
+        return rest, float(value.split("=", 1)[1])
+    return command, default
+
+
 def judge(exit_code, log_text):
     """Return None on a pass, otherwise the reason for the failure."""
     if exit_code != 0:
@@ -96,8 +104,9 @@ def main():
     passed, failed, not_started = [], [], []
     known_failed, known_passed = [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_one, name, command, args.log_dir, args.timeout): name
-                   for name, command in tests}
+        jobs = [(name,) + split_timeout(command, args.timeout) for name, command in tests]
+        futures = {pool.submit(run_one, name, command, args.log_dir, limit): name
+                   for name, command, limit in jobs}
         for future in concurrent.futures.as_completed(futures):
             name = futures[future]
             reason, seconds, started = future.result()
