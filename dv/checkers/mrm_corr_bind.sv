@@ -5,7 +5,8 @@ bind mrm_corr mrm_corr_checker #(
     .WMAX (WMAX),
     .ROWS (ROWS),
     .ROW_W(ROW_W),
-    .IDX_W(IDX_W)
+    .IDX_W(IDX_W),
+    .KEY_W(KEY_W)
 ) corr_checker (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -32,6 +33,9 @@ bind mrm_corr mrm_corr_checker #(
     .wr_count     (u_issue.wr_count_q),
     .table_empty  (table_empty),
     .issue        (u_issue.issue),
+    .cand_ready   (u_issue.cand_ready_q),
+    .low_first    (u_issue.low_first_q),
+    .head_key     (u_issue.head_key),
     .pipe_busy    (pipe_busy),
     .task_valid_s3(task_valid_s3),
     .ext_valid    (ext_valid_q),

@@ -11,41 +11,45 @@ module mrm_corr_checker #(
     parameter int ROWS      = WMAX / LANES,
     parameter int ROW_W     = $clog2(ROWS),
     parameter int IDX_W     = 20,
+    parameter int KEY_W     = 9,
     parameter int TRACK_LAG = LANES + LANES / 2 + 1
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                seq_arm,
-    input logic                seq_end,
-    input logic [      1023:0] seq_desc,
-    input logic                run,
-    input logic                mf_valid,
-    input logic                mf_sof,
-    input logic [        19:0] mf_idx,
-    input logic [        11:0] mf_i0,
-    input logic [        11:0] mf_q0,
-    input logic [        11:0] mf_i1,
-    input logic [        11:0] mf_q1,
-    input logic                sch_c_valid,
-    input logic                sch_c_ready,
-    input logic [        51:0] sch_c_event,
-    input logic                cor_done,
-    input logic                cor_overrun,
-    input logic                cor_wb_valid,
-    input logic                cor_rd_valid,
-    input logic                fp_rd_req,
-    input logic                dma_rd_req,
-    input logic [   IDX_W-1:0] wr_count,
-    input logic                table_empty,
-    input logic [    ROWS-1:0] issue,
-    input logic                pipe_busy,
-    input logic                task_valid_s3,
-    input logic                ext_valid,
-    input logic                task_valid_s4,
-    input logic [   ROW_W-1:0] task_row_s4,
-    input logic                task_first_s4,
-    input logic [        13:0] task_pulse_s4,
-    input logic [LANES*52-1:0] sum_s4
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       seq_arm,
+    input logic                       seq_end,
+    input logic [             1023:0] seq_desc,
+    input logic                       run,
+    input logic                       mf_valid,
+    input logic                       mf_sof,
+    input logic [               19:0] mf_idx,
+    input logic [               11:0] mf_i0,
+    input logic [               11:0] mf_q0,
+    input logic [               11:0] mf_i1,
+    input logic [               11:0] mf_q1,
+    input logic                       sch_c_valid,
+    input logic                       sch_c_ready,
+    input logic [               51:0] sch_c_event,
+    input logic                       cor_done,
+    input logic                       cor_overrun,
+    input logic                       cor_wb_valid,
+    input logic                       cor_rd_valid,
+    input logic                       fp_rd_req,
+    input logic                       dma_rd_req,
+    input logic [          IDX_W-1:0] wr_count,
+    input logic                       table_empty,
+    input logic [           ROWS-1:0] issue,
+    input logic [           ROWS-1:0] cand_ready,
+    input logic [ROWS*(ROWS-1)/2-1:0] low_first,
+    input logic [     ROWS*KEY_W-1:0] head_key,
+    input logic                       pipe_busy,
+    input logic                       task_valid_s3,
+    input logic                       ext_valid,
+    input logic                       task_valid_s4,
+    input logic [          ROW_W-1:0] task_row_s4,
+    input logic                       task_first_s4,
+    input logic [               13:0] task_pulse_s4,
+    input logic [       LANES*52-1:0] sum_s4
 );
 
   `include "mrm_defs.vh"
@@ -80,6 +84,25 @@ module mrm_corr_checker #(
   a_one_issue :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issue))
   else $error("mrm_corr %m: more than one task issued");
+
+  a_issue_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) run && (|cand_ready) |-> (|issue))
+  else $error("mrm_corr %m: no task issued while rows are ready");
+
+  // Every pair of ready rows is ordered by its head keys
+  for (genvar low = 0; low < ROWS; low++) begin : g_age_low
+    for (genvar high = low + 1; high < ROWS; high++) begin : g_age_high
+      localparam int BIT = low * ROWS - low * (low + 1) / 2 + high - low - 1;
+      logic [KEY_W-1:0] difference;
+
+      assign difference = head_key[KEY_W*high+:KEY_W] - head_key[KEY_W*low+:KEY_W];
+
+      a_age_order :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cand_ready[low] && cand_ready[high] |-> low_first[BIT] == !difference[KEY_W-1])
+      else $error("mrm_corr %m: age bit of rows %0d and %0d disagrees with their keys", low, high);
+    end
+  end
 
   a_read_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n) ext_valid |-> !task_valid_s3)

@@ -1,10 +1,9 @@
 // Correlator task issue
 
 // The open-pulse table keeps every pulse that still owes a task to some row.
-// Each row walks the table with its own cursor. A row's candidate (its head
-// task, readiness and start sample) is registered one cycle ahead for both
-// outcomes of this cycle's choice, so the oldest-first choice never sees a
-// stale head and one row can issue on consecutive cycles.
+// Each row walks the table with its own cursor. The oldest-first choice
+// reads only registered ready bits and pairwise age bits, which are formed
+// a cycle ahead for every outcome of the current choice.
 module mrm_corr_issue #(
     parameter LANES  = 128,
     parameter ROWS   = 8,
@@ -38,8 +37,9 @@ module mrm_corr_issue #(
   localparam integer OPEN_W = $clog2(OPEN);
   localparam integer PTR_W = OPEN_W + 1;
   localparam integer LIM_W = IDX_W + 2;
-  localparam integer NODES = 2 * ROWS - 1;
   localparam [31:0] PAIR = 32'd2;
+  localparam [31:0] SKIP = 32'd2;
+  localparam integer PAIRS = ROWS * (ROWS - 1) / 2;
 
   // Task info fields
   localparam integer INFO_NEG = 0;
@@ -65,42 +65,43 @@ module mrm_corr_issue #(
   output reg [INFO_W-1:0] task_info_s2;
 
   // Open-pulse table
-  reg     [      IDX_W-1:0] pulse_pos       [0:OPEN-1];
-  reg     [     INFO_W-1:0] pulse_info      [0:OPEN-1];
-  reg     [      PTR_W-1:0] write_ptr_q;
-  reg     [      PTR_W-1:0] retire_ptr_q;
-  reg     [      IDX_W-1:0] wr_count_q;
+  reg     [     IDX_W-1:0] pulse_pos       [0:OPEN-1];
+  reg     [    INFO_W-1:0] pulse_info      [0:OPEN-1];
+  reg     [     PTR_W-1:0] write_ptr_q;
+  reg     [     PTR_W-1:0] retire_ptr_q;
+  reg     [     IDX_W-1:0] wr_count_q;
 
   // Row state
-  reg     [      PTR_W-1:0] cursor_q        [0:ROWS-1];
-  reg     [      IDX_W-1:0] head_pos_q      [0:ROWS-1];
-  reg     [      LIM_W-1:0] ready_limit_q   [0:ROWS-1];
-  reg     [      LIM_W-1:0] keep_limit_q    [0:ROWS-1];
-  reg     [       ROWS-1:0] cand_ready_q;
-  reg     [       ROWS-1:0] cand_overrun_q;
-  reg     [      KEY_W-1:0] cand_key_q      [0:ROWS-1];
-  reg     [       ROWS-1:0] row_active_q;
+  reg     [     PTR_W-1:0] cursor_q        [0:ROWS-1];
+  reg     [     IDX_W-1:0] head_pos_q      [0:ROWS-1];
+  reg     [     IDX_W-1:0] next_pos_q      [0:ROWS-1];
+  reg     [     IDX_W-1:0] skip_pos_q      [0:ROWS-1];
+  reg     [      ROWS-1:0] stepped_q;
+  reg     [     LIM_W-1:0] ready_limit_q   [0:ROWS-1];
+  reg     [     LIM_W-1:0] keep_limit_q    [0:ROWS-1];
+  reg     [      ROWS-1:0] cand_ready_q;
+  reg     [      ROWS-1:0] cand_overrun_q;
+  reg     [      ROWS-1:0] row_active_q;
+  wire    [KEY_W*ROWS-1:0] head_key;
+  wire    [KEY_W*ROWS-1:0] next_key;
 
-  wire                      accept;
-  wire    [      IDX_W-1:0] ev_pos;
-  wire    [     INFO_W-1:0] ev_info;
-  wire    [       ROWS-1:0] issue;
-  wire    [       ROWS-1:0] at_retire;
-  wire                      retire;
-  wire    [      PTR_W-1:0] occupancy;
+  // Pair order
+  reg     [     PAIRS-1:0] low_first_q;
 
-  // Choice tree, heap order with the rows as leaves
-  wire    [      NODES-1:0] node_valid;
-  // The order bit of the chosen key is not part of the window address
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire    [KEY_W*NODES-1:0] node_key;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire    [ROW_W*NODES-1:0] node_row;
+  wire                     accept;
+  wire    [     IDX_W-1:0] ev_pos;
+  wire    [    INFO_W-1:0] ev_info;
+  wire    [      ROWS-1:0] issue;
+  wire    [      ROWS-1:0] at_retire;
+  wire                     retire;
+  wire    [     PTR_W-1:0] occupancy;
 
-  reg     [     OPEN_W-1:0] task_slot_s1;
-  reg     [     OPEN_W-1:0] selected_cursor;
+  reg     [    OPEN_W-1:0] task_slot_s1;
+  reg     [     ROW_W-1:0] selected_row;
+  reg     [     KEY_W-2:0] selected_start;
+  reg     [    OPEN_W-1:0] selected_cursor;
 
-  integer                   row;
+  integer                  row;
 
   // Accept events
   assign occupancy = write_ptr_q - retire_ptr_q;
@@ -161,9 +162,8 @@ module mrm_corr_issue #(
     end
   end
 
-  // Candidate of every row for the next cycle. The keep limit assumes two
-  // more pairs are written before a chosen head reads its samples, so an
-  // overrun is flagged before any task reads an overwritten sample.
+  // Candidates of every row. The head pulse and the next pulse are held in
+  // registers so that one row can issue on consecutive cycles.
   generate
     for (j = 0; j < ROWS; j = j + 1) begin : g_row
       localparam [31:0] READY_START = -(LANES * (j + 1));
@@ -171,103 +171,160 @@ module mrm_corr_issue #(
       localparam [31:0] ROW_OFFSET = LANES * j;
 
       wire [PTR_W-1:0] next_cursor;
+      wire [PTR_W-1:0] skip_cursor;
+      wire             head_from_event;
+      wire             next_from_event;
+      wire             skip_from_event;
       wire             stay_valid;
       wire             step_valid;
       wire [IDX_W-1:0] stay_pos;
       wire [IDX_W-1:0] step_pos;
+      wire [IDX_W-1:0] next_pos;
       wire [IDX_W-1:0] head_pos_d;
+      wire             head_due;
+      wire             next_due;
       wire             stay_ready;
       wire             step_ready;
       wire             stay_overrun;
       wire             step_overrun;
 
       assign next_cursor = cursor_q[j] + 1'b1;
+      assign skip_cursor = cursor_q[j] + SKIP[PTR_W-1:0];
+      assign head_from_event = (cursor_q[j] == write_ptr_q);
+      assign next_from_event = (next_cursor == write_ptr_q);
+      assign skip_from_event = (skip_cursor == write_ptr_q);
+      assign next_pos = stepped_q[j] ? skip_pos_q[j] : next_pos_q[j];
 
       // Keep the head
-      assign stay_valid = (cursor_q[j] != write_ptr_q) || accept;
-      assign stay_pos = (cursor_q[j] == write_ptr_q) ? ev_pos : head_pos_q[j];
-      assign stay_ready = stay_valid && ($signed({2'b00, stay_pos}) <= $signed(ready_limit_q[j]));
+      assign stay_valid = !head_from_event || accept;
+      assign stay_pos = head_from_event ? ev_pos : head_pos_q[j];
       assign stay_overrun = stay_valid && ($signed({2'b00, stay_pos}) < $signed(keep_limit_q[j]));
 
       // Step to the next pulse
-      assign step_valid = (next_cursor != write_ptr_q) || accept;
-      assign step_pos = (next_cursor == write_ptr_q) ? ev_pos : pulse_pos[next_cursor[OPEN_W-1:0]];
-      assign step_ready = step_valid && ($signed({2'b00, step_pos}) <= $signed(ready_limit_q[j]));
+      assign step_valid = !next_from_event || accept;
+      assign step_pos = next_from_event ? ev_pos : next_pos;
       assign step_overrun = step_valid && ($signed({2'b00, step_pos}) < $signed(keep_limit_q[j]));
 
+      // A head taken from the event bus is held back for one cycle, because
+      // its age bits are formed from the registered head in the next cycle.
+      // Only a late event could be ready that early.
+      assign head_due = $signed({2'b00, head_pos_q[j]}) <= $signed(ready_limit_q[j]);
+      assign next_due = $signed({2'b00, next_pos}) <= $signed(ready_limit_q[j]);
+      assign stay_ready = !head_from_event && head_due;
+      assign step_ready = !next_from_event && next_due;
+
       assign head_pos_d = issue[j] ? step_pos : stay_pos;
+
+      assign head_key[KEY_W*j+:KEY_W] = head_pos_q[j][KEY_W-1:0] + ROW_OFFSET[KEY_W-1:0];
+      assign next_key[KEY_W*j+:KEY_W] = next_pos[KEY_W-1:0] + ROW_OFFSET[KEY_W-1:0];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           cursor_q[j]       <= {PTR_W{1'b0}};
           head_pos_q[j]     <= {IDX_W{1'b0}};
+          next_pos_q[j]     <= {IDX_W{1'b0}};
+          skip_pos_q[j]     <= {IDX_W{1'b0}};
+          stepped_q[j]      <= 1'b0;
           ready_limit_q[j]  <= READY_START[LIM_W-1:0];
           keep_limit_q[j]   <= KEEP_START[LIM_W-1:0];
           cand_ready_q[j]   <= 1'b0;
           cand_overrun_q[j] <= 1'b0;
-          cand_key_q[j]     <= {KEY_W{1'b0}};
           row_active_q[j]   <= 1'b0;
         end else if (clear) begin
           cursor_q[j]       <= {PTR_W{1'b0}};
           head_pos_q[j]     <= {IDX_W{1'b0}};
+          next_pos_q[j]     <= {IDX_W{1'b0}};
+          skip_pos_q[j]     <= {IDX_W{1'b0}};
+          stepped_q[j]      <= 1'b0;
           ready_limit_q[j]  <= READY_START[LIM_W-1:0];
           keep_limit_q[j]   <= KEEP_START[LIM_W-1:0];
           cand_ready_q[j]   <= 1'b0;
           cand_overrun_q[j] <= 1'b0;
-          cand_key_q[j]     <= {KEY_W{1'b0}};
           row_active_q[j]   <= (j < row_count);
         end else begin
           if (issue[j]) begin
             cursor_q[j] <= next_cursor;
           end
           head_pos_q[j] <= head_pos_d;
+          next_pos_q[j] <= step_pos;
+          stepped_q[j]  <= issue[j];
+
+          // Fetch the pulse after the next one. It is read every cycle, so
+          // synthesis cannot share one table read between the rows and put
+          // it behind the choice.
+          skip_pos_q[j] <= skip_from_event ? ev_pos : pulse_pos[skip_cursor[OPEN_W-1:0]];
           if (wr_step) begin
             ready_limit_q[j] <= ready_limit_q[j] + PAIR[LIM_W-1:0];
             keep_limit_q[j]  <= keep_limit_q[j] + PAIR[LIM_W-1:0];
           end
-          cand_ready_q[j] <= row_active_q[j] && (issue[j] ? step_ready : stay_ready);
+          cand_ready_q[j]   <= row_active_q[j] && (issue[j] ? step_ready : stay_ready);
           cand_overrun_q[j] <= row_active_q[j] && (issue[j] ? step_overrun : stay_overrun);
-          cand_key_q[j] <= head_pos_d[KEY_W-1:0] + ROW_OFFSET[KEY_W-1:0];
+        end
+      end
+    end
+  endgenerate
+
+  // Age bit of each pair of rows, set when the lower row goes first. Keys of
+  // ready tasks lie within one sample window, so the sign of their
+  // difference orders them. Equal keys go to the lower row.
+  genvar k;
+  generate
+    for (j = 0; j < ROWS; j = j + 1) begin : g_low
+      for (k = j + 1; k < ROWS; k = k + 1) begin : g_high
+        localparam integer BIT = j * ROWS - j * (j + 1) / 2 + k - j - 1;
+
+        wire [KEY_W-1:0] stay_difference;
+        wire [KEY_W-1:0] low_step_difference;
+        wire [KEY_W-1:0] high_step_difference;
+        wire             first_d;
+
+        assign stay_difference = head_key[KEY_W*k+:KEY_W] - head_key[KEY_W*j+:KEY_W];
+        assign low_step_difference = head_key[KEY_W*k+:KEY_W] - next_key[KEY_W*j+:KEY_W];
+        assign high_step_difference = next_key[KEY_W*k+:KEY_W] - head_key[KEY_W*j+:KEY_W];
+
+        assign first_d = issue[j] ? !low_step_difference[KEY_W-1] :
+            issue[k] ? !high_step_difference[KEY_W-1] : !stay_difference[KEY_W-1];
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            low_first_q[BIT] <= 1'b0;
+          end else begin
+            low_first_q[BIT] <= first_d;
+          end
+        end
+      end
+    end
+
+    // Issue a ready row that goes before every other ready row
+    for (j = 0; j < ROWS; j = j + 1) begin : g_issue
+      wire [ROWS-1:0] beaten;
+
+      for (k = 0; k < ROWS; k = k + 1) begin : g_rival
+        if (k < j) begin : g_lower
+          localparam integer BIT = k * ROWS - k * (k + 1) / 2 + j - k - 1;
+          assign beaten[k] = cand_ready_q[k] && low_first_q[BIT];
+        end else if (k > j) begin : g_higher
+          localparam integer BIT = j * ROWS - j * (j + 1) / 2 + k - j - 1;
+          assign beaten[k] = cand_ready_q[k] && !low_first_q[BIT];
+        end else begin : g_self
+          assign beaten[k] = 1'b0;
         end
       end
 
-      // Leaves of the choice tree
-      assign node_valid[ROWS-1+j] = cand_ready_q[j];
-      assign node_key[KEY_W*(ROWS-1+j)+:KEY_W] = cand_key_q[j];
-      assign node_row[ROW_W*(ROWS-1+j)+:ROW_W] = j;
+      assign issue[j] = run && cand_ready_q[j] && !(|beaten);
     end
   endgenerate
 
-  // Pick the oldest ready task. Keys of ready tasks lie within one sample
-  // window, so the sign of their difference orders them.
-  generate
-    for (j = 0; j < ROWS - 1; j = j + 1) begin : g_node
-      wire [KEY_W-1:0] left_key;
-      wire [KEY_W-1:0] right_key;
-      wire [KEY_W-1:0] difference;
-      wire             take_right;
-
-      assign left_key = node_key[KEY_W*(2*j+1)+:KEY_W];
-      assign right_key = node_key[KEY_W*(2*j+2)+:KEY_W];
-      assign difference = right_key - left_key;
-      assign take_right = node_valid[2*j+2] && (!node_valid[2*j+1] || difference[KEY_W-1]);
-
-      assign node_valid[j] = node_valid[2*j+1] || node_valid[2*j+2];
-      assign node_key[KEY_W*j+:KEY_W] = take_right ? right_key : left_key;
-      assign node_row[ROW_W*j+:ROW_W] = take_right ? node_row[ROW_W*(2*j+2)+:ROW_W] :
-          node_row[ROW_W*(2*j+1)+:ROW_W];
-    end
-
-    for (j = 0; j < ROWS; j = j + 1) begin : g_issue
-      assign issue[j] = run && node_valid[0] && (node_row[ROW_W-1:0] == j);
-    end
-  endgenerate
-
+  // Select the issued row
   always @(*) begin
-    selected_cursor = cursor_q[0][OPEN_W-1:0];
-    for (row = 1; row < ROWS; row = row + 1) begin
-      if (node_row[ROW_W-1:0] == row[ROW_W-1:0]) begin
-        selected_cursor = cursor_q[row][OPEN_W-1:0];
+    selected_row    = {ROW_W{1'b0}};
+    selected_start  = {(KEY_W - 1) {1'b0}};
+    selected_cursor = {OPEN_W{1'b0}};
+    for (row = 0; row < ROWS; row = row + 1) begin
+      if (issue[row]) begin
+        selected_row    = selected_row | row[ROW_W-1:0];
+        selected_start  = selected_start | head_key[KEY_W*row+:KEY_W-1];
+        selected_cursor = selected_cursor | cursor_q[row][OPEN_W-1:0];
       end
     end
   end
@@ -277,13 +334,13 @@ module mrm_corr_issue #(
     if (!rst_n) begin
       task_valid_s1 <= 1'b0;
     end else begin
-      task_valid_s1 <= !clear && run && node_valid[0];
+      task_valid_s1 <= !clear && (|issue);
     end
   end
 
   always @(posedge clk) begin
-    task_row_s1   <= node_row[ROW_W-1:0];
-    task_start_s1 <= node_key[KEY_W-2:0];
+    task_row_s1   <= selected_row;
+    task_start_s1 <= selected_start;
     task_slot_s1  <= selected_cursor;
     task_info_s2  <= pulse_info[task_slot_s1];
   end
