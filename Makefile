@@ -14,7 +14,7 @@ SHELL := /bin/bash
 .SHELLFLAGS := -eo pipefail -c
 PYTHON ?= python3
 JOBS ?= 4
-MUTANT_JOBS ?= 3
+MUTANT_JOBS ?= 4
 TEST_TIMEOUT ?= 600
 TESTS ?=
 

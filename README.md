@@ -94,7 +94,8 @@ are given beside them.
 | Detection, Cicada frames that moved the first path about 1 m | 43 of 43 (out of 2,000 attacked frames) | at least 99% | test `model_rates` |
 | Detection, early-detect/late-commit frames that moved the first path about 1 m | 20 of 21 (95.2%, out of 2,000 attacked frames) | at least 99% | test `model_rates` |
 | Formal proofs | 6 of 6 pass (depths in the table below) | all pass | `make formal` |
-| Mutants | MUTANT_SUMMARY | every mutant killed or proved equivalent, at most two waived | `make mutants` |
+| Mutants (deliberate one-line faults, applied to copies) | 30 rows: 23 killed, 6 proved equivalent with eqy, 1 waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
+| Correlator task choice and lanes, LANES = 16, WMAX = 128, placed and repaired, slow corner | worst slack +113 ps, 0 violating endpoints | 2.003 ns clock | `syn/corr/place.sh` |
 | Full-size synthesis | SYNTH_SUMMARY | 2.003 ns at the slow corner | `make synth` |
 
 The proofs run at reduced size and are bounded unless the table says
@@ -129,7 +130,11 @@ wrappers 560.
   prototype in `dv/model/rates.py`; it is not in the specification or the
   RTL. The rates were measured on one configuration only (spacing 8, 1,024
   pulses, W = 512).
-- CORR_TIMING
+- The correlator meets 2.003 ns only at a reduced size (LANES = 16,
+  WMAX = 128, placed and repaired, worst slack +113 ps, `syn/corr/place.sh`).
+  Its next worst path is the forwarding compare in the lane array, whose
+  fanout is eight times larger at full size, so the margin may not hold
+  there.
 - Full-size timing is not met or not yet measured in a meaningful way.
   `make synth` times the netlist before placement, where the reset and
   other high-fanout nets have no buffers, so its slack is dominated by
@@ -137,10 +142,10 @@ wrappers 560.
 - The verify build (`mrm_verify`, AXI4-Stream ingress with time tags) is
   specified but not built. Design-review rows R6, R12 and R14 and case S3
   are covered for the inline build only.
-- CI runs `lint`, `elab` and `test`. Every unit now runs at the top level,
-  but `coverage`, `formal` and `mutants` are not yet in CI: the proofs take
-  about 40 minutes and the mutants about 30, and line and branch coverage
-  has not been measured.
+- CI runs `lint`, `elab`, `test` and the mutants. Every unit now runs at
+  the top level, but `coverage` and `formal` are not yet in CI: the proofs
+  take about 40 minutes, and line and branch coverage has not been
+  measured.
 - The checker's own unit tests compare against a reference written by the
   checker's designer. The top-level tests compare the checker with the
   independent model.
