@@ -54,9 +54,10 @@ built.
 
 ## Running the checks
 
-You need Verilator 5, Yosys with `read_slang`, slang, SymbiYosys, Python 3
-with NumPy, SciPy and `cryptography`, and for layout OpenROAD-flow-scripts
-in `$FLOW_HOME`. The test command, which CI runs through `.ci/run`, is:
+You need Verilator 5, Yosys with `read_slang`, slang, SymbiYosys and eqy,
+Python 3 with NumPy and `cryptography`, and for layout
+OpenROAD-flow-scripts in `$FLOW_HOME`. The model needs no SciPy, so it is
+not installed. The test command, which CI runs through `.ci/run`, is:
 
 ```
 make ci
@@ -146,9 +147,9 @@ wrappers 560.
   the top level, but `coverage` and `formal` are not yet in CI: the proofs
   take about 40 minutes, and line and branch coverage has not been
   measured.
-- The checker's own unit tests compare against a reference written by the
-  checker's designer. The top-level tests compare the checker with the
-  independent model.
+- The checker's unit tests compare against a Python reference kept beside
+  its testbench and written with the RTL, so they are not independent. The
+  top-level tests compare the checker with the independent model.
 - The attack case in which the attacker is active in segment 1 only, with
   previous-segment placement (S1 in doc/design_review.rst), is fixed in the
   specification and the RTL but not run as a scenario.
