@@ -87,7 +87,7 @@ are given beside them.
 
 | Measure | Result | Target | Measured by |
 |---|---|---|---|
-| Checks in CI | 65 passed, 0 failed, 1 known issue | all pass | `make ci` (`.ci/run`) |
+| Checks in CI (lint, elab, 63 tests, mutants) | 66 passed, 0 failed, 1 known issue (`model_rates`) | all pass | `make ci` (`.ci/run`) |
 | Bit-exact frames against the model | 40 of 40 random frames, every record, snapshot and metrics word | 40 frames | test `top_random40` |
 | Verdict latency, W = 1,024, snapshot on, AXI backpressure | 1,053 cycles from the last pulse | at most 2,048 | test `top_snap_w1024_bp` |
 | Fixed-point timestamp within 1/64 sample of the floating-point model | 397 of 400 frames (99.25%), -10 to +5 dB per-pulse SNR | 99% | test `model_ts_accuracy` |
