@@ -97,7 +97,7 @@ are given beside them.
 | Formal proofs | 6 of 6 pass (depths in the table below) | all pass | `make formal` |
 | Mutants (deliberate one-line faults, applied to copies) | 30 rows: 23 killed, 6 proved equivalent with eqy, 1 waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 | Correlator task choice and lanes, LANES = 16, WMAX = 128, placed and repaired, slow corner | worst slack +113 ps, 0 violating endpoints | 2.003 ns clock | `syn/corr/place.sh` |
-| Full-size synthesis | SYNTH_SUMMARY | 2.003 ns at the slow corner | `make synth` |
+| Full-size synthesis, run on the RTL before the last correlator change | 958,498 cells, 144,000 um2; worst setup slack before placement -29.2 ns, on the unbuffered reset net | 2.003 ns at the slow corner | `make synth` |
 
 The proofs run at reduced size and are bounded unless the table says
 otherwise.
@@ -139,7 +139,9 @@ wrappers 560.
 - Full-size timing is not met or not yet measured in a meaningful way.
   `make synth` times the netlist before placement, where the reset and
   other high-fanout nets have no buffers, so its slack is dominated by
-  them. `make pnr` has not been run.
+  them: its worst path runs from the reset synchronizer through the DMA's
+  ready gate into the sequencer. `make synth` was last run before the
+  correlator's task choice was rebuilt, and `make pnr` has not been run.
 - The verify build (`mrm_verify`, AXI4-Stream ingress with time tags) is
   specified but not built. Design-review rows R6, R12 and R14 and case S3
   are covered for the inline build only.
