@@ -116,6 +116,10 @@ otherwise.
 Each proved property is also a concurrent assertion in a bound `mrm_`
 checker that runs in every simulation.
 
+The same `make synth` run gives the area of each unit in um2, macros
+included: corr 74,400, chk 34,000, fp 13,300, mf 6,740, stsgen 3,850, seq
+3,610, dma 2,910, sched 2,100, regs 1,250, derot 1,000 and ingress 540.
+
 The sizes of the units, in lines of RTL without blank and comment lines,
 are: ingress 637, derot 490, mf 484, stsgen 1,010, sched 801, corr 793,
 fp 1,672, chk 1,926, seq 785, regs 565, dma 707, top 669 and shared
