@@ -6,7 +6,6 @@ tree and once from a copy with the row's new text, and eqy compares them.
 """
 
 import argparse
-import csv
 import os
 import re
 import shutil
@@ -14,6 +13,7 @@ import subprocess
 import sys
 
 import flist
+import mutants
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -21,9 +21,7 @@ MACROS = "rtl/common/macros_sim/macros_sim.f"
 
 
 def load_row(ident):
-    with open(TABLE, encoding="utf-8") as handle:
-        lines = [line for line in handle if not line.startswith("#")]
-    for row in csv.DictReader(lines, delimiter="\t"):
+    for row in mutants.read_mutants(TABLE):
         if row["id"] == ident:
             return row
     sys.exit(f"mutants_eqy: no row {ident} in {TABLE}")
@@ -50,18 +48,13 @@ def main():
         gate_tree = os.path.join(work, "gate")
         os.makedirs(gate_tree)
 
-        # Copy the RTL and apply the row to the copy
+        # Copy the RTL and apply the row to the copy as the mutant run does
         shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(gate_tree, "rtl"))
-        mutated = os.path.join(gate_tree, row["file"])
-        with open(mutated, encoding="utf-8") as handle:
-            lines = handle.readlines()
-        number = int(row["line"]) - 1
-        if row["old"] not in lines[number]:
-            sys.exit(f"mutants_eqy: {ident}: line {row['line']} no longer holds the old text")
-        lines[number] = lines[number].replace(row["old"], row["new"], 1)
-        with open(mutated, "w", encoding="utf-8") as handle:
-            handle.writelines(lines)
-        top = re.search(r"^\s*module\s+(\w+)", "".join(lines), re.M).group(1)
+        error = mutants.apply_mutant(row, gate_tree)
+        if error:
+            sys.exit(f"mutants_eqy: {ident}: {error}")
+        with open(os.path.join(gate_tree, row["file"]), encoding="utf-8") as handle:
+            top = re.search(r"^\s*module\s+(\w+)", handle.read(), re.M).group(1)
 
         # Read both versions of the module with its unit's files
         def reader(tree):
