@@ -242,8 +242,8 @@ A capture is a time-tag beat followed by data beats, the last with TLAST.
 A time-tag beat carries in ``tdata[47:0]`` the timestamp of the first sample
 of the next data beat. A data beat carries four samples in time order,
 sample k in ``tdata[16k+15:16k]`` with I in the low byte and Q in the high
-byte. The port accepts at most one data beat every two cycles. The verify
-build is not built yet; its rules for binding and stalls are in
+byte. The port accepts at most one data beat every two cycles, which is
+the full sample rate. Binding, discards and errors are given in
 `Verify build jobs`_.
 
 Sample timestamp and frames
@@ -506,6 +506,11 @@ The descriptor is 32 words (DESC0 to DESC31). Reserved bits are ignored.
      - 31:0
      - MET_ADDR
      - Metrics block address, 8-byte aligned
+   * - 26
+     - 31:0
+     - E_NOISE
+     - Noise energy expected at one checked lag over all N checked pulses,
+       in pe units; 0 turns the noise correction off
 
 Validation
 ~~~~~~~~~~
@@ -525,6 +530,7 @@ A descriptor gives an INVALID record when any of these holds:
 * PLACE is 0 and PLACE_LAG is below PRE_OFFSET or
   PLACE_LAG - PRE_OFFSET + 64 is above WINDOW.
 * PLACE is 1 and there is one segment, or the build is the verify build.
+* EARLY_EN is clear in the verify build.
 * SNAP_EN or MET_EN is set and its address is not 8-byte aligned.
 
 Keystream
@@ -770,8 +776,11 @@ inline build, or PLACE_LAG in the verify build, and i = F - B. When i is
 negative, below EARLY_SPAN or above 63, the reason bit OUTSIDE is set and
 the other metrics read zero; N is still reported. Otherwise, at lag F:
 
+* Noise correction. The signal energy at F is ES = E[F] - E_NOISE when
+  E[F] is above E_NOISE and 0 otherwise.
 * Coherence passes when E[F] > E_FLOOR and
-  T_i^2 + T_q^2 >= COH_THR * N * E[F], all exact.
+  T_i^2 + T_q^2 >= COH_THR * N * ES, all exact. With E_NOISE = 0 this is
+  the ratio of squared coherent sum to N times summed pulse energy.
 * Block phase agreement. Take b_T as the bit count of
   max(abs(T_i), abs(T_q)), tsh = max(0, b_T - 15) and ts = T >>> tsh per
   component. For each block cs = C_b >>> 4 per component and
@@ -782,8 +791,10 @@ the other metrics read zero; N is still reported. Otherwise, at lag F:
   M = (sum of P_b) >> 6. A block is outlying when 16 * P_b > M * DISP_HI or
   16 * P_b < M * DISP_LO. DISP_CNT counts outlying blocks and the test
   passes when DISP_CNT <= DISP_MAX.
-* Early-lag energy. EARLY = sum of E[F - k] for k = 1 to EARLY_SPAN. The
-  test passes when 16 * EARLY <= EARLY_THR * E[F].
+* Early-lag energy. EARLY = sum of E[F - k] for k = 1 to EARLY_SPAN, and
+  the excess over noise is EX = EARLY - EARLY_SPAN * E_NOISE when that is
+  positive and 0 otherwise (all exact, before the record's saturation).
+  The test passes when 16 * EX <= EARLY_THR * ES.
 * Over-energy. The test passes when CNT[F] <= OVR_MAX.
 
 The verdict passes when the status is OK and every test passes. Each
@@ -973,15 +984,73 @@ cleared, DMA_ERR_INFO captures the sequence number and the kind of write.
 Verify build jobs
 -----------------
 
-The verify build has no frame-start strobe. A job binds at FRAME_TS =
-EARLIEST (EARLY_EN must be set), and frame-relative index n is the sample
-timestamp minus EARLIEST. ``s_axis_tready`` is low until a job is armed. A
-capture that ends before the job's first needed sample is discarded
-without error. The job ends with SAMPLE_GAP when a capture's time tag jumps
-within the span, when TLAST comes before the span ends, or when a capture
-of the armed job starts after the span's start. All compares are
-wrap-safe. The checker uses PLACE_LAG as the first path, and the record's
-fp fields are zero. The verify build is not built yet.
+The verify build has no frame-start strobe and no correlator. The host
+modem captures the frame, finds its own first-path candidate and streams
+the samples with their time tags. A job binds at FRAME_TS = EARLIEST, so
+frame-relative index n is the sample timestamp minus EARLIEST, and the
+job's span is n = 0 to t_last + W as in the inline build. All timestamp
+compares are modulo 2^48 and wrap-safe, with "earlier" as defined in
+`Sample timestamp and frames`_.
+
+Stream timing
+~~~~~~~~~~~~~
+
+A time-tag beat sets the timestamp of the next data beat's first sample.
+Each data beat then advances it by four. ``s_axis_tready`` is low while no
+job is armed or running. It is high from the cycle after a job is armed
+until the job's span has been received, and the port takes at most one
+beat every two cycles. When the span ends inside a capture, the rest of
+that capture is accepted and dropped up to its TLAST, and then
+``s_axis_tready`` is low again until the next job is armed. A stream that
+offers one data beat every two cycles is never stalled inside an armed
+span, so no sample is ever dropped.
+
+Data beats that arrive while no capture is open (after reset, or after a
+TLAST with no tag beat since) are accepted and dropped. A tag beat inside
+a capture whose value equals the timestamp of the next sample is accepted
+and changes nothing.
+
+Binding and errors
+~~~~~~~~~~~~~~~~~~
+
+The armed job looks at each capture as it arrives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - The capture ends (TLAST) before its data reaches EARLIEST
+     - Dropped without error; the job stays armed
+   * - The capture's first sample is at or before EARLIEST and the capture
+       reaches EARLIEST
+     - The job binds at the sample with timestamp EARLIEST; earlier samples
+       are dropped. CNT_FRAMES counts the binding.
+   * - The capture's first sample is after EARLIEST
+     - SAMPLE_GAP, the job never bound
+   * - After binding, a tag beat whose value is not the next sample's
+       timestamp, inside the span
+     - SAMPLE_GAP
+   * - After binding, TLAST before the last sample of the span
+     - SAMPLE_GAP
+
+A SAMPLE_GAP job that bound carries FRAME_TS, STROBES (always 0 in this
+build) and SAT_CNT in its record. CNT_IGNORED, CNT_IN_JOB and CNT_MISSED
+stay at zero in this build, and IRQ MISSED is never raised.
+
+Abort, zeroize of the running job's slot, key errors and DMA errors behave
+as in the inline build. An abort or zeroize of an armed job that has not
+bound ends it without binding.
+
+Results
+~~~~~~~
+
+The checker uses PLACE_LAG as the first path F, with the base and tests of
+`Checker`_. The record's TS_Q6, FP_Q6, PEAK_LAG, noise floor F and THR are
+zero. RESID_Q6 is reported as in the inline build, so the host can
+correct its own timestamp. SNAP_EN is ignored and no CIR snapshot is
+written. The metrics block is written when MET_EN is set. The verdict is
+final within 2,048 cycles of the last sample of the span.
 
 Registers
 ---------

@@ -160,6 +160,7 @@
 #define MRM_D_SNAP_ADDR_HI MRM_D_FIELD(23, 0, 32)
 #define MRM_D_MET_ADDR_LO MRM_D_FIELD(24, 0, 32)
 #define MRM_D_MET_ADDR_HI MRM_D_FIELD(25, 0, 32)
+#define MRM_D_E_NOISE     MRM_D_FIELD(26, 0, 32)
 
 #define MRM_SPACING_4     0u
 #define MRM_SPACING_8     1u

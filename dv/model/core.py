@@ -212,8 +212,12 @@ def checker_metrics(acc, desc, first, base, count):
     cnt = int(acc["CNT"][i])
     reason = 0
 
+    # Noise correction
+    e_noise = desc.get("E_NOISE", 0)
+    e_signal = max(e_f - e_noise, 0)
+
     # Coherence
-    if not (e_f > desc["E_FLOOR"] and t_i * t_i + t_q * t_q >= desc["COH_THR"] * count * e_f):
+    if not (e_f > desc["E_FLOOR"] and t_i * t_i + t_q * t_q >= desc["COH_THR"] * count * e_signal):
         reason |= 1 << fd.RSN_COHERENCE
 
     # Block phase agreement
@@ -239,7 +243,8 @@ def checker_metrics(acc, desc, first, base, count):
 
     # Early-lag energy
     early = sum(int(acc["E"][i - k]) for k in range(1, desc["EARLY_SPAN"] + 1))
-    if 16 * early > desc["EARLY_THR"] * e_f:
+    excess = max(early - desc["EARLY_SPAN"] * e_noise, 0)
+    if 16 * excess > desc["EARLY_THR"] * e_signal:
         reason |= 1 << fd.RSN_EARLY
 
     # Over-energy

@@ -105,6 +105,7 @@ DESC_FIELDS = {
     "DISP_LO": (21, 8, 8, False),
     "DISP_MAX": (21, 16, 7, False),
     "EARLY_THR": (21, 24, 8, False),
+    "E_NOISE": (26, 0, 32, False),
 }
 
 # Multi-word fields

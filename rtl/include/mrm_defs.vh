@@ -127,6 +127,7 @@ localparam integer MRM_D_EARLY_THR_LSB = 696;
 
 localparam integer MRM_D_SNAP_ADDR_LSB = 704;
 localparam integer MRM_D_MET_ADDR_LSB = 768;
+localparam integer MRM_D_E_NOISE_LSB = 832;
 
 // Spacing codes
 localparam [1:0] MRM_SPACING_4 = 2'd0;
