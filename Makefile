@@ -13,8 +13,11 @@
 SHELL := /bin/bash
 .SHELLFLAGS := -eo pipefail -c
 PYTHON ?= python3
-JOBS ?= 4
-MUTANT_JOBS ?= 4
+# Parallel runs, half the cores each, because the mutant run and the
+# model's rate runs start their own workers beside the test runner
+HALF_CORES := $(shell n=$$(nproc); echo $$(( n > 3 ? n / 2 : 2 )))
+JOBS ?= $(HALF_CORES)
+MUTANT_JOBS ?= $(HALF_CORES)
 TEST_TIMEOUT ?= 600
 TESTS ?=
 
