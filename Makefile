@@ -119,7 +119,13 @@ synth:
 	RESULTS=$(CURDIR)/$(SYNTH_DIR) DESIGN=$(DESIGN) sta -no_init -exit syn/sta.tcl 2>&1 \
 	  | grep -v "^Warning 1212" > $(SYNTH_DIR)/sta.log
 	@grep -E "^(tns|wns|timing:)" $(SYNTH_DIR)/sta.log
+	@echo "synth: slack of each unit, report in $(SYNTH_DIR)/units.log"
+	RESULTS=$(CURDIR)/$(SYNTH_DIR) DESIGN=$(DESIGN) sta -no_init -exit syn/units.tcl 2>&1 \
+	  | grep -v "^Warning 1212" > $(SYNTH_DIR)/units.log
+	@grep -E "^(unit:|units: (PASS|FAIL))" $(SYNTH_DIR)/units.log || \
+	  { echo "synth: FAIL, no per-unit report"; exit 1; }
 	@grep -q "^timing: PASS" $(SYNTH_DIR)/sta.log || { echo "synth: FAIL, negative slack"; exit 1; }
+	@grep -q "^units: PASS" $(SYNTH_DIR)/units.log || { echo "synth: FAIL, negative slack in a unit"; exit 1; }
 	@echo "synth: PASS"
 
 pnr:
