@@ -1,0 +1,69 @@
+#!/usr/bin/env python3
+"""Build the verify testbench and run one model scenario on it."""
+
+import argparse
+import fcntl
+import os
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, ROOT)
+
+from dv.model import verify_vectors  # noqa: E402
+
+SIM_NAME = "verify_top"
+TOP = "mrm_tbv_top"
+FILE_LIST = os.path.join("rtl", "verify.f")
+
+
+def fail(text):
+    print("ERROR: %s" % text)
+    print("TEST FAILED")
+    return 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("scenario", choices=sorted(verify_vectors.SCENARIOS))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--max-cycles", type=int, default=4000000)
+    parser.add_argument("--build", default=os.path.join("build", "verify"),
+                        help="build folder, relative to the repository root")
+    args = parser.parse_args()
+    os.chdir(ROOT)
+    build = args.build
+
+    # Vectors from the model
+    run_name = "%s_s%d" % (args.scenario, args.seed)
+    outdir = os.path.join(build, "vectors", run_name)
+    print("generating vectors for %s, seed %d" % (args.scenario, args.seed), flush=True)
+    verify_vectors.build(args.scenario, args.seed, outdir)
+
+    # Design file list
+    if not os.path.exists(FILE_LIST):
+        return fail("%s does not exist, so the design cannot be built" % FILE_LIST)
+
+    # Shared build, copied out under the lock so a rebuild never replaces a running binary
+    binary = os.path.join(build, "bin", run_name, TOP)
+    os.makedirs(os.path.dirname(binary), exist_ok=True)
+    sim_dir = os.path.join(build, "sim")
+    with open(os.path.join(build, ".build.lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        print("building the testbench against %s" % FILE_LIST, flush=True)
+        make = ["make", "-s", "-f", "scripts/vsim.mk", "NAME=" + SIM_NAME, "SIM_DIR=" + sim_dir,
+                "TOP=" + TOP, "FILES=-f %s -f dv/tb_verify/tb.f" % FILE_LIST, "build"]
+        if subprocess.call(make) != 0:
+            return fail("testbench build failed")
+        shutil.copy2(os.path.join(sim_dir, "obj", TOP), binary)
+
+    # Run from random initial state
+    command = [binary, "+verilator+rand+reset+2", "+verilator+seed+%d" % args.seed,
+               "+vec=" + outdir, "+max_cycles=%d" % args.max_cycles]
+    print("running %s" % " ".join(command), flush=True)
+    return subprocess.call(command)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
