@@ -756,14 +756,15 @@ Checker
 
 The checker covers the 64 lags from base B to B + 63. With register
 placement B = PLACE_LAG - PRE_OFFSET. With previous-segment placement, P is
-the leading edge L found on the CIR of segment 1 and B = P - PRE_OFFSET,
-clamped to 0 to W - 64; when segment 1 has no path, B = 0.
+the leading edge L found on the CIR of segment 1, or PLACE_LAG when
+segment 1 has no path, and B = P - PRE_OFFSET, clamped to 0 to W - 64.
 
 For every checked pulse p and lag l in B to B + 63 the checker forms
 v = s_p * y[t_p + l] (complex, 12 bits) and accumulates:
 
 * T[l], the sum of v (26 bits per component).
-* E[l], the sum of pe = (v_i^2 + v_q^2) >> 8 (pe is at most 32,736).
+* E[l], the sum of pe = (v_i^2 + v_q^2 + 128) >> 8, the pulse energy
+  rounded to nearest (pe is at most 32,736, and E at most 536,346,624).
 * CNT[l], the count of pulses with pe > OVR_THR (it cannot exceed 16,384,
   so it never saturates).
 * Block sums C_b[l]. With N checked pulses, q = N >> 6 and r = N mod 64,
@@ -773,14 +774,16 @@ v = s_p * y[t_p + l] (complex, 12 bits) and accumulates:
 
 The first-path lag is F = L (the leading edge of the final CIR) in the
 inline build, or PLACE_LAG in the verify build, and i = F - B. When i is
-negative, below EARLY_SPAN or above 63, the reason bit OUTSIDE is set and
-the other metrics read zero; N is still reported. Otherwise, at lag F:
+negative, below EARLY_SPAN or above 63, REASON holds the OUTSIDE bit alone
+and the other metrics read zero; N is still reported. Otherwise, at lag F:
 
 * Noise correction. The signal energy at F is ES = E[F] - E_NOISE when
   E[F] is above E_NOISE and 0 otherwise.
-* Coherence passes when E[F] > E_FLOOR and
-  T_i^2 + T_q^2 >= COH_THR * N * ES, all exact. With E_NOISE = 0 this is
-  the ratio of squared coherent sum to N times summed pulse energy.
+* Coherence passes when ES > E_FLOOR and
+  T_i^2 + T_q^2 >= COH_THR * N * ES, all exact (both sides fit 51 bits).
+  With E_NOISE = 0 this is the ratio of squared coherent sum to N times
+  summed pulse energy. Because the floor applies to ES, a lag whose energy
+  is all noise fails the test.
 * Block phase agreement. Take b_T as the bit count of
   max(abs(T_i), abs(T_q)), tsh = max(0, b_T - 15) and ts = T >>> tsh per
   component. For each block cs = C_b >>> 4 per component and
@@ -793,8 +796,11 @@ the other metrics read zero; N is still reported. Otherwise, at lag F:
   passes when DISP_CNT <= DISP_MAX.
 * Early-lag energy. EARLY = sum of E[F - k] for k = 1 to EARLY_SPAN, and
   the excess over noise is EX = EARLY - EARLY_SPAN * E_NOISE when that is
-  positive and 0 otherwise (all exact, before the record's saturation).
-  The test passes when 16 * EX <= EARLY_THR * ES.
+  positive and 0 otherwise. The test passes when
+  16 * EX <= EARLY_THR * ES. EARLY needs 35 bits and both sides of the
+  compare fit 40 bits. The test uses the exact EARLY, and the record's
+  EARLY field saturates, so with EARLY_SPAN above 8 you need the metrics
+  block to recompute the test.
 * Over-energy. The test passes when CNT[F] <= OVR_MAX.
 
 The verdict passes when the status is OK and every test passes. Each
@@ -1008,7 +1014,10 @@ span, so no sample is ever dropped.
 Data beats that arrive while no capture is open (after reset, or after a
 TLAST with no tag beat since) are accepted and dropped. A tag beat inside
 a capture whose value equals the timestamp of the next sample is accepted
-and changes nothing.
+and changes nothing. Before the job binds, a tag beat with another value
+restarts the timestamp as a new capture would. When a job ends for any
+reason inside a capture, the rest of that capture is accepted and dropped
+up to its TLAST.
 
 Binding and errors
 ~~~~~~~~~~~~~~~~~~
@@ -1026,7 +1035,8 @@ The armed job looks at each capture as it arrives:
        reaches EARLIEST
      - The job binds at the sample with timestamp EARLIEST; earlier samples
        are dropped. CNT_FRAMES counts the binding.
-   * - The capture's first sample is after EARLIEST
+   * - A data beat whose first sample is after EARLIEST arrives before
+       the job has bound
      - SAMPLE_GAP, the job never bound
    * - After binding, a tag beat whose value is not the next sample's
        timestamp, inside the span
@@ -1035,7 +1045,8 @@ The armed job looks at each capture as it arrives:
      - SAMPLE_GAP
 
 A SAMPLE_GAP job that bound carries FRAME_TS, STROBES (always 0 in this
-build) and SAT_CNT in its record. CNT_IGNORED, CNT_IN_JOB and CNT_MISSED
+build) and SAT_CNT in its record, where SAT_CNT counts the saturated
+samples of the span received before the gap. CNT_IGNORED, CNT_IN_JOB and CNT_MISSED
 stay at zero in this build, and IRQ MISSED is never raised.
 
 Abort, zeroize of the running job's slot, key errors and DMA errors behave
@@ -1049,7 +1060,8 @@ The checker uses PLACE_LAG as the first path F, with the base and tests of
 `Checker`_. The record's TS_Q6, FP_Q6, PEAK_LAG, noise floor F and THR are
 zero. RESID_Q6 is reported as in the inline build, so the host can
 correct its own timestamp. SNAP_EN is ignored and no CIR snapshot is
-written. The metrics block is written when MET_EN is set. The verdict is
+written, although a set SNAP_EN with an unaligned SNAP_ADDR still gives
+INVALID. The metrics block is written when MET_EN is set. The verdict is
 final within 2,048 cycles of the last sample of the span.
 
 Registers
@@ -1077,7 +1089,8 @@ read first.
      - CONFIG
      - RO
      - build
-     - 0 VERIFY, 15:8 correlator lanes, 31:16 largest window
+     - 0 VERIFY, 15:8 correlator lanes (0 in the verify build), 31:16
+       largest window
    * - 0x008
      - CTRL
      - WO

@@ -185,7 +185,7 @@ def checker_accumulate(y_i, y_q, pos, pol, base, ovr_thr):
     index = pos[:, None] + lags[None, :]
     v_i = pol[:, None] * y_i[index]
     v_q = pol[:, None] * y_q[index]
-    pe = (v_i * v_i + v_q * v_q) >> 8
+    pe = (v_i * v_i + v_q * v_q + 128) >> 8
     blocks = block_index(len(pos))
     c_i = np.zeros((64, 64), dtype=np.int64)
     c_q = np.zeros((64, 64), dtype=np.int64)
@@ -217,7 +217,7 @@ def checker_metrics(acc, desc, first, base, count):
     e_signal = max(e_f - e_noise, 0)
 
     # Coherence
-    if not (e_f > desc["E_FLOOR"] and t_i * t_i + t_q * t_q >= desc["COH_THR"] * count * e_signal):
+    if not (e_signal > desc["E_FLOOR"] and t_i * t_i + t_q * t_q >= desc["COH_THR"] * count * e_signal):
         reason |= 1 << fd.RSN_COHERENCE
 
     # Block phase agreement
@@ -282,10 +282,8 @@ def run_frame(desc, key, taps, tpl0, tpl1, x_i, x_q, frame_ts=0, seq=0, strobes=
         place_i = correlate(y_i, pos[first_seg], pol[first_seg], window)
         place_q = correlate(y_q, pos[first_seg], pol[first_seg], window)
         placing = first_path(place_i, place_q, desc, tpl0, tpl1)
-        if placing["NO_PATH"]:
-            base = 0
-        else:
-            base = min(max(placing["L"] - desc["PRE_OFFSET"], 0), window - 64)
+        placing_lag = desc["PLACE_LAG"] if placing["NO_PATH"] else placing["L"]
+        base = min(max(placing_lag - desc["PRE_OFFSET"], 0), window - 64)
         used = ~first_seg
     else:
         base = desc["PLACE_LAG"] - desc["PRE_OFFSET"]
