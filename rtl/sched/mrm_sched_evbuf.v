@@ -1,6 +1,8 @@
 // Pulse event buffer
 
-module mrm_sched_evbuf (
+module mrm_sched_evbuf #(
+    parameter integer DEPTH = 256
+) (
     clk,
     rst_n,
     flush,
@@ -18,8 +20,7 @@ module mrm_sched_evbuf (
 
   `include "mrm_defs.vh"
 
-  localparam integer DEPTH = 256;
-  localparam integer ADDR_W = 8;
+  localparam integer ADDR_W = $clog2(DEPTH);
   localparam integer PTR_W = ADDR_W + 1;
   localparam integer QUEUE_DEPTH = 4;
   localparam [3:0] QUEUE_LIMIT = 4'd4;
