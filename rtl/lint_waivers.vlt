@@ -18,6 +18,28 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_inline.v" -match "*'ing_span_don
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_inline.v" -match "*'sch_n_checked'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_inline.v" -match "*'chk_base'*"
 
+// The inline build has no sample stream, so the ingress stream port is tied
+// off and its ready is left unread
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_inline.v" -match "*'ing_stream_ready'*"
+
+// Each ingress variant reads one sample port; the other is tied off at the top
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/mrm_ingress.v" -match "*'adc_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/mrm_ingress.v" -match "*'s_axis_t*'*"
+
+// Unit outputs that the verify build does not consume: the same four as the
+// inline build, the correlator's event stream (no correlator), and the DMA's
+// CIR read request, which never fires because no snapshot is requested
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_verify.v" -match "*'seq_bound'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_verify.v" -match "*'ing_span_done'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_verify.v" -match "*'sch_n_checked'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_verify.v" -match "*'chk_base'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_verify.v" -match "*'sch_c_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_verify.v" -match "*'dma_rd_*'*"
+// Verify build: the fit templates are stored for the register map but never
+// looked up, since there is no first-path search
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/mrm_verify.v" -match "*'lookup_*'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/mrm_verify.v" -match "*'q0_*'*"
+
 // DMA: credits guarantee FIFO room, which the bound checker asserts
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/mrm_dma_fetch.v" -match "*'fifo_in_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/mrm_dma_fetch.v" -match "*'lane_out_valid'*"

@@ -1,6 +1,8 @@
 // Ingress checker bind
 
-bind mrm_ingress mrm_ingress_checker ingress_checker (
+bind mrm_ingress mrm_ingress_checker #(
+    .STREAM(STREAM)
+) ingress_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .seq_arm      (seq_arm),

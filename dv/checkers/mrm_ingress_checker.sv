@@ -1,6 +1,8 @@
 // Ingress checker
 
-module mrm_ingress_checker (
+module mrm_ingress_checker #(
+    parameter int STREAM = 0
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        seq_arm,
@@ -43,7 +45,7 @@ module mrm_ingress_checker (
 
   // Binding
   a_bind_on_edge :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_bind |-> ing_edge)
+  assert property (@(posedge clk) disable iff (!rst_n) ing_bind && STREAM == 0 |-> ing_edge)
   else $error("mrm_ingress %m: bind without an edge");
 
   a_bind_when_armed :
@@ -56,7 +58,8 @@ module mrm_ingress_checker (
 
   // Gap and span
   a_gap_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_gap |-> bound_q && !gap_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_gap |-> (bound_q || (STREAM != 0 && $past(seq_arm))) && !gap_q)
   else $error("mrm_ingress %m: gap outside a job or twice");
 
   a_done_not_after_gap :

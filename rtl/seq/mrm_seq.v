@@ -305,6 +305,10 @@ module mrm_seq #(
             end_now    = 1'b1;
             end_status = ((VERIFY == 0) && fp_no_path) ? MRM_ST_NO_PATH : MRM_ST_OK;
           end
+        end else if ((VERIFY != 0) && ing_gap) begin
+          // The stream ingress reports a capture that starts past EARLIEST before binding
+          end_now    = 1'b1;
+          end_status = MRM_ST_SAMPLE_GAP;
         end
       end
       default: ;

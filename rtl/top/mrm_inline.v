@@ -121,6 +121,7 @@ module mrm_inline #(
   wire [    MRM_TS_W-1:0] ing_frame_ts;
   wire                    ing_gap;
   wire                    ing_span_done;
+  wire                    ing_stream_ready;
   wire [            15:0] ing_sat_count;
   wire [             1:0] ing_sat_inc;
   wire                    ing_valid;
@@ -404,6 +405,11 @@ module mrm_inline #(
       .adc_q0         (adc_q0),
       .adc_i1         (adc_i1),
       .adc_q1         (adc_q1),
+      .s_axis_tvalid  (1'b0),
+      .s_axis_tready  (ing_stream_ready),
+      .s_axis_tdata   ({MRM_AXI_DATA_W{1'b0}}),
+      .s_axis_tuser   (1'b0),
+      .s_axis_tlast   (1'b0),
       .seq_desc       (seq_desc),
       .seq_arm        (seq_arm),
       .seq_end        (seq_end),
