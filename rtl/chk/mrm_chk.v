@@ -4,55 +4,43 @@ module mrm_chk #(
     parameter integer DELAY_EN    = 1,
     parameter integer WINDOW_ROWS = 16
 ) (
-    input  wire          clk,
-    input  wire          rst_n,
-    // Job
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the checker fields of the descriptor are used
-    input  wire [1023:0] seq_desc,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire          seq_arm,
-    input  wire          seq_end,
-    // Filtered samples
-    input  wire          mf_valid,
-    input  wire          mf_sof,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The inline build rebuilds the index after the delay line
-    input  wire [  19:0] mf_idx,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [  11:0] mf_i0,
-    input  wire [  11:0] mf_q0,
-    input  wire [  11:0] mf_i1,
-    input  wire [  11:0] mf_q1,
-    // Pulse events
-    input  wire          sch_k_valid,
-    output wire          sch_k_ready,
-    input  wire [  51:0] sch_k_event,
-    // First path
-    input  wire          fp_place_valid,
-    input  wire          fp_place_found,
-    input  wire [  10:0] fp_place_lag,
-    input  wire          fp_done,
-    input  wire          fp_no_path,
-    input  wire [  10:0] fp_lag,
-    // Results
-    output wire          chk_done,
-    output reg           chk_overrun,
-    output wire [   5:0] chk_reason,
-    output wire [  10:0] chk_base,
-    output wire [  15:0] chk_n,
-    output wire [  31:0] chk_e_fp,
-    output wire [  31:0] chk_early,
-    output wire [   6:0] chk_agree,
-    output wire [   6:0] chk_disp,
-    output wire [  15:0] chk_cnt,
-    output wire [  25:0] chk_t_i,
-    output wire [  25:0] chk_t_q,
-    // Metrics read port
-    input  wire          dma_met_req,
-    input  wire [   6:0] dma_met_idx,
-    output reg           chk_met_valid,
-    output reg  [  63:0] chk_met_data
+    clk,
+    rst_n,
+    seq_desc,
+    seq_arm,
+    seq_end,
+    mf_valid,
+    mf_sof,
+    mf_idx,
+    mf_i0,
+    mf_q0,
+    mf_i1,
+    mf_q1,
+    sch_k_valid,
+    sch_k_ready,
+    sch_k_event,
+    fp_place_valid,
+    fp_place_found,
+    fp_place_lag,
+    fp_done,
+    fp_no_path,
+    fp_lag,
+    chk_done,
+    chk_overrun,
+    chk_reason,
+    chk_base,
+    chk_n,
+    chk_e_fp,
+    chk_early,
+    chk_agree,
+    chk_disp,
+    chk_cnt,
+    chk_t_i,
+    chk_t_q,
+    dma_met_req,
+    dma_met_idx,
+    chk_met_valid,
+    chk_met_data
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -64,6 +52,7 @@ module mrm_chk #(
   localparam integer GROUPS = LAGS / LANES;
   localparam integer GROUP_W = $clog2(GROUPS);
   localparam integer OFFSET_W = $clog2(LAGS);
+  localparam integer MET_INDEX_W = OFFSET_W + 1;
   localparam integer BLOCK_ID_W = MRM_EV_BLOCK_W;
   localparam integer BLK_ADDR_W = BLOCK_ID_W + GROUP_W;
   localparam integer BLK_WORD_W = LANES * 2 * MRM_BLK_W;
@@ -74,6 +63,7 @@ module mrm_chk #(
   localparam integer TAG_W = GROUP_W + 5 + BLOCK_ID_W;
   localparam integer TALLY_W = MRM_D_PHA_MIN_W;
   localparam integer BYTE_W = 8;
+  localparam integer WORD_W = 32;
   localparam integer DELAY_CYCLES = MRM_DELAY_SAMPLES / 2;
   localparam integer SPAN_W = MRM_D_PRE_OFFSET_W;
   localparam [COUNT_W-1:0] LANE_STEP = LANES[COUNT_W-1:0];
@@ -81,22 +71,79 @@ module mrm_chk #(
   localparam [GROUP_W-1:0] LAST_GROUP = {GROUP_W{1'b1}};
   localparam [MRM_LAG_W-1:0] LAG_SPAN = LAGS[MRM_LAG_W-1:0];
 
+  input wire clk;
+  input wire rst_n;
+
+  // Job
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the checker fields of the descriptor are used
+  input wire [MRM_DESC_W-1:0] seq_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire seq_arm;
+  input wire seq_end;
+
+  // Filtered samples
+  input wire mf_valid;
+  input wire mf_sof;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The inline build rebuilds the index after the delay line
+  input wire [MRM_IDX_W-1:0] mf_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [MRM_MF_W-1:0] mf_i0;
+  input wire [MRM_MF_W-1:0] mf_q0;
+  input wire [MRM_MF_W-1:0] mf_i1;
+  input wire [MRM_MF_W-1:0] mf_q1;
+
+  // Pulse events
+  input wire sch_k_valid;
+  output wire sch_k_ready;
+  input wire [MRM_EV_W-1:0] sch_k_event;
+
+  // First path
+  input wire fp_place_valid;
+  input wire fp_place_found;
+  input wire [MRM_LAG_W-1:0] fp_place_lag;
+  input wire fp_done;
+  input wire fp_no_path;
+  input wire [MRM_LAG_W-1:0] fp_lag;
+
+  // Results
+  output wire chk_done;
+  output reg chk_overrun;
+  output wire [MRM_CHK_REASON_W-1:0] chk_reason;
+  output wire [MRM_LAG_W-1:0] chk_base;
+  output wire [MRM_CHECKED_W-1:0] chk_n;
+  output wire [MRM_ENERGY_W-1:0] chk_e_fp;
+  output wire [MRM_ENERGY_W-1:0] chk_early;
+  output wire [TALLY_W-1:0] chk_agree;
+  output wire [TALLY_W-1:0] chk_disp;
+  output wire [MRM_CHECKED_W-1:0] chk_cnt;
+  output wire [MRM_CIR_W-1:0] chk_t_i;
+  output wire [MRM_CIR_W-1:0] chk_t_q;
+
+  // Metrics read port
+  input wire dma_met_req;
+  input wire [MET_INDEX_W-1:0] dma_met_idx;
+  output reg chk_met_valid;
+  output reg [MRM_AXI_DATA_W-1:0] chk_met_data;
+
   // Descriptor fields
-  wire                    place;
-  wire [   MRM_LAG_W-1:0] window;
-  wire [   MRM_LAG_W-1:0] place_lag;
-  wire [      SPAN_W-1:0] pre_offset;
-  wire [      SPAN_W-1:0] early_span;
-  wire [    MRM_PE_W-1:0] ovr_thr;
-  wire [   MRM_SEQ_W-1:0] ovr_max;
-  wire [      BYTE_W-1:0] coh_thr;
-  wire [             1:0] pha_tol;
-  wire [     TALLY_W-1:0] pha_min;
-  wire [MRM_ENERGY_W-1:0] e_floor;
-  wire [      BYTE_W-1:0] disp_hi;
-  wire [      BYTE_W-1:0] disp_lo;
-  wire [     TALLY_W-1:0] disp_max;
-  wire [      BYTE_W-1:0] early_thr;
+  wire                       place;
+  wire [      MRM_LAG_W-1:0] window;
+  wire [      MRM_LAG_W-1:0] place_lag;
+  wire [         SPAN_W-1:0] pre_offset;
+  wire [         SPAN_W-1:0] early_span;
+  wire [       MRM_PE_W-1:0] ovr_thr;
+  wire [  MRM_CHECKED_W-1:0] ovr_max;
+  wire [         BYTE_W-1:0] coh_thr;
+  wire [MRM_D_PHA_TOL_W-1:0] pha_tol;
+  wire [        TALLY_W-1:0] pha_min;
+  wire [   MRM_ENERGY_W-1:0] e_floor;
+  wire [   MRM_ENERGY_W-1:0] e_noise;
+  wire [         BYTE_W-1:0] disp_hi;
+  wire [         BYTE_W-1:0] disp_lo;
+  wire [        TALLY_W-1:0] disp_max;
+  wire [         BYTE_W-1:0] early_thr;
 
   assign place      = seq_desc[MRM_D_PLACE_LSB];
   assign window     = seq_desc[MRM_D_WINDOW_LSB+:MRM_LAG_W];
@@ -104,11 +151,12 @@ module mrm_chk #(
   assign pre_offset = seq_desc[MRM_D_PRE_OFFSET_LSB+:SPAN_W];
   assign early_span = seq_desc[MRM_D_EARLY_SPAN_LSB+:SPAN_W];
   assign ovr_thr    = seq_desc[MRM_D_OVR_THR_LSB+:MRM_PE_W];
-  assign ovr_max    = seq_desc[MRM_D_OVR_MAX_LSB+:MRM_SEQ_W];
+  assign ovr_max    = seq_desc[MRM_D_OVR_MAX_LSB+:MRM_CHECKED_W];
   assign coh_thr    = seq_desc[MRM_D_COH_THR_LSB+:MRM_D_COH_THR_W];
   assign pha_tol    = seq_desc[MRM_D_PHA_TOL_LSB+:MRM_D_PHA_TOL_W];
   assign pha_min    = seq_desc[MRM_D_PHA_MIN_LSB+:MRM_D_PHA_MIN_W];
   assign e_floor    = seq_desc[MRM_D_E_FLOOR_LSB+:MRM_ENERGY_W];
+  assign e_noise    = seq_desc[MRM_D_E_NOISE_LSB+:MRM_ENERGY_W];
   assign disp_hi    = seq_desc[MRM_D_DISP_HI_LSB+:BYTE_W];
   assign disp_lo    = seq_desc[MRM_D_DISP_LO_LSB+:BYTE_W];
   assign disp_max   = seq_desc[MRM_D_DISP_MAX_LSB+:MRM_D_DISP_MAX_W];
@@ -202,14 +250,15 @@ module mrm_chk #(
   reg                  base_valid_q;
   reg                  base_ready_q;
   reg  [  COUNT_W-1:0] base_need_q;
+  wire [MRM_LAG_W-1:0] place_source;
   wire [  MRM_LAG_W:0] place_diff;
   wire [MRM_LAG_W-1:0] base_limit;
   wire [MRM_LAG_W-1:0] placed_base;
 
-  assign place_diff = {1'b0, fp_place_lag} - {{(MRM_LAG_W + 1 - SPAN_W) {1'b0}}, pre_offset};
+  assign place_source = fp_place_found ? fp_place_lag : place_lag;
+  assign place_diff = {1'b0, place_source} - {{(MRM_LAG_W + 1 - SPAN_W) {1'b0}}, pre_offset};
   assign base_limit = window - LAG_SPAN;
-  assign placed_base = !fp_place_found ? {MRM_LAG_W{1'b0}} :
-      place_diff[MRM_LAG_W] ? {MRM_LAG_W{1'b0}} :
+  assign placed_base = place_diff[MRM_LAG_W] ? {MRM_LAG_W{1'b0}} :
       (place_diff[MRM_LAG_W-1:0] > base_limit) ? base_limit : place_diff[MRM_LAG_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
@@ -233,31 +282,31 @@ module mrm_chk #(
   end
 
   // Take pulse events
-  reg                   event_valid_q;
-  reg  [  MRM_EV_W-1:0] event_q;
-  wire                  event_checked;
-  wire                  event_load;
-  wire                  event_drop;
-  wire                  event_take;
-  wire [ MRM_IDX_W-1:0] event_position;
+  reg                      event_valid_q;
+  reg  [     MRM_EV_W-1:0] event_q;
+  wire                     event_checked;
+  wire                     event_load;
+  wire                     event_drop;
+  wire                     event_take;
+  wire [    MRM_IDX_W-1:0] event_position;
 
-  reg                   task_valid_q;
-  reg  [   GROUP_W-1:0] task_group_q;
-  reg  [   COUNT_W-1:0] task_start_q;
-  reg  [   COUNT_W-1:0] task_need_q;
-  reg                   task_neg_q;
-  reg                   task_first_q;
-  reg                   task_block_start_q;
-  reg                   task_block_last_q;
-  reg  [BLOCK_ID_W-1:0] task_block_id_q;
-  reg                   task_last_q;
-  reg                   previous_block_last_q;
-  reg                   last_issued_q;
-  reg  [ MRM_SEQ_W-1:0] checked_q;
-  wire                  task_issue;
-  wire                  task_issue_last;
-  wire                  task_overrun;
-  wire [   COUNT_W-1:0] task_lead;
+  reg                      task_valid_q;
+  reg  [      GROUP_W-1:0] task_group_q;
+  reg  [      COUNT_W-1:0] task_start_q;
+  reg  [      COUNT_W-1:0] task_need_q;
+  reg                      task_neg_q;
+  reg                      task_first_q;
+  reg                      task_block_start_q;
+  reg                      task_block_last_q;
+  reg  [   BLOCK_ID_W-1:0] task_block_id_q;
+  reg                      task_last_q;
+  reg                      previous_block_last_q;
+  reg                      last_issued_q;
+  reg  [MRM_CHECKED_W-1:0] checked_q;
+  wire                     task_issue;
+  wire                     task_issue_last;
+  wire                     task_overrun;
+  wire [      COUNT_W-1:0] task_lead;
 
   assign event_checked = event_q[MRM_EV_CHECKED_LSB];
   assign event_position = event_q[MRM_EV_POS_LSB+:MRM_IDX_W];
@@ -302,13 +351,13 @@ module mrm_chk #(
       task_last_q           <= 1'b0;
       previous_block_last_q <= 1'b0;
       last_issued_q         <= 1'b0;
-      checked_q             <= {MRM_SEQ_W{1'b0}};
+      checked_q             <= {MRM_CHECKED_W{1'b0}};
     end else if (job_start || seq_end) begin
       task_valid_q          <= 1'b0;
       previous_block_last_q <= 1'b0;
       last_issued_q         <= 1'b0;
       if (job_start) begin
-        checked_q <= {MRM_SEQ_W{1'b0}};
+        checked_q <= {MRM_CHECKED_W{1'b0}};
       end
     end else begin
       if (event_load) begin
@@ -386,20 +435,20 @@ module mrm_chk #(
   );
 
   // Lane accumulators
-  wire                    blk_wr_en;
-  wire [  BLK_ADDR_W-1:0] blk_wr_addr;
-  wire [  BLK_WORD_W-1:0] blk_wr_data;
-  wire                    last_done;
-  wire [    OFFSET_W-1:0] met_lag;
-  wire [   MRM_CIR_W-1:0] met_t_i;
-  wire [   MRM_CIR_W-1:0] met_t_q;
-  wire [MRM_ENERGY_W-1:0] met_e;
-  wire [   MRM_SEQ_W-1:0] met_cnt;
-  wire [    OFFSET_W-1:0] eval_lag;
-  wire [   MRM_CIR_W-1:0] eval_t_i;
-  wire [   MRM_CIR_W-1:0] eval_t_q;
-  wire [MRM_ENERGY_W-1:0] eval_e;
-  wire [   MRM_SEQ_W-1:0] eval_cnt;
+  wire                     blk_wr_en;
+  wire [   BLK_ADDR_W-1:0] blk_wr_addr;
+  wire [   BLK_WORD_W-1:0] blk_wr_data;
+  wire                     last_done;
+  wire [     OFFSET_W-1:0] met_lag;
+  wire [    MRM_CIR_W-1:0] met_t_i;
+  wire [    MRM_CIR_W-1:0] met_t_q;
+  wire [ MRM_ENERGY_W-1:0] met_e;
+  wire [MRM_CHECKED_W-1:0] met_cnt;
+  wire [     OFFSET_W-1:0] eval_lag;
+  wire [    MRM_CIR_W-1:0] eval_t_i;
+  wire [    MRM_CIR_W-1:0] eval_t_q;
+  wire [ MRM_ENERGY_W-1:0] eval_e;
+  wire [MRM_CHECKED_W-1:0] eval_cnt;
 
   mrm_chk_lanes #(
       .LANES     (LANES),
@@ -409,7 +458,7 @@ module mrm_chk #(
       .BLOCK_W   (MRM_BLK_W),
       .PE_W      (MRM_PE_W),
       .ENERGY_W  (MRM_ENERGY_W),
-      .COUNT_W   (MRM_SEQ_W),
+      .COUNT_W   (MRM_CHECKED_W),
       .BLOCK_ID_W(BLOCK_ID_W)
   ) lanes (
       .clk           (clk),
@@ -509,8 +558,11 @@ module mrm_chk #(
       .SUM_W   (MRM_CIR_W),
       .BLOCK_W (MRM_BLK_W),
       .ENERGY_W(MRM_ENERGY_W),
-      .COUNT_W (MRM_SEQ_W),
-      .LAG_W   (MRM_LAG_W)
+      .COUNT_W (MRM_CHECKED_W),
+      .LAG_W   (MRM_LAG_W),
+      .THR_W   (BYTE_W),
+      .TOL_W   (MRM_D_PHA_TOL_W),
+      .REASON_W(MRM_CHK_REASON_W)
   ) eval (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -523,6 +575,7 @@ module mrm_chk #(
       .early_span (early_span),
       .coh_thr    (coh_thr),
       .e_floor    (e_floor),
+      .e_noise    (e_noise),
       .pha_tol    (pha_tol),
       .pha_min    (pha_min),
       .disp_hi    (disp_hi),
@@ -576,12 +629,12 @@ module mrm_chk #(
     met_lag_q <= dma_met_idx[OFFSET_W:1];
     met_odd_q <= dma_met_idx[0];
     if (met_odd_q) begin
-      chk_met_data <= {16'd0, met_cnt, met_e};
+      chk_met_data <= {{(MRM_AXI_DATA_W - WORD_W - MRM_CHECKED_W) {1'b0}}, met_cnt, met_e};
     end else begin
       chk_met_data <= {
-        {(32 - MRM_CIR_W) {met_t_q[MRM_CIR_W-1]}},
+        {(WORD_W - MRM_CIR_W) {met_t_q[MRM_CIR_W-1]}},
         met_t_q,
-        {(32 - MRM_CIR_W) {met_t_i[MRM_CIR_W-1]}},
+        {(WORD_W - MRM_CIR_W) {met_t_i[MRM_CIR_W-1]}},
         met_t_i
       };
     end

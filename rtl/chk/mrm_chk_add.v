@@ -1,7 +1,5 @@
 // Checker sliced adder
 
-// The carry ripples through one slice per cycle, so a wide sum or compare
-// never puts more than SLICE_WIDTH bits of carry chain in one stage.
 module mrm_chk_add #(
     parameter integer WIDTH  = 40,
     parameter integer SLICES = 2
@@ -52,7 +50,8 @@ module mrm_chk_add #(
         assign b_at[stage+1] = b_q;
       end
 
-      // Add slice
+      // Add one slice per cycle. The carry is registered between slices, so
+      // no stage holds more than SLICE_WIDTH bits of carry chain.
       assign slice_sum = {1'b0, a_at[slice]} + {1'b0, b_at[slice]} + {{SW{1'b0}}, carry[slice]};
 
       always @(posedge clk) begin

@@ -3,6 +3,7 @@
 module mrm_chk_blocks #(
     parameter integer LANES   = 16,
     parameter integer BLOCK_W = 20,
+    parameter integer TOL_W   = 2,
     parameter integer LANE_W  = $clog2(LANES),
     parameter integer CS_W    = BLOCK_W - 4,
     parameter integer POWER_W = 2 * CS_W,
@@ -15,7 +16,7 @@ module mrm_chk_blocks #(
     input  wire [         LANE_W-1:0] lane,
     input  wire [           CS_W-1:0] ts_i,
     input  wire [           CS_W-1:0] ts_q,
-    input  wire [                1:0] pha_tol,
+    input  wire [          TOL_W-1:0] pha_tol,
     input  wire [        LIMIT_W-1:0] limit_high,
     input  wire [        LIMIT_W-1:0] limit_low,
     output wire                       out_valid,

@@ -11,7 +11,7 @@ module mrm_chk_coherence #(
     input  wire                in_valid,
     input  wire [   SUM_W-1:0] t_i,
     input  wire [   SUM_W-1:0] t_q,
-    input  wire [ENERGY_W-1:0] energy,
+    input  wire [ENERGY_W-1:0] signal,
     input  wire [ COUNT_W-1:0] count,
     input  wire [   THR_W-1:0] coh_thr,
     input  wire [ENERGY_W-1:0] e_floor,
@@ -36,7 +36,7 @@ module mrm_chk_coherence #(
   reg [   SUM_W-1:0] mag_i_s1;
   reg [   SUM_W-1:0] mag_q_s1;
   reg [ SCALE_W-1:0] scale_s1;
-  reg [ENERGY_W-1:0] energy_s1;
+  reg [ENERGY_W-1:0] signal_s1;
   reg                high_gt_s1;
   reg                high_eq_s1;
   reg                low_gt_s1;
@@ -45,10 +45,10 @@ module mrm_chk_coherence #(
     mag_i_s1   <= t_i[SUM_W-1] ? -t_i : t_i;
     mag_q_s1   <= t_q[SUM_W-1] ? -t_q : t_q;
     scale_s1   <= coh_thr * count;
-    energy_s1  <= energy;
-    high_gt_s1 <= energy[ENERGY_W-1:HALF_E] > e_floor[ENERGY_W-1:HALF_E];
-    high_eq_s1 <= energy[ENERGY_W-1:HALF_E] == e_floor[ENERGY_W-1:HALF_E];
-    low_gt_s1  <= energy[HALF_E-1:0] > e_floor[HALF_E-1:0];
+    signal_s1  <= signal;
+    high_gt_s1 <= signal[ENERGY_W-1:HALF_E] > e_floor[ENERGY_W-1:HALF_E];
+    high_eq_s1 <= signal[ENERGY_W-1:HALF_E] == e_floor[ENERGY_W-1:HALF_E];
+    low_gt_s1  <= signal[HALF_E-1:0] > e_floor[HALF_E-1:0];
   end
 
   // Stage 2: partial products
@@ -70,10 +70,10 @@ module mrm_chk_coherence #(
     q_low_low_s2   <= mag_q_s1[HALF_SUM-1:0] * mag_q_s1[HALF_SUM-1:0];
     q_low_high_s2  <= mag_q_s1[HALF_SUM-1:0] * mag_q_s1[SUM_W-1:HALF_SUM];
     q_high_high_s2 <= mag_q_s1[SUM_W-1:HALF_SUM] * mag_q_s1[SUM_W-1:HALF_SUM];
-    rate_00_s2     <= scale_s1[HALF_SCALE-1:0] * energy_s1[HALF_E-1:0];
-    rate_01_s2     <= scale_s1[HALF_SCALE-1:0] * energy_s1[ENERGY_W-1:HALF_E];
-    rate_10_s2     <= scale_s1[SCALE_W-1:HALF_SCALE] * energy_s1[HALF_E-1:0];
-    rate_11_s2     <= scale_s1[SCALE_W-1:HALF_SCALE] * energy_s1[ENERGY_W-1:HALF_E];
+    rate_00_s2     <= scale_s1[HALF_SCALE-1:0] * signal_s1[HALF_E-1:0];
+    rate_01_s2     <= scale_s1[HALF_SCALE-1:0] * signal_s1[ENERGY_W-1:HALF_E];
+    rate_10_s2     <= scale_s1[SCALE_W-1:HALF_SCALE] * signal_s1[HALF_E-1:0];
+    rate_11_s2     <= scale_s1[SCALE_W-1:HALF_SCALE] * signal_s1[ENERGY_W-1:HALF_E];
   end
 
   // Stage 3: column sums of the squares, rate rows compressed to two

@@ -3,6 +3,7 @@
 module mrm_chk_early #(
     parameter integer ENERGY_W = 32,
     parameter integer OFFSET_W = 6,
+    parameter integer THR_W    = 8,
     parameter integer SUM_W    = ENERGY_W + OFFSET_W
 ) (
     input  wire                clk,
@@ -11,8 +12,9 @@ module mrm_chk_early #(
     input  wire                launch,
     input  wire [OFFSET_W-1:0] offset,
     input  wire [OFFSET_W-1:0] early_span,
-    input  wire [ENERGY_W-1:0] energy,
-    input  wire [         7:0] early_thr,
+    input  wire [ENERGY_W-1:0] signal,
+    input  wire [ENERGY_W-1:0] e_noise,
+    input  wire [   THR_W-1:0] early_thr,
     output wire [OFFSET_W-1:0] lag_rd,
     input  wire [ENERGY_W-1:0] lag_e,
     output wire                done,
@@ -20,20 +22,24 @@ module mrm_chk_early #(
     output wire [   SUM_W-1:0] sum
 );
 
-  localparam integer EARLY_SUM_W = SUM_W;
   localparam integer EARLY_LOW_W = 19;
-  localparam integer EARLY_HIGH_W = EARLY_SUM_W - EARLY_LOW_W;
-  localparam integer EARLY_CMP_W = EARLY_SUM_W + 4;
+  localparam integer EARLY_HIGH_W = SUM_W - EARLY_LOW_W;
+  localparam integer SCALE_SHIFT = 4;
+  localparam integer COMPARE_W = SUM_W + SCALE_SHIFT;
   localparam integer HALF_E = ENERGY_W / 2;
-  localparam integer RATE_W = ENERGY_W + 8;
+  localparam integer RATE_W = ENERGY_W + THR_W;
+  localparam integer NOISE_PART_W = HALF_E + OFFSET_W;
+  localparam integer STEP_W = 3;
+  localparam integer STATE_W = 3;
+  localparam [STEP_W-1:0] LAST_STEP = {STEP_W{1'b1}};
 
-  localparam [2:0] EARLY_IDLE = 3'd0;
-  localparam [2:0] EARLY_RUN = 3'd1;
-  localparam [2:0] EARLY_FLUSH = 3'd2;
-  localparam [2:0] EARLY_TEST = 3'd3;
-  localparam [2:0] EARLY_DONE = 3'd4;
+  localparam [STATE_W-1:0] EARLY_IDLE = 3'd0;
+  localparam [STATE_W-1:0] EARLY_RUN = 3'd1;
+  localparam [STATE_W-1:0] EARLY_FLUSH = 3'd2;
+  localparam [STATE_W-1:0] EARLY_TEST = 3'd3;
+  localparam [STATE_W-1:0] EARLY_DONE = 3'd4;
 
-  reg  [             2:0] early_state_q;
+  reg  [     STATE_W-1:0] early_state_q;
 
   // Sum early-lag energy
   reg  [    OFFSET_W-1:0] early_left_q;
@@ -43,9 +49,9 @@ module mrm_chk_early #(
   reg  [ EARLY_LOW_W-1:0] early_low_q;
   reg  [EARLY_HIGH_W-1:0] early_high_q;
   reg                     early_carry_q;
-  reg  [             1:0] early_step_q;
+  reg  [      STEP_W-1:0] early_step_q;
   wire [   EARLY_LOW_W:0] early_low_next;
-  wire [ EARLY_SUM_W-1:0] early_sum;
+  wire [       SUM_W-1:0] early_sum;
 
   assign early_low_next = {1'b0, early_low_q} + {1'b0, early_value_q[EARLY_LOW_W-1:0]};
   assign early_sum = {early_high_q, early_low_q};
@@ -59,7 +65,7 @@ module mrm_chk_early #(
       early_low_q         <= {EARLY_LOW_W{1'b0}};
       early_high_q        <= {EARLY_HIGH_W{1'b0}};
       early_carry_q       <= 1'b0;
-      early_step_q        <= 2'd0;
+      early_step_q        <= {STEP_W{1'b0}};
     end else if (clear) begin
       early_state_q       <= EARLY_IDLE;
       early_value_valid_q <= 1'b0;
@@ -94,12 +100,12 @@ module mrm_chk_early #(
           end
         end
         EARLY_FLUSH: begin
-          early_step_q  <= 2'd0;
+          early_step_q  <= {STEP_W{1'b0}};
           early_state_q <= EARLY_TEST;
         end
         EARLY_TEST: begin
           early_step_q <= early_step_q + 1'b1;
-          if (early_step_q == 2'd3) begin
+          if (early_step_q == LAST_STEP) begin
             early_state_q <= EARLY_DONE;
           end
         end
@@ -114,21 +120,64 @@ module mrm_chk_early #(
     early_value_q <= lag_e;
   end
 
-  // Compare 16 x EARLY against EARLY_THR x E[F]
-  reg  [     HALF_E+7:0] rate_low_q;
-  reg  [     HALF_E+7:0] rate_high_q;
-  reg  [     RATE_W-1:0] rate_q;
-  wire [     RATE_W-1:0] rate_sum;
-  wire [EARLY_CMP_W-1:0] early_diff;
-  wire                   early_fits;
+  // Scale the noise energy by the span
+  reg  [NOISE_PART_W-1:0] noise_low_q;
+  reg  [NOISE_PART_W-1:0] noise_high_q;
+  wire [       SUM_W-1:0] noise_sum;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                   rate_carry;
-  wire [EARLY_CMP_W-1:0] early_diff_sum;
+  wire                    noise_carry;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    rate_low_q  <= energy[HALF_E-1:0] * early_thr;
-    rate_high_q <= energy[ENERGY_W-1:HALF_E] * early_thr;
+    noise_low_q  <= e_noise[HALF_E-1:0] * early_span;
+    noise_high_q <= e_noise[ENERGY_W-1:HALF_E] * early_span;
+  end
+
+  mrm_chk_add #(
+      .WIDTH (SUM_W),
+      .SLICES(2)
+  ) noise_add (
+      .clk      (clk),
+      .a        ({noise_high_q, {HALF_E{1'b0}}}),
+      .b        ({{(SUM_W - NOISE_PART_W) {1'b0}}, noise_low_q}),
+      .carry_in (1'b0),
+      .sum      (noise_sum),
+      .carry_out(noise_carry)
+  );
+
+  // Remove the noise from the early sum, clamped at zero
+  reg  [SUM_W-1:0] excess_q;
+  wire [SUM_W-1:0] excess_sum;
+  wire             excess_positive;
+
+  mrm_chk_add #(
+      .WIDTH (SUM_W),
+      .SLICES(2)
+  ) excess_add (
+      .clk      (clk),
+      .a        (early_sum),
+      .b        (~noise_sum),
+      .carry_in (1'b1),
+      .sum      (excess_sum),
+      .carry_out(excess_positive)
+  );
+
+  always @(posedge clk) begin
+    excess_q <= excess_positive ? excess_sum : {SUM_W{1'b0}};
+  end
+
+  // Scale the signal energy by the bound
+  reg  [HALF_E+THR_W-1:0] rate_low_q;
+  reg  [HALF_E+THR_W-1:0] rate_high_q;
+  reg  [      RATE_W-1:0] rate_q;
+  wire [      RATE_W-1:0] rate_sum;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                    rate_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    rate_low_q  <= signal[HALF_E-1:0] * early_thr;
+    rate_high_q <= signal[ENERGY_W-1:HALF_E] * early_thr;
     rate_q      <= rate_sum;
   end
 
@@ -144,26 +193,31 @@ module mrm_chk_early #(
       .carry_out(rate_carry)
   );
 
-  assign early_diff = {{(EARLY_CMP_W - EARLY_SUM_W - 4) {1'b0}}, early_sum, 4'b0000};
+  // Compare 16 x excess against EARLY_THR x signal
+  wire                 early_fits;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [COMPARE_W-1:0] compare_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // The rate settles four cycles after FETCH, so the result is taken at the
-  // fourth test step even when the early span is zero
   mrm_chk_add #(
-      .WIDTH (EARLY_CMP_W),
+      .WIDTH (COMPARE_W),
       .SLICES(2)
-  ) early_add (
+  ) compare_add (
       .clk      (clk),
-      .a        ({{(EARLY_CMP_W - RATE_W) {1'b0}}, rate_q}),
-      .b        (~early_diff),
+      .a        ({{(COMPARE_W - RATE_W) {1'b0}}, rate_q}),
+      .b        (~{excess_q, {SCALE_SHIFT{1'b0}}}),
       .carry_in (1'b1),
-      .sum      (early_diff_sum),
+      .sum      (compare_sum),
       .carry_out(early_fits)
   );
 
+  // Take the result at the last test step. The signal energy arrives three
+  // cycles after launch and the rate four cycles later, so with a zero span
+  // the compare settles at step 6.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pass <= 1'b0;
-    end else if (early_state_q == EARLY_TEST && early_step_q == 2'd3) begin
+    end else if (early_state_q == EARLY_TEST && early_step_q == LAST_STEP) begin
       pass <= early_fits;
     end
   end
@@ -171,6 +225,5 @@ module mrm_chk_early #(
   assign lag_rd = early_lag_q;
   assign done   = early_state_q == EARLY_DONE;
   assign sum    = early_sum;
-
 
 endmodule

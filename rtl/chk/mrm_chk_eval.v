@@ -9,6 +9,9 @@ module mrm_chk_eval #(
     parameter integer ENERGY_W   = 32,
     parameter integer COUNT_W    = 16,
     parameter integer LAG_W      = 11,
+    parameter integer THR_W      = 8,
+    parameter integer TOL_W      = 2,
+    parameter integer REASON_W   = 6,
     parameter integer OFFSET_W   = $clog2(LANES * GROUPS),
     parameter integer BLK_ADDR_W = $clog2(BLOCKS * GROUPS),
     parameter integer TALLY_W    = $clog2(BLOCKS + 1)
@@ -22,14 +25,15 @@ module mrm_chk_eval #(
     input  wire [          LAG_W-1:0] base,
     input  wire [        COUNT_W-1:0] checked,
     input  wire [       OFFSET_W-1:0] early_span,
-    input  wire [                7:0] coh_thr,
+    input  wire [          THR_W-1:0] coh_thr,
     input  wire [       ENERGY_W-1:0] e_floor,
-    input  wire [                1:0] pha_tol,
+    input  wire [       ENERGY_W-1:0] e_noise,
+    input  wire [          TOL_W-1:0] pha_tol,
     input  wire [        TALLY_W-1:0] pha_min,
-    input  wire [                7:0] disp_hi,
-    input  wire [                7:0] disp_lo,
+    input  wire [          THR_W-1:0] disp_hi,
+    input  wire [          THR_W-1:0] disp_lo,
     input  wire [        TALLY_W-1:0] disp_max,
-    input  wire [                7:0] early_thr,
+    input  wire [          THR_W-1:0] early_thr,
     input  wire [        COUNT_W-1:0] ovr_max,
     output wire [       OFFSET_W-1:0] lag_rd,
     input  wire [          SUM_W-1:0] lag_t_i,
@@ -40,7 +44,7 @@ module mrm_chk_eval #(
     output wire [     BLK_ADDR_W-1:0] blk_rd_addr,
     input  wire [LANES*2*BLOCK_W-1:0] blk_rd_data,
     output reg                        done,
-    output reg  [                5:0] reason,
+    output reg  [       REASON_W-1:0] reason,
     output reg  [       ENERGY_W-1:0] e_fp,
     output reg  [       ENERGY_W-1:0] early,
     output reg  [        TALLY_W-1:0] agree,
@@ -49,6 +53,10 @@ module mrm_chk_eval #(
     output reg  [          SUM_W-1:0] t_i,
     output reg  [          SUM_W-1:0] t_q
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mrm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer CS_W = BLOCK_W - 4;
   localparam integer POWER_W = 2 * CS_W;
@@ -66,19 +74,24 @@ module mrm_chk_eval #(
   localparam [TALLY_W-1:0] LAST_BLOCK = BLOCKS[TALLY_W-1:0] - 1'b1;
   localparam [LENGTH_W-1:0] TS_BITS = CS_W[LENGTH_W-1:0] - 1'b1;
 
-  localparam [3:0] ST_IDLE = 4'd0;
-  localparam [3:0] ST_LOCATE = 4'd1;
-  localparam [3:0] ST_FETCH = 4'd2;
-  localparam [3:0] ST_PREP = 4'd3;
-  localparam [3:0] ST_PASS1 = 4'd4;
-  localparam [3:0] ST_SCALE = 4'd5;
-  localparam [3:0] ST_PASS2 = 4'd6;
-  localparam [3:0] ST_WAIT = 4'd7;
-  localparam [3:0] ST_FINISH = 4'd8;
+  localparam integer STATE_W = 4;
+  localparam integer STEP_W = 3;
+  localparam [STEP_W-1:0] PREP_LAST = 3'd1;
+  localparam [STEP_W-1:0] SCALE_LAST = 3'd4;
+  localparam [REASON_W-1:0] OUTSIDE_REASON = 1 << MRM_RSN_OUTSIDE;
 
+  localparam [STATE_W-1:0] ST_IDLE = 4'd0;
+  localparam [STATE_W-1:0] ST_LOCATE = 4'd1;
+  localparam [STATE_W-1:0] ST_FETCH = 4'd2;
+  localparam [STATE_W-1:0] ST_PREP = 4'd3;
+  localparam [STATE_W-1:0] ST_PASS1 = 4'd4;
+  localparam [STATE_W-1:0] ST_SCALE = 4'd5;
+  localparam [STATE_W-1:0] ST_PASS2 = 4'd6;
+  localparam [STATE_W-1:0] ST_WAIT = 4'd7;
+  localparam [STATE_W-1:0] ST_FINISH = 4'd8;
 
-  reg  [         3:0] state_q;
-  reg  [         2:0] step_q;
+  reg  [ STATE_W-1:0] state_q;
+  reg  [  STEP_W-1:0] step_q;
   reg  [     LAG_W:0] offset_q;
   reg                 no_path_q;
   reg                 outside_q;
@@ -122,7 +135,7 @@ module mrm_chk_eval #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q        <= ST_IDLE;
-      step_q         <= 3'd0;
+      step_q         <= {STEP_W{1'b0}};
       offset_q       <= {(LAG_W + 1) {1'b0}};
       no_path_q      <= 1'b0;
       outside_q      <= 1'b0;
@@ -153,12 +166,12 @@ module mrm_chk_eval #(
           end
         end
         ST_FETCH: begin
-          step_q  <= 3'd0;
+          step_q  <= {STEP_W{1'b0}};
           state_q <= ST_PREP;
         end
         ST_PREP: begin
           step_q <= step_q + 1'b1;
-          if (step_q == 3'd1) begin
+          if (step_q == PREP_LAST) begin
             issue_q        <= {TALLY_W{1'b0}};
             result_q       <= {TALLY_W{1'b0}};
             issue_active_q <= 1'b1;
@@ -176,13 +189,13 @@ module mrm_chk_eval #(
             result_q <= result_q + 1'b1;
           end
           if (last_result) begin
-            step_q  <= 3'd0;
+            step_q  <= {STEP_W{1'b0}};
             state_q <= (state_q == ST_PASS1) ? ST_SCALE : ST_WAIT;
           end
         end
         ST_SCALE: begin
           step_q <= step_q + 1'b1;
-          if (step_q == 3'd4) begin
+          if (step_q == SCALE_LAST) begin
             issue_q        <= {TALLY_W{1'b0}};
             result_q       <= {TALLY_W{1'b0}};
             issue_active_q <= 1'b1;
@@ -211,19 +224,53 @@ module mrm_chk_eval #(
     end
   end
 
+  // Remove the noise energy at the first path, clamped at zero
+  localparam integer SIGNAL_DELAY = 3;
+
+  reg  [SIGNAL_DELAY-1:0] signal_pipe_q;
+  reg  [    ENERGY_W-1:0] signal_q;
+  wire [    ENERGY_W-1:0] signal_sum;
+  wire                    signal_positive;
+
+  mrm_chk_add #(
+      .WIDTH (ENERGY_W),
+      .SLICES(2)
+  ) signal_add (
+      .clk      (clk),
+      .a        (fp_e_q),
+      .b        (~e_noise),
+      .carry_in (1'b1),
+      .sum      (signal_sum),
+      .carry_out(signal_positive)
+  );
+
+  always @(posedge clk) begin
+    signal_q <= signal_positive ? signal_sum : {ENERGY_W{1'b0}};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      signal_pipe_q <= {SIGNAL_DELAY{1'b0}};
+    end else if (abort) begin
+      signal_pipe_q <= {SIGNAL_DELAY{1'b0}};
+    end else begin
+      signal_pipe_q <= {signal_pipe_q[SIGNAL_DELAY-2:0], state_q == ST_FETCH};
+    end
+  end
+
   // Coherence
   mrm_chk_coherence #(
       .SUM_W   (SUM_W),
       .ENERGY_W(ENERGY_W),
       .COUNT_W (COUNT_W),
-      .THR_W   (8)
+      .THR_W   (THR_W)
   ) coherence (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (state_q == ST_FETCH),
+      .in_valid (signal_pipe_q[SIGNAL_DELAY-1]),
       .t_i      (fp_t_i_q),
       .t_q      (fp_t_q_q),
-      .energy   (fp_e_q),
+      .signal   (signal_q),
       .count    (checked),
       .coh_thr  (coh_thr),
       .e_floor  (e_floor),
@@ -281,10 +328,10 @@ module mrm_chk_eval #(
 
   always @(posedge clk) begin
     magnitude_or_q <= magnitude_i | magnitude_q;
-    if (state_q == ST_PREP && step_q == 3'd0) begin
+    if (state_q == ST_PREP && step_q == {STEP_W{1'b0}}) begin
       shift_q <= length_excess[SHIFT_W-1:0];
     end
-    if (state_q == ST_PREP && step_q == 3'd1) begin
+    if (state_q == ST_PREP && step_q == PREP_LAST) begin
       ts_i_q <= shifted_i[CS_W-1:0];
       ts_q_q <= shifted_q[CS_W-1:0];
     end
@@ -308,7 +355,8 @@ module mrm_chk_eval #(
 
   mrm_chk_blocks #(
       .LANES  (LANES),
-      .BLOCK_W(BLOCK_W)
+      .BLOCK_W(BLOCK_W),
+      .TOL_W  (TOL_W)
   ) blocks (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -354,7 +402,7 @@ module mrm_chk_eval #(
       power_carry_q <= power_low_next[POWER_LOW_W];
       power_high_q  <= power_high_q + {{(POWER_HIGH_W - POWER_W + POWER_LOW_W) {1'b0}},
           blocks_power[POWER_W-1:POWER_LOW_W]} + {{(POWER_HIGH_W - 1) {1'b0}}, power_carry_q};
-    end else if (state_q == ST_SCALE && step_q == 3'd0) begin
+    end else if (state_q == ST_SCALE && step_q == {STEP_W{1'b0}}) begin
       power_high_q  <= power_high_q + {{(POWER_HIGH_W - 1) {1'b0}}, power_carry_q};
       power_carry_q <= 1'b0;
     end else if (state_q == ST_PASS2 && blocks_valid) begin
@@ -415,7 +463,7 @@ module mrm_chk_eval #(
 
   // Products enter the adders at step 2 and leave at step 4
   always @(posedge clk) begin
-    if (state_q == ST_SCALE && step_q == 3'd4) begin
+    if (state_q == ST_SCALE && step_q == SCALE_LAST) begin
       limit_high_q <= limit_high_sum;
       limit_low_q  <= limit_low_sum;
     end
@@ -427,7 +475,8 @@ module mrm_chk_eval #(
 
   mrm_chk_early #(
       .ENERGY_W(ENERGY_W),
-      .OFFSET_W(OFFSET_W)
+      .OFFSET_W(OFFSET_W),
+      .THR_W   (THR_W)
   ) early_energy (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -435,7 +484,8 @@ module mrm_chk_eval #(
       .launch    (state_q == ST_FETCH),
       .offset    (offset_low),
       .early_span(early_span),
-      .energy    (fp_e_q),
+      .signal    (signal_q),
+      .e_noise   (e_noise),
       .early_thr (early_thr),
       .lag_rd    (early_lag),
       .lag_e     (lag_e),
@@ -444,11 +494,21 @@ module mrm_chk_eval #(
       .sum       (early_sum)
   );
 
+  // Collect failing tests
+  wire [REASON_W-1:0] test_reason;
+
+  assign test_reason[MRM_RSN_COHERENCE]   = !coherence_pass_q;
+  assign test_reason[MRM_RSN_PHASE]       = agree_q < pha_min;
+  assign test_reason[MRM_RSN_DISPERSION]  = disp_q > disp_max;
+  assign test_reason[MRM_RSN_EARLY]       = !early_pass;
+  assign test_reason[MRM_RSN_OVER_ENERGY] = fp_cnt_q > ovr_max;
+  assign test_reason[MRM_RSN_OUTSIDE]     = 1'b0;
+
   // Publish results
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done   <= 1'b0;
-      reason <= 6'd0;
+      reason <= {REASON_W{1'b0}};
       e_fp   <= {ENERGY_W{1'b0}};
       early  <= {ENERGY_W{1'b0}};
       agree  <= {TALLY_W{1'b0}};
@@ -458,7 +518,7 @@ module mrm_chk_eval #(
       t_q    <= {SUM_W{1'b0}};
     end else if (start) begin
       done   <= 1'b0;
-      reason <= 6'd0;
+      reason <= {REASON_W{1'b0}};
       e_fp   <= {ENERGY_W{1'b0}};
       early  <= {ENERGY_W{1'b0}};
       agree  <= {TALLY_W{1'b0}};
@@ -469,16 +529,9 @@ module mrm_chk_eval #(
     end else if (state_q == ST_FINISH) begin
       done <= 1'b1;
       if (outside_q) begin
-        reason <= 6'b100000;
+        reason <= OUTSIDE_REASON;
       end else if (!no_path_q) begin
-        reason <= {
-          1'b0,
-          fp_cnt_q > ovr_max,
-          !early_pass,
-          disp_q > disp_max,
-          agree_q < pha_min,
-          !coherence_pass_q
-        };
+        reason <= test_reason;
         e_fp <= fp_e_q;
         early <= (early_sum[EARLY_SUM_W-1:ENERGY_W] != {(EARLY_SUM_W - ENERGY_W) {1'b0}}) ?
             {ENERGY_W{1'b1}} : early_sum[ENERGY_W-1:0];

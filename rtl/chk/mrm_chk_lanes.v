@@ -44,6 +44,7 @@ module mrm_chk_lanes #(
   localparam integer LAGS = LANES * GROUPS;
   localparam integer HALF_W = ENERGY_W / 2;
   localparam integer SQUARE_W = 2 * SAMPLE_W;
+  localparam [SQUARE_W-1:0] PE_ROUND = 128;
   localparam [GROUP_W-1:0] LAST_GROUP = {GROUP_W{1'b1}};
 
   // Task fields per stage
@@ -186,8 +187,8 @@ module mrm_chk_lanes #(
         square_q_s3 <= $signed(v_q) * $signed(v_q);
       end
 
-      // Form pulse energy
-      assign energy_sum = square_i_s3 + square_q_s3;
+      // Form pulse energy, rounded to nearest
+      assign energy_sum = square_i_s3 + square_q_s3 + PE_ROUND;
 
       always @(posedge clk) begin
         pe_s4 <= energy_sum[8+:PE_W];

@@ -24,6 +24,7 @@ localparam integer MRM_BLK_W = 20;
 localparam integer MRM_LAG_W = 11;
 localparam integer MRM_Q6_W = 18;
 localparam integer MRM_SEQ_W = 16;
+localparam integer MRM_CHECKED_W = 16;
 localparam integer MRM_GEN_W = 4;
 
 // Sizes
@@ -147,6 +148,7 @@ localparam [7:0] MRM_ST_ABORTED = 8'd7;
 
 // Reject reason bits
 localparam integer MRM_REASON_W = 7;
+localparam integer MRM_CHK_REASON_W = 6;
 localparam integer MRM_RSN_COHERENCE = 0;
 localparam integer MRM_RSN_PHASE = 1;
 localparam integer MRM_RSN_DISPERSION = 2;

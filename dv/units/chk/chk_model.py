@@ -116,7 +116,7 @@ def reference(cfg, pulses, signs, checked_list, y_i, y_q, base):
             vq = s * y_q[pos + base + j]
             t_i[j] += vi
             t_q[j] += vq
-            pe = (vi * vi + vq * vq) >> 8
+            pe = (vi * vi + vq * vq + 128) >> 8
             energy[j] += pe
             count[j] += pe > cfg["ovr_thr"]
             c_i[blk][j] += vi
@@ -126,7 +126,7 @@ def reference(cfg, pulses, signs, checked_list, y_i, y_q, base):
 
 def metrics(cfg, acc, base, first, no_path):
     out = dict(base=base, n=acc["n"], reason=0, e_fp=0, early=0, agree=0, disp=0, cnt=0,
-               t_i=0, t_q=0, early_exact=0, lhs=0)
+               t_i=0, t_q=0, early_exact=0, lhs=0, signal=0, excess=0)
     if no_path:
         return out
     i = first - base
@@ -135,7 +135,9 @@ def metrics(cfg, acc, base, first, no_path):
         return out
     ti, tq, e, cnt = acc["t_i"][i], acc["t_q"][i], acc["e"][i], acc["cnt"][i]
     n = acc["n"]
-    coh = e > cfg["e_floor"] and ti * ti + tq * tq >= cfg["coh_thr"] * n * e
+    e_noise = cfg["e_noise"]
+    signal = max(e - e_noise, 0)
+    coh = signal > cfg["e_floor"] and ti * ti + tq * tq >= cfg["coh_thr"] * n * signal
     bt = max(abs(ti), abs(tq)).bit_length()
     tsh = max(0, bt - 15)
     ts_i, ts_q = ti >> tsh, tq >> tsh
@@ -153,11 +155,13 @@ def metrics(cfg, acc, base, first, no_path):
     disp = sum(1 for pb in powers
                if 16 * pb > mean * cfg["disp_hi"] or 16 * pb < mean * cfg["disp_lo"])
     early = sum(acc["e"][i - k] for k in range(1, cfg["early_span"] + 1))
-    early_ok = 16 * early <= cfg["early_thr"] * e
+    excess = max(early - cfg["early_span"] * e_noise, 0)
+    early_ok = 16 * excess <= cfg["early_thr"] * signal
     reason = (not coh) | (agree < cfg["pha_min"]) << 1 | (disp > cfg["disp_max"]) << 2
     reason |= (not early_ok) << 3 | (cnt > cfg["ovr_max"]) << 4
     out.update(reason=reason, e_fp=e, early=min(early, 0xFFFFFFFF), agree=agree, disp=disp,
-               cnt=cnt, t_i=ti, t_q=tq, early_exact=early, lhs=ti * ti + tq * tq)
+               cnt=cnt, t_i=ti, t_q=tq, early_exact=early, lhs=ti * ti + tq * tq,
+               signal=signal, excess=excess)
     return out
 
 

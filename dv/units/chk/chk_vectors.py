@@ -28,6 +28,7 @@ def descriptor(cfg):
     words[20] = cfg["e_floor"]
     words[21] = cfg["disp_hi"] | cfg["disp_lo"] << 8 | cfg["disp_max"] << 16
     words[21] |= cfg["early_thr"] << 24
+    words[26] = cfg["e_noise"]
     return words
 
 
@@ -39,9 +40,45 @@ def base_config(rng, spacing, seg_len, window):
         place=0, place_lag=0, pre_offset=pre, early_span=rng.randint(0, pre),
         ovr_thr=rng.randint(200, 3000), ovr_max=0, coh_thr=0, pha_tol=rng.randint(0, 3),
         pha_min=0, e_floor=0, disp_hi=rng.randint(24, 64), disp_lo=rng.randint(0, 12),
-        disp_max=0, early_thr=0, noise=rng.choice([40, 150, 400]), paths=[], attack=False,
+        disp_max=0, early_thr=0, e_noise=0, noise_mode=None,
+        noise=rng.choice([40, 150, 400]), paths=[], attack=False,
         delay=1, fp_no_path=0, fp_lag=None, place_found=1, place_p=None,
         abort_at=None, hold_events=0, expect_overrun=0)
+
+
+E_NOISE_MAX = 0xFFFFFFFF
+
+
+def choose_noise(cfg, rng, result, acc, first):
+    """Set E_NOISE at the clamp boundaries that the test names."""
+    mode = cfg["noise_mode"]
+    i = first - result["base"]
+    if mode is None or result["reason"] & (1 << 5) or cfg["fp_no_path"]:
+        return
+    e = acc["e"][i]
+    early = result["early_exact"]
+    span = cfg["early_span"]
+    # Smallest noise that leaves no early excess
+    edge = -(-early // span) if span else 0
+    if mode == "signal_zero":
+        cfg["e_noise"] = min(E_NOISE_MAX, e + rng.randint(1, 5000))
+    elif mode == "signal_equal":
+        cfg["e_noise"] = e
+    elif mode == "signal_one":
+        cfg["e_noise"] = max(0, e - 1)
+    elif mode == "excess_edge":
+        cfg["e_noise"] = min(E_NOISE_MAX, edge)
+    elif mode == "excess_one":
+        cfg["e_noise"] = max(0, edge - 1)
+    elif mode == "max":
+        cfg["e_noise"] = E_NOISE_MAX
+    elif mode == "ratio":
+        # Excess near ten times the signal, so EARLY_THR lands near 160
+        cfg["e_noise"] = max(0, min(E_NOISE_MAX, (early - 10 * e) // (span - 10)))
+    elif mode == "fraction":
+        cfg["e_noise"] = e * rng.randint(1, 15) // 16
+    else:
+        raise SystemExit("unknown noise mode " + mode)
 
 
 def choose_thresholds(cfg, rng, result, acc, first):
@@ -52,17 +89,21 @@ def choose_thresholds(cfg, rng, result, acc, first):
     e = acc["e"][i]
     n = acc["n"]
     lhs = result["lhs"]
-    coh = lhs // (n * e) if e else 0
+    signal = result["signal"]
+    coh = lhs // (n * signal) if signal else rng.randint(0, 255)
     cfg["coh_thr"] = max(0, min(255, coh + rng.choice([0, 0, 1])))
     floor_step = {"equal": 0, "below": 1, "high_half": -0xFFFF, "low_half": 0xFFFF}
     step = floor_step[cfg["floor_mode"]] if "floor_mode" in cfg else rng.choice([1, 1, 0])
-    cfg["e_floor"] = max(0, min(0xFFFFFFFF, e - step))
+    cfg["e_floor"] = max(0, min(0xFFFFFFFF, signal - step))
     cfg["pha_min"] = max(0, min(64, result["agree"] + rng.choice([0, 1])))
     cfg["disp_max"] = max(0, min(127, result["disp"] - rng.choice([0, 1])))
     cfg["ovr_max"] = max(0, result["cnt"] - rng.choice([0, 1]))
-    if e:
-        thr = -(-16 * result["early_exact"] // e)
-        cfg["early_thr"] = max(0, min(255, thr - rng.choice([0, 0, 1])))
+    if signal:
+        thr = -(-16 * result["excess"] // signal)
+        step = cfg["early_step"] if "early_step" in cfg else rng.choice([0, 0, 1])
+        cfg["early_thr"] = max(0, min(255, thr - step))
+    else:
+        cfg["early_thr"] = rng.randint(0, 255)
 
 
 def build_job(cfg, rng):
@@ -78,11 +119,13 @@ def build_job(cfg, rng):
     if cfg["place"] == 0:
         base = cfg["place_lag"] - cfg["pre_offset"]
     elif not cfg["place_found"]:
-        base = 0
+        base = max(0, min(window - 64, cfg["place_lag"] - cfg["pre_offset"]))
     else:
         base = max(0, min(window - 64, cfg["place_p"] - cfg["pre_offset"]))
     first = cfg["place_lag"] if cfg["delay"] == 0 or cfg["fp_lag"] is None else cfg["fp_lag"]
     acc = model.reference(cfg, pulses, signs, checked, y_i, y_q, base)
+    result = model.metrics(cfg, acc, base, first, cfg["fp_no_path"])
+    choose_noise(cfg, rng, result, acc, first)
     result = model.metrics(cfg, acc, base, first, cfg["fp_no_path"])
     choose_thresholds(cfg, rng, result, acc, first)
     result = model.metrics(cfg, acc, base, first, cfg["fp_no_path"])
@@ -197,7 +240,7 @@ def scenario(name, seed):
             place_register(cfg, rng)
             jobs.append(cfg)
     elif name == "outside":
-        for offset in (64, 70, -3, "below", "at", 63):
+        for offset in (64, 70, -3, -1, "below", "at", 63):
             cfg = base_config(rng, 16, [80], 256)
             cfg["early_span"] = rng.randint(1, cfg["pre_offset"])
             if offset == "below":
@@ -205,6 +248,9 @@ def scenario(name, seed):
             elif offset == "at":
                 offset = cfg["early_span"]
             place_register(cfg, rng, max(0, offset))
+            if offset < 0:
+                # Keep F at or above lag 0
+                cfg["place_lag"] = max(cfg["place_lag"], cfg["pre_offset"] - offset)
             cfg["fp_lag"] = cfg["place_lag"] - cfg["pre_offset"] + offset
             jobs.append(cfg)
     elif name == "efloor":
@@ -215,7 +261,9 @@ def scenario(name, seed):
             cfg["floor_mode"] = mode
             jobs.append(cfg)
     elif name == "place1":
-        for found, where in ((1, "mid"), (1, "low"), (1, "high"), (0, "mid"), (1, "late")):
+        cases = ((1, "mid"), (1, "low"), (1, "high"), (0, "mid"), (1, "late"), (0, "low"),
+                 (0, "high"))
+        for found, where in cases:
             cfg = base_config(rng, 8, [64, rng.randint(64, 150), 70], 512)
             cfg["place"] = 1
             cfg["place_found"] = found
@@ -226,8 +274,12 @@ def scenario(name, seed):
             else:
                 cfg["place_p"] = rng.randint(100, 400)
             cfg["late_place"] = where == "late"
-            p = cfg["place_p"] if found else 0
-            base = 0 if not found else max(0, min(512 - 64, p - cfg["pre_offset"]))
+            if not found:
+                # The strobe still carries a lag, which must be ignored for PLACE_LAG
+                cfg["place_lag"] = cfg["place_p"]
+                cfg["place_p"] = rng.randint(0, 511)
+            p = cfg["place_p"] if found else cfg["place_lag"]
+            base = max(0, min(512 - 64, p - cfg["pre_offset"]))
             cfg["fp_lag"] = base + rng.randint(cfg["early_span"], 63)
             cfg["paths"] = signal_paths(rng, cfg["fp_lag"])
             jobs.append(cfg)
@@ -279,7 +331,42 @@ def scenario(name, seed):
             cfg["fp_lag"] = None
             cfg["paths"] = signal_paths(rng, cfg["place_lag"])
             jobs.append(cfg)
+    elif name == "noise":
+        modes = (("signal_zero", None), ("signal_zero", "early"), ("signal_equal", None),
+                 ("signal_one", None), ("excess_edge", None), ("excess_one", 0),
+                 ("excess_one", 1), ("fraction", "early"))
+        for mode, option in modes:
+            cfg = base_config(rng, rng.choice([8, 16]), [rng.randint(64, 160)], 512)
+            cfg["early_span"] = rng.randint(1, cfg["pre_offset"])
+            place_register(cfg, rng, rng.randint(cfg["early_span"], 63))
+            cfg["noise_mode"] = mode
+            if option == "early":
+                # A strong path inside the early span, as an early-commit attack leaves it
+                lag = cfg["fp_lag"] - rng.randint(1, cfg["early_span"])
+                cfg["paths"].append((lag, rng.uniform(600, 900), rng.uniform(0, 2 * math.pi)))
+            elif option is not None:
+                cfg["early_step"] = option
+            jobs.append(cfg)
+        # Zero span with the noise correction on
+        cfg = base_config(rng, 16, [80], 256)
+        cfg["early_span"] = 0
+        place_register(cfg, rng)
+        cfg["noise_mode"] = "fraction"
+        jobs.append(cfg)
+    elif name == "noise_max":
+        # Clipped samples on every lag, so E, EARLY and the noise product are near their widths
+        for mode in ("max", "excess_edge", "excess_one", "signal_one", "ratio", None):
+            cfg = base_config(rng, 16, [4096], 1024)
+            # One step under the exact bound, which the saturated EARLY would pass
+            cfg["early_step"] = 1
+            cfg["pre_offset"] = 63
+            cfg["early_span"] = 63
+            cfg["noise"] = 6000
+            place_register(cfg, rng, 63)
+            cfg["noise_mode"] = mode
+            jobs.append(cfg)
     elif name.startswith("random"):
+        noise_rng = random.Random(seed + 7919)
         for _ in range(4):
             spacing = rng.choice([8, 16, 32])
             window = rng.choice([w for w in (256, 512, 1024) if w <= 128 * spacing // 2])
@@ -287,6 +374,8 @@ def scenario(name, seed):
             cfg = base_config(rng, spacing, lens, window)
             place_register(cfg, rng)
             cfg["attack"] = rng.random() < 0.3
+            # Draw the noise mode apart, so the rest of the stimulus keeps its seed
+            cfg["noise_mode"] = noise_rng.choice([None, None, "fraction", "excess_one"])
             jobs.append(cfg)
     else:
         raise SystemExit("unknown test " + name)
@@ -301,8 +390,18 @@ def main():
     write_jobs(path, jobs)
     for k, job in enumerate(jobs):
         res = job["result"]
-        print("job %d: N=%d base=%d reason=%02x agree=%d disp=%d cnt=%d" %
-              (k, res["n"], res["base"], res["reason"], res["agree"], res["disp"], res["cnt"]))
+        print("job %d: N=%d base=%d reason=%02x agree=%d disp=%d cnt=%d E=%d E_NOISE=%d "
+              "signal=%d early=%d excess=%d" %
+              (k, res["n"], res["base"], res["reason"], res["agree"], res["disp"], res["cnt"],
+               res["e_fp"], job["cfg"]["e_noise"], res["signal"], res["early_exact"],
+               res["excess"]))
+        if res["early"] != res["early_exact"]:
+            cfg = job["cfg"]
+            excess = max(res["early"] - cfg["early_span"] * cfg["e_noise"], 0)
+            saturated_ok = 16 * excess <= cfg["early_thr"] * res["signal"]
+            exact_ok = not res["reason"] & (1 << 3)
+            print("job %d: EARLY saturates, the saturated record would %s the early test" %
+                  (k, "agree with" if saturated_ok == exact_ok else "reverse"))
 
 
 if __name__ == "__main__":
