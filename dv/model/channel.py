@@ -12,7 +12,7 @@ ROLLOFF = 0.5
 CHIP = 2.0
 PULSE_REACH = 12
 ATTACK_SHIFT = 3.3
-COMMIT_DELAY = 0.5
+COMMIT_DELAY = 1.0
 
 
 def rrc(t):
@@ -68,14 +68,27 @@ def multipath_profile(rng, strongest_first=None):
     return delays, gains
 
 
+# Pulse shape at each tap offset for 1,024 steps of the fractional delay, so
+# add_pulses interpolates in a table rather than evaluating rrc per sample
+SHAPE_STEPS = 1024
+SHAPE_OFFSETS = np.arange(-PULSE_REACH, PULSE_REACH + 1)
+SHAPE_TABLE = rrc(SHAPE_OFFSETS[None, :] - np.arange(SHAPE_STEPS + 1)[:, None] / SHAPE_STEPS)
+
+
 def add_pulses(signal, times, amplitudes):
     """Add amplitude * rrc(n - time) around each time."""
     base = np.floor(times).astype(np.int64)
-    offsets = np.arange(-PULSE_REACH, PULSE_REACH + 1)
-    index = base[:, None] + offsets[None, :]
-    shape = rrc(index - times[:, None])
+    index = base[:, None] + SHAPE_OFFSETS[None, :]
+    position = (times - base) * SHAPE_STEPS
+    step = np.minimum(position.astype(np.int64), SHAPE_STEPS - 1)
+    weight = (position - step)[:, None]
+    shape = SHAPE_TABLE[step] * (1.0 - weight) + SHAPE_TABLE[step + 1] * weight
     valid = (index >= 0) & (index < len(signal))
-    np.add.at(signal, index[valid], (amplitudes[:, None] * shape)[valid])
+    values = np.broadcast_to(amplitudes[:, None], shape.shape)[valid] * shape[valid]
+    where = index[valid]
+    size = len(signal)
+    signal += np.bincount(where, weights=values.real, minlength=size)[:size]
+    signal += 1j * np.bincount(where, weights=values.imag, minlength=size)[:size]
 
 
 class Frame:
@@ -83,7 +96,8 @@ class Frame:
 
     def __init__(self, desc, key, rng, snr_db=0.0, ppm=0.0, path_lag=100.0, profile=None,
                  noise_sigma=12.0, dc=(3.0, -2.0), attack=None, attack_db=0.0, tail=64,
-                 amplitude=None, attack_rng=None):
+                 amplitude=None, attack_rng=None, attack_shift=ATTACK_SHIFT,
+                 commit_delay=COMMIT_DELAY, attack_segments=None):
         self.desc = desc
         pos, resid, segment = core.pulse_positions(desc)
         self.exact = pos + resid / float(1 << 30)
@@ -106,12 +120,18 @@ class Frame:
             # noise and phase of its unattacked twin and any move is the attacker's.
             draw = rng if attack_rng is None else attack_rng
             attack_amp = amplitude * 10 ** (attack_db / 20) * np.exp(2j * math.pi * draw.random())
-            times = self.exact + path_lag - ATTACK_SHIFT
+            times = self.exact + path_lag - attack_shift
             guess = 1 - 2 * draw.integers(0, 2, npulses)
+
+            # Keep the attacker to the given segments only
+            active = np.ones(npulses, dtype=bool)
+            if attack_segments is not None:
+                active = np.isin(segment, list(attack_segments))
             if attack == "cicada":
-                add_pulses(signal, times, attack_amp * guess)
+                add_pulses(signal, times[active], attack_amp * guess[active])
             elif attack == "edlc":
-                self._edlc(signal, times, attack_amp, guess, pol)
+                self._edlc(signal, times[active], attack_amp, guess[active], pol[active],
+                           commit_delay)
             else:
                 raise ValueError(attack)
 
@@ -130,14 +150,17 @@ class Frame:
         self.true_phase_turns = turns
 
     @staticmethod
-    def _edlc(signal, times, amplitude, guess, pol):
-        """Guessed pulse ahead of the true path, then the committed polarity.
+    def _edlc(signal, times, amplitude, guess, pol, commit_delay):
+        """Guessed head commit_delay ahead of the committed, correct-polarity part.
 
-        The committed part can only follow the attacker's detection of the
-        true pulse, so it lands half a sample after the true first path.
+        The committed part lands at times, attack_shift samples ahead of the true
+        first path, so the attacker must learn each polarity commit_delay after
+        its head goes out and before the true pulse arrives.
         """
-        add_pulses(signal, times, amplitude * guess)
-        add_pulses(signal, times + ATTACK_SHIFT + COMMIT_DELAY, amplitude * pol)
+        if commit_delay <= 0.0:
+            raise ValueError("commit delay must be positive")
+        add_pulses(signal, times - commit_delay, amplitude * guess)
+        add_pulses(signal, times, amplitude * pol)
 
 
 def nco_fields(frame):
