@@ -1,11 +1,5 @@
 // Synchronous FIFO
 
-// A flush empties the FIFO and holds in_ready low for that cycle, so a beat
-// offered with it is not taken. A pop in the flush cycle completes normally.
-// in_ready stays low in reset and in the first cycle after it.
-// Storage of up to FLOP_LIMIT bits is a flop array with a combinational read.
-// Larger storage sits in mrm_ram_1r1w and a pushed word becomes visible two
-// cycles after its push.
 module mrm_fifo #(
     parameter DEPTH       = 16,
     parameter WIDTH       = 32,
@@ -34,7 +28,7 @@ module mrm_fifo #(
   wire                   push;
   wire                   pop;
 
-  // Leave reset one cycle late
+  // Open the input one cycle after reset
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
@@ -43,7 +37,7 @@ module mrm_fifo #(
     end
   end
 
-  // Handshakes
+  // Refuse a push in a flush cycle. A pop in that cycle completes normally.
   assign in_ready = active_q && (count_q != FULL_COUNT) && !flush;
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
@@ -74,6 +68,7 @@ module mrm_fifo #(
     end
   end
 
+  // Keep small storage in flops with a combinational read
   generate
     if (DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
       reg [WIDTH-1:0] memory[0:DEPTH-1];
@@ -88,6 +83,7 @@ module mrm_fifo #(
       assign out_valid = (count_q != {COUNT_WIDTH{1'b0}});
       assign out_data  = memory[rd_ptr_q];
     end else begin : g_ram
+      // A pushed word reaches the RAM output two cycles after its push
       reg                   push_q;
       wire [ADDR_WIDTH-1:0] head_addr;
 

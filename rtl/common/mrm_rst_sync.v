@@ -1,6 +1,5 @@
 // Reset synchronizer
 
-// Reset asserts at once and releases on the second clock edge after rst_n rises.
 module mrm_rst_sync (
     input  wire clk,
     input  wire rst_n,
@@ -10,7 +9,7 @@ module mrm_rst_sync (
   reg rst_meta_n;
   reg rst_hold_n;
 
-  // Release through two flops
+  // Assert at once, release on the second edge
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rst_meta_n <= 1'b0;

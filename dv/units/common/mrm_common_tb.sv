@@ -180,21 +180,25 @@ module mrm_common_tb;
   // Check the macro choice and tiling of each macro-sized array
   initial begin
     tiling_errors = 0;
-    check_tiling("fifo_256x24_ram", fifo_ram.dut.g_ram.storage.g_macros.MACRO, 0,
-                 fifo_ram.dut.g_ram.storage.g_macros.ROWS, 2,
-                 fifo_ram.dut.g_ram.storage.g_macros.COLUMNS, 1);
-    check_tiling("ram_1r1w_1280x24", ram_1r1w_rows.dut.g_macros.MACRO, 0,
-                 ram_1r1w_rows.dut.g_macros.ROWS, 10, ram_1r1w_rows.dut.g_macros.COLUMNS, 1);
-    check_tiling("ram_1r1w_48x100", ram_1r1w_columns.dut.g_macros.MACRO, 1,
-                 ram_1r1w_columns.dut.g_macros.ROWS, 1, ram_1r1w_columns.dut.g_macros.COLUMNS, 2);
-    check_tiling("ram_1r1w_20x300", ram_1r1w_narrow.dut.g_macros.MACRO, 2,
-                 ram_1r1w_narrow.dut.g_macros.ROWS, 1, ram_1r1w_narrow.dut.g_macros.COLUMNS, 7);
-    check_tiling("ram_sp_256x640", ram_sp_wide.dut.g_macros.MACRO, 1, ram_sp_wide.dut.g_macros.ROWS,
-                 1, ram_sp_wide.dut.g_macros.COLUMNS, 3);
-    check_tiling("ram_sp_1000x20", ram_sp_deep.dut.g_macros.MACRO, 3, ram_sp_deep.dut.g_macros.ROWS,
-                 4, ram_sp_deep.dut.g_macros.COLUMNS, 1);
-    check_tiling("ram_sp_64x70", ram_sp_columns.dut.g_macros.MACRO, 7,
-                 ram_sp_columns.dut.g_macros.ROWS, 1, ram_sp_columns.dut.g_macros.COLUMNS, 3);
+    check_tiling("fifo_256x24_ram", fifo_ram.dut.g_ram.storage.g_macros.tiles.MACRO, 0,
+                 fifo_ram.dut.g_ram.storage.g_macros.tiles.ROWS, 2,
+                 fifo_ram.dut.g_ram.storage.g_macros.tiles.COLUMNS, 1);
+    check_tiling("ram_1r1w_1280x24", ram_1r1w_rows.dut.g_macros.tiles.MACRO, 0,
+                 ram_1r1w_rows.dut.g_macros.tiles.ROWS, 10,
+                 ram_1r1w_rows.dut.g_macros.tiles.COLUMNS, 1);
+    check_tiling("ram_1r1w_48x100", ram_1r1w_columns.dut.g_macros.tiles.MACRO, 1,
+                 ram_1r1w_columns.dut.g_macros.tiles.ROWS, 1,
+                 ram_1r1w_columns.dut.g_macros.tiles.COLUMNS, 2);
+    check_tiling("ram_1r1w_20x300", ram_1r1w_narrow.dut.g_macros.tiles.MACRO, 2,
+                 ram_1r1w_narrow.dut.g_macros.tiles.ROWS, 1,
+                 ram_1r1w_narrow.dut.g_macros.tiles.COLUMNS, 7);
+    check_tiling("ram_sp_256x640", ram_sp_wide.dut.g_macros.tiles.MACRO, 1,
+                 ram_sp_wide.dut.g_macros.tiles.ROWS, 1, ram_sp_wide.dut.g_macros.tiles.COLUMNS, 3);
+    check_tiling("ram_sp_1000x20", ram_sp_deep.dut.g_macros.tiles.MACRO, 3,
+                 ram_sp_deep.dut.g_macros.tiles.ROWS, 4, ram_sp_deep.dut.g_macros.tiles.COLUMNS, 1);
+    check_tiling("ram_sp_64x70", ram_sp_columns.dut.g_macros.tiles.MACRO, 7,
+                 ram_sp_columns.dut.g_macros.tiles.ROWS, 1,
+                 ram_sp_columns.dut.g_macros.tiles.COLUMNS, 3);
   end
 
   // Wait for every harness, then judge
