@@ -42,6 +42,9 @@ module mrm_corr_checker #(
     input logic [           ROWS-1:0] cand_ready,
     input logic [ROWS*(ROWS-1)/2-1:0] low_first,
     input logic [     ROWS*KEY_W-1:0] head_key,
+    input logic [          KEY_W-2:0] issue_start,
+    input logic                       late,
+    input logic                       window_overrun,
     input logic                       pipe_busy,
     input logic                       task_valid_s3,
     input logic                       ext_valid,
@@ -121,31 +124,152 @@ module mrm_corr_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) $rose(seq_arm) |=> !cor_done)
   else $error("mrm_corr %m: done high after arm");
 
-  // Terms of the tracked lag in pulse order
-  logic signed [              25:0] term_i       [TERMS];
-  logic signed [              25:0] term_q       [TERMS];
-  logic        [              13:0] term_pulse   [TERMS];
-  logic        [         IDX_W-1:0] pending_pos  [TERMS];
-  logic        [              13:0] pending_pulse[TERMS];
-  logic                             pending_neg  [TERMS];
-  int                               pending_head;
-  int                               pending_tail;
-  int                               term_head;
-  int                               term_tail;
-  logic signed [              25:0] shadow_i;
-  logic signed [              25:0] shadow_q;
-  logic                             track_active;
-  logic                             track_land;
-  logic signed [              25:0] land_i;
-  logic signed [              25:0] land_q;
-  logic signed [              25:0] expect_i;
-  logic signed [              25:0] expect_q;
-  logic                             term_ready;
-  logic                             overrun_seen;
-  logic                             lag_off;
+  // Load bound. A legal job gives W / LANES tasks per pulse and at least that
+  // many cycles per pulse, apart from drift slips. The oldest-first choice
+  // then keeps every task within a few rows' worth of cycles of its ready
+  // time, far inside the sample window, so no legal job may overrun.
+  localparam int WINDOW_SAMPLES = 1 << (KEY_W - 1);
+  localparam int SHORTFALL_MAX = 24;
+  localparam int BACKLOG_SLACK = 8;
+  localparam int SPACING_W = MRM_D_SPACING_W;
+  localparam int DRIFT_W = MRM_D_DRIFT_W;
+
+  logic                             overrun_expected;
   logic        [MRM_D_WINDOW_W-1:0] window;
+  logic        [     SPACING_W-1:0] desc_spacing;
+  logic signed [       DRIFT_W-1:0] desc_drift;
+  int                               active_rows;
+  int                               spacing_chips;
+  logic                             desc_legal;
+  logic                             stream_legal;
+  logic                             first_event_q;
+  logic        [         IDX_W-1:0] previous_pos_q;
+  logic                             crowded_q;
+  logic                             late_seen_q;
+  int                               shortfall_q;
+  int                               backlog_limit;
+  int                               issue_age;
+  int                               backlog_peak_q;
+
+  // Set by a testbench around a job that feeds a late event on purpose
+  initial overrun_expected = 1'b0;
 
   assign window = seq_desc[MRM_D_WINDOW_LSB+:MRM_D_WINDOW_W];
+  assign desc_spacing = seq_desc[MRM_D_SPACING_LSB+:SPACING_W];
+  assign desc_drift = seq_desc[MRM_D_DRIFT_LSB+:DRIFT_W];
+  assign active_rows = int'(window) / LANES;
+  assign spacing_chips = 4 << desc_spacing;
+
+  // Check the descriptor against the specification's validation rules
+  assign desc_legal = desc_spacing != 2'd3 && int'(window) % LANES == 0 &&
+      int'(window) >= 2 * LANES && int'(window) <= WMAX && int'(window) <= LANES * spacing_chips &&
+      desc_drift >= -MRM_DRIFT_MAX && desc_drift <= MRM_DRIFT_MAX;
+
+  // Measure the load that the event stream really gives
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_event_q <= 1'b1;
+      crowded_q     <= 1'b0;
+      late_seen_q   <= 1'b0;
+      shortfall_q   <= 0;
+    end else if ($rose(seq_arm) || seq_end) begin
+      first_event_q <= 1'b1;
+      crowded_q     <= 1'b0;
+      late_seen_q   <= 1'b0;
+      shortfall_q   <= 0;
+    end else begin
+      if (sch_c_valid && sch_c_ready) begin
+        int interval;
+        interval = int'(sch_c_event[POS_LSB+:IDX_W]) - int'(previous_pos_q);
+        first_event_q <= 1'b0;
+        if (!first_event_q && !sch_c_event[MRM_EV_SEG_FIRST_LSB]) begin
+          if (interval < 2 * active_rows - 1) begin
+            crowded_q <= 1'b1;
+          end else if (interval < 2 * active_rows) begin
+            shortfall_q <= shortfall_q + 2 * active_rows - interval;
+          end
+        end
+      end
+      if (late) begin
+        late_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sch_c_valid && sch_c_ready) begin
+      previous_pos_q <= sch_c_event[POS_LSB+:IDX_W];
+    end
+  end
+
+  assign stream_legal = active_rows >= 1 && active_rows <= ROWS && int'(window) % LANES == 0 &&
+      !crowded_q && shortfall_q <= SHORTFALL_MAX && !late_seen_q && !late;
+
+  // Age of the issued task in samples since its last sample arrived
+  assign issue_age = int'((wr_count[KEY_W-2:0] - issue_start - (KEY_W - 1)'(LANES)) %
+                          WINDOW_SAMPLES);
+  assign backlog_limit = 2 * (active_rows + BACKLOG_SLACK) + shortfall_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      backlog_peak_q <= 0;
+    end else if ($rose(seq_arm)) begin
+      backlog_peak_q <= 0;
+    end else if (run && (|issue) && issue_age > backlog_peak_q) begin
+      backlog_peak_q <= issue_age;
+    end
+  end
+
+  // Report the peak backlog of each job
+  always @(posedge clk) begin
+    if (rst_n && run && $rose(cor_done) && stream_legal) begin
+      $display("mrm_corr %m: backlog peak %0d samples, bound %0d, window %0d", backlog_peak_q,
+               backlog_limit, WINDOW_SAMPLES - LANES - 4);
+    end
+  end
+
+  a_backlog_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_end)
+      run && stream_legal && (|issue) |-> issue_age <= backlog_limit)
+  else
+    $error(
+        "mrm_corr %m: task issued %0d samples after it was ready, bound %0d",
+        issue_age,
+        backlog_limit
+    );
+
+  a_window_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_end)
+      run && stream_legal |-> !window_overrun)
+  else $error("mrm_corr %m: sample window overrun under a legal load");
+
+  a_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_end)
+      run && desc_legal && !overrun_expected |-> !cor_overrun)
+  else $error("mrm_corr %m: OVERRUN from a legal descriptor");
+
+  // Terms of the tracked lag in pulse order
+  logic signed [     25:0] term_i       [TERMS];
+  logic signed [     25:0] term_q       [TERMS];
+  logic        [     13:0] term_pulse   [TERMS];
+  logic        [IDX_W-1:0] pending_pos  [TERMS];
+  logic        [     13:0] pending_pulse[TERMS];
+  logic                    pending_neg  [TERMS];
+  int                      pending_head;
+  int                      pending_tail;
+  int                      term_head;
+  int                      term_tail;
+  logic signed [     25:0] shadow_i;
+  logic signed [     25:0] shadow_q;
+  logic                    track_active;
+  logic                    track_land;
+  logic signed [     25:0] land_i;
+  logic signed [     25:0] land_q;
+  logic signed [     25:0] expect_i;
+  logic signed [     25:0] expect_q;
+  logic                    term_ready;
+  logic                    overrun_seen;
+  logic                    lag_off;
 
   assign track_active = TRACK_LAG < int'(window);
   assign track_land = task_valid_s4 && (int'(task_row_s4) == TRACK_ROW) && track_active;

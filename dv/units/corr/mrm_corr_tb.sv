@@ -383,6 +383,16 @@ module mrm_corr_tb #(
     end
   endtask
 
+  // Give the descriptor code of a spacing in samples, 3 where none fits
+  function automatic logic [MRM_D_SPACING_W-1:0] spacing_code(int spacing);
+    case (spacing)
+      8: return MRM_SPACING_4;
+      16: return MRM_SPACING_8;
+      32: return MRM_SPACING_16;
+      default: return 2'd3;
+    endcase
+  endfunction
+
   // Run one frame end to end
   task automatic run_frame();
     int timeout;
@@ -401,6 +411,9 @@ module mrm_corr_tb #(
     seq_desc[MRM_D_WINDOW_LSB+:MRM_D_WINDOW_W] = frame.window[MRM_D_WINDOW_W-1:0];
     seq_desc[MRM_D_PLACE_LSB] = frame.place;
     seq_desc[MRM_D_NSEG_LSB+:MRM_D_NSEG_W] = frame.segments[1:0] - 2'd1;
+    seq_desc[MRM_D_SPACING_LSB+:MRM_D_SPACING_W] = spacing_code(frame.spacing);
+    seq_desc[MRM_D_DRIFT_LSB+:MRM_D_DRIFT_W] = frame.drift[MRM_D_DRIFT_W-1:0];
+    dut.corr_checker.overrun_expected = frame.expect_overrun;
     seq_arm = 1'b1;
     overrun_seen = 1'b0;
     forward_hits = 0;
