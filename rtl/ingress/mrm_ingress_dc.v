@@ -1,7 +1,5 @@
 // DC estimate and removal
 
-// The estimate is ready four cycles after the last pair of the window enters,
-// so every pair waits three cycles before the subtraction to meet it.
 module mrm_ingress_dc (
     input  wire        clk,
     input  wire        rst_n,
@@ -135,7 +133,8 @@ module mrm_ingress_dc (
     end
   end
 
-  // Delay the samples to meet the estimate
+  // Delay the samples to meet the estimate. It is ready four cycles after the
+  // window's last pair enters, so every pair waits three cycles.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (stage = 0; stage < DELAY; stage = stage + 1) begin

@@ -311,14 +311,14 @@ module mrm_ingress_stream (
   end
 
   // Advance the timestamp and its difference to EARLIEST in two slices
-  assign ts_low_next = {1'b0, ts_low_q} + {1'b0, TS_STEP};
+  assign ts_low_next   = {1'b0, ts_low_q} + {1'b0, TS_STEP};
   assign diff_low_next = {1'b0, diff_low_q} + {1'b0, TS_STEP};
-  assign tag_low_diff = {1'b0, beat_data_s1[HALF_W-1:0]} - {1'b0, earliest[HALF_W-1:0]};
-  assign ts_low_diff = {1'b0, ts_low_q} - {1'b0, earliest[HALF_W-1:0]};
+  assign tag_low_diff  = {1'b0, beat_data_s1[HALF_W-1:0]} - {1'b0, earliest[HALF_W-1:0]};
+  assign ts_low_diff   = {1'b0, ts_low_q} - {1'b0, earliest[HALF_W-1:0]};
 
   // The high slice either adds the carry or finishes a subtraction
-  assign diff_high_a = diff_fix_q ? ts_high_q : diff_high_q;
-  assign diff_high_b = diff_fix_q ? ~earliest[MRM_TS_W-1:HALF_W] : {HALF_W{1'b0}};
+  assign diff_high_a   = diff_fix_q ? ts_high_q : diff_high_q;
+  assign diff_high_b   = diff_fix_q ? ~earliest[MRM_TS_W-1:HALF_W] : {HALF_W{1'b0}};
   assign diff_high_cin = diff_fix_q ? !diff_carry_q : diff_carry_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -386,7 +386,7 @@ module mrm_ingress_stream (
   end
 
   // Align the samples to push, skipping those before EARLIEST
-  assign beat_shift = bind_d ? skip : {POS_W{1'b0}};
+  assign beat_shift   = bind_d ? skip : {POS_W{1'b0}};
   assign beat_aligned = beat_data_s1 >> {beat_shift, {SAMPLE_SHIFT_W{1'b0}}};
 
   always @(posedge clk or negedge rst_n) begin

@@ -1,9 +1,5 @@
 // Sample timestamp counter
 
-// The output runs SLICES - 1 cycles behind the low slice, because each slice
-// adds the registered carry of the one below. A user must hold its inputs
-// SLICES - 2 cycles after their first register, so that the sample taken at
-// clock c after reset meets timestamp 2c.
 module mrm_ingress_ts #(
     parameter integer SLICE_W = 16
 ) (
@@ -41,7 +37,9 @@ module mrm_ingress_ts #(
         end
       end
 
-      // Deskew so every slice shows the same count
+      // Deskew so every slice shows the same count. The output runs SLICES - 1
+      // cycles behind the low slice, so a user holds its inputs SLICES - 2
+      // cycles after their first register to meet timestamp 2c at clock c.
       if (s == SLICES - 1) begin : g_top
         assign ts[s*SLICE_W+:SLICE_W] = slice_q[s];
       end else begin : g_delay

@@ -4,57 +4,53 @@ module mrm_inline #(
     parameter LANES = 128,
     parameter WMAX  = 1024
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    // ADC
-    input  wire        adc_valid,
-    input  wire        adc_frame_start,
-    input  wire [ 7:0] adc_i0,
-    input  wire [ 7:0] adc_q0,
-    input  wire [ 7:0] adc_i1,
-    input  wire [ 7:0] adc_q1,
-    // AXI4-Lite registers
-    input  wire        s_axil_awvalid,
-    output wire        s_axil_awready,
-    input  wire [11:0] s_axil_awaddr,
-    input  wire [ 2:0] s_axil_awprot,
-    input  wire        s_axil_wvalid,
-    output wire        s_axil_wready,
-    input  wire [31:0] s_axil_wdata,
-    input  wire [ 3:0] s_axil_wstrb,
-    output wire        s_axil_bvalid,
-    input  wire        s_axil_bready,
-    output wire [ 1:0] s_axil_bresp,
-    input  wire        s_axil_arvalid,
-    output wire        s_axil_arready,
-    input  wire [11:0] s_axil_araddr,
-    input  wire [ 2:0] s_axil_arprot,
-    output wire        s_axil_rvalid,
-    input  wire        s_axil_rready,
-    output wire [31:0] s_axil_rdata,
-    output wire [ 1:0] s_axil_rresp,
-    // AXI4 write master
-    output wire        m_axi_awvalid,
-    input  wire        m_axi_awready,
-    output wire [ 3:0] m_axi_awid,
-    output wire [63:0] m_axi_awaddr,
-    output wire [ 7:0] m_axi_awlen,
-    output wire [ 2:0] m_axi_awsize,
-    output wire [ 1:0] m_axi_awburst,
-    output wire        m_axi_awlock,
-    output wire [ 3:0] m_axi_awcache,
-    output wire [ 2:0] m_axi_awprot,
-    output wire        m_axi_wvalid,
-    input  wire        m_axi_wready,
-    output wire [63:0] m_axi_wdata,
-    output wire [ 7:0] m_axi_wstrb,
-    output wire        m_axi_wlast,
-    input  wire        m_axi_bvalid,
-    output wire        m_axi_bready,
-    input  wire [ 3:0] m_axi_bid,
-    input  wire [ 1:0] m_axi_bresp,
-    // Interrupt
-    output wire        irq
+    clk,
+    rst_n,
+    adc_valid,
+    adc_frame_start,
+    adc_i0,
+    adc_q0,
+    adc_i1,
+    adc_q1,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_awaddr,
+    s_axil_awprot,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_bresp,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_araddr,
+    s_axil_arprot,
+    s_axil_rvalid,
+    s_axil_rready,
+    s_axil_rdata,
+    s_axil_rresp,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awlock,
+    m_axi_awcache,
+    m_axi_awprot,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_bid,
+    m_axi_bresp,
+    irq
 );
 
   `include "mrm_defs.vh"
@@ -62,179 +58,251 @@ module mrm_inline #(
   localparam ROWS = WMAX / LANES;
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam ROW_BITS = LANES * MRM_CIR_W;
+  localparam integer QUEUE_W = 3;
+  localparam integer SLOT_W = 3;
+  localparam integer TAP_IDX_W = 4;
+  localparam integer TPL_IDX_W = 4;
+  localparam integer TABLE_SET_W = 128;
+  localparam integer KEY_IDX_W = 2;
+  localparam integer KEY_WORD_W = 32;
+  localparam integer KEY_CMD_W = 11;
+  localparam integer KEY_BLOCK_W = 128;
+  localparam integer RING_W = 16;
+  localparam integer COUNT16_W = 16;
+  localparam integer SAT_INC_W = 2;
+  localparam integer CHK_REASON_W = 6;
+  localparam integer CHK_TALLY_W = 7;
+  localparam integer MET_IDX_W = 7;
+  localparam integer ERR_KIND_W = 2;
 
-  wire                    rst_sync_n;
+  input wire clk;
+  input wire rst_n;
+
+  // ADC
+  input wire adc_valid;
+  input wire adc_frame_start;
+  input wire [MRM_ADC_W-1:0] adc_i0;
+  input wire [MRM_ADC_W-1:0] adc_q0;
+  input wire [MRM_ADC_W-1:0] adc_i1;
+  input wire [MRM_ADC_W-1:0] adc_q1;
+
+  // AXI4-Lite registers
+  input wire s_axil_awvalid;
+  output wire s_axil_awready;
+  input wire [11:0] s_axil_awaddr;
+  input wire [2:0] s_axil_awprot;
+  input wire s_axil_wvalid;
+  output wire s_axil_wready;
+  input wire [31:0] s_axil_wdata;
+  input wire [3:0] s_axil_wstrb;
+  output wire s_axil_bvalid;
+  input wire s_axil_bready;
+  output wire [1:0] s_axil_bresp;
+  input wire s_axil_arvalid;
+  output wire s_axil_arready;
+  input wire [11:0] s_axil_araddr;
+  input wire [2:0] s_axil_arprot;
+  output wire s_axil_rvalid;
+  input wire s_axil_rready;
+  output wire [31:0] s_axil_rdata;
+  output wire [1:0] s_axil_rresp;
+
+  // AXI4 write master
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+  output wire [3:0] m_axi_awid;
+  output wire [63:0] m_axi_awaddr;
+  output wire [7:0] m_axi_awlen;
+  output wire [2:0] m_axi_awsize;
+  output wire [1:0] m_axi_awburst;
+  output wire m_axi_awlock;
+  output wire [3:0] m_axi_awcache;
+  output wire [2:0] m_axi_awprot;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  output wire [63:0] m_axi_wdata;
+  output wire [7:0] m_axi_wstrb;
+  output wire m_axi_wlast;
+  input wire m_axi_bvalid;
+  output wire m_axi_bready;
+  input wire [3:0] m_axi_bid;
+  input wire [1:0] m_axi_bresp;
+
+  // Interrupt
+  output wire irq;
+
+  wire                      rst_sync_n;
 
   // Registers
-  wire [  MRM_DESC_W-1:0] reg_desc;
-  wire                    reg_push;
-  wire                    reg_abort;
-  wire                    reg_mf_tap_we;
-  wire [             3:0] reg_mf_tap_idx;
-  wire [             7:0] reg_mf_tap_wdata;
-  wire                    reg_mf_commit;
-  wire                    reg_fp_tpl_we;
-  wire [             3:0] reg_fp_tpl_idx;
-  wire [             7:0] reg_fp_tpl_wdata;
-  wire                    reg_fp_commit;
-  wire                    reg_key_stage_we;
-  wire [             1:0] reg_key_stage_idx;
-  wire [            31:0] reg_key_stage_wdata;
-  wire                    reg_key_cmd_we;
-  wire [            10:0] reg_key_cmd;
-  wire [            63:0] reg_ring_base;
-  wire [            15:0] reg_ring_size;
-  wire [            15:0] reg_ring_rd;
-  wire                    reg_ring_clear;
+  wire [    MRM_DESC_W-1:0] reg_desc;
+  wire                      reg_push;
+  wire                      reg_abort;
+  wire                      reg_mf_tap_we;
+  wire [     TAP_IDX_W-1:0] reg_mf_tap_idx;
+  wire [     MRM_TAP_W-1:0] reg_mf_tap_wdata;
+  wire                      reg_mf_commit;
+  wire                      reg_fp_tpl_we;
+  wire [     TPL_IDX_W-1:0] reg_fp_tpl_idx;
+  wire [     MRM_TAP_W-1:0] reg_fp_tpl_wdata;
+  wire                      reg_fp_commit;
+  wire                      reg_key_stage_we;
+  wire [     KEY_IDX_W-1:0] reg_key_stage_idx;
+  wire [    KEY_WORD_W-1:0] reg_key_stage_wdata;
+  wire                      reg_key_cmd_we;
+  wire [     KEY_CMD_W-1:0] reg_key_cmd;
+  wire [MRM_AXI_ADDR_W-1:0] reg_ring_base;
+  wire [        RING_W-1:0] reg_ring_size;
+  wire [        RING_W-1:0] reg_ring_rd;
+  wire                      reg_ring_clear;
 
   // Sequencer
-  wire [             2:0] seq_queue_count;
-  wire [            15:0] seq_next_seq;
-  wire                    seq_armed;
-  wire                    seq_running;
-  wire                    seq_slot_busy;
-  wire [             2:0] seq_slot;
-  wire                    seq_cnt_frames;
-  wire                    seq_cnt_ignored;
-  wire                    seq_cnt_in_job;
-  wire                    seq_cnt_missed;
-  wire                    seq_irq_verdict;
-  wire                    seq_irq_missed;
-  wire [  MRM_DESC_W-1:0] seq_desc;
-  wire                    seq_arm;
-  wire                    seq_bound;
-  wire                    seq_end;
-  wire [   MRM_GEN_W-1:0] seq_mf_gen;
-  wire [   MRM_GEN_W-1:0] seq_fp_gen;
-  wire                    seq_key_req;
-  wire                    seq_rec_valid;
-  wire [   MRM_REC_W-1:0] seq_rec_data;
-  wire                    seq_rec_snap;
-  wire                    seq_rec_met;
-  wire [            10:0] seq_rec_window;
-  wire [            63:0] seq_rec_snap_addr;
-  wire [            63:0] seq_rec_met_addr;
+  wire [       QUEUE_W-1:0] seq_queue_count;
+  wire [     MRM_SEQ_W-1:0] seq_next_seq;
+  wire                      seq_armed;
+  wire                      seq_running;
+  wire                      seq_slot_busy;
+  wire [        SLOT_W-1:0] seq_slot;
+  wire                      seq_cnt_frames;
+  wire                      seq_cnt_ignored;
+  wire                      seq_cnt_in_job;
+  wire                      seq_cnt_missed;
+  wire                      seq_irq_verdict;
+  wire                      seq_irq_missed;
+  wire [    MRM_DESC_W-1:0] seq_desc;
+  wire                      seq_arm;
+  wire                      seq_bound;
+  wire                      seq_end;
+  wire [     MRM_GEN_W-1:0] seq_mf_gen;
+  wire [     MRM_GEN_W-1:0] seq_fp_gen;
+  wire                      seq_key_req;
+  wire                      seq_rec_valid;
+  wire [     MRM_REC_W-1:0] seq_rec_data;
+  wire                      seq_rec_snap;
+  wire                      seq_rec_met;
+  wire [     MRM_LAG_W-1:0] seq_rec_window;
+  wire [MRM_AXI_ADDR_W-1:0] seq_rec_snap_addr;
+  wire [MRM_AXI_ADDR_W-1:0] seq_rec_met_addr;
 
   // Ingress, derotation and matched filter
-  wire                    ing_edge;
-  wire                    ing_bind;
-  wire [    MRM_TS_W-1:0] ing_frame_ts;
-  wire                    ing_gap;
-  wire                    ing_span_done;
-  wire                    ing_stream_ready;
-  wire [            15:0] ing_sat_count;
-  wire [             1:0] ing_sat_inc;
-  wire                    ing_valid;
-  wire                    ing_sof;
-  wire [   MRM_IDX_W-1:0] ing_idx;
-  wire [   MRM_ING_W-1:0] ing_i0;
-  wire [   MRM_ING_W-1:0] ing_q0;
-  wire [   MRM_ING_W-1:0] ing_i1;
-  wire [   MRM_ING_W-1:0] ing_q1;
-  wire                    rot_valid;
-  wire                    rot_sof;
-  wire [   MRM_IDX_W-1:0] rot_idx;
-  wire [   MRM_ROT_W-1:0] rot_i0;
-  wire [   MRM_ROT_W-1:0] rot_q0;
-  wire [   MRM_ROT_W-1:0] rot_i1;
-  wire [   MRM_ROT_W-1:0] rot_q1;
-  wire [           127:0] mf_taps;
-  wire [   MRM_GEN_W-1:0] mf_gen_active;
-  wire [   MRM_GEN_W-1:0] mf_gen_committed;
-  wire                    mf_pending;
-  wire                    mf_building;
-  wire                    mf_valid;
-  wire                    mf_sof;
-  wire [   MRM_IDX_W-1:0] mf_idx;
-  wire [    MRM_MF_W-1:0] mf_i0;
-  wire [    MRM_MF_W-1:0] mf_q0;
-  wire [    MRM_MF_W-1:0] mf_i1;
-  wire [    MRM_MF_W-1:0] mf_q1;
+  wire                      ing_edge;
+  wire                      ing_bind;
+  wire [      MRM_TS_W-1:0] ing_frame_ts;
+  wire                      ing_gap;
+  wire                      ing_span_done;
+  wire                      ing_stream_ready;
+  wire [     COUNT16_W-1:0] ing_sat_count;
+  wire [     SAT_INC_W-1:0] ing_sat_inc;
+  wire                      ing_valid;
+  wire                      ing_sof;
+  wire [     MRM_IDX_W-1:0] ing_idx;
+  wire [     MRM_ING_W-1:0] ing_i0;
+  wire [     MRM_ING_W-1:0] ing_q0;
+  wire [     MRM_ING_W-1:0] ing_i1;
+  wire [     MRM_ING_W-1:0] ing_q1;
+  wire                      rot_valid;
+  wire                      rot_sof;
+  wire [     MRM_IDX_W-1:0] rot_idx;
+  wire [     MRM_ROT_W-1:0] rot_i0;
+  wire [     MRM_ROT_W-1:0] rot_q0;
+  wire [     MRM_ROT_W-1:0] rot_i1;
+  wire [     MRM_ROT_W-1:0] rot_q1;
+  wire [   TABLE_SET_W-1:0] mf_taps;
+  wire [     MRM_GEN_W-1:0] mf_gen_active;
+  wire [     MRM_GEN_W-1:0] mf_gen_committed;
+  wire                      mf_pending;
+  wire                      mf_building;
+  wire                      mf_valid;
+  wire                      mf_sof;
+  wire [     MRM_IDX_W-1:0] mf_idx;
+  wire [      MRM_MF_W-1:0] mf_i0;
+  wire [      MRM_MF_W-1:0] mf_q0;
+  wire [      MRM_MF_W-1:0] mf_i1;
+  wire [      MRM_MF_W-1:0] mf_q1;
 
   // Keystream and scheduler
-  wire [             7:0] sts_loaded;
-  wire [             7:0] sts_exhausted;
-  wire                    sts_busy;
-  wire                    sts_key_ack;
-  wire                    sts_key_ok;
-  wire                    sts_zeroize_job;
-  wire                    sts_blk_valid;
-  wire                    sts_blk_ready;
-  wire [           127:0] sts_blk_data;
-  wire                    sch_c_valid;
-  wire                    sch_c_ready;
-  wire [    MRM_EV_W-1:0] sch_c_event;
-  wire                    sch_k_valid;
-  wire                    sch_k_ready;
-  wire [    MRM_EV_W-1:0] sch_k_event;
-  wire                    sch_span_valid;
-  wire [   MRM_IDX_W-1:0] sch_span_end;
-  wire                    sch_resid_valid;
-  wire [            15:0] sch_resid_q6;
-  wire [            15:0] sch_n_checked;
+  wire [ MRM_KEY_SLOTS-1:0] sts_loaded;
+  wire [ MRM_KEY_SLOTS-1:0] sts_exhausted;
+  wire                      sts_busy;
+  wire                      sts_key_ack;
+  wire                      sts_key_ok;
+  wire                      sts_zeroize_job;
+  wire                      sts_blk_valid;
+  wire                      sts_blk_ready;
+  wire [   KEY_BLOCK_W-1:0] sts_blk_data;
+  wire                      sch_c_valid;
+  wire                      sch_c_ready;
+  wire [      MRM_EV_W-1:0] sch_c_event;
+  wire                      sch_k_valid;
+  wire                      sch_k_ready;
+  wire [      MRM_EV_W-1:0] sch_k_event;
+  wire                      sch_span_valid;
+  wire [     MRM_IDX_W-1:0] sch_span_end;
+  wire                      sch_resid_valid;
+  wire [     COUNT16_W-1:0] sch_resid_q6;
+  wire [     COUNT16_W-1:0] sch_n_checked;
 
   // Correlator and first path
-  wire                    cor_done;
-  wire                    cor_overrun;
-  wire                    cor_wb_valid;
-  wire [       ROW_W-1:0] cor_wb_row;
-  wire [    ROW_BITS-1:0] cor_wb_i;
-  wire [    ROW_BITS-1:0] cor_wb_q;
-  wire                    cor_rd_valid;
-  wire                    cor_rd_tag;
-  wire [       ROW_W-1:0] cor_rd_row;
-  wire [    ROW_BITS-1:0] cor_rd_i;
-  wire [    ROW_BITS-1:0] cor_rd_q;
-  wire                    fp_rd_req;
-  wire [       ROW_W-1:0] fp_rd_row;
-  wire [           127:0] fp_tpl;
-  wire [   MRM_GEN_W-1:0] fp_gen_active;
-  wire [   MRM_GEN_W-1:0] fp_gen_committed;
-  wire                    fp_pending;
-  wire                    fp_building;
-  wire                    fp_place_valid;
-  wire                    fp_place_found;
-  wire [   MRM_LAG_W-1:0] fp_place_lag;
-  wire                    fp_done;
-  wire                    fp_no_path;
-  wire [   MRM_LAG_W-1:0] fp_lag;
-  wire [    MRM_Q6_W-1:0] fp_q6;
-  wire [   MRM_LAG_W-1:0] fp_peak_lag;
-  wire [MRM_ENERGY_W-1:0] fp_floor;
-  wire [MRM_ENERGY_W-1:0] fp_thr;
-  wire                    fp_busy;
+  wire                      cor_done;
+  wire                      cor_overrun;
+  wire                      cor_wb_valid;
+  wire [         ROW_W-1:0] cor_wb_row;
+  wire [      ROW_BITS-1:0] cor_wb_i;
+  wire [      ROW_BITS-1:0] cor_wb_q;
+  wire                      cor_rd_valid;
+  wire                      cor_rd_tag;
+  wire [         ROW_W-1:0] cor_rd_row;
+  wire [      ROW_BITS-1:0] cor_rd_i;
+  wire [      ROW_BITS-1:0] cor_rd_q;
+  wire                      fp_rd_req;
+  wire [         ROW_W-1:0] fp_rd_row;
+  wire [   TABLE_SET_W-1:0] fp_tpl;
+  wire [     MRM_GEN_W-1:0] fp_gen_active;
+  wire [     MRM_GEN_W-1:0] fp_gen_committed;
+  wire                      fp_pending;
+  wire                      fp_building;
+  wire                      fp_place_valid;
+  wire                      fp_place_found;
+  wire [     MRM_LAG_W-1:0] fp_place_lag;
+  wire                      fp_done;
+  wire                      fp_no_path;
+  wire [     MRM_LAG_W-1:0] fp_lag;
+  wire [      MRM_Q6_W-1:0] fp_q6;
+  wire [     MRM_LAG_W-1:0] fp_peak_lag;
+  wire [  MRM_ENERGY_W-1:0] fp_floor;
+  wire [  MRM_ENERGY_W-1:0] fp_thr;
+  wire                      fp_busy;
 
   // Checker
-  wire                    chk_done;
-  wire                    chk_overrun;
-  wire [             5:0] chk_reason;
-  wire [   MRM_LAG_W-1:0] chk_base;
-  wire [            15:0] chk_n;
-  wire [            31:0] chk_e_fp;
-  wire [            31:0] chk_early;
-  wire [             6:0] chk_agree;
-  wire [             6:0] chk_disp;
-  wire [            15:0] chk_cnt;
-  wire [   MRM_CIR_W-1:0] chk_t_i;
-  wire [   MRM_CIR_W-1:0] chk_t_q;
-  wire                    chk_met_valid;
-  wire [            63:0] chk_met_data;
+  wire                      chk_done;
+  wire                      chk_overrun;
+  wire [  CHK_REASON_W-1:0] chk_reason;
+  wire [     MRM_LAG_W-1:0] chk_base;
+  wire [     COUNT16_W-1:0] chk_n;
+  wire [  MRM_ENERGY_W-1:0] chk_e_fp;
+  wire [  MRM_ENERGY_W-1:0] chk_early;
+  wire [   CHK_TALLY_W-1:0] chk_agree;
+  wire [   CHK_TALLY_W-1:0] chk_disp;
+  wire [     COUNT16_W-1:0] chk_cnt;
+  wire [     MRM_CIR_W-1:0] chk_t_i;
+  wire [     MRM_CIR_W-1:0] chk_t_q;
+  wire                      chk_met_valid;
+  wire [MRM_AXI_DATA_W-1:0] chk_met_data;
 
   // DMA
-  wire                    dma_rec_ready;
-  wire [            15:0] dma_ring_wr;
-  wire                    dma_ring_free;
-  wire                    dma_rd_req;
-  wire [       ROW_W-1:0] dma_rd_row;
-  wire                    dma_met_req;
-  wire [             6:0] dma_met_idx;
-  wire                    dma_irq_rec_written;
-  wire                    dma_irq_block_done;
-  wire                    dma_irq_err;
-  wire [            15:0] dma_err_seq;
-  wire [             1:0] dma_err_kind;
-  wire                    dma_busy;
-  wire                    dma_src_busy;
+  wire                      dma_rec_ready;
+  wire [        RING_W-1:0] dma_ring_wr;
+  wire                      dma_ring_free;
+  wire                      dma_rd_req;
+  wire [         ROW_W-1:0] dma_rd_row;
+  wire                      dma_met_req;
+  wire [     MET_IDX_W-1:0] dma_met_idx;
+  wire                      dma_irq_rec_written;
+  wire                      dma_irq_block_done;
+  wire                      dma_irq_err;
+  wire [     MRM_SEQ_W-1:0] dma_err_seq;
+  wire [    ERR_KIND_W-1:0] dma_err_kind;
+  wire                      dma_busy;
+  wire                      dma_src_busy;
 
   mrm_rst_sync reset_sync (
       .clk       (clk),
