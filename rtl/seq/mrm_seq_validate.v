@@ -168,7 +168,9 @@ module mrm_seq_validate #(
         shift_bad_s1 <= (mf_shift > MF_SHIFT_MAX) || (fp_shift > FP_SHIFT_MAX) ||
             (nf_log2 < NF_LOG2_MIN) || (nf_log2 > NF_LOG2_MAX);
         early_bad_s1 <= (early_span > pre_offset);
-        place_mode_bad_s1 <= place && ((nseg == 2'd0) || (VERIFY != 0));
+        // The verify build binds only at EARLIEST, so EARLY_EN must be set
+        place_mode_bad_s1 <= (place && ((nseg == 2'd0) || (VERIFY != 0))) ||
+            ((VERIFY != 0) && !desc[MRM_D_EARLY_EN_LSB]);
         addr_bad_s1 <= (snap_en && (snap_addr_low != 3'd0)) || (met_en && (met_addr_low != 3'd0));
         place_reg_s1 <= !place;
         place_lag_s1 <= place_lag;
