@@ -165,7 +165,6 @@ class StreamModel:
         self.index = 0
         self.open = False
         self.next_ts = 0
-        self.capture_first = None
 
     def run(self, desc):
         earliest = desc["EARLIEST"] & TS_MASK
@@ -186,12 +185,10 @@ class StreamModel:
                     out.end_beat = position
                     self.open = True
                     self.next_ts = beat.data
-                    self.capture_first = None
                     self.drop_capture()
-                    return out
+                    break
                 self.open = True
                 self.next_ts = beat.data
-                self.capture_first = None
                 continue
 
             # Data beats outside a capture
@@ -199,14 +196,12 @@ class StreamModel:
                 continue
             ts = self.next_ts
             self.next_ts = (ts + SAMPLES_PER_BEAT) & TS_MASK
-            if self.capture_first is None:
-                self.capture_first = ts
-                if not out.bound and earlier(earliest, ts):
-                    out.status = fd.ST_SAMPLE_GAP
-                    out.end_beat = position
-                    self.open = not beat.last
-                    self.drop_capture()
-                    return out
+            if not out.bound and earlier(earliest, ts):
+                out.status = fd.ST_SAMPLE_GAP
+                out.end_beat = position
+                self.open = not beat.last
+                self.drop_capture()
+                break
             start = 0
             if not out.bound:
                 offset = (earliest - ts) & TS_MASK

@@ -83,6 +83,29 @@ def test_errors(key):
     out = verify.StreamModel(verify.capture(0x8000, x_i, x_q, tags=[(50, 0x8000 + 204)])).run(desc)
     check("tag jump inside the span", out.status == fd.ST_SAMPLE_GAP and len(out.x_i) == 200)
 
+    # Before binding, a tag with another value restarts the timestamp
+    lead_i, lead_q = noise(16)
+    joined_i = np.concatenate([lead_i, x_i])
+    joined_q = np.concatenate([lead_q, x_q])
+    out = verify.StreamModel(verify.capture(0x100, joined_i, joined_q,
+                                            tags=[(4, 0x8000)])).run(desc)
+    check("tag jump before binding restarts the timestamp",
+          out.status == fd.ST_OK and out.x_i == list(x_i))
+    out = verify.StreamModel(verify.capture(0x100, joined_i, joined_q,
+                                            tags=[(4, 0x8004)])).run(desc)
+    check("tag jump past EARLIEST before binding",
+          out.status == fd.ST_SAMPLE_GAP and not out.bound)
+
+    # SAT_CNT of a job that bound and then saw a jump
+    clipped_i = x_i.copy()
+    clipped_i[[3, 150, 199, 200, 400]] = 127
+    out = verify.StreamModel(verify.capture(0x8000, clipped_i, x_q,
+                                            tags=[(50, 0x9000)])).run(desc)
+    check("SAT_CNT counts the span up to the gap",
+          out.status == fd.ST_SAMPLE_GAP and out.sat_cnt == verify.saturated(clipped_i[:200],
+                                                                           x_q[:200]),
+          "%d" % out.sat_cnt)
+
     # A jump after the span is dropped with the remainder
     tail_i, tail_q = noise(40)
     longer_i = np.concatenate([x_i, tail_i])

@@ -14,7 +14,7 @@ from .vectors import MASK64, MET_BASE, RING_BASE, RING_SIZE, SNAP_BASE, auto_fp_
 
 CONFIG_VERIFY = 1
 CONFIG_WINDOW = 1024 << 16
-CONFIG_MASK = 0xFFFF0001
+CONFIG_MASK = 0xFFFFFFFF
 SNAP_CHECK_BEATS = 16
 
 
@@ -102,7 +102,12 @@ class VerifyScenario(vectors.Scenario):
 
     # Jobs
     def push_job(self, desc):
-        """Push a descriptor; returns the job, armed or with its INVALID or KEY record."""
+        """Push a descriptor; returns the job, armed or with its INVALID or KEY record.
+
+        The metrics block moves to a region of its own for every sequence
+        number, so a block that is never written cannot match an older one."""
+        if desc["MET_EN"]:
+            desc = dict(desc, MET_ADDR=desc["MET_ADDR"] + 0x2000 * self.block.next_seq)
         job = self.push(desc)
         job.armed = False
         if not verify.validate(job.desc):
@@ -153,13 +158,16 @@ class VerifyScenario(vectors.Scenario):
         if job.desc["SNAP_EN"]:
             self.not_written(job.desc["SNAP_ADDR"], SNAP_CHECK_BEATS)
 
-    def frame(self, desc, pre=0, tail=0, **kwargs):
+    def frame(self, desc, pre=0, tail=0, sat=0, **kwargs):
         """Channel samples from n = -pre to the span's end plus tail, with
-        saturated samples outside the span so that SAT_CNT must ignore them."""
+        saturated samples outside the span so that SAT_CNT must ignore them,
+        and sat more inside it."""
         frame = self.frame_samples(desc, **kwargs)
         last = verify.span_end(desc)
-        x_i = frame.x_i[:last + 1]
-        x_q = frame.x_q[:last + 1]
+        x_i = frame.x_i[:last + 1].copy()
+        x_q = frame.x_q[:last + 1].copy()
+        for index in self.rng.integers(0, last + 1, sat):
+            x_i[index] = int(self.rng.choice([-128, 127]))
         head_i = self.rng.integers(-60, 60, pre)
         head_q = self.rng.integers(-60, 60, pre)
         tail_i = self.rng.integers(-60, 60, tail)
@@ -301,7 +309,7 @@ def _random40(sc):
 
         pre = int(rng.integers(0, 40))
         tail = int(rng.integers(0, 40))
-        x_i, x_q, _ = sc.frame(job.desc, pre, tail, **kwargs)
+        x_i, x_q, _ = sc.frame(job.desc, pre, tail, sat=int(rng.integers(0, 12)), **kwargs)
         start = desc["EARLIEST"] - pre
         count = -(-len(x_i) // 4)
         tags = []
@@ -312,7 +320,18 @@ def _random40(sc):
         last_index = (pre + verify.span_end(desc)) // 4
         if tail and rng.random() < 0.3 and last_index + 1 < count:
             tags.append((count - 1, int(rng.integers(0, 1 << 48))))
-        sc.add(verify.capture(start, x_i, x_q, tags=sorted(dict(tags).items())))
+        tags = sorted(dict(tags).items())
+
+        # Some captures open at an unrelated earlier time and jump to the frame before binding
+        if rng.random() < 0.25:
+            lead = 4 * int(rng.integers(1, 30))
+            opened = desc["EARLIEST"] - int(rng.integers(lead + 1, 1 << 40))
+            noise = rng.integers(-128, 128, (2, lead))
+            x_i = np.concatenate([noise[0], x_i])
+            x_q = np.concatenate([noise[1], x_q])
+            tags = [(lead // 4, start)] + [(index + lead // 4, value) for index, value in tags]
+            start = opened
+        sc.add(verify.capture(start, x_i, x_q, tags=tags))
         out = sc.resolve(job)
         if out.status != fd.ST_OK:
             raise ValueError("random frame %d: status %d" % (k, out.status))
@@ -361,7 +380,7 @@ def _sample_gap(sc):
         job = sc.push_job(dict(base, EARLIEST=earliest & verify.TS_MASK, TAG=tag, SEED=seed))
         last = verify.span_end(job.desc)
         pre = 4 + (-last) % 4
-        x_i, x_q, _ = sc.frame(job.desc, pre, 0, snr_db=5.0)
+        x_i, x_q, _ = sc.frame(job.desc, pre, 0, sat=40, snr_db=5.0)
         start = earliest - pre
         cut = 4 * int(sc.rng.integers(30, (pre + last) // 4 - 4))
         if text.startswith("tag jump"):

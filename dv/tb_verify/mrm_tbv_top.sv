@@ -208,6 +208,11 @@ module mrm_tbv_top;
     memory = new(tb);
     board = new(memory, unused_adc, dir);
     host.idle();
+
+    // Give rst_n a falling edge before the first clock edge, so the reset
+    // synchronizers clear from random initial state as the async reset would
+    tb.rst_n = 1'b1;
+    #0.5;
     tb.rst_n = 1'b0;
     st.s_axis_tvalid = 1'b0;
     st.s_axis_tdata = 64'd0;
