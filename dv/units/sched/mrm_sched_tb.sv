@@ -27,6 +27,7 @@ module mrm_sched_tb;
     int    abort_after;
     bit    abort_by_reset;
     bit    check_rate;
+    int    chk_lag;
   } job_t;
 
   logic                  clk;
@@ -94,6 +95,17 @@ module mrm_sched_tb;
   int                   stall_cycles;
   bit                   running;
   job_t                 cur;
+
+  // Sample-timed readers
+  localparam int OpenPulses = 128;
+  localparam int ChkPipeline = 8;
+  int                   writer_start;
+  int                   writer;
+  int                   retired;
+  int                   min_lead;
+  int                   lead_pulse;
+  int                   steady_lead;
+  int                   steady_pulse;
 
   // Floor division for a positive divisor
   function automatic longint floor_div(longint a, longint b);
@@ -264,6 +276,7 @@ module mrm_sched_tb;
     j.abort_after = -1;
     j.abort_by_reset = 0;
     j.check_rate = 0;
+    j.chk_lag = 0;
     return j;
   endfunction
 
@@ -312,10 +325,37 @@ module mrm_sched_tb;
     end
   end
 
-  // Two readers with their own ready patterns
+  // Position of an expected event
+  function automatic int event_pos(int idx);
+    return int'(expected[idx][MRM_EV_POS_LSB+:MRM_IDX_W]);
+  endfunction
+
+  // Two readers with their own ready patterns. With chk_lag set, both follow a
+  // sample writer that starts with the first correlator event and writes two
+  // samples a cycle. The correlator takes an event while its open-pulse table
+  // has room, and the checker takes event k once the writer is chk_lag samples
+  // past event k - 2, as its one-event register and task pipeline do.
+  always @(posedge clk) begin
+    if (running && cur.chk_lag > 0 && c_idx > 0) writer = 2 * (cycle - writer_start);
+    if (running && cur.chk_lag > 0) begin
+      while (retired < c_idx && event_pos(retired) + cur.window < writer) retired++;
+    end
+  end
+
   always @(posedge clk) begin
     if (running) begin
       if (sch_c_valid && sch_c_ready) begin
+        if (cur.chk_lag > 0) begin
+          if (c_idx == 0) writer_start = cycle;
+          if (event_pos(c_idx) - writer < min_lead) begin
+            min_lead   = event_pos(c_idx) - writer;
+            lead_pulse = c_idx;
+          end
+          if (c_idx >= BufferDepth && event_pos(c_idx) - writer < steady_lead) begin
+            steady_lead  = event_pos(c_idx) - writer;
+            steady_pulse = c_idx;
+          end
+        end
         compare_event("corr", c_idx, sch_c_event);
         if (c_idx == 0) c_first_cycle = cycle;
         c_last_cycle = cycle;
@@ -326,8 +366,15 @@ module mrm_sched_tb;
         k_idx = k_idx + 1;
       end
       if (!dut.room) stall_cycles = stall_cycles + 1;
-      sch_c_ready <= ($urandom % 100) < cur.c_ready_pct;
-      sch_k_ready <= (stall_cycles >= cur.k_hold) ? (($urandom % 100) < cur.k_ready_pct) : 1'b0;
+      if (cur.chk_lag > 0) begin
+        sch_c_ready <= (c_idx - retired) < OpenPulses;
+        sch_k_ready <= k_idx < 2 || k_idx >= expected.size() ||
+            !expected[k_idx-1][MRM_EV_CHECKED_LSB] ||
+            writer >= event_pos(k_idx - 2) + cur.chk_lag + ChkPipeline;
+      end else begin
+        sch_c_ready <= ($urandom % 100) < cur.c_ready_pct;
+        sch_k_ready <= (stall_cycles >= cur.k_hold) ? (($urandom % 100) < cur.k_ready_pct) : 1'b0;
+      end
     end else begin
       sch_c_ready <= 1'b0;
       sch_k_ready <= 1'b0;
@@ -352,6 +399,12 @@ module mrm_sched_tb;
     c_idx = 0;
     k_idx = 0;
     stall_cycles = 0;
+    writer = 0;
+    retired = 0;
+    min_lead = 1 << 30;
+    lead_pulse = -1;
+    steady_lead = 1 << 30;
+    steady_pulse = -1;
     seq_desc <= make_desc(j);
     @(posedge clk);
     seq_arm <= 1'b1;
@@ -426,6 +479,15 @@ module mrm_sched_tb;
     if (j.check_rate && (c_last_cycle - c_first_cycle) > 2 * (np - 1) + 4) begin
       errors++;
       $display("  %s: %0d events took %0d cycles", j.name, np, c_last_cycle - c_first_cycle);
+    end
+    if (j.chk_lag > 0) begin
+      $display("job %s: smallest correlator lead %0d samples at pulse %0d, %0d at pulse %0d after the first fill",
+               j.name, min_lead, lead_pulse, steady_lead, steady_pulse);
+      if (min_lead < 0) begin
+        errors++;
+        $display("  %s: pulse %0d reached the correlator %0d samples late", j.name, lead_pulse,
+                 -min_lead);
+      end
     end
     if (j.k_hold > 0 && stall_cycles == 0) begin
       errors++;
@@ -569,6 +631,36 @@ module mrm_sched_tb;
     j.sts_offset = 65535;
     j.drift = 42950;
     j.check_rate = 1;
+    run_job(j);
+
+    // Heaviest checker lag: delay line, checker base at W - 64 and 64 lags
+    // behind the correlator, over the longest STS at -40 ppm
+    j = default_job("lead_s4_w512_b448");
+    j.spacing = 0;
+    j.window = 512;
+    j.nseg = 3;
+    j.seg_len = '{4096, 4096, 4096, 4096};
+    j.drift = -42950;
+    j.chk_lag = MRM_DELAY_SAMPLES + 448 + MRM_CHK_LAGS;
+    run_job(j);
+
+    j = default_job("lead_s4_w512_b448_place");
+    j.spacing = 0;
+    j.window = 512;
+    j.nseg = 3;
+    j.place = 1;
+    j.seg_len = '{64, 4096, 4096, 4096};
+    j.drift = 42950;
+    j.chk_lag = MRM_DELAY_SAMPLES + 448 + MRM_CHK_LAGS;
+    run_job(j);
+
+    j = default_job("lead_s8_w1024_b960");
+    j.spacing = 1;
+    j.window = 1024;
+    j.nseg = 3;
+    j.seg_len = '{4096, 4096, 4096, 4096};
+    j.drift = -42950;
+    j.chk_lag = MRM_DELAY_SAMPLES + 960 + MRM_CHK_LAGS;
     run_job(j);
 
     // Random jobs on fixed seeds
