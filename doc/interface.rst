@@ -23,7 +23,8 @@ samples (998.4 MS/s), so one sample period is 1.0016 ns.
 
 ``rst_n`` is active low. It is asserted asynchronously and released through
 a two-flop synchronizer, so the block leaves reset on the second rising edge
-of ``clk`` after ``rst_n`` rises. While the block is in reset:
+of ``clk`` after ``rst_n`` rises. The cycle that follows that edge is the
+first cycle after reset (cycle 0). While the block is in reset:
 
 * ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, and
   ``s_axil_bvalid`` and ``s_axil_rvalid`` are low.
@@ -34,8 +35,11 @@ of ``clk`` after ``rst_n`` rises. While the block is in reset:
 Reset clears every register to the reset value given in the register map,
 empties the job queue, clears all eight key slots and their high-water
 marks, clears the MF taps and fp templates (generation 0, all zero) and
-restarts the sample timestamp at zero. A transfer offered in the first cycle
-after reset ends is accepted and sees the reset values. A write burst or a
+restarts the sample timestamp at zero. Every port refuses transfers
+through its own ready flop, which rises one cycle after reset ends: the
+ready outputs are low in cycle 0 and high from cycle 1, so a transfer
+offered in cycle 0 is accepted at the end of cycle 1 and sees the reset
+values. A write burst or a
 record that was in flight when ``rst_n`` was asserted is abandoned; the
 memory model must not expect its remaining beats. There is no other reset.
 
@@ -250,10 +254,8 @@ Sample timestamp and frames
 ---------------------------
 
 The sample timestamp is a 48-bit count of sample periods. In the inline
-build sample 0 of the first cycle after reset ends (the first cycle in which
-a register transfer is accepted) has timestamp zero, and the count advances
-by two every cycle,
-whether or not ``adc_valid`` is high; sample 0 of cycle c after reset has
+build sample 0 of cycle 0 has timestamp zero, and the count advances by
+two every cycle, whether or not ``adc_valid`` is high; sample 0 of cycle c after reset has
 timestamp 2c and sample 1 has 2c + 1. It wraps modulo 2^48.
 
 A rising edge of ``adc_frame_start`` (high in this cycle, low in the
