@@ -335,6 +335,26 @@ reader is 256 events behind. ``seq_end`` empties the buffer.
 ``sch_resid_valid``, RESID_Q6 and N hold until the next arm, and
 ``sch_span_valid`` drops at ``seq_end``.
 
+The checker sets the pace of the buffer. It reads its samples through the
+1,280-sample delay line and takes pulse event k only once its tasks for
+event k - 2 have read their last sample, that is once the correlator's
+writer has passed t(k-2) + 1,280 + B + 64 plus about eight samples of
+pipeline, where B is the checker base. The scheduler can then write every
+event up to k + 256, whose position lies 258 pulse intervals (516 S
+samples at a spacing of S chips) past t(k-2). Because B is at most W - 64,
+the correlator always holds events at least 516 S - W - 1,288 samples
+ahead of its writer. The smallest lead, 264 samples (132 cycles), is at
+spacing 4 with W = 512, and the scheduler refills within a few cycles of
+each checker read. Gaps only add samples between pulses, and drift at the
+specification's limit shortens 258 intervals by at most one sample. At
+spacing 8 and 16 the correlator's 128-entry open-pulse table limits the
+lead first, to about 1,000 samples at W = 1,024. No legal configuration
+therefore runs the correlator out of events. The scheduler waits on a full
+buffer for most of such a frame, which is the intended backpressure and
+never delays the correlator. The scheduler's unit test measures the lead
+with sample-timed readers (smallest lead 246 samples at spacing 4,
+W = 512 and base 448 over 16,384 pulses at -40 ppm).
+
 mrm_corr
 ~~~~~~~~
 
