@@ -2,7 +2,8 @@
 
 module mrm_chk_checker #(
     parameter int WINDOW_SAMPLES = 256,
-    parameter int MET_LATENCY    = 2
+    parameter int MET_LATENCY    = 2,
+    parameter int EVAL_BOUND     = 192
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -110,6 +111,29 @@ module mrm_chk_checker #(
   a_eval_after_tasks :
   assert property (@(posedge clk) disable iff (!rst_n) eval_start |-> tasks_done_q)
   else $error("mrm_chk %m: evaluation before the last task landed");
+
+  // The evaluation is a fixed-length pass over the 64 blocks, so its length is
+  // bounded whatever the early span; the verdict budget counts on it.
+  int unsigned eval_cycles;
+  logic        evaluating;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evaluating  <= 1'b0;
+      eval_cycles <= 0;
+    end else if (eval_start) begin
+      evaluating  <= 1'b1;
+      eval_cycles <= 0;
+    end else if (chk_done || seq_end) begin
+      evaluating <= 1'b0;
+    end else if (evaluating) begin
+      eval_cycles <= eval_cycles + 1;
+    end
+  end
+
+  a_eval_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) evaluating |-> eval_cycles < EVAL_BOUND)
+  else $error("mrm_chk %m: evaluation ran past %0d cycles", EVAL_BOUND);
 
   a_no_block_write_in_eval :
   assert property (@(posedge clk) disable iff (!rst_n) blk_rd_en |-> !blk_wr_en && !lane_valid)

@@ -12,16 +12,15 @@ BUILD = ROOT / "build" / "chk"
 HERE = Path(__file__).resolve().parent
 
 
+def file_list(path):
+    """Source files of a .f list, without its options."""
+    return [line.strip() for line in (ROOT / path).read_text().splitlines()
+            if line.strip() and not line.startswith(("+", "-", "//"))]
+
+
 def sources():
-    files = [line.strip() for line in (ROOT / "rtl/chk/mrm_chk.f").read_text().splitlines()
-             if line.strip() and not line.startswith("+")]
-    files += ["rtl/common/mrm_ram_1r1w.v", "rtl/common/mrm_ram_sp.v"]
-    files += ["rtl/common/macros_sim/" + name for name in
-              ("mrm_sim_regfile.v", "mrm_sim_sram.v", "fakeregfile_128x64.v",
-               "fakeregfile_64x64.v", "fakeregfile_32x46.v", "fakeram7_64x256.v",
-               "fakeram7_256x256.v", "fakeram7_128x64.v", "fakeram7_256x32.v",
-               "fakeram7_256x34.v", "fakeram7_2048x39.v", "fakeram7_64x21.v",
-               "fakeram7_64x25.v", "fakeram7_64x28.v")]
+    files = file_list("rtl/common/common.f") + file_list("rtl/common/macros_sim/macros_sim.f")
+    files += file_list("rtl/chk/mrm_chk.f")
     files += ["dv/checkers/mrm_chk_checker.sv", "dv/checkers/mrm_chk_bind.sv",
               "dv/units/chk/tb_chk.sv"]
     return files
