@@ -6,129 +6,211 @@ module mrm_dma #(
     parameter ROWS  = WMAX / LANES,
     parameter ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1
 ) (
-    input  wire                clk,
-    input  wire                rst_n,
-    // Record hand-off
-    input  wire                seq_rec_valid,
-    output wire                dma_rec_ready,
-    input  wire [       511:0] seq_rec_data,
-    input  wire                seq_rec_snap,
-    input  wire                seq_rec_met,
-    input  wire [        10:0] seq_rec_window,
-    input  wire [        63:0] seq_rec_snap_addr,
-    input  wire [        63:0] seq_rec_met_addr,
-    // Ring
-    input  wire [        63:0] reg_ring_base,
-    input  wire [        15:0] reg_ring_size,
-    input  wire [        15:0] reg_ring_rd,
-    input  wire                reg_ring_clear,
-    output reg  [        15:0] dma_ring_wr,
-    output wire                dma_ring_free,
-    // Sources
-    output wire                dma_rd_req,
-    output wire [   ROW_W-1:0] dma_rd_row,
-    input  wire                cor_rd_valid,
-    input  wire                cor_rd_tag,
-    input  wire [LANES*26-1:0] cor_rd_i,
-    input  wire [LANES*26-1:0] cor_rd_q,
-    output wire                dma_met_req,
-    output wire [         6:0] dma_met_idx,
-    input  wire                chk_met_valid,
-    input  wire [        63:0] chk_met_data,
-    // Status and interrupts
-    output reg                 dma_irq_rec_written,
-    output reg                 dma_irq_block_done,
-    output reg                 dma_irq_err,
-    output reg  [        15:0] dma_err_seq,
-    output reg  [         1:0] dma_err_kind,
-    output wire                dma_busy,
-    output wire                dma_src_busy,
-    // AXI4 write master
-    output wire                m_axi_awvalid,
-    input  wire                m_axi_awready,
-    output wire [         3:0] m_axi_awid,
-    output wire [        63:0] m_axi_awaddr,
-    output wire [         7:0] m_axi_awlen,
-    output wire [         2:0] m_axi_awsize,
-    output wire [         1:0] m_axi_awburst,
-    output wire                m_axi_awlock,
-    output wire [         3:0] m_axi_awcache,
-    output wire [         2:0] m_axi_awprot,
-    output wire                m_axi_wvalid,
-    input  wire                m_axi_wready,
-    output wire [        63:0] m_axi_wdata,
-    output wire [         7:0] m_axi_wstrb,
-    output wire                m_axi_wlast,
-    input  wire                m_axi_bvalid,
-    output wire                m_axi_bready,
-    input  wire [         3:0] m_axi_bid,
-    input  wire [         1:0] m_axi_bresp
+    clk,
+    rst_n,
+    seq_rec_valid,
+    dma_rec_ready,
+    seq_rec_data,
+    seq_rec_snap,
+    seq_rec_met,
+    seq_rec_window,
+    seq_rec_snap_addr,
+    seq_rec_met_addr,
+    reg_ring_base,
+    reg_ring_size,
+    reg_ring_rd,
+    reg_ring_clear,
+    dma_ring_wr,
+    dma_ring_free,
+    dma_rd_req,
+    dma_rd_row,
+    cor_rd_valid,
+    cor_rd_tag,
+    cor_rd_i,
+    cor_rd_q,
+    dma_met_req,
+    dma_met_idx,
+    chk_met_valid,
+    chk_met_data,
+    dma_irq_rec_written,
+    dma_irq_block_done,
+    dma_irq_err,
+    dma_err_seq,
+    dma_err_kind,
+    dma_busy,
+    dma_src_busy,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awlock,
+    m_axi_awcache,
+    m_axi_awprot,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_bid,
+    m_axi_bresp
 );
 
   `include "mrm_defs.vh"
 
-  localparam REC_W = 512;
-  localparam SLICE_W = 26;
+  input wire clk;
+  input wire rst_n;
 
-  localparam [3:0] ST_IDLE = 4'd0;
-  localparam [3:0] ST_RING_WAIT = 4'd1;
-  localparam [3:0] ST_SLOT_LOW = 4'd2;
-  localparam [3:0] ST_SLOT_MID = 4'd3;
-  localparam [3:0] ST_SLOT_HIGH = 4'd4;
-  localparam [3:0] ST_RECORD = 4'd5;
-  localparam [3:0] ST_SNAP = 4'd6;
-  localparam [3:0] ST_SNAP_TRAILER = 4'd7;
-  localparam [3:0] ST_METRICS = 4'd8;
-  localparam [3:0] ST_METRICS_TRAILER = 4'd9;
+  // Record hand-off
+  input wire seq_rec_valid;
+  output wire dma_rec_ready;
+  input wire [MRM_REC_W-1:0] seq_rec_data;
+  input wire seq_rec_snap;
+  input wire seq_rec_met;
+  input wire [MRM_D_WINDOW_W-1:0] seq_rec_window;
+  input wire [MRM_AXI_ADDR_W-1:0] seq_rec_snap_addr;
+  input wire [MRM_AXI_ADDR_W-1:0] seq_rec_met_addr;
 
-  localparam [1:0] SRC_RECORD = 2'd0;
-  localparam [1:0] SRC_CIR = 2'd1;
-  localparam [1:0] SRC_METRICS = 2'd2;
-  localparam [1:0] SRC_TRAILER = 2'd3;
+  // Ring
+  input wire [MRM_AXI_ADDR_W-1:0] reg_ring_base;
+  input wire [MRM_RING_IDX_W-1:0] reg_ring_size;
+  input wire [MRM_RING_IDX_W-1:0] reg_ring_rd;
+  input wire reg_ring_clear;
+  output reg [MRM_RING_IDX_W-1:0] dma_ring_wr;
+  output wire dma_ring_free;
 
-  localparam [1:0] KIND_RECORD = 2'd0;
-  localparam [1:0] KIND_SNAP = 2'd1;
-  localparam [1:0] KIND_METRICS = 2'd2;
+  // Sources
+  output wire dma_rd_req;
+  output wire [ROW_W-1:0] dma_rd_row;
+  input wire cor_rd_valid;
+  input wire cor_rd_tag;
+  input wire [LANES*MRM_CIR_W-1:0] cor_rd_i;
+  input wire [LANES*MRM_CIR_W-1:0] cor_rd_q;
+  output wire dma_met_req;
+  output wire [MRM_MET_IDX_W-1:0] dma_met_idx;
+  input wire chk_met_valid;
+  input wire [MRM_AXI_DATA_W-1:0] chk_met_data;
 
-  localparam [7:0] TRAILER_MARK = 8'hA5;
+  // Status and interrupts
+  output reg dma_irq_rec_written;
+  output reg dma_irq_block_done;
+  output reg dma_irq_err;
+  output reg [MRM_SEQ_W-1:0] dma_err_seq;
+  output reg [MRM_DMA_KIND_W-1:0] dma_err_kind;
+  output wire dma_busy;
+  output wire dma_src_busy;
 
-  reg  [      3:0] state_q;
-  reg  [REC_W-1:0] record_q;
-  reg              snap_q;
-  reg              met_q;
-  reg  [     10:0] window_q;
-  reg  [     63:0] snap_addr_q;
-  reg  [     63:0] met_addr_q;
-  reg              rec_unwritten_q;
-  reg  [     15:0] ring_next_q;
-  reg  [     15:0] ring_next2_q;
-  reg              dma_src_busy_c;
-  wire             fetch_busy;
-  wire             fetch_active;
-  wire             ring_one_left;
-  reg  [SLICE_W:0] slot_low_q;
-  reg  [SLICE_W:0] slot_mid_q;
+  // AXI4 write master
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+  output wire [3:0] m_axi_awid;
+  output wire [63:0] m_axi_awaddr;
+  output wire [7:0] m_axi_awlen;
+  output wire [2:0] m_axi_awsize;
+  output wire [1:0] m_axi_awburst;
+  output wire m_axi_awlock;
+  output wire [3:0] m_axi_awcache;
+  output wire [2:0] m_axi_awprot;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  output wire [63:0] m_axi_wdata;
+  output wire [7:0] m_axi_wstrb;
+  output wire m_axi_wlast;
+  input wire m_axi_bvalid;
+  output wire m_axi_bready;
+  input wire [3:0] m_axi_bid;
+  input wire [1:0] m_axi_bresp;
 
-  reg              blk_start;
-  reg              blk_continue;
-  reg  [      1:0] blk_src;
-  reg  [     10:0] blk_beats;
-  reg  [     63:0] blk_addr;
-  wire             blk_done;
-  wire             blk_err;
-  wire             b_err;
-  wire [     63:0] blk_trailer;
-  wire             beat_valid;
-  wire             beat_ready;
-  wire [     63:0] beat_data;
-  wire             ring_full;
-  wire [     15:0] ring_after;
-  wire [      1:0] err_kind;
-  wire [     15:0] seq_number;
+  localparam integer SLICE_W = MRM_ADD_W;
+  localparam integer ADDR_W = MRM_AXI_ADDR_W;
+  localparam integer BEAT_W = MRM_AXI_DATA_W;
+  localparam integer BEATS_W = MRM_DMA_BEATS_W;
+  localparam integer SLOT_SHIFT = 6;
+
+  localparam integer STATE_W = 4;
+  localparam [STATE_W-1:0] ST_IDLE = 4'd0;
+  localparam [STATE_W-1:0] ST_RING_WAIT = 4'd1;
+  localparam [STATE_W-1:0] ST_SLOT_LOW = 4'd2;
+  localparam [STATE_W-1:0] ST_SLOT_MID = 4'd3;
+  localparam [STATE_W-1:0] ST_SLOT_HIGH = 4'd4;
+  localparam [STATE_W-1:0] ST_RECORD = 4'd5;
+  localparam [STATE_W-1:0] ST_SNAP = 4'd6;
+  localparam [STATE_W-1:0] ST_SNAP_TRAILER = 4'd7;
+  localparam [STATE_W-1:0] ST_METRICS = 4'd8;
+  localparam [STATE_W-1:0] ST_METRICS_TRAILER = 4'd9;
+
+  localparam integer SRC_W = 2;
+  localparam [SRC_W-1:0] SRC_RECORD = 2'd0;
+  localparam [SRC_W-1:0] SRC_CIR = 2'd1;
+  localparam [SRC_W-1:0] SRC_METRICS = 2'd2;
+  localparam [SRC_W-1:0] SRC_TRAILER = 2'd3;
+
+  localparam [MRM_DMA_KIND_W-1:0] KIND_RECORD = 2'd0;
+  localparam [MRM_DMA_KIND_W-1:0] KIND_SNAP = 2'd1;
+  localparam [MRM_DMA_KIND_W-1:0] KIND_METRICS = 2'd2;
+
+  // Trailer fields
+  localparam integer MARK_W = 8;
+  localparam integer ERROR_PAD_W = 7;
+  localparam integer COUNT_W = 32;
+  localparam integer COUNT_PAD_W = COUNT_W - BEATS_W;
+  localparam [MARK_W-1:0] TRAILER_MARK = 8'hA5;
+  localparam [BEATS_W-1:0] MET_BEATS = MRM_MET_BEATS[BEATS_W-1:0];
+  localparam [MRM_RING_IDX_W-1:0] RING_ONE = 16'd1;
+  localparam [MRM_RING_IDX_W-1:0] RING_TWO = 16'd2;
+
+  reg                       open_q;
+  reg  [       STATE_W-1:0] state_q;
+  reg  [     MRM_REC_W-1:0] record_q;
+  reg                       snap_q;
+  reg                       met_q;
+  reg  [MRM_D_WINDOW_W-1:0] window_q;
+  reg  [        ADDR_W-1:0] snap_addr_q;
+  reg  [        ADDR_W-1:0] met_addr_q;
+  reg                       rec_unwritten_q;
+  reg  [MRM_RING_IDX_W-1:0] ring_next_q;
+  reg  [MRM_RING_IDX_W-1:0] ring_next2_q;
+  reg                       dma_src_busy_c;
+  wire                      fetch_busy;
+  wire                      fetch_active;
+  wire                      ring_one_left;
+  reg  [         SLICE_W:0] slot_low_q;
+  reg  [         SLICE_W:0] slot_mid_q;
+
+  reg                       blk_start;
+  reg                       blk_continue;
+  reg  [         SRC_W-1:0] blk_src;
+  reg  [       BEATS_W-1:0] blk_beats;
+  reg  [        ADDR_W-1:0] blk_addr;
+  wire                      blk_done;
+  wire                      blk_err;
+  wire                      b_err;
+  wire [        BEAT_W-1:0] blk_trailer;
+  wire                      beat_valid;
+  wire                      beat_ready;
+  wire [        BEAT_W-1:0] beat_data;
+  wire                      ring_full;
+  wire [MRM_RING_IDX_W-1:0] ring_after;
+  wire [MRM_DMA_KIND_W-1:0] err_kind;
+  wire [     MRM_SEQ_W-1:0] seq_number;
 
   assign seq_number = record_q[MRM_R_SEQ_LSB+:MRM_SEQ_W];
-  // The synchronized reset releases on a clock edge, so gating with it is clean
-  assign dma_rec_ready = (state_q == ST_IDLE) && rst_n;
+
+  // Open the record port one cycle after reset. The ready flop keeps the
+  // reset net out of the hand-off path into the sequencer.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
+
+  assign dma_rec_ready = open_q && (state_q == ST_IDLE);
   assign dma_busy = (state_q != ST_IDLE);
 
   // Hold the sources until the last CIR or metrics beat has been read
@@ -149,14 +231,15 @@ module mrm_dma #(
   assign ring_full = (ring_next_q == reg_ring_rd);
   assign ring_one_left = (ring_next2_q == reg_ring_rd);
   assign dma_ring_free = !ring_full && !(rec_unwritten_q && ring_one_left);
-  assign ring_after = (ring_next2_q + 1'b1 == reg_ring_size) ? 16'd0 : ring_next2_q + 1'b1;
+  assign ring_after = (ring_next2_q + 1'b1 == reg_ring_size) ? {MRM_RING_IDX_W{1'b0}} :
+      ring_next2_q + 1'b1;
 
   // Trailer of the data block just written
   assign blk_trailer = {
-    21'd0,
-    (state_q == ST_SNAP_TRAILER) ? window_q : 11'd128,
+    {COUNT_PAD_W{1'b0}},
+    (state_q == ST_SNAP_TRAILER) ? window_q : MET_BEATS,
     TRAILER_MARK,
-    7'd0,
+    {ERROR_PAD_W{1'b0}},
     blk_err,
     seq_number
   };
@@ -165,25 +248,25 @@ module mrm_dma #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q         <= ST_IDLE;
-      record_q        <= {REC_W{1'b0}};
+      record_q        <= {MRM_REC_W{1'b0}};
       snap_q          <= 1'b0;
       met_q           <= 1'b0;
-      window_q        <= 11'd0;
-      snap_addr_q     <= 64'd0;
-      met_addr_q      <= 64'd0;
+      window_q        <= {MRM_D_WINDOW_W{1'b0}};
+      snap_addr_q     <= {ADDR_W{1'b0}};
+      met_addr_q      <= {ADDR_W{1'b0}};
       rec_unwritten_q <= 1'b0;
       slot_low_q      <= {(SLICE_W + 1) {1'b0}};
       slot_mid_q      <= {(SLICE_W + 1) {1'b0}};
       blk_start       <= 1'b0;
       blk_continue    <= 1'b0;
       blk_src         <= SRC_RECORD;
-      blk_beats       <= 11'd0;
-      blk_addr        <= 64'd0;
+      blk_beats       <= {BEATS_W{1'b0}};
+      blk_addr        <= {ADDR_W{1'b0}};
     end else begin
       blk_start <= 1'b0;
       case (state_q)
         ST_IDLE: begin
-          if (seq_rec_valid) begin
+          if (seq_rec_valid && dma_rec_ready) begin
             record_q        <= seq_rec_data;
             snap_q          <= seq_rec_snap;
             met_q           <= seq_rec_met;
@@ -203,8 +286,8 @@ module mrm_dma #(
 
         // Form the slot address a slice per cycle
         ST_SLOT_LOW: begin
-          slot_low_q <= {1'b0, reg_ring_base[SLICE_W-1:0]} + {5'd0, dma_ring_wr, 6'd0};
-          state_q    <= ST_SLOT_MID;
+          slot_low_q <= {1'b0, reg_ring_base[SLICE_W-1:0]} + {{(SLICE_W + 1 - MRM_RING_IDX_W - SLOT_SHIFT) {1'b0}}, dma_ring_wr, {SLOT_SHIFT{1'b0}}};
+          state_q <= ST_SLOT_MID;
         end
 
         ST_SLOT_MID: begin
@@ -214,14 +297,14 @@ module mrm_dma #(
 
         ST_SLOT_HIGH: begin
           blk_addr <= {
-            reg_ring_base[63:2*SLICE_W] + slot_mid_q[SLICE_W],
+            reg_ring_base[ADDR_W-1:2*SLICE_W] + slot_mid_q[SLICE_W],
             slot_mid_q[SLICE_W-1:0],
             slot_low_q[SLICE_W-1:0]
           };
           blk_start <= 1'b1;
           blk_continue <= 1'b0;
           blk_src <= SRC_RECORD;
-          blk_beats <= MRM_REC_BEATS[10:0];
+          blk_beats <= MRM_REC_BEATS[BEATS_W-1:0];
           state_q <= ST_RECORD;
         end
 
@@ -239,7 +322,7 @@ module mrm_dma #(
               blk_start    <= 1'b1;
               blk_continue <= 1'b0;
               blk_src      <= SRC_METRICS;
-              blk_beats    <= 11'd128;
+              blk_beats    <= MET_BEATS;
               blk_addr     <= met_addr_q;
               state_q      <= ST_METRICS;
             end else begin
@@ -253,7 +336,7 @@ module mrm_dma #(
             blk_start    <= 1'b1;
             blk_continue <= 1'b1;
             blk_src      <= SRC_TRAILER;
-            blk_beats    <= 11'd1;
+            blk_beats    <= {{(BEATS_W - 1) {1'b0}}, 1'b1};
             state_q      <= ST_SNAP_TRAILER;
           end
         end
@@ -264,7 +347,7 @@ module mrm_dma #(
               blk_start    <= 1'b1;
               blk_continue <= 1'b0;
               blk_src      <= SRC_METRICS;
-              blk_beats    <= 11'd128;
+              blk_beats    <= MET_BEATS;
               blk_addr     <= met_addr_q;
               state_q      <= ST_METRICS;
             end else begin
@@ -278,7 +361,7 @@ module mrm_dma #(
             blk_start    <= 1'b1;
             blk_continue <= 1'b1;
             blk_src      <= SRC_TRAILER;
-            blk_beats    <= 11'd1;
+            blk_beats    <= {{(BEATS_W - 1) {1'b0}}, 1'b1};
             state_q      <= ST_METRICS_TRAILER;
           end
         end
@@ -297,13 +380,13 @@ module mrm_dma #(
   // Advance the ring after the record's response, error or not
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dma_ring_wr  <= 16'd0;
-      ring_next_q  <= 16'd1;
-      ring_next2_q <= 16'd0;
+      dma_ring_wr  <= {MRM_RING_IDX_W{1'b0}};
+      ring_next_q  <= RING_ONE;
+      ring_next2_q <= {MRM_RING_IDX_W{1'b0}};
     end else if (reg_ring_clear) begin
-      dma_ring_wr  <= 16'd0;
-      ring_next_q  <= 16'd1;
-      ring_next2_q <= (reg_ring_size == 16'd2) ? 16'd0 : 16'd2;
+      dma_ring_wr  <= {MRM_RING_IDX_W{1'b0}};
+      ring_next_q  <= RING_ONE;
+      ring_next2_q <= (reg_ring_size == RING_TWO) ? {MRM_RING_IDX_W{1'b0}} : RING_TWO;
     end else if ((state_q == ST_RECORD) && blk_done) begin
       dma_ring_wr  <= ring_next_q;
       ring_next_q  <= ring_next2_q;
@@ -321,8 +404,8 @@ module mrm_dma #(
       dma_irq_rec_written <= 1'b0;
       dma_irq_block_done  <= 1'b0;
       dma_irq_err         <= 1'b0;
-      dma_err_seq         <= 16'd0;
-      dma_err_kind        <= 2'd0;
+      dma_err_seq         <= {MRM_SEQ_W{1'b0}};
+      dma_err_kind        <= KIND_RECORD;
     end else begin
       dma_irq_rec_written <= (state_q == ST_RECORD) && blk_done;
       dma_irq_block_done  <= ((state_q == ST_SNAP_TRAILER) || (state_q == ST_METRICS_TRAILER)) &&

@@ -27,6 +27,9 @@ localparam integer MRM_SEQ_W = 16;
 localparam integer MRM_CHECKED_W = 16;
 localparam integer MRM_GEN_W = 4;
 
+// Widest add in one pipeline stage
+localparam integer MRM_ADD_W = 26;
+
 // Sizes
 localparam integer MRM_CHK_LAGS = 64;
 localparam integer MRM_CHK_LANES = 16;
@@ -242,6 +245,26 @@ localparam [11:0] MRM_A_KEY_CMD = 12'h310;
 localparam [11:0] MRM_A_KEY_STATUS = 12'h314;
 
 localparam [31:0] MRM_ID_VALUE = 32'h4D52_4D01;
+
+// Job queue, records and DMA
+localparam integer MRM_QUEUE_COUNT_W = 3;
+localparam integer MRM_STROBES_W = 16;
+localparam integer MRM_SAT_CNT_W = 16;
+localparam integer MRM_RESID_W = 16;
+localparam integer MRM_TALLY_W = 7;
+localparam integer MRM_RING_IDX_W = 16;
+localparam integer MRM_DMA_KIND_W = 2;
+localparam integer MRM_DMA_BEATS_W = 11;
+localparam integer MRM_MET_BEATS = 128;
+localparam integer MRM_MET_IDX_W = 7;
+
+// Register port
+localparam integer MRM_REG_W = 32;
+localparam integer MRM_COUNTER_W = 32;
+localparam integer MRM_SAT_INC_W = 2;
+localparam integer MRM_TABLE_IDX_W = 4;
+localparam integer MRM_KEY_CMD_W = 11;
+localparam integer MRM_KEY_STAGE_IDX_W = 2;
 
 // AXI
 localparam integer MRM_AXI_ADDR_W = 64;

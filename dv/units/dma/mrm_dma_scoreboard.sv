@@ -112,6 +112,7 @@ module mrm_dma_scoreboard #(
   int                         cov_adv_after_err = 0;
   int                         cov_ring_full_wait = 0;
   int                         cov_first_cycle_accept = 0;
+  bit                         sb_first_cycle = 1'b0;
   int                         cov_record_overtake = 0;
   int                         cov_free_low = 0;
   int                         cov_src_checks = 0;
@@ -258,6 +259,7 @@ module mrm_dma_scoreboard #(
     int index;
     bit free_now;
     bit first_cycle;
+    bit second_cycle;
     logic [63:0] expected;
 
     if (!rst_n) begin
@@ -279,17 +281,23 @@ module mrm_dma_scoreboard #(
       end
       if (!sb_in_reset) abandon_all();
       sb_in_reset = 1'b1;
+      sb_first_cycle = 1'b0;
     end else begin
-      first_cycle   = sb_in_reset;
-      sb_in_reset   = 1'b0;
+      first_cycle = sb_in_reset;
+      second_cycle = sb_first_cycle;
+      sb_in_reset = 1'b0;
+      sb_first_cycle = first_cycle;
       reset_flagged = 1'b0;
+
+      // The record port opens through its own ready flop, one cycle after reset
       if (first_cycle) begin
         if (dma_ring_wr != 16'd0) fail($sformatf("RING_WR %0d after reset", dma_ring_wr));
         if (dma_busy || dma_src_busy) fail("DMA busy in the first cycle after reset");
-        if (seq_rec_valid) begin
-          if (dma_rec_ready) cov_first_cycle_accept++;
-          else fail("record offered in the first cycle after reset was not accepted");
-        end
+        if (dma_rec_ready) fail("record port ready in the first cycle after reset");
+      end
+      if (second_cycle && seq_rec_valid) begin
+        if (dma_rec_ready) cov_first_cycle_accept++;
+        else fail("record offered in the first cycle after reset was not accepted in the second");
       end
 
 
@@ -617,7 +625,7 @@ module mrm_dma_scoreboard #(
     require_cover("ring-full wait cycles", cov_ring_full_wait);
     require_cover("dma_ring_free low", cov_free_low);
     require_cover("records taken abandoned by reset", cov_abandoned);
-    require_cover("accepted in first cycle after reset", cov_first_cycle_accept);
+    require_cover("offered in first cycle after reset, accepted in second", cov_first_cycle_accept);
     require_cover("cycles reading CIR or metrics", cov_src_checks);
     $display("dma tb: records overtaking a block of an older job: %0d", cov_record_overtake);
     $display("dma tb: longest dma_src_busy hold after the last source response: %0d cycles",
