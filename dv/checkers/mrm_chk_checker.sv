@@ -100,9 +100,10 @@ module mrm_chk_checker #(
                    (written_q - task_start_q <= 21'(WINDOW_SAMPLES)))
   else $error("mrm_chk %m: task reads outside the window");
 
+  // A job end drops the rest of the pulse's lag groups
   a_group_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   task_issue && task_group_q != 2'd3 |=> task_group_q == $past(
+                   task_issue && !seq_end && task_group_q != 2'd3 |=> task_group_q == $past(
       task_group_q
   ) + 2'd1)
   else $error("mrm_chk %m: lag groups out of order");

@@ -143,6 +143,10 @@ def build_job(cfg, rng):
     if cfg.get("abort_in_eval"):
         # End the job while the metrics are being evaluated
         cfg["abort_at"] = max(done_cycle, (last_checked + base + 64) // 2 + 650) + 60
+    if cfg.get("abort_in_tasks"):
+        # End the job while lag groups issue, once the delay line has passed the first pulse
+        start = 641 + (first_checked + base + 64) // 2
+        cfg["abort_at"] = (1 << 31) | (start + rng.randint(0, 200))
     if cfg["expect_overrun"]:
         # Hold events until the first checked pulse's samples have left the window
         delay = 641 if cfg["delay"] else 0
@@ -296,6 +300,13 @@ def scenario(name, seed):
         cfg["abort_in_eval"] = True
         jobs.append(cfg)
         cfg = base_config(rng, 16, [70], 256)
+        place_register(cfg, rng)
+        jobs.append(cfg)
+        cfg = base_config(rng, 8, [300], 512)
+        place_register(cfg, rng)
+        cfg["abort_in_tasks"] = True
+        jobs.append(cfg)
+        cfg = base_config(rng, 8, [90], 512)
         place_register(cfg, rng)
         jobs.append(cfg)
     elif name == "reset":

@@ -200,6 +200,9 @@ module tb_chk;
   // Drive one job, cycle by cycle on the falling edge
   task automatic run_job(int job);
     int unsigned abort_at = head[0];
+    // Bit 31 delays the end to the first cycle that issues a lag group other than the last
+    bit abort_mid_group = abort_at != 32'hFFFF_FFFF && abort_at[31];
+    int unsigned abort_cycle = abort_at & 32'h7FFF_FFFF;
     bit expect_overrun = head[1][0];
     int hold = head[2];
     int sof_delay = head[3];
@@ -275,13 +278,14 @@ module tb_chk;
 
       // End of the job
       seq_end = 1'b0;
-      if (abort_at != 32'hFFFF_FFFF && cycle == sof_cycle + int'(abort_at)) begin
+      if (abort_at != 32'hFFFF_FFFF && cycle >= sof_cycle + int'(abort_cycle) &&
+          (!abort_mid_group || (dut.task_issue && dut.task_group_q != 2'd3))) begin
         if (by_reset) rst_n = 1'b0;
         else seq_end = 1'b1;
         seq_arm = 1'b0;
         ended   = 1'b1;
         $display("job %0d: job ended at cycle %0d after the first pair, evaluation started %b",
-                 job, abort_at, dut.eval_started_q);
+                 job, cycle - sof_cycle, dut.eval_started_q);
       end else if (expect_overrun && overrun_pulses > 0) begin
         seq_end = 1'b1;
         seq_arm = 1'b0;
