@@ -59,6 +59,9 @@ class Scenario:
         self.rng = np.random.default_rng(seed)
         self.outdir = outdir
         os.makedirs(outdir, exist_ok=True)
+        labels = os.path.join(outdir, "labels.txt")
+        if os.path.exists(labels):
+            os.remove(labels)
         self.lines = []
         self.frames = 0
         self.records = 0
@@ -66,6 +69,9 @@ class Scenario:
         self.tpl0, self.tpl1 = channel.fit_templates()
         self.block = Block(self.taps, self.tpl0, self.tpl1)
         self.expect_count = 0
+        self.irq_pending = False
+        self.ring_size = RING_SIZE
+        self.ring_start = 0
 
     # Program primitives
     def note(self, text):
@@ -98,6 +104,9 @@ class Scenario:
 
     def latency(self, frame, sample, limit=LATENCY_LIMIT):
         self.lines.append("L %d %d %d" % (frame, sample, limit))
+
+    def irq_level(self, level):
+        self.lines.append("I %d" % level)
 
     # Block setup
     def setup(self, key_slots=(0,)):
@@ -171,6 +180,7 @@ class Scenario:
 
     def expect(self, words, frame=-1):
         """Expected memory words as (addr, data, mask, kind)."""
+        self.irq_pending = True
         path = os.path.join(self.outdir, "exp_%d.txt" % self.expect_count)
         self.expect_count += 1
         with open(path, "w") as out:
@@ -200,21 +210,43 @@ class Scenario:
         words.append((base + 8 * len(data), fd.trailer(seq, error, len(data)), MASK64, KIND_EXACT))
         return words
 
-    def run_job(self, desc, frame_kwargs, latency=False, delay=16, snap_error=False,
-                mode="R", strobes=(), irq=None):
-        """Push, arm, replay one frame and check its record and blocks."""
+    def label(self, index, desc, info=None):
+        """Name a frame's configuration for the latency summary."""
+        text = ("spacing %d W %d segments %d place %d snap %d met %d pulses %d "
+                "search-back %d floor 2^%d" % (
+                    4 << desc["SPACING"], desc["WINDOW"], desc["NSEG"] + 1, desc["PLACE"],
+                    desc["SNAP_EN"], desc["MET_EN"], sum(fd.seg_lengths(desc)),
+                    desc["SB_SPAN"], desc["NF_LOG2"]))
+        if info is not None:
+            text += " base %d" % info["base"]
+        with open(os.path.join(self.outdir, "labels.txt"), "a") as out:
+            out.write("%d %s\n" % (index, text))
+
+    def run_job(self, desc, frame_kwargs, latency=True, delay=16, snap_error=False,
+                mode="R", strobes=(), irq=None, met_error=False, pin=None, record_error=False):
+        """Push, arm, replay one frame and check its record, blocks and verdict latency."""
+        # Clear interrupts left by records written outside this helper, so that
+        # irq is low at the last pulse and the latency can be measured.
+        if latency and self.irq_pending:
+            self.write(fd.A_IRQ_STATUS, 0x1F)
         job = self.push(desc)
         if not self.block.start(job):
             raise ValueError("job does not arm")
+        return self.play(job, frame_kwargs, latency, delay, snap_error, mode, strobes, irq,
+                         met_error, pin, record_error)
+
+    def play(self, job, frame_kwargs, latency=True, delay=16, snap_error=False, mode="R",
+             strobes=(), irq=None, met_error=False, pin=None, record_error=False):
+        """Replay the frame of an armed job and check its record and blocks."""
         frame = self.frame_samples(job.desc, **frame_kwargs)
         self.block.run(job, frame.x_i, frame.x_q, frame_ts=0, strobes=len(strobes))
         self.poll(fd.A_STATUS, fd.STATUS_ARMED, fd.STATUS_ARMED)
         index = self.start_frame(frame.x_i, frame.x_q, mode, delay, strobes=strobes)
+        self.label(index, job.desc, job.info)
         if latency:
             self.latency(index, int(job.info["pos"][-1]))
-        slot = self.records % RING_SIZE
-        self.records += 1
-        self.poll(fd.A_CNT_RECORDS, 0xFFFFFFFF, self.records)
+        slot = self.next_slot()
+        self.poll(fd.A_CNT_RECORDS, 0xFFFFFFFF, self.records, POLL_TIMEOUT + len(frame.x_i) // 2)
         words = self.record_words(job, slot)
         if job.desc["SNAP_EN"]:
             trailer_addr = job.desc["SNAP_ADDR"] + 8 * job.desc["WINDOW"]
@@ -223,14 +255,30 @@ class Scenario:
         if job.desc["MET_EN"]:
             trailer_addr = job.desc["MET_ADDR"] + 8 * 128
             self.wait_write(trailer_addr)
-            words += self.block_words(job.desc["MET_ADDR"], job.metrics, job.seq)
+            words += self.block_words(job.desc["MET_ADDR"], job.metrics, job.seq, met_error)
         self.expect(words, index)
         if irq is not None:
             self.read(fd.A_IRQ_STATUS, irq[0], irq[1])
+        if pin is not None:
+            self.irq_level(pin)
         if snap_error:
             self.read(fd.A_DMA_ERR, job.seq | 1 << 16 | 1 << 17, 0x7FFFF)
+        if met_error:
+            self.read(fd.A_DMA_ERR, job.seq | 1 << 16 | 2 << 17, 0x7FFFF)
+        if record_error:
+            self.read(fd.A_DMA_ERR, job.seq | 1 << 16, 0x7FFFF)
         self.write(fd.A_IRQ_STATUS, 0x1F)
+        self.irq_pending = False
+        if pin is not None:
+            self.idle(4)
+            self.irq_level(0)
         return job, frame
+
+    def next_slot(self):
+        """Ring slot of the next record; counts the record for CNT_RECORDS."""
+        slot = (self.records - self.ring_start) % self.ring_size
+        self.records += 1
+        return slot
 
     def finish(self):
         self.lines.append("Z")
@@ -599,6 +647,330 @@ def after_reset(sc, tag):
     sc.setup()
     sc.run_job(default_desc(WINDOW=512, SEG_LEN0=256, FP_SHIFT=auto_fp_shift(256), TAG=tag),
                {"snr_db": 5.0})
+
+
+def offset_desc(sc, ppm, **fields):
+    """Descriptor at a clock offset, with the snapshot and metrics blocks on."""
+    drift, inc = channel.ppm_fields(ppm)
+    desc = default_desc(DRIFT=drift, NCO_INC=inc, NCO_PHASE0=int(sc.rng.integers(0, 1 << 32)),
+                        SNAP_EN=1, MET_EN=1, SNAP_ADDR=SNAP_BASE, MET_ADDR=MET_BASE)
+    desc.update(fields)
+    desc["FP_SHIFT"] = auto_fp_shift(sum(fd.seg_lengths(desc)))
+    return desc
+
+
+def slip_gap(desc, index, start=1):
+    """Smallest gap from start after segment index + 1 across which the position slips."""
+    lengths = fd.seg_lengths(desc)
+    first = sum(lengths[:index + 1])
+    name = "GAP%d" % index
+    pos, resid, _ = core.pulse_positions(dict(desc, **{name: 0}))
+    before = (int(pos[first - 1]) << 30) + int(resid[first - 1])
+    rate = (1 << 30) + desc["DRIFT"]
+    spacing = fd.spacing_samples(desc)
+    for gap in range(start, 1 << 16):
+        after = before + (spacing + 2 * gap) * rate
+        if ((after + (1 << 29)) >> 30) - ((before + (1 << 29)) >> 30) != spacing + 2 * gap:
+            return gap
+    raise ValueError("no gap after segment %d gives a slip" % (index + 1))
+
+
+def confirm_slip(sc, desc, index):
+    """Check with the model that the step across gap index is a slip."""
+    lengths = fd.seg_lengths(desc)
+    first = sum(lengths[:index + 1])
+    pos = core.pulse_positions(desc)[0]
+    nominal = fd.spacing_samples(desc) + 2 * desc["GAP%d" % index]
+    step = int(pos[first] - pos[first - 1])
+    if step == nominal:
+        raise ValueError("no slip at gap %d" % index)
+    drift = int(pos[-1] - pos[0]) - (len(pos) - 1) * fd.spacing_samples(desc) - \
+        2 * sum(desc["GAP%d" % k] for k in range(len(lengths) - 1))
+    sc.note("slip of %+d at GAP%d = %d, total drift %+d samples" % (step - nominal, index,
+                                                                   desc["GAP%d" % index], drift))
+
+
+# Longest STS: four 4,096-pulse segments at the offset limit, with a slip at a gap
+for _chips, _window in ((4, 512), (8, 1024), (16, 1024)):
+    for _sign, _label in ((1, "pos"), (-1, "neg")):
+        def _make_long(sc, chips=_chips, window=_window, sign=_sign):
+            sc.setup()
+            sc.memory_mode(aw_ready=60, w_ready=60, b_delay=8)
+            ppm = 40.0 * sign
+            spacing = {4: 0, 8: 1, 16: 2}[chips]
+            index = (chips // 4 + (sign > 0)) % 3
+            desc = offset_desc(sc, ppm, SPACING=spacing, NSEG=3, WINDOW=window,
+                               SEG_LEN0=4096, SEG_LEN1=4096, SEG_LEN2=4096, SEG_LEN3=4096,
+                               GAP0=40, GAP1=0, GAP2=300, TAG=0x2000 + chips + window)
+            desc["GAP%d" % index] = slip_gap(desc, index, 16)
+            confirm_slip(sc, desc, index)
+            sc.run_job(desc, {"snr_db": -5.0, "ppm": ppm})
+        SCENARIOS["long_s%d_w%d_%s" % (_chips, _window, _label)] = _make_long
+
+
+@scenario("short_s4_w256_nogap")
+def _short_nogap(sc):
+    """Smallest frame: spacing 4, W = 256, four 64-pulse segments, no gaps, shortest offset."""
+    sc.setup()
+    desc = offset_desc(sc, -40.0, SPACING=0, NSEG=3, WINDOW=256, SEG_LEN0=64, SEG_LEN1=64,
+                       SEG_LEN2=64, SEG_LEN3=64, DC_EN=0, STS_OFFSET=16, PLACE_LAG=110,
+                       TAG=0x2101)
+    sc.run_job(desc, {"snr_db": 5.0, "ppm": -40.0})
+
+
+@scenario("short_s4_w256_maxgap")
+def _short_maxgap(sc):
+    """Spacing 4, W = 256, 64-pulse segments with the longest gaps, placed by segment 1."""
+    sc.setup()
+    desc = offset_desc(sc, 40.0, SPACING=0, NSEG=3, WINDOW=256, SEG_LEN0=64, SEG_LEN1=64,
+                       SEG_LEN2=64, SEG_LEN3=64, GAP0=0xFFFF, GAP1=0xFFFF, GAP2=0xFFFF,
+                       DC_LOG2=4, STS_OFFSET=32, PLACE=1, TAG=0x2102)
+    confirm_drift(sc, desc)
+    sc.run_job(desc, {"snr_db": 8.0, "ppm": 40.0})
+
+
+def confirm_drift(sc, desc):
+    pos = core.pulse_positions(desc)[0]
+    lengths = fd.seg_lengths(desc)
+    nominal = int(pos[0]) + (len(pos) - 1) * fd.spacing_samples(desc) + \
+        2 * sum(desc["GAP%d" % k] for k in range(len(lengths) - 1))
+    sc.note("last pulse at %d, %+d samples of drift" % (int(pos[-1]), int(pos[-1]) - nominal))
+
+
+# Heaviest load: one correlator task a cycle, closer pulses at -40 ppm, no gaps
+for _chips, _window in ((4, 512), (8, 1024)):
+    def _make_heavy(sc, chips=_chips, window=_window):
+        sc.setup()
+        desc = offset_desc(sc, -40.0, SPACING={4: 0, 8: 1}[chips], NSEG=3, WINDOW=window,
+                           SEG_LEN0=4096, SEG_LEN1=4096, SEG_LEN2=4096, SEG_LEN3=4096,
+                           PLACE=1, TAG=0x2200 + chips)
+        confirm_drift(sc, desc)
+        sc.run_job(desc, {"snr_db": 0.0, "ppm": -40.0})
+    SCENARIOS["heavy_s%d_w%d" % (_chips, _window)] = _make_heavy
+
+
+# Checker base at W - 64, placed by register and by segment 1
+for _place, _label, _ppm in ((0, "reg", 40.0), (1, "prev", -40.0)):
+    def _make_base(sc, place=_place, ppm=_ppm):
+        sc.setup()
+        desc = offset_desc(sc, ppm, SPACING=0, NSEG=3, WINDOW=512, SEG_LEN0=4096,
+                           SEG_LEN1=4096, SEG_LEN2=4096, SEG_LEN3=4096, PLACE=place,
+                           PLACE_LAG=472, PRE_OFFSET=24, TAG=0x2300 + place)
+        job, _ = sc.run_job(desc, {"snr_db": 0.0, "ppm": ppm, "path_lag": 476.0})
+
+        # Confirm the base and a first path inside the checked lags
+        record = job.record
+        if job.info["base"] != 448 or record["STATUS"] != fd.ST_OK or \
+                record["REASON"] & (1 << fd.RSN_OUTSIDE):
+            raise ValueError("checker base %d, status %d, reason %02x" % (
+                job.info["base"], record["STATUS"], record["REASON"]))
+    SCENARIOS["base448_%s" % _label] = _make_base
+
+
+@scenario("latency_sweep")
+def _latency_sweep(sc):
+    """Back-to-back jobs over spacing, segments, W, placement and blocks, with backpressure."""
+    sc.setup()
+    sc.memory_mode(aw_ready=35, w_ready=45, b_delay=24)
+    snap_base = 0x200000
+    met_base = 0x800000
+    pending = []
+
+    def sweep_job(ppm, path_lag=100.0, **fields):
+        count = len(pending)
+        desc = offset_desc(sc, ppm, SEG_LEN0=256, SEG_LEN1=128, SEG_LEN2=64, SEG_LEN3=256,
+                           GAP0=0, GAP1=int(sc.rng.integers(0, 300)),
+                           GAP2=int(sc.rng.integers(0, 300)),
+                           SNAP_ADDR=snap_base + 0x4000 * count,
+                           MET_ADDR=met_base + 0x1000 * count,
+                           SEED=0x100000 * (count + 1), TAG=0x2400 + count, **fields)
+        job = sc.push(desc)
+        if not sc.block.start(job):
+            raise ValueError("sweep job does not arm")
+        frame = sc.frame_samples(job.desc, snr_db=3.0, ppm=ppm, path_lag=path_lag)
+        sc.block.run(job, frame.x_i, frame.x_q)
+        sc.poll(fd.A_STATUS, fd.STATUS_ARMED, fd.STATUS_ARMED)
+        index = sc.start_frame(frame.x_i, frame.x_q, "R", 16)
+        sc.label(index, job.desc, job.info)
+        sc.latency(index, int(job.info["pos"][-1]))
+
+        # Push the next job as soon as this record is written
+        ring = sc.next_slot()
+        sc.poll(fd.A_CNT_RECORDS, 0xFFFFFFFF, sc.records)
+        sc.write(fd.A_IRQ_STATUS, 0x1F)
+        pending.append((job, ring, index))
+
+    for spacing in range(3):
+        chips = 4 << spacing
+        for window in (256, 512, 1024):
+            if window > 128 * chips:
+                continue
+            for nseg, place in ((0, 0), (3, 0), (3, 1)):
+                for blocks in (1, 0):
+                    sweep_job(float(sc.rng.uniform(-40, 40)), SPACING=spacing, NSEG=nseg,
+                              WINDOW=window, PLACE=place, SNAP_EN=blocks, MET_EN=blocks)
+
+    # Checker base at W - 64 with the path near the end of the window, which
+    # is where the checker finishes last, with the narrowest and widest search
+    for spacing, window in ((0, 512), (1, 1024), (2, 1024)):
+        for place in (0, 1):
+            for search in (15, 1023):
+                sweep_job(float(sc.rng.uniform(-40, 40)), path_lag=window - 30.0,
+                          SPACING=spacing, NSEG=3, WINDOW=window, PLACE=place,
+                          SB_SPAN=search, NF_LOG2=8, PRE_OFFSET=40, EARLY_SPAN=8,
+                          PLACE_LAG=window - 24, DC_LOG2=10, STS_OFFSET=1100)
+
+    # Compare every frame once the last blocks are written
+    for job, ring, index in pending:
+        words = sc.record_words(job, ring)
+        for enable, addr, data in (("SNAP_EN", "SNAP_ADDR", job.snapshot),
+                                   ("MET_EN", "MET_ADDR", job.metrics)):
+            if job.desc[enable]:
+                sc.wait_write(job.desc[addr] + 8 * len(data))
+                words += sc.block_words(job.desc[addr], data, job.seq)
+        sc.expect(words, index)
+
+
+def quiet_frame(sc, desc, **kwargs):
+    """A frame with no saturated sample, so SAT_CNT of a cut-short job is zero."""
+    for _ in range(20):
+        frame = sc.frame_samples(desc, **kwargs)
+        if not np.any((np.abs(frame.x_i + 0.5) > 127) | (np.abs(frame.x_q + 0.5) > 127)):
+            return frame
+    raise ValueError("every frame saturates")
+
+
+def check_irq(sc, bits):
+    """IRQ_STATUS and the irq pin with every source enabled, then clear."""
+    sc.read(fd.A_IRQ_STATUS, bits, 0x1F)
+    sc.irq_level(1)
+    sc.write(fd.A_IRQ_STATUS, 0x1F)
+    sc.idle(4)
+    sc.irq_level(0)
+    sc.read(fd.A_IRQ_STATUS, 0, 0x1F)
+    sc.irq_pending = False
+
+
+def cut_record(sc, job, status, bound=True):
+    """Expected record of a job that ends early; a bound one keeps FRAME_TS."""
+    if job.record is not None and job.record["STATUS"] != status:
+        raise ValueError("model gives status %d, not %d" % (job.record["STATUS"], status))
+    job.record = {"SEQ": job.seq, "STATUS": status, "TAG": job.desc["TAG"], "FRAME_TS": 0}
+    slot = sc.next_slot()
+    sc.poll(fd.A_CNT_RECORDS, 0xFFFFFFFF, sc.records)
+    sc.expect(sc.record_words(job, slot, frame_bound=bound), sc.frames - 1 if bound else -1)
+
+
+def bound_job(sc, desc, valid_hole=False):
+    """Push a job, replay its frame and wait until it has bound."""
+    job = sc.push(desc)
+    if not sc.block.start(job):
+        raise ValueError("job does not arm")
+    frame = quiet_frame(sc, job.desc, snr_db=5.0)
+    valid = None
+    if valid_hole:
+        valid = np.ones((len(frame.x_i) + 1) // 2, dtype=np.int64)
+        valid[len(valid) // 2] = 0
+    sc.poll(fd.A_STATUS, fd.STATUS_ARMED, fd.STATUS_ARMED)
+    sc.start_frame(frame.x_i, frame.x_q, "R", 16, valid)
+    sc.poll(fd.A_STATUS, fd.STATUS_RUNNING, fd.STATUS_RUNNING)
+    return job
+
+
+@scenario("error_table")
+def _error_table(sc):
+    """Every status and interrupt of the specification's tables, with the record and irq."""
+    rec_bits = (1 << fd.IRQ_REC_WRITTEN) | (1 << fd.IRQ_VERDICT)
+    block_done = 1 << fd.IRQ_BLOCK_DONE
+    dma_err = 1 << fd.IRQ_DMA_ERR
+    sc.setup(key_slots=(0, 2))
+    sc.write(fd.A_IRQ_ENABLE, 0x1F)
+    good = default_desc(WINDOW=512, SEG_LEN0=1024, FP_SHIFT=auto_fp_shift(1024), TAG=0x3000)
+
+    sc.note("INVALID")
+    job = sc.push(dict(good, SPACING=3, TAG=0x3001))
+    sc.block.start(job)
+    cut_record(sc, job, fd.ST_INVALID, bound=False)
+    check_irq(sc, rec_bits)
+
+    sc.note("KEY, empty slot")
+    job = sc.push(dict(good, SLOT=5, TAG=0x3002))
+    sc.block.start(job)
+    cut_record(sc, job, fd.ST_KEY, bound=False)
+    check_irq(sc, rec_bits)
+
+    sc.note("KEY, counter range below the high-water mark")
+    sc.run_job(dict(good, TAG=0x300B, SEED=0x1000), {"snr_db": 5.0}, irq=(rec_bits, 0x1F),
+               pin=1)
+    job = sc.push(dict(good, TAG=0x300C, SEED=0x1004))
+    sc.block.start(job)
+    cut_record(sc, job, fd.ST_KEY, bound=False)
+    check_irq(sc, rec_bits)
+
+    sc.note("ABORTED after the binding")
+    job = bound_job(sc, dict(good, TAG=0x3003, SEED=0x2000))
+    sc.idle(1000)
+    sc.write(fd.A_CTRL, 1)
+    cut_record(sc, job, fd.ST_ABORTED)
+    check_irq(sc, rec_bits)
+
+    sc.note("ZEROIZED after the binding")
+    job = bound_job(sc, dict(good, SLOT=2, TAG=0x3004))
+    sc.idle(1000)
+    sc.write(fd.A_KEY_CMD, (1 << 9) | 2)
+    sc.block.keys.zeroize(2)
+    sc.poll(fd.A_KEY_STATUS, 0x100FF, 0x00001)
+    cut_record(sc, job, fd.ST_ZEROIZED)
+    check_irq(sc, rec_bits)
+
+    sc.note("SAMPLE_GAP after the binding")
+    job = bound_job(sc, dict(good, TAG=0x3005, SEED=0x3000), valid_hole=True)
+    cut_record(sc, job, fd.ST_SAMPLE_GAP)
+    check_irq(sc, rec_bits)
+
+    sc.note("NO_PATH with both blocks")
+    nopath = dict(good, TAG=0x3006, SEED=0x4000, THR_MIN=0xFFFFFFFF, SNAP_EN=1, MET_EN=1,
+                  SNAP_ADDR=SNAP_BASE, MET_ADDR=MET_BASE)
+    job, _ = sc.run_job(nopath, {"amplitude": 0.0}, irq=(rec_bits | block_done, 0x1F), pin=1)
+    if job.record["STATUS"] != fd.ST_NO_PATH:
+        raise ValueError("no-path job has status %d" % job.record["STATUS"])
+
+    sc.note("DMA_ERR on the metrics block")
+    sc.memory_mode(aw_ready=70, w_ready=70, b_delay=4, err_lo=MET_BASE, err_hi=MET_BASE + 0x800)
+    sc.run_job(dict(good, TAG=0x3007, SEED=0x5000, MET_EN=1, MET_ADDR=MET_BASE),
+               {"snr_db": 5.0}, met_error=True, irq=(rec_bits | block_done | dma_err, 0x1F),
+               pin=1)
+    sc.read(fd.A_DMA_ERR, 0)
+
+    sc.note("DMA_ERR on the record")
+    slot = (sc.records - sc.ring_start) % sc.ring_size
+    record_addr = RING_BASE + 64 * slot
+    sc.memory_mode(err_lo=record_addr, err_hi=record_addr + 64)
+    job, _ = sc.run_job(dict(good, TAG=0x3008, SEED=0x6000), {"snr_db": 5.0},
+                        irq=(rec_bits | dma_err, 0x1F), pin=1, record_error=True)
+    sc.read(fd.A_RING_WR, (slot + 1) % sc.ring_size)
+    sc.memory_mode()
+
+    sc.note("MISSED while the head job waits for a ring slot")
+    sc.write(fd.A_RING_SIZE, 2)
+    sc.ring_size = 2
+    sc.ring_start = sc.records
+    sc.read(fd.A_RING_WR, 0)
+    sc.run_job(dict(good, TAG=0x3009, SEED=0x7000), {"snr_db": 5.0})
+    sc.read(fd.A_RING_WR, 1)
+    waiting = sc.push(dict(good, TAG=0x300A, SEED=0x8000))
+    sc.block.start(waiting)
+    sc.idle(500)
+    sc.read(fd.A_STATUS, 1, fd.STATUS_ARMED | 0x7)
+    edge = np.zeros(64, dtype=np.int64)
+    sc.start_frame(edge, edge, "R", 16)
+    sc.idle(200)
+    sc.read(fd.A_CNT_MISSED, 1)
+    check_irq(sc, 1 << fd.IRQ_MISSED)
+    sc.write(fd.A_RING_RD, 1)
+    sc.play(waiting, {"snr_db": 5.0}, irq=(rec_bits, 0x1F), pin=1)
+    sc.read(fd.A_RING_WR, 0)
+    sc.read(fd.A_CNT_MISSED, 1)
 
 
 def build(name, seed, outdir):

@@ -84,6 +84,8 @@ module mrm_tb_top;
   longint max_cycles;
   longint total_cycles = 0;
   int latency_armed = 0;
+  int latency_frame;
+  int latency_count = 0;
   longint latency_from;
   longint latency_worst = -1;
 
@@ -110,11 +112,12 @@ module mrm_tb_top;
     if (latency_armed != 0 && tb.run && tb.irq) begin
       longint latency;
       latency = tb.cycle - latency_from;
-      $display("[%0d] verdict latency %0d cycles from the last pulse (limit %0d)", tb.cycle,
-               latency, LATENCY_LIMIT);
+      $display("[%0d] verdict latency %0d cycles from the last pulse of frame %0d (limit %0d)",
+               tb.cycle, latency, latency_frame, LATENCY_LIMIT);
       if (latency < 0) Log::error("irq was already high before the last pulse");
       if (latency > longint'(LATENCY_LIMIT)) Log::error($sformatf("verdict latency %0d", latency));
       if (latency > latency_worst) latency_worst = latency;
+      latency_count++;
       latency_armed = 0;
     end
   end
@@ -261,8 +264,16 @@ module mrm_tb_top;
           int frame;
           longint sample;
           n = $sscanf(line, "L %d %d %d", frame, sample, d);
+          if (latency_armed != 0)
+            Log::error($sformatf("line %0d: frame %0d has no verdict yet", lines, latency_frame));
           latency_from = adc.frame_cycle[frame] + sample / 2;
+          latency_frame = frame;
           latency_armed = 1;
+        end
+        "I": begin
+          n = $sscanf(line, "I %d", a);
+          if (tb.irq !== a[0])
+            Log::error($sformatf("line %0d: irq is %b, expected %0d", lines, tb.irq, a[0]));
         end
         "B": begin
           bit [63:0] lo, hi;
@@ -302,7 +313,9 @@ module mrm_tb_top;
       endcase
     end
     $fclose(fd);
-    if (latency_worst >= 0) $display("worst verdict latency %0d cycles", latency_worst);
+    if (latency_armed != 0) Log::error($sformatf("frame %0d ended with no verdict", latency_frame));
+    if (latency_worst >= 0)
+      $display("worst verdict latency %0d cycles over %0d frames", latency_worst, latency_count);
     $display("%0d words compared, %0d mismatched, %0d errors", board.compared, board.mismatched,
              Log::errors);
     if (Log::errors == 0 && board.compared > 0) $display("TEST PASSED");

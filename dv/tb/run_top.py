@@ -4,9 +4,11 @@
 import argparse
 import fcntl
 import os
+import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, ROOT)
@@ -16,6 +18,7 @@ from dv.model import vectors  # noqa: E402
 BUILD = os.path.join(ROOT, "build", "model")
 SIM_NAME = "model_top"
 FILE_LIST = os.path.join("rtl", "inline.f")
+LATENCY_LINE = re.compile(r"verdict latency (\d+) cycles from the last pulse of frame (\d+)")
 
 
 def fail(text):
@@ -59,7 +62,38 @@ def main():
     command = [binary, "+verilator+rand+reset+2", "+verilator+seed+%d" % args.seed,
                "+vec=" + outdir, "+max_cycles=%d" % args.max_cycles]
     print("running %s" % " ".join(command), flush=True)
-    return subprocess.call(command)
+    start = time.time()
+    latencies = {}
+    with subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                          text=True) as sim:
+        for line in sim.stdout:
+            print(line, end="", flush=True)
+            match = LATENCY_LINE.search(line)
+            if match:
+                latencies[int(match.group(2))] = int(match.group(1))
+    print("simulation took %.0f s" % (time.time() - start))
+    summarize(outdir, latencies)
+    return sim.returncode
+
+
+def summarize(outdir, latencies):
+    """Print the verdict latency of each frame with its configuration, worst last."""
+    labels = {}
+    path = os.path.join(outdir, "labels.txt")
+    if os.path.exists(path):
+        with open(path) as text:
+            for line in text:
+                index, label = line.rstrip("\n").split(" ", 1)
+                labels[int(index)] = label
+    if not latencies:
+        return
+    print("verdict latency by frame, limit %d cycles:" % vectors.LATENCY_LIMIT)
+    for index in sorted(latencies, key=lambda k: latencies[k]):
+        print("  frame %3d  %5d cycles  %s" % (index, latencies[index],
+                                               labels.get(index, "(no label)")))
+    worst = max(latencies, key=lambda k: latencies[k])
+    print("worst verdict latency %d cycles, frame %d: %s" % (
+        latencies[worst], worst, labels.get(worst, "(no label)")))
 
 
 if __name__ == "__main__":
