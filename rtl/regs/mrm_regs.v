@@ -5,95 +5,81 @@ module mrm_regs #(
     parameter LANES  = 128,
     parameter WMAX   = 1024
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // AXI4-Lite slave
-    input  wire        s_axil_awvalid,
-    output wire        s_axil_awready,
-    input  wire [11:0] s_axil_awaddr,
-    input  wire [ 2:0] s_axil_awprot,
-    input  wire        s_axil_wvalid,
-    output wire        s_axil_wready,
-    input  wire [31:0] s_axil_wdata,
-    input  wire [ 3:0] s_axil_wstrb,
-    output wire        s_axil_bvalid,
-    input  wire        s_axil_bready,
-    output wire [ 1:0] s_axil_bresp,
-    input  wire        s_axil_arvalid,
-    output wire        s_axil_arready,
-    input  wire [11:0] s_axil_araddr,
-    input  wire [ 2:0] s_axil_arprot,
-    output wire        s_axil_rvalid,
-    input  wire        s_axil_rready,
-    output wire [31:0] s_axil_rdata,
-    output wire [ 1:0] s_axil_rresp,
-    output wire        irq,
-
-    // Sequencer
-    output wire [1023:0] reg_desc,
-    output wire          reg_push,
-    output wire          reg_abort,
-    input  wire [   2:0] seq_queue_count,
-    input  wire [  15:0] seq_next_seq,
-    input  wire          seq_armed,
-    input  wire          seq_running,
-    input  wire          seq_slot_busy,
-    input  wire [   2:0] seq_slot,
-    input  wire          seq_cnt_frames,
-    input  wire          seq_cnt_ignored,
-    input  wire          seq_cnt_in_job,
-    input  wire          seq_cnt_missed,
-    input  wire          seq_irq_verdict,
-    input  wire          seq_irq_missed,
-
-    // Matched filter taps
-    output wire         reg_mf_tap_we,
-    output wire [  3:0] reg_mf_tap_idx,
-    output wire [  7:0] reg_mf_tap_wdata,
-    output wire         reg_mf_commit,
-    input  wire [127:0] mf_taps,
-    input  wire [  3:0] mf_gen_active,
-    input  wire [  3:0] mf_gen_committed,
-    input  wire         mf_pending,
-    input  wire         mf_building,
-
-    // First-path templates
-    output wire         reg_fp_tpl_we,
-    output wire [  3:0] reg_fp_tpl_idx,
-    output wire [  7:0] reg_fp_tpl_wdata,
-    output wire         reg_fp_commit,
-    input  wire [127:0] fp_tpl,
-    input  wire [  3:0] fp_gen_active,
-    input  wire [  3:0] fp_gen_committed,
-    input  wire         fp_pending,
-    input  wire         fp_building,
-
-    // Key store
-    output wire        reg_key_stage_we,
-    output wire [ 1:0] reg_key_stage_idx,
-    output wire [31:0] reg_key_stage_wdata,
-    output wire        reg_key_cmd_we,
-    output wire [10:0] reg_key_cmd,
-    input  wire [ 7:0] sts_loaded,
-    input  wire [ 7:0] sts_exhausted,
-    input  wire        sts_busy,
-
-    // Record ring and DMA
-    output wire [63:0] reg_ring_base,
-    output wire [15:0] reg_ring_size,
-    output wire [15:0] reg_ring_rd,
-    output wire        reg_ring_clear,
-    input  wire [15:0] dma_ring_wr,
-    input  wire        dma_busy,
-    input  wire        dma_irq_rec_written,
-    input  wire        dma_irq_block_done,
-    input  wire        dma_irq_err,
-    input  wire [15:0] dma_err_seq,
-    input  wire [ 1:0] dma_err_kind,
-
-    // Ingress
-    input wire [1:0] ing_sat_inc
+    clk,
+    rst_n,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_awaddr,
+    s_axil_awprot,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_bresp,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_araddr,
+    s_axil_arprot,
+    s_axil_rvalid,
+    s_axil_rready,
+    s_axil_rdata,
+    s_axil_rresp,
+    irq,
+    reg_desc,
+    reg_push,
+    reg_abort,
+    seq_queue_count,
+    seq_next_seq,
+    seq_armed,
+    seq_running,
+    seq_slot_busy,
+    seq_slot,
+    seq_cnt_frames,
+    seq_cnt_ignored,
+    seq_cnt_in_job,
+    seq_cnt_missed,
+    seq_irq_verdict,
+    seq_irq_missed,
+    reg_mf_tap_we,
+    reg_mf_tap_idx,
+    reg_mf_tap_wdata,
+    reg_mf_commit,
+    mf_taps,
+    mf_gen_active,
+    mf_gen_committed,
+    mf_pending,
+    mf_building,
+    reg_fp_tpl_we,
+    reg_fp_tpl_idx,
+    reg_fp_tpl_wdata,
+    reg_fp_commit,
+    fp_tpl,
+    fp_gen_active,
+    fp_gen_committed,
+    fp_pending,
+    fp_building,
+    reg_key_stage_we,
+    reg_key_stage_idx,
+    reg_key_stage_wdata,
+    reg_key_cmd_we,
+    reg_key_cmd,
+    sts_loaded,
+    sts_exhausted,
+    sts_busy,
+    reg_ring_base,
+    reg_ring_size,
+    reg_ring_rd,
+    reg_ring_clear,
+    dma_ring_wr,
+    dma_busy,
+    dma_irq_rec_written,
+    dma_irq_block_done,
+    dma_irq_err,
+    dma_err_seq,
+    dma_err_kind,
+    ing_sat_inc
 );
 
   // The shared definitions carry every unit's constants
@@ -101,127 +87,247 @@ module mrm_regs #(
   `include "mrm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  input wire clk;
+  input wire rst_n;
+
+  // AXI4-Lite slave
+  input wire s_axil_awvalid;
+  output wire s_axil_awready;
+  input wire [MRM_REG_ADDR_W-1:0] s_axil_awaddr;
+  input wire [2:0] s_axil_awprot;
+  input wire s_axil_wvalid;
+  output wire s_axil_wready;
+  input wire [31:0] s_axil_wdata;
+  input wire [3:0] s_axil_wstrb;
+  output wire s_axil_bvalid;
+  input wire s_axil_bready;
+  output wire [1:0] s_axil_bresp;
+  input wire s_axil_arvalid;
+  output wire s_axil_arready;
+  input wire [MRM_REG_ADDR_W-1:0] s_axil_araddr;
+  input wire [2:0] s_axil_arprot;
+  output wire s_axil_rvalid;
+  input wire s_axil_rready;
+  output wire [31:0] s_axil_rdata;
+  output wire [1:0] s_axil_rresp;
+  output wire irq;
+
+  // Sequencer
+  output wire [MRM_DESC_W-1:0] reg_desc;
+  output wire reg_push;
+  output wire reg_abort;
+  input wire [MRM_QUEUE_COUNT_W-1:0] seq_queue_count;
+  input wire [MRM_SEQ_W-1:0] seq_next_seq;
+  input wire seq_armed;
+  input wire seq_running;
+  input wire seq_slot_busy;
+  input wire [MRM_D_SLOT_W-1:0] seq_slot;
+  input wire seq_cnt_frames;
+  input wire seq_cnt_ignored;
+  input wire seq_cnt_in_job;
+  input wire seq_cnt_missed;
+  input wire seq_irq_verdict;
+  input wire seq_irq_missed;
+
+  // Matched filter taps
+  output wire reg_mf_tap_we;
+  output wire [MRM_TABLE_IDX_W-1:0] reg_mf_tap_idx;
+  output wire [MRM_TAP_W-1:0] reg_mf_tap_wdata;
+  output wire reg_mf_commit;
+  input wire [MRM_TAPS*MRM_TAP_W-1:0] mf_taps;
+  input wire [MRM_GEN_W-1:0] mf_gen_active;
+  input wire [MRM_GEN_W-1:0] mf_gen_committed;
+  input wire mf_pending;
+  input wire mf_building;
+
+  // First-path templates
+  output wire reg_fp_tpl_we;
+  output wire [MRM_TABLE_IDX_W-1:0] reg_fp_tpl_idx;
+  output wire [MRM_TAP_W-1:0] reg_fp_tpl_wdata;
+  output wire reg_fp_commit;
+  input wire [2*MRM_FIT_TAPS*MRM_TAP_W-1:0] fp_tpl;
+  input wire [MRM_GEN_W-1:0] fp_gen_active;
+  input wire [MRM_GEN_W-1:0] fp_gen_committed;
+  input wire fp_pending;
+  input wire fp_building;
+
+  // Key store
+  output wire reg_key_stage_we;
+  output wire [MRM_KEY_STAGE_IDX_W-1:0] reg_key_stage_idx;
+  output wire [MRM_REG_W-1:0] reg_key_stage_wdata;
+  output wire reg_key_cmd_we;
+  output wire [MRM_KEY_CMD_W-1:0] reg_key_cmd;
+  input wire [MRM_KEY_SLOTS-1:0] sts_loaded;
+  input wire [MRM_KEY_SLOTS-1:0] sts_exhausted;
+  input wire sts_busy;
+
+  // Record ring and DMA
+  output wire [MRM_AXI_ADDR_W-1:0] reg_ring_base;
+  output wire [MRM_RING_IDX_W-1:0] reg_ring_size;
+  output wire [MRM_RING_IDX_W-1:0] reg_ring_rd;
+  output wire reg_ring_clear;
+  input wire [MRM_RING_IDX_W-1:0] dma_ring_wr;
+  input wire dma_busy;
+  input wire dma_irq_rec_written;
+  input wire dma_irq_block_done;
+  input wire dma_irq_err;
+  input wire [MRM_SEQ_W-1:0] dma_err_seq;
+  input wire [MRM_DMA_KIND_W-1:0] dma_err_kind;
+
+  // Ingress
+  input wire [MRM_SAT_INC_W-1:0] ing_sat_inc;
+
   // Word addresses
-  localparam integer WORD_W = MRM_REG_ADDR_W - 2;
-  localparam [WORD_W-1:0] W_ID = MRM_A_ID[11:2];
-  localparam [WORD_W-1:0] W_CONFIG = MRM_A_CONFIG[11:2];
-  localparam [WORD_W-1:0] W_CTRL = MRM_A_CTRL[11:2];
-  localparam [WORD_W-1:0] W_STATUS = MRM_A_STATUS[11:2];
-  localparam [WORD_W-1:0] W_IRQ_STATUS = MRM_A_IRQ_STATUS[11:2];
-  localparam [WORD_W-1:0] W_IRQ_ENABLE = MRM_A_IRQ_ENABLE[11:2];
-  localparam [WORD_W-1:0] W_DMA_ERR = MRM_A_DMA_ERR[11:2];
-  localparam [WORD_W-1:0] W_CNT_FRAMES = MRM_A_CNT_FRAMES[11:2];
-  localparam [WORD_W-1:0] W_CNT_IGNORED = MRM_A_CNT_IGNORED[11:2];
-  localparam [WORD_W-1:0] W_CNT_IN_JOB = MRM_A_CNT_IN_JOB[11:2];
-  localparam [WORD_W-1:0] W_CNT_MISSED = MRM_A_CNT_MISSED[11:2];
-  localparam [WORD_W-1:0] W_CNT_RECORDS = MRM_A_CNT_RECORDS[11:2];
-  localparam [WORD_W-1:0] W_CNT_SAT = MRM_A_CNT_SAT[11:2];
-  localparam [WORD_W-1:0] W_DESC_PUSH = MRM_A_DESC_PUSH[11:2];
-  localparam [WORD_W-1:0] W_QUEUE = MRM_A_QUEUE[11:2];
-  localparam [WORD_W-1:0] W_RING_BASE_LO = MRM_A_RING_BASE_LO[11:2];
-  localparam [WORD_W-1:0] W_RING_BASE_HI = MRM_A_RING_BASE_HI[11:2];
-  localparam [WORD_W-1:0] W_RING_SIZE = MRM_A_RING_SIZE[11:2];
-  localparam [WORD_W-1:0] W_RING_WR = MRM_A_RING_WR[11:2];
-  localparam [WORD_W-1:0] W_RING_RD = MRM_A_RING_RD[11:2];
-  localparam [WORD_W-1:0] W_MF_COMMIT = MRM_A_MF_COMMIT[11:2];
-  localparam [WORD_W-1:0] W_FP_COMMIT = MRM_A_FP_COMMIT[11:2];
-  localparam [WORD_W-1:0] W_KEY_CMD = MRM_A_KEY_CMD[11:2];
-  localparam [WORD_W-1:0] W_KEY_STATUS = MRM_A_KEY_STATUS[11:2];
+  localparam integer DATA_W = MRM_REG_W;
+  localparam integer BYTE_OFFSET_W = 2;
+  localparam integer WORD_W = MRM_REG_ADDR_W - BYTE_OFFSET_W;
+  localparam [WORD_W-1:0] W_ID = MRM_A_ID[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
+  localparam [WORD_W-1:0] W_CONFIG = MRM_A_CONFIG[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
+  localparam [WORD_W-1:0] W_CTRL = MRM_A_CTRL[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
+  localparam [WORD_W-1:0] W_STATUS = MRM_A_STATUS[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
+  localparam [WORD_W-1:0] W_IRQ_STATUS = MRM_A_IRQ_STATUS[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
+  localparam [WORD_W-1:0] W_IRQ_ENABLE = MRM_A_IRQ_ENABLE[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
+  localparam [WORD_W-1:0] W_DMA_ERR = MRM_A_DMA_ERR[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
+  localparam [WORD_W-1:0] W_CNT_FRAMES = MRM_A_CNT_FRAMES[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
+  localparam [WORD_W-1:0] W_CNT_IGNORED = MRM_A_CNT_IGNORED[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
+  localparam [WORD_W-1:0] W_CNT_IN_JOB = MRM_A_CNT_IN_JOB[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
+  localparam [WORD_W-1:0] W_CNT_MISSED = MRM_A_CNT_MISSED[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
+  localparam [WORD_W-1:0] W_CNT_RECORDS = MRM_A_CNT_RECORDS[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
+  localparam [WORD_W-1:0] W_CNT_SAT = MRM_A_CNT_SAT[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
+  localparam [WORD_W-1:0] W_DESC_PUSH = MRM_A_DESC_PUSH[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
+  localparam [WORD_W-1:0] W_QUEUE = MRM_A_QUEUE[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
+  localparam [WORD_W-1:0] W_RING_BASE_LO = MRM_A_RING_BASE_LO[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
+  localparam [WORD_W-1:0] W_RING_BASE_HI = MRM_A_RING_BASE_HI[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
+  localparam [WORD_W-1:0] W_RING_SIZE = MRM_A_RING_SIZE[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
+  localparam [WORD_W-1:0] W_RING_WR = MRM_A_RING_WR[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
+  localparam [WORD_W-1:0] W_RING_RD = MRM_A_RING_RD[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
+  localparam [WORD_W-1:0] W_MF_COMMIT = MRM_A_MF_COMMIT[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
+  localparam [WORD_W-1:0] W_FP_COMMIT = MRM_A_FP_COMMIT[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
+  localparam [WORD_W-1:0] W_KEY_CMD = MRM_A_KEY_CMD[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
+  localparam [WORD_W-1:0] W_KEY_STATUS = MRM_A_KEY_STATUS[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
 
   // Register groups of 2^n words share the upper word-address bits
-  localparam [WORD_W-6:0] G_DESC = MRM_A_DESC0[11:7];
-  localparam [WORD_W-5:0] G_MF_TAP = MRM_A_MF_TAP0[11:6];
-  localparam [WORD_W-4:0] G_FP_TPL0 = MRM_A_FP_TPL0[11:5];
-  localparam [WORD_W-4:0] G_FP_TPL1 = MRM_A_FP_TPL1[11:5];
-  localparam [WORD_W-3:0] G_KEY_STAGE = MRM_A_KEY_STAGE0[11:4];
+  localparam integer DESC_IDX_W = $clog2(MRM_DESC_WORDS);
+  localparam integer TAP_IDX_W = $clog2(MRM_TAPS);
+  localparam integer TPL_IDX_W = $clog2(MRM_FIT_TAPS);
+  localparam integer KEY_IDX_W = MRM_KEY_STAGE_IDX_W;
+  localparam [WORD_W-DESC_IDX_W-1:0] G_DESC =
+      MRM_A_DESC0[MRM_REG_ADDR_W-1:BYTE_OFFSET_W+DESC_IDX_W];
+  localparam [WORD_W-TAP_IDX_W-1:0] G_MF_TAP =
+      MRM_A_MF_TAP0[MRM_REG_ADDR_W-1:BYTE_OFFSET_W+TAP_IDX_W];
+  localparam [WORD_W-TPL_IDX_W-1:0] G_FP_TPL0 =
+      MRM_A_FP_TPL0[MRM_REG_ADDR_W-1:BYTE_OFFSET_W+TPL_IDX_W];
+  localparam [WORD_W-TPL_IDX_W-1:0] G_FP_TPL1 =
+      MRM_A_FP_TPL1[MRM_REG_ADDR_W-1:BYTE_OFFSET_W+TPL_IDX_W];
+  localparam [WORD_W-KEY_IDX_W-1:0] G_KEY_STAGE =
+      MRM_A_KEY_STAGE0[MRM_REG_ADDR_W-1:BYTE_OFFSET_W+KEY_IDX_W];
 
   // Field positions
   localparam integer KEY_COMMIT_BIT = 8;
   localparam integer KEY_ZEROIZE_ALL_BIT = 10;
-  localparam integer KEY_CMD_W = 11;
-  localparam integer RING_IDX_W = 16;
+  localparam integer KEY_ACTIONS_W = KEY_ZEROIZE_ALL_BIT - KEY_COMMIT_BIT + 1;
+  localparam integer KEY_SLOT_LSB = 0;
+  localparam integer KEY_CMD_W = MRM_KEY_CMD_W;
+  localparam integer RING_IDX_W = MRM_RING_IDX_W;
   localparam integer RING_ALIGN = 6;
+  localparam integer CONFIG_WINDOW_W = 16;
+  localparam integer CONFIG_LANES_W = 8;
+  localparam integer CONFIG_PAD_W = DATA_W - CONFIG_WINDOW_W - CONFIG_LANES_W - 1;
   localparam [RING_IDX_W-1:0] RING_SIZE_RESET = 16'd2;
-  localparam [31:0] CONFIG_VALUE = {WMAX[15:0], LANES[7:0], 7'd0, VERIFY[0]};
+  localparam [DATA_W-1:0] CONFIG_VALUE = {
+    WMAX[CONFIG_WINDOW_W-1:0], LANES[CONFIG_LANES_W-1:0], {CONFIG_PAD_W{1'b0}}, VERIFY[0]
+  };
+
+  // Read word padding
+  localparam integer TAP_PAD_W = DATA_W - MRM_TAP_W;
+  localparam integer STATUS_PAD_W = DATA_W - MRM_QUEUE_COUNT_W - 6;
+  localparam integer IRQ_PAD_W = DATA_W - MRM_IRQ_W;
+  localparam integer ERR_PAD_W = DATA_W - MRM_SEQ_W - 1 - MRM_DMA_KIND_W;
+  localparam integer QUEUE_PAD_W = DATA_W - MRM_SEQ_W - MRM_QUEUE_COUNT_W;
+  localparam integer RING_PAD_W = DATA_W - RING_IDX_W;
+  localparam integer COMMIT_PAD_W = DATA_W - 2 - 2 * MRM_GEN_W;
+  localparam integer KEY_STATUS_PAD_W = DATA_W - 1 - 2 * MRM_KEY_SLOTS;
+  localparam integer KEY_CMD_PAD_W = DATA_W - KEY_CMD_W;
+  localparam integer TABLE_PAD_W = MRM_TABLE_IDX_W - KEY_IDX_W;
 
   // Handshake state
-  reg                      open_q;
-  reg                      aw_held_q;
-  reg     [    WORD_W-1:0] aw_word_q;
-  reg                      w_held_q;
-  reg     [          31:0] w_data_q;
-  reg     [           3:0] w_strb_q;
-  reg                      b_valid_q;
-  reg     [           1:0] b_resp_q;
-  reg                      ar_held_q;
-  reg     [    WORD_W-1:0] ar_word_q;
-  reg                      r_valid_q;
-  reg     [          31:0] r_data_q;
-  reg     [           1:0] r_resp_q;
+  reg                           open_q;
+  reg                           aw_held_q;
+  reg     [         WORD_W-1:0] aw_word_q;
+  reg                           w_held_q;
+  reg     [         DATA_W-1:0] w_data_q;
+  reg     [                3:0] w_strb_q;
+  reg                           b_valid_q;
+  reg     [                1:0] b_resp_q;
+  reg                           ar_held_q;
+  reg     [         WORD_W-1:0] ar_word_q;
+  reg                           r_valid_q;
+  reg     [         DATA_W-1:0] r_data_q;
+  reg     [                1:0] r_resp_q;
 
   // Register state
-  reg     [          31:0] desc_q         [0:MRM_DESC_WORDS-1];
-  reg     [ MRM_IRQ_W-1:0] irq_status_q;
-  reg     [ MRM_IRQ_W-1:0] irq_enable_q;
-  reg                      err_valid_q;
-  reg     [          15:0] err_seq_q;
-  reg     [           1:0] err_kind_q;
-  reg     [          63:0] ring_base_q;
-  reg     [RING_IDX_W-1:0] ring_size_q;
-  reg     [RING_IDX_W-1:0] ring_rd_q;
+  reg     [         DATA_W-1:0] desc_q         [0:MRM_DESC_WORDS-1];
+  reg     [      MRM_IRQ_W-1:0] irq_status_q;
+  reg     [      MRM_IRQ_W-1:0] irq_enable_q;
+  reg                           err_valid_q;
+  reg     [      MRM_SEQ_W-1:0] err_seq_q;
+  reg     [ MRM_DMA_KIND_W-1:0] err_kind_q;
+  reg     [ MRM_AXI_ADDR_W-1:0] ring_base_q;
+  reg     [     RING_IDX_W-1:0] ring_size_q;
+  reg     [     RING_IDX_W-1:0] ring_rd_q;
 
   // Output pulses
-  reg                      push_q;
-  reg                      abort_q;
-  reg                      mf_tap_we_q;
-  reg                      mf_commit_q;
-  reg                      fp_tpl_we_q;
-  reg                      fp_commit_q;
-  reg     [           3:0] table_idx_q;
-  reg     [           7:0] table_data_q;
-  reg                      key_stage_we_q;
-  reg                      key_cmd_we_q;
-  reg     [          31:0] key_data_q;
-  reg                      ring_clear_q;
+  reg                           push_q;
+  reg                           abort_q;
+  reg                           mf_tap_we_q;
+  reg                           mf_commit_q;
+  reg                           fp_tpl_we_q;
+  reg                           fp_commit_q;
+  reg     [MRM_TABLE_IDX_W-1:0] table_idx_q;
+  reg     [      MRM_TAP_W-1:0] table_data_q;
+  reg                           key_stage_we_q;
+  reg                           key_cmd_we_q;
+  reg     [         DATA_W-1:0] key_data_q;
+  reg                           ring_clear_q;
 
   // Write decode
-  wire                     wr_go;
-  wire    [    WORD_W-1:0] wr_word;
-  wire    [          31:0] wr_data;
-  wire                     wr_strb_ok;
-  wire                     wr_desc;
-  wire                     wr_mf_tap;
-  wire                     wr_fp_tpl0;
-  wire                     wr_fp_tpl1;
-  wire                     wr_key_stage;
-  wire                     wr_read_only;
-  wire                     wr_mapped;
-  wire                     ring_idle;
-  wire    [           2:0] key_actions;
-  wire                     key_cmd_bad;
-  reg                      wr_error;
-  wire                     wr_ok;
-  wire    [ MRM_IRQ_W-1:0] irq_events;
-  wire    [ MRM_IRQ_W-1:0] irq_clear;
-  wire                     err_capture;
+  wire                          wr_go;
+  wire    [         WORD_W-1:0] wr_word;
+  wire    [         DATA_W-1:0] wr_data;
+  wire                          wr_strb_ok;
+  wire                          wr_desc;
+  wire                          wr_mf_tap;
+  wire                          wr_fp_tpl0;
+  wire                          wr_fp_tpl1;
+  wire                          wr_key_stage;
+  wire                          wr_read_only;
+  wire                          wr_mapped;
+  wire                          ring_idle;
+  wire    [  KEY_ACTIONS_W-1:0] key_actions;
+  wire                          key_cmd_bad;
+  reg                           wr_error;
+  wire                          wr_ok;
+  wire    [      MRM_IRQ_W-1:0] irq_events;
+  wire    [      MRM_IRQ_W-1:0] irq_clear;
+  wire                          err_capture;
 
   // Read decode
-  wire                     rd_go;
-  reg     [          31:0] rd_data;
-  reg                      rd_error;
-  wire    [          31:0] cnt_frames;
-  wire    [          31:0] cnt_ignored;
-  wire    [          31:0] cnt_in_job;
-  wire    [          31:0] cnt_missed;
-  wire    [          31:0] cnt_records;
-  wire    [          31:0] cnt_sat;
-  wire    [           3:0] tap_idx;
+  wire                          rd_go;
+  reg     [         DATA_W-1:0] rd_data;
+  reg                           rd_error;
+  wire    [  MRM_COUNTER_W-1:0] cnt_frames;
+  wire    [  MRM_COUNTER_W-1:0] cnt_ignored;
+  wire    [  MRM_COUNTER_W-1:0] cnt_in_job;
+  wire    [  MRM_COUNTER_W-1:0] cnt_missed;
+  wire    [  MRM_COUNTER_W-1:0] cnt_records;
+  wire    [  MRM_COUNTER_W-1:0] cnt_sat;
+  wire    [      TAP_IDX_W-1:0] tap_idx;
 
-  integer                  word;
+  integer                       word;
 
   // The protection bits and the byte offset within a word carry no meaning here
-  wire                     unused_inputs;
-  assign unused_inputs = ^{s_axil_awprot, s_axil_arprot, s_axil_awaddr[1:0], s_axil_araddr[1:0]};
+  wire                          unused_inputs;
+  assign unused_inputs = ^{s_axil_awprot, s_axil_arprot, s_axil_awaddr[BYTE_OFFSET_W-1:0], s_axil_araddr[BYTE_OFFSET_W-1:0]};
 
   // Open the port one cycle after reset
   always @(posedge clk or negedge rst_n) begin
@@ -251,12 +357,12 @@ module mrm_regs #(
       aw_held_q <= 1'b0;
       aw_word_q <= {WORD_W{1'b0}};
       w_held_q  <= 1'b0;
-      w_data_q  <= 32'd0;
+      w_data_q  <= {DATA_W{1'b0}};
       w_strb_q  <= 4'd0;
     end else begin
       if (s_axil_awvalid && s_axil_awready) begin
         aw_held_q <= 1'b1;
-        aw_word_q <= s_axil_awaddr[11:2];
+        aw_word_q <= s_axil_awaddr[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
       end else if (wr_go) begin
         aw_held_q <= 1'b0;
       end
@@ -268,7 +374,7 @@ module mrm_regs #(
       end else if (wr_go) begin
         // Drop the data once used so no key word lingers in the port
         w_held_q <= 1'b0;
-        w_data_q <= 32'd0;
+        w_data_q <= {DATA_W{1'b0}};
       end
     end
   end
@@ -307,7 +413,7 @@ module mrm_regs #(
       (wr_word == W_FP_COMMIT) || (wr_word == W_KEY_CMD);
 
   // Ring settings move only with no job in the queue and the DMA idle
-  assign ring_idle = (seq_queue_count == 3'd0) && !seq_armed && !seq_running && !dma_busy;
+  assign ring_idle = (seq_queue_count == {MRM_QUEUE_COUNT_W{1'b0}}) && !seq_armed && !seq_running && !dma_busy;
 
   assign key_actions = wr_data[KEY_ZEROIZE_ALL_BIT:KEY_COMMIT_BIT];
   assign key_cmd_bad = (key_actions != 3'b000) && (key_actions != 3'b001) &&
@@ -326,12 +432,12 @@ module mrm_regs #(
       wr_error = 1'b1;
     end else if ((wr_word == W_FP_COMMIT) && wr_data[0] && fp_pending) begin
       wr_error = 1'b1;
-    end else if ((wr_word == W_DESC_PUSH) && (seq_queue_count >= MRM_QUEUE_DEPTH[2:0])) begin
+    end else if ((wr_word == W_DESC_PUSH) && (seq_queue_count >= MRM_QUEUE_DEPTH[MRM_QUEUE_COUNT_W-1:0])) begin
       wr_error = 1'b1;
     end else if ((wr_word == W_KEY_CMD) && key_cmd_bad) begin
       wr_error = 1'b1;
     end else if ((wr_word == W_KEY_CMD) && wr_data[KEY_COMMIT_BIT] &&
-                 (sts_busy || (seq_slot_busy && (wr_data[2:0] == seq_slot)))) begin
+                 (sts_busy || (seq_slot_busy && (wr_data[KEY_SLOT_LSB+:MRM_D_SLOT_W] == seq_slot)))) begin
       wr_error = 1'b1;
     end else if (((wr_word == W_RING_BASE_LO) || (wr_word == W_RING_BASE_HI) ||
                   (wr_word == W_RING_SIZE)) && !ring_idle) begin
@@ -349,32 +455,32 @@ module mrm_regs #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (word = 0; word < MRM_DESC_WORDS; word = word + 1) begin
-        desc_q[word] <= 32'd0;
+        desc_q[word] <= {DATA_W{1'b0}};
       end
     end else if (wr_ok && wr_desc) begin
-      desc_q[wr_word[4:0]] <= wr_data;
+      desc_q[wr_word[DESC_IDX_W-1:0]] <= wr_data;
     end
   end
 
   genvar g;
   generate
     for (g = 0; g < MRM_DESC_WORDS; g = g + 1) begin : g_desc
-      assign reg_desc[32*g+:32] = desc_q[g];
+      assign reg_desc[DATA_W*g+:DATA_W] = desc_q[g];
     end
   endgenerate
 
   // Store ring settings
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ring_base_q <= 64'd0;
+      ring_base_q <= {MRM_AXI_ADDR_W{1'b0}};
       ring_size_q <= RING_SIZE_RESET;
       ring_rd_q   <= {RING_IDX_W{1'b0}};
     end else if (wr_ok) begin
       if (wr_word == W_RING_BASE_LO) begin
-        ring_base_q[31:RING_ALIGN] <= wr_data[31:RING_ALIGN];
+        ring_base_q[DATA_W-1:RING_ALIGN] <= wr_data[DATA_W-1:RING_ALIGN];
       end
       if (wr_word == W_RING_BASE_HI) begin
-        ring_base_q[63:32] <= wr_data;
+        ring_base_q[MRM_AXI_ADDR_W-1:DATA_W] <= wr_data;
       end
       if (wr_word == W_RING_SIZE) begin
         ring_size_q <= wr_data[RING_IDX_W-1:0];
@@ -422,16 +528,16 @@ module mrm_regs #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_valid_q <= 1'b0;
-      err_seq_q   <= 16'd0;
-      err_kind_q  <= 2'd0;
+      err_seq_q   <= {MRM_SEQ_W{1'b0}};
+      err_kind_q  <= {MRM_DMA_KIND_W{1'b0}};
     end else if (err_capture) begin
       err_valid_q <= 1'b1;
       err_seq_q   <= dma_err_seq;
       err_kind_q  <= dma_err_kind;
     end else if (irq_clear[MRM_IRQ_DMA_ERR]) begin
       err_valid_q <= 1'b0;
-      err_seq_q   <= 16'd0;
-      err_kind_q  <= 2'd0;
+      err_seq_q   <= {MRM_SEQ_W{1'b0}};
+      err_kind_q  <= {MRM_DMA_KIND_W{1'b0}};
     end
   end
 
@@ -444,11 +550,11 @@ module mrm_regs #(
       mf_commit_q    <= 1'b0;
       fp_tpl_we_q    <= 1'b0;
       fp_commit_q    <= 1'b0;
-      table_idx_q    <= 4'd0;
-      table_data_q   <= 8'd0;
+      table_idx_q    <= {MRM_TABLE_IDX_W{1'b0}};
+      table_data_q   <= {MRM_TAP_W{1'b0}};
       key_stage_we_q <= 1'b0;
       key_cmd_we_q   <= 1'b0;
-      key_data_q     <= 32'd0;
+      key_data_q     <= {DATA_W{1'b0}};
       ring_clear_q   <= 1'b0;
     end else begin
       push_q         <= wr_ok && (wr_word == W_DESC_PUSH);
@@ -462,17 +568,17 @@ module mrm_regs #(
       ring_clear_q   <= wr_ok && (wr_word == W_RING_SIZE);
 
       if (wr_ok && (wr_mf_tap || wr_fp_tpl0 || wr_fp_tpl1)) begin
-        table_idx_q  <= wr_mf_tap ? wr_word[3:0] : {wr_fp_tpl1, wr_word[2:0]};
-        table_data_q <= wr_data[7:0];
+        table_idx_q  <= wr_mf_tap ? wr_word[TAP_IDX_W-1:0] : {wr_fp_tpl1, wr_word[TPL_IDX_W-1:0]};
+        table_data_q <= wr_data[MRM_TAP_W-1:0];
       end else if (wr_ok && wr_key_stage) begin
-        table_idx_q <= {2'b00, wr_word[1:0]};
+        table_idx_q <= {{TABLE_PAD_W{1'b0}}, wr_word[KEY_IDX_W-1:0]};
       end
 
       // Keep key words only for the cycle they are passed on
       if (wr_ok && (wr_key_stage || (wr_word == W_KEY_CMD))) begin
-        key_data_q <= wr_key_stage ? wr_data : {21'd0, wr_data[KEY_CMD_W-1:0]};
+        key_data_q <= wr_key_stage ? wr_data : {{KEY_CMD_PAD_W{1'b0}}, wr_data[KEY_CMD_W-1:0]};
       end else begin
-        key_data_q <= 32'd0;
+        key_data_q <= {DATA_W{1'b0}};
       end
     end
   end
@@ -488,8 +594,8 @@ module mrm_regs #(
   assign reg_fp_tpl_wdata    = table_data_q;
   assign reg_fp_commit       = fp_commit_q;
   assign reg_key_stage_we    = key_stage_we_q;
-  assign reg_key_stage_idx   = table_idx_q[1:0];
-  assign reg_key_stage_wdata = key_stage_we_q ? key_data_q : 32'd0;
+  assign reg_key_stage_idx   = table_idx_q[KEY_IDX_W-1:0];
+  assign reg_key_stage_wdata = key_stage_we_q ? key_data_q : {DATA_W{1'b0}};
   assign reg_key_cmd_we      = key_cmd_we_q;
   assign reg_key_cmd         = key_cmd_we_q ? key_data_q[KEY_CMD_W-1:0] : {KEY_CMD_W{1'b0}};
   assign reg_ring_clear      = ring_clear_q;
@@ -556,57 +662,66 @@ module mrm_regs #(
       ar_word_q <= {WORD_W{1'b0}};
     end else if (s_axil_arvalid && s_axil_arready) begin
       ar_held_q <= 1'b1;
-      ar_word_q <= s_axil_araddr[11:2];
+      ar_word_q <= s_axil_araddr[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
     end else if (rd_go) begin
       ar_held_q <= 1'b0;
     end
   end
 
-  assign tap_idx = ar_word_q[3:0];
+  assign tap_idx = ar_word_q[TAP_IDX_W-1:0];
 
   // Select read data
   always @(*) begin
-    rd_data  = 32'd0;
+    rd_data  = {DATA_W{1'b0}};
     rd_error = 1'b0;
     if (ar_word_q[WORD_W-1:5] == G_DESC) begin
-      rd_data = desc_q[ar_word_q[4:0]];
+      rd_data = desc_q[ar_word_q[DESC_IDX_W-1:0]];
     end else if (ar_word_q[WORD_W-1:4] == G_MF_TAP) begin
-      rd_data = {24'd0, mf_taps[8*tap_idx+:8]};
+      rd_data = {{TAP_PAD_W{1'b0}}, mf_taps[MRM_TAP_W*tap_idx+:MRM_TAP_W]};
     end else if (ar_word_q[WORD_W-1:3] == G_FP_TPL0) begin
-      rd_data = {24'd0, fp_tpl[8*{1'b0, tap_idx[2:0]}+:8]};
+      rd_data = {{TAP_PAD_W{1'b0}}, fp_tpl[MRM_TAP_W*{1'b0, tap_idx[TPL_IDX_W-1:0]}+:MRM_TAP_W]};
     end else if (ar_word_q[WORD_W-1:3] == G_FP_TPL1) begin
-      rd_data = {24'd0, fp_tpl[8*{1'b1, tap_idx[2:0]}+:8]};
+      rd_data = {{TAP_PAD_W{1'b0}}, fp_tpl[MRM_TAP_W*{1'b1, tap_idx[TPL_IDX_W-1:0]}+:MRM_TAP_W]};
     end else if (ar_word_q[WORD_W-1:2] == G_KEY_STAGE) begin
-      rd_data = 32'd0;
+      rd_data = {DATA_W{1'b0}};
     end else begin
       case (ar_word_q)
         W_ID: rd_data = MRM_ID_VALUE;
         W_CONFIG: rd_data = CONFIG_VALUE;
-        W_CTRL: rd_data = 32'd0;
+        W_CTRL: rd_data = {DATA_W{1'b0}};
         W_STATUS:
         rd_data = {
-          23'd0, fp_pending, mf_pending, sts_busy, dma_busy, seq_running, seq_armed, seq_queue_count
+          {STATUS_PAD_W{1'b0}},
+          fp_pending,
+          mf_pending,
+          sts_busy,
+          dma_busy,
+          seq_running,
+          seq_armed,
+          seq_queue_count
         };
-        W_IRQ_STATUS: rd_data = {{(32 - MRM_IRQ_W) {1'b0}}, irq_status_q};
-        W_IRQ_ENABLE: rd_data = {{(32 - MRM_IRQ_W) {1'b0}}, irq_enable_q};
-        W_DMA_ERR: rd_data = {13'd0, err_kind_q, err_valid_q, err_seq_q};
+        W_IRQ_STATUS: rd_data = {{IRQ_PAD_W{1'b0}}, irq_status_q};
+        W_IRQ_ENABLE: rd_data = {{IRQ_PAD_W{1'b0}}, irq_enable_q};
+        W_DMA_ERR: rd_data = {{ERR_PAD_W{1'b0}}, err_kind_q, err_valid_q, err_seq_q};
         W_CNT_FRAMES: rd_data = cnt_frames;
         W_CNT_IGNORED: rd_data = cnt_ignored;
         W_CNT_IN_JOB: rd_data = cnt_in_job;
         W_CNT_MISSED: rd_data = cnt_missed;
         W_CNT_RECORDS: rd_data = cnt_records;
         W_CNT_SAT: rd_data = cnt_sat;
-        W_DESC_PUSH: rd_data = 32'd0;
-        W_QUEUE: rd_data = {seq_next_seq, 13'd0, seq_queue_count};
-        W_RING_BASE_LO: rd_data = ring_base_q[31:0];
-        W_RING_BASE_HI: rd_data = ring_base_q[63:32];
-        W_RING_SIZE: rd_data = {16'd0, ring_size_q};
-        W_RING_WR: rd_data = {16'd0, dma_ring_wr};
-        W_RING_RD: rd_data = {16'd0, ring_rd_q};
-        W_MF_COMMIT: rd_data = {22'd0, mf_building, mf_pending, mf_gen_committed, mf_gen_active};
-        W_FP_COMMIT: rd_data = {22'd0, fp_building, fp_pending, fp_gen_committed, fp_gen_active};
-        W_KEY_CMD: rd_data = 32'd0;
-        W_KEY_STATUS: rd_data = {15'd0, sts_busy, sts_exhausted, sts_loaded};
+        W_DESC_PUSH: rd_data = {DATA_W{1'b0}};
+        W_QUEUE: rd_data = {seq_next_seq, {QUEUE_PAD_W{1'b0}}, seq_queue_count};
+        W_RING_BASE_LO: rd_data = ring_base_q[DATA_W-1:0];
+        W_RING_BASE_HI: rd_data = ring_base_q[MRM_AXI_ADDR_W-1:DATA_W];
+        W_RING_SIZE: rd_data = {{RING_PAD_W{1'b0}}, ring_size_q};
+        W_RING_WR: rd_data = {{RING_PAD_W{1'b0}}, dma_ring_wr};
+        W_RING_RD: rd_data = {{RING_PAD_W{1'b0}}, ring_rd_q};
+        W_MF_COMMIT:
+        rd_data = {{COMMIT_PAD_W{1'b0}}, mf_building, mf_pending, mf_gen_committed, mf_gen_active};
+        W_FP_COMMIT:
+        rd_data = {{COMMIT_PAD_W{1'b0}}, fp_building, fp_pending, fp_gen_committed, fp_gen_active};
+        W_KEY_CMD: rd_data = {DATA_W{1'b0}};
+        W_KEY_STATUS: rd_data = {{KEY_STATUS_PAD_W{1'b0}}, sts_busy, sts_exhausted, sts_loaded};
         default: rd_error = 1'b1;
       endcase
     end
@@ -616,7 +731,7 @@ module mrm_regs #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_valid_q <= 1'b0;
-      r_data_q  <= 32'd0;
+      r_data_q  <= {DATA_W{1'b0}};
       r_resp_q  <= MRM_RESP_OKAY;
     end else if (rd_go) begin
       r_valid_q <= 1'b1;

@@ -3,14 +3,23 @@
 module mrm_regs_counter #(
     parameter INC_W = 1
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire [INC_W-1:0] inc,
-    output wire [     31:0] count
+    clk,
+    rst_n,
+    inc,
+    count
 );
 
-  localparam integer HALF_W = 16;
-  localparam [HALF_W:0] HALF_RANGE = 17'h10000;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mrm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer HALF_W = MRM_COUNTER_W / 2;
+  localparam [HALF_W:0] HALF_RANGE = 1 << HALF_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [INC_W-1:0] inc;
+  output wire [MRM_COUNTER_W-1:0] count;
 
   reg  [HALF_W-1:0] low_q;
   reg  [HALF_W-1:0] high_q;
