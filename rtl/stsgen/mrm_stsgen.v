@@ -5,37 +5,65 @@ module mrm_stsgen #(
     parameter BUFFER_DEPTH = 2,
     parameter AES_ROUNDS = 10
 ) (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          reg_key_stage_we,
-    input  wire [   1:0] reg_key_stage_idx,
-    input  wire [  31:0] reg_key_stage_wdata,
-    input  wire          reg_key_cmd_we,
-    input  wire [  10:0] reg_key_cmd,
-    output wire [   7:0] sts_loaded,
-    output wire [   7:0] sts_exhausted,
-    output wire          sts_busy,
-    // Only the slot, segment and seed fields are read here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [1023:0] seq_desc,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire          seq_key_req,
-    output wire          sts_key_ack,
-    output wire          sts_key_ok,
-    input  wire          seq_arm,
-    input  wire          seq_end,
-    output wire          sts_zeroize_job,
-    output wire          sts_blk_valid,
-    input  wire          sts_blk_ready,
-    output wire [ 127:0] sts_blk_data
+    clk,
+    rst_n,
+    reg_key_stage_we,
+    reg_key_stage_idx,
+    reg_key_stage_wdata,
+    reg_key_cmd_we,
+    reg_key_cmd,
+    sts_loaded,
+    sts_exhausted,
+    sts_busy,
+    seq_desc,
+    seq_key_req,
+    sts_key_ack,
+    sts_key_ok,
+    seq_arm,
+    seq_end,
+    sts_zeroize_job,
+    sts_blk_valid,
+    sts_blk_ready,
+    sts_blk_data
 );
 
   `include "mrm_defs.vh"
   `include "mrm_stsgen_defs.vh"
 
+  input wire clk;
+  input wire rst_n;
+
+  // Key staging and commands
+  input wire reg_key_stage_we;
+  input wire [MRM_KEY_STAGE_IDX_W-1:0] reg_key_stage_idx;
+  input wire [STS_WORD_W-1:0] reg_key_stage_wdata;
+  input wire reg_key_cmd_we;
+  input wire [MRM_KEY_CMD_W-1:0] reg_key_cmd;
+  output wire [MRM_KEY_SLOTS-1:0] sts_loaded;
+  output wire [MRM_KEY_SLOTS-1:0] sts_exhausted;
+  output wire sts_busy;
+
+  // Job
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the slot, segment and seed fields are read here
+  input wire [MRM_DESC_W-1:0] seq_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire seq_key_req;
+  output wire sts_key_ack;
+  output wire sts_key_ok;
+  input wire seq_arm;
+  input wire seq_end;
+  output wire sts_zeroize_job;
+
+  // Keystream blocks
+  output wire sts_blk_valid;
+  input wire sts_blk_ready;
+  output wire [STS_BLOCK_W-1:0] sts_blk_data;
+
   localparam integer BUFFER_PTR_W = (BUFFER_DEPTH > 1) ? $clog2(BUFFER_DEPTH) : 1;
   localparam integer BUFFER_COUNT_W = $clog2(BUFFER_DEPTH + 1);
   localparam [BUFFER_COUNT_W:0] BUFFER_FULL = BUFFER_DEPTH;
+  localparam [STS_SLICE_IDX_W-1:0] INC_FIRST_STEP = 3'd1;
   localparam [STS_SLICE_IDX_W-1:0] INC_LAST_STEP = 3'd5;
 
   // Descriptor fields
@@ -223,7 +251,7 @@ module mrm_stsgen #(
       inc_step_q  <= {STS_SLICE_IDX_W{1'b0}};
       inc_carry_q <= 1'b0;
     end else if (aes_start && !last_block) begin
-      inc_step_q  <= 3'd1;
+      inc_step_q  <= INC_FIRST_STEP;
       inc_carry_q <= 1'b1;
     end else if (inc_step_q != {STS_SLICE_IDX_W{1'b0}}) begin
       inc_step_q  <= (inc_step_q == INC_LAST_STEP) ? {STS_SLICE_IDX_W{1'b0}} : inc_step_q + 1'b1;

@@ -1,6 +1,4 @@
 // Keystream unit definitions
-//
-// Included inside module bodies, next to mrm_defs.vh.
 
 // AES-128
 localparam integer STS_BLOCK_W = 128;
