@@ -78,6 +78,10 @@ class VerifyScenario(vectors.Scenario):
     def tready_low(self, cycles):
         self.lines.append("U %d" % cycles)
 
+    def wait_count(self, addr, value, timeout=vectors.POLL_TIMEOUT):
+        """Read until a counter register reaches value, since records can outrun the polls."""
+        self.lines.append("G %03x %08x %d" % (addr, value, timeout))
+
     def latency_next(self, limit=vectors.LATENCY_LIMIT):
         self.lines.append("L %d" % limit)
 
@@ -146,7 +150,7 @@ class VerifyScenario(vectors.Scenario):
         """Wait for the job's record and compare it, with its metrics block."""
         slot = self.records % RING_SIZE
         self.records += 1
-        self.poll(fd.A_CNT_RECORDS, 0xFFFFFFFF, self.records)
+        self.wait_count(fd.A_CNT_RECORDS, self.records)
         words = []
         for k, beat in enumerate(fd.pack_record(job.record)):
             mask = MASK64 if masks is None else masks.get(k, MASK64)

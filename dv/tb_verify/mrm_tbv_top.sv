@@ -270,6 +270,21 @@ module mrm_tbv_top;
           n = $sscanf(line, "D %d", d);
           repeat (int'(d)) @(negedge clk);
         end
+        "G": begin
+          longint start;
+          n = $sscanf(line, "G %h %h %d", a, b, d);
+          start = tb.cycle;
+          forever begin
+            host.read(a[11:0], data, resp);
+            if (data >= b) break;
+            if (tb.cycle - start > d) begin
+              Log::error($sformatf("line %0d: %h stayed at %0d, below %0d", lines, a, data, b));
+              break;
+            end
+            repeat (8) @(negedge clk);
+          end
+          if (data > b) $display("[%0d] %h reached %0d while waiting for %0d", tb.cycle, a, data, b);
+        end
         "S": begin
           n = $sscanf(line, "S %s", name);
           stream.enqueue(name);
