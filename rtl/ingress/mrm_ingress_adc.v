@@ -3,24 +3,40 @@
 module mrm_ingress_adc #(
     parameter integer TS_SLICE_W = 16
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        adc_valid,
-    input  wire        adc_frame_start,
-    input  wire [ 7:0] adc_i0,
-    input  wire [ 7:0] adc_q0,
-    input  wire [ 7:0] adc_i1,
-    input  wire [ 7:0] adc_q1,
-    output wire        fe_valid,
-    output wire        fe_edge,
-    output wire [47:0] fe_ts,
-    output wire [ 7:0] fe_i0,
-    output wire [ 7:0] fe_q0,
-    output wire [ 7:0] fe_i1,
-    output wire [ 7:0] fe_q1
+    clk,
+    rst_n,
+    adc_valid,
+    adc_frame_start,
+    adc_i0,
+    adc_q0,
+    adc_i1,
+    adc_q1,
+    fe_valid,
+    fe_edge,
+    fe_ts,
+    fe_i0,
+    fe_q0,
+    fe_i1,
+    fe_q1
 );
 
   `include "mrm_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire adc_valid;
+  input wire adc_frame_start;
+  input wire [MRM_ADC_W-1:0] adc_i0;
+  input wire [MRM_ADC_W-1:0] adc_q0;
+  input wire [MRM_ADC_W-1:0] adc_i1;
+  input wire [MRM_ADC_W-1:0] adc_q1;
+  output wire fe_valid;
+  output wire fe_edge;
+  output wire [MRM_TS_W-1:0] fe_ts;
+  output wire [MRM_ADC_W-1:0] fe_i0;
+  output wire [MRM_ADC_W-1:0] fe_q0;
+  output wire [MRM_ADC_W-1:0] fe_i1;
+  output wire [MRM_ADC_W-1:0] fe_q1;
 
   localparam integer LATENCY = MRM_TS_W / TS_SLICE_W - 2;
   localparam integer STAGES = LATENCY + 1;

@@ -1,37 +1,34 @@
 // Ingress back end
 
 module mrm_ingress_core (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          fe_valid,
-    input  wire          fe_edge,
-    input  wire [  47:0] fe_ts,
-    input  wire [   7:0] fe_i0,
-    input  wire [   7:0] fe_q0,
-    input  wire [   7:0] fe_i1,
-    input  wire [   7:0] fe_q1,
-    // Only the DC and EARLIEST fields of the descriptor are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [1023:0] seq_desc,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire          seq_arm,
-    input  wire          seq_end,
-    input  wire          sch_span_valid,
-    input  wire [  19:0] sch_span_end,
-    output reg           ing_edge,
-    output reg           ing_bind,
-    output reg  [  47:0] ing_frame_ts,
-    output reg           ing_gap,
-    output reg           ing_span_done,
-    output reg  [  15:0] ing_sat_count,
-    output reg  [   1:0] ing_sat_inc,
-    output wire          ing_valid,
-    output wire          ing_sof,
-    output wire [  19:0] ing_idx,
-    output wire [   8:0] ing_i0,
-    output wire [   8:0] ing_q0,
-    output wire [   8:0] ing_i1,
-    output wire [   8:0] ing_q1
+    clk,
+    rst_n,
+    fe_valid,
+    fe_edge,
+    fe_ts,
+    fe_i0,
+    fe_q0,
+    fe_i1,
+    fe_q1,
+    seq_desc,
+    seq_arm,
+    seq_end,
+    sch_span_valid,
+    sch_span_end,
+    ing_edge,
+    ing_bind,
+    ing_frame_ts,
+    ing_gap,
+    ing_span_done,
+    ing_sat_count,
+    ing_sat_inc,
+    ing_valid,
+    ing_sof,
+    ing_idx,
+    ing_i0,
+    ing_q0,
+    ing_i1,
+    ing_q1
 );
 
   `include "mrm_defs.vh"
@@ -42,12 +39,45 @@ module mrm_ingress_core (
   localparam [MRM_IDX_W-1:0] PAIR_STEP = 2;
   localparam [MRM_ADC_W-1:0] ADC_MIN = {1'b1, {(MRM_ADC_W - 1) {1'b0}}};
   localparam [MRM_ADC_W-1:0] ADC_MAX = {1'b0, {(MRM_ADC_W - 1) {1'b1}}};
+  localparam integer SAT_INC_W = 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire fe_valid;
+  input wire fe_edge;
+  input wire [MRM_TS_W-1:0] fe_ts;
+  input wire [MRM_ADC_W-1:0] fe_i0;
+  input wire [MRM_ADC_W-1:0] fe_q0;
+  input wire [MRM_ADC_W-1:0] fe_i1;
+  input wire [MRM_ADC_W-1:0] fe_q1;
+  // Only the DC and EARLIEST fields of the descriptor are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [MRM_DESC_W-1:0] seq_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire seq_arm;
+  input wire seq_end;
+  input wire sch_span_valid;
+  input wire [MRM_IDX_W-1:0] sch_span_end;
+  output reg ing_edge;
+  output reg ing_bind;
+  output reg [MRM_TS_W-1:0] ing_frame_ts;
+  output reg ing_gap;
+  output reg ing_span_done;
+  output reg [SAT_W-1:0] ing_sat_count;
+  output reg [SAT_INC_W-1:0] ing_sat_inc;
+  output wire ing_valid;
+  output wire ing_sof;
+  output wire [MRM_IDX_W-1:0] ing_idx;
+  output wire [MRM_ING_W-1:0] ing_i0;
+  output wire [MRM_ING_W-1:0] ing_q0;
+  output wire [MRM_ING_W-1:0] ing_i1;
+  output wire [MRM_ING_W-1:0] ing_q1;
 
   // Descriptor fields
-  wire                dc_en;
-  wire                early_en;
-  wire [         3:0] dc_log2;
-  wire [MRM_TS_W-1:0] earliest;
+  wire                       dc_en;
+  wire                       early_en;
+  wire [MRM_D_DC_LOG2_W-1:0] dc_log2;
+  wire [       MRM_TS_W-1:0] earliest;
 
   assign dc_en    = seq_desc[MRM_D_DC_EN_LSB];
   assign early_en = seq_desc[MRM_D_EARLY_EN_LSB];
@@ -90,7 +120,7 @@ module mrm_ingress_core (
   wire                  last_pair;
   wire                  sat0;
   wire                  sat1;
-  wire [           1:0] sat_pair;
+  wire [ SAT_INC_W-1:0] sat_pair;
   wire [       SAT_W:0] sat_sum;
 
   // Send stage
@@ -233,7 +263,7 @@ module mrm_ingress_core (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ing_sat_inc   <= 2'd0;
+      ing_sat_inc   <= {SAT_INC_W{1'b0}};
       ing_sat_count <= {SAT_W{1'b0}};
     end else begin
       ing_sat_inc <= sat_pair;

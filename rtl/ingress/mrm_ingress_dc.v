@@ -1,28 +1,48 @@
 // DC estimate and removal
 
 module mrm_ingress_dc (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        flush,
-    input  wire        dc_en,
-    input  wire [ 3:0] dc_log2,
-    input  wire        in_valid,
-    input  wire        in_sof,
-    input  wire [19:0] in_idx,
-    input  wire [ 7:0] in_i0,
-    input  wire [ 7:0] in_q0,
-    input  wire [ 7:0] in_i1,
-    input  wire [ 7:0] in_q1,
-    output reg         out_valid,
-    output reg         out_sof,
-    output reg  [19:0] out_idx,
-    output reg  [ 8:0] out_i0,
-    output reg  [ 8:0] out_q0,
-    output reg  [ 8:0] out_i1,
-    output reg  [ 8:0] out_q1
+    clk,
+    rst_n,
+    flush,
+    dc_en,
+    dc_log2,
+    in_valid,
+    in_sof,
+    in_idx,
+    in_i0,
+    in_q0,
+    in_i1,
+    in_q1,
+    out_valid,
+    out_sof,
+    out_idx,
+    out_i0,
+    out_q0,
+    out_i1,
+    out_q1
 );
 
   `include "mrm_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+  input wire dc_en;
+  input wire [MRM_D_DC_LOG2_W-1:0] dc_log2;
+  input wire in_valid;
+  input wire in_sof;
+  input wire [MRM_IDX_W-1:0] in_idx;
+  input wire [MRM_ADC_W-1:0] in_i0;
+  input wire [MRM_ADC_W-1:0] in_q0;
+  input wire [MRM_ADC_W-1:0] in_i1;
+  input wire [MRM_ADC_W-1:0] in_q1;
+  output reg out_valid;
+  output reg out_sof;
+  output reg [MRM_IDX_W-1:0] out_idx;
+  output reg [MRM_ING_W-1:0] out_i0;
+  output reg [MRM_ING_W-1:0] out_q0;
+  output reg [MRM_ING_W-1:0] out_i1;
+  output reg [MRM_ING_W-1:0] out_q1;
 
   localparam integer PAIR_W = MRM_ADC_W + 1;
   localparam integer ACC_W = MRM_ADC_W + 10;

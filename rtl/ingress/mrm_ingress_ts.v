@@ -3,12 +3,16 @@
 module mrm_ingress_ts #(
     parameter integer SLICE_W = 16
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    output wire [47:0] ts
+    clk,
+    rst_n,
+    ts
 );
 
   `include "mrm_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  output wire [MRM_TS_W-1:0] ts;
 
   localparam integer SLICES = MRM_TS_W / SLICE_W;
   localparam [SLICE_W:0] STEP = 2;

@@ -12,7 +12,7 @@ module mrm_ingress_stream_tb #(
   localparam longint TsMask = TsMod - 1;
   localparam longint TsHalf = longint'(1) << (MRM_TS_W - 1);
   localparam int BeatSamples = 4;
-  localparam int Watchdog = 400000;
+  localparam int Watchdog = 200000;
 
   logic                      clk;
   logic                      rst_n;
@@ -385,7 +385,7 @@ module mrm_ingress_stream_tb #(
                          input int first_beat);
     outcome_t o;
     int waited;
-    int got_before;
+    int limit;
     int pairs_expected;
     $display("job %s: EARLIEST 0x%012h, span end %0d, beats %0d to %0d", name, earliest,
              span_end, first_beat, beats.size() - 1);
@@ -420,19 +420,23 @@ module mrm_ingress_stream_tb #(
       drive();
     join_none
 
-    // Wait for the outcome
+    // Wait for the outcome, at most four cycles a beat plus some slack
+    limit = 4 * (o.used - first_beat) + 2000;
     waited = 0;
-    while (waited < Watchdog) begin
+    while (waited < limit) begin
       @(posedge clk);
       waited++;
-      if (gaps_seen > 0) break;
+      if (gaps_seen > 0 && next_beat >= drive_until) break;
       if (span_done_seen && next_beat >= drive_until) break;
       if (!o.bound_job && !o.gap && next_beat >= drive_until) break;
     end
-    if (waited >= Watchdog) fail($sformatf("%s: watchdog, no outcome after %0d cycles", name,
-                                           waited));
+    if (waited >= limit) begin
+      fail($sformatf("%s: cycle watchdog, no outcome after %0d cycles (%0d of %0d beats taken)",
+                     name, waited, next_beat - first_beat, drive_until - first_beat));
+      $display("TEST FAILED");
+      $finish;
+    end
     repeat (6) @(posedge clk);
-    wait (next_beat >= drive_until);
     end_job();
     disable fork;
     in_span = 1'b0;
@@ -639,8 +643,9 @@ module mrm_ingress_stream_tb #(
     fork
       drive();
     join_none
-    wait (next_beat >= 60);
+    for (int w = 0; w < 2000 && next_beat < 60; w++) @(posedge clk);
     disable fork;
+    check(next_beat >= 60, "reset: the stream stalled before the reset");
     check(binds_seen == 1, "reset: the job did not bind before the reset");
     @(negedge clk);
     rst_n = 1'b0;
@@ -673,8 +678,8 @@ module mrm_ingress_stream_tb #(
 
   // Cycle watchdog
   initial begin
-    #(Watchdog * 200);
-    $display("ERROR watchdog: testbench did not finish");
+    repeat (Watchdog) @(posedge clk);
+    $display("ERROR cycle watchdog: the testbench did not finish in %0d cycles", Watchdog);
     $display("TEST FAILED");
     $finish;
   end
