@@ -3,87 +3,73 @@
 module mrm_seq #(
     parameter VERIFY = 0
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // Register port
-    input  wire [1023:0] reg_desc,
-    input  wire          reg_push,
-    input  wire          reg_abort,
-    output wire [   2:0] seq_queue_count,
-    output wire [  15:0] seq_next_seq,
-    output wire          seq_armed,
-    output wire          seq_running,
-    output wire          seq_slot_busy,
-    output wire [   2:0] seq_slot,
-    output wire          seq_cnt_frames,
-    output wire          seq_cnt_ignored,
-    output wire          seq_cnt_in_job,
-    output wire          seq_cnt_missed,
-    output wire          seq_irq_verdict,
-    output wire          seq_irq_missed,
-
-    // Job signals
-    output wire [1023:0] seq_desc,
-    output wire          seq_arm,
-    output wire          seq_bound,
-    output wire          seq_end,
-    output wire [   3:0] seq_mf_gen,
-    output wire [   3:0] seq_fp_gen,
-
-    // Table generations
-    input wire [3:0] mf_gen_committed,
-    input wire       mf_building,
-    input wire [3:0] fp_gen_committed,
-    input wire       fp_building,
-
-    // Key check
-    output wire seq_key_req,
-    input  wire sts_key_ack,
-    input  wire sts_key_ok,
-    input  wire sts_zeroize_job,
-
-    // Ingress
-    input wire        ing_edge,
-    input wire        ing_bind,
-    input wire [47:0] ing_frame_ts,
-    input wire        ing_gap,
-    input wire [15:0] ing_sat_count,
-
-    // Results
-    input wire        cor_overrun,
-    input wire        fp_done,
-    input wire        fp_no_path,
-    input wire [17:0] fp_q6,
-    input wire [10:0] fp_peak_lag,
-    input wire [31:0] fp_floor,
-    input wire [31:0] fp_thr,
-    input wire        fp_busy,
-    input wire        chk_done,
-    input wire        chk_overrun,
-    input wire [ 5:0] chk_reason,
-    input wire [15:0] chk_n,
-    input wire [31:0] chk_e_fp,
-    input wire [31:0] chk_early,
-    input wire [ 6:0] chk_agree,
-    input wire [ 6:0] chk_disp,
-    input wire [15:0] chk_cnt,
-    input wire [25:0] chk_t_i,
-    input wire [25:0] chk_t_q,
-    input wire        sch_resid_valid,
-    input wire [15:0] sch_resid_q6,
-
-    // Record hand-off
-    output wire         seq_rec_valid,
-    input  wire         dma_rec_ready,
-    output wire [511:0] seq_rec_data,
-    output wire         seq_rec_snap,
-    output wire         seq_rec_met,
-    output wire [ 10:0] seq_rec_window,
-    output wire [ 63:0] seq_rec_snap_addr,
-    output wire [ 63:0] seq_rec_met_addr,
-    input  wire         dma_src_busy,
-    input  wire         dma_ring_free
+    clk,
+    rst_n,
+    reg_desc,
+    reg_push,
+    reg_abort,
+    seq_queue_count,
+    seq_next_seq,
+    seq_armed,
+    seq_running,
+    seq_slot_busy,
+    seq_slot,
+    seq_cnt_frames,
+    seq_cnt_ignored,
+    seq_cnt_in_job,
+    seq_cnt_missed,
+    seq_irq_verdict,
+    seq_irq_missed,
+    seq_desc,
+    seq_arm,
+    seq_bound,
+    seq_end,
+    seq_mf_gen,
+    seq_fp_gen,
+    mf_gen_committed,
+    mf_building,
+    fp_gen_committed,
+    fp_building,
+    seq_key_req,
+    sts_key_ack,
+    sts_key_ok,
+    sts_zeroize_job,
+    ing_edge,
+    ing_bind,
+    ing_frame_ts,
+    ing_gap,
+    ing_sat_count,
+    cor_overrun,
+    fp_done,
+    fp_no_path,
+    fp_q6,
+    fp_peak_lag,
+    fp_floor,
+    fp_thr,
+    fp_busy,
+    chk_done,
+    chk_overrun,
+    chk_reason,
+    chk_n,
+    chk_e_fp,
+    chk_early,
+    chk_agree,
+    chk_disp,
+    chk_cnt,
+    chk_t_i,
+    chk_t_q,
+    sch_resid_valid,
+    sch_resid_q6,
+    seq_rec_valid,
+    dma_rec_ready,
+    seq_rec_data,
+    seq_rec_snap,
+    seq_rec_met,
+    seq_rec_window,
+    seq_rec_snap_addr,
+    seq_rec_met_addr,
+    dma_src_busy,
+    dma_ring_free
 );
 
   // The shared definitions carry every unit's constants
@@ -91,9 +77,91 @@ module mrm_seq #(
   `include "mrm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  input wire clk;
+  input wire rst_n;
+
+  // Register port
+  input wire [MRM_DESC_W-1:0] reg_desc;
+  input wire reg_push;
+  input wire reg_abort;
+  output wire [MRM_QUEUE_COUNT_W-1:0] seq_queue_count;
+  output wire [MRM_SEQ_W-1:0] seq_next_seq;
+  output wire seq_armed;
+  output wire seq_running;
+  output wire seq_slot_busy;
+  output wire [MRM_D_SLOT_W-1:0] seq_slot;
+  output wire seq_cnt_frames;
+  output wire seq_cnt_ignored;
+  output wire seq_cnt_in_job;
+  output wire seq_cnt_missed;
+  output wire seq_irq_verdict;
+  output wire seq_irq_missed;
+
+  // Job signals
+  output wire [MRM_DESC_W-1:0] seq_desc;
+  output wire seq_arm;
+  output wire seq_bound;
+  output wire seq_end;
+  output wire [MRM_GEN_W-1:0] seq_mf_gen;
+  output wire [MRM_GEN_W-1:0] seq_fp_gen;
+
+  // Table generations
+  input wire [MRM_GEN_W-1:0] mf_gen_committed;
+  input wire mf_building;
+  input wire [MRM_GEN_W-1:0] fp_gen_committed;
+  input wire fp_building;
+
+  // Key check
+  output wire seq_key_req;
+  input wire sts_key_ack;
+  input wire sts_key_ok;
+  input wire sts_zeroize_job;
+
+  // Ingress
+  input wire ing_edge;
+  input wire ing_bind;
+  input wire [MRM_TS_W-1:0] ing_frame_ts;
+  input wire ing_gap;
+  input wire [MRM_SAT_CNT_W-1:0] ing_sat_count;
+
+  // Results
+  input wire cor_overrun;
+  input wire fp_done;
+  input wire fp_no_path;
+  input wire [MRM_Q6_W-1:0] fp_q6;
+  input wire [MRM_LAG_W-1:0] fp_peak_lag;
+  input wire [MRM_ENERGY_W-1:0] fp_floor;
+  input wire [MRM_ENERGY_W-1:0] fp_thr;
+  input wire fp_busy;
+  input wire chk_done;
+  input wire chk_overrun;
+  input wire [MRM_CHK_REASON_W-1:0] chk_reason;
+  input wire [MRM_CHECKED_W-1:0] chk_n;
+  input wire [MRM_ENERGY_W-1:0] chk_e_fp;
+  input wire [MRM_ENERGY_W-1:0] chk_early;
+  input wire [MRM_TALLY_W-1:0] chk_agree;
+  input wire [MRM_TALLY_W-1:0] chk_disp;
+  input wire [MRM_CHECKED_W-1:0] chk_cnt;
+  input wire [MRM_CIR_W-1:0] chk_t_i;
+  input wire [MRM_CIR_W-1:0] chk_t_q;
+  input wire sch_resid_valid;
+  input wire [MRM_RESID_W-1:0] sch_resid_q6;
+
+  // Record hand-off
+  output wire seq_rec_valid;
+  input wire dma_rec_ready;
+  output wire [MRM_REC_W-1:0] seq_rec_data;
+  output wire seq_rec_snap;
+  output wire seq_rec_met;
+  output wire [MRM_D_WINDOW_W-1:0] seq_rec_window;
+  output wire [MRM_AXI_ADDR_W-1:0] seq_rec_snap_addr;
+  output wire [MRM_AXI_ADDR_W-1:0] seq_rec_met_addr;
+  input wire dma_src_busy;
+  input wire dma_ring_free;
+
   localparam integer DEPTH = MRM_QUEUE_DEPTH;
-  localparam integer PTR_W = 2;
-  localparam integer COUNT_W = 3;
+  localparam integer PTR_W = $clog2(DEPTH);
+  localparam integer COUNT_W = MRM_QUEUE_COUNT_W;
   localparam [COUNT_W-1:0] FULL_COUNT = DEPTH[COUNT_W-1:0];
 
   // Head job states
@@ -109,62 +177,66 @@ module mrm_seq #(
   localparam [STATE_W-1:0] ST_HANDOFF = 4'd8;
 
   // Queue
-  reg     [  MRM_DESC_W-1:0] queue_desc       [0:DEPTH-1];
-  reg     [   MRM_SEQ_W-1:0] queue_seq        [0:DEPTH-1];
-  reg     [   MRM_GEN_W-1:0] queue_mf_gen     [0:DEPTH-1];
-  reg     [   MRM_GEN_W-1:0] queue_fp_gen     [0:DEPTH-1];
-  reg     [       PTR_W-1:0] head_q;
-  reg     [       PTR_W-1:0] tail_q;
-  reg     [     COUNT_W-1:0] count_q;
-  reg     [   MRM_SEQ_W-1:0] next_seq_q;
-  reg     [     COUNT_W-1:0] abort_left_q;
+  reg     [   MRM_DESC_W-1:0] queue_desc       [0:DEPTH-1];
+  reg     [    MRM_SEQ_W-1:0] queue_seq        [0:DEPTH-1];
+  reg     [    MRM_GEN_W-1:0] queue_mf_gen     [0:DEPTH-1];
+  reg     [    MRM_GEN_W-1:0] queue_fp_gen     [0:DEPTH-1];
+  reg     [        PTR_W-1:0] head_q;
+  reg     [        PTR_W-1:0] tail_q;
+  reg     [      COUNT_W-1:0] count_q;
+  reg     [    MRM_SEQ_W-1:0] next_seq_q;
+  reg     [      COUNT_W-1:0] abort_left_q;
 
   // Head job
-  reg     [     STATE_W-1:0] state_q;
-  reg     [MRM_STATUS_W-1:0] status_q;
-  reg                        key_req_q;
-  reg                        arm_q;
-  reg                        bound_q;
-  reg                        end_q;
-  reg                        fp_seen_q;
-  reg                        chk_seen_q;
-  reg     [    MRM_TS_W-1:0] frame_ts_q;
-  reg     [            15:0] strobes_q;
-  reg     [            15:0] sat_count_q;
-  reg                        record_start_q;
+  reg     [      STATE_W-1:0] state_q;
+  reg     [ MRM_STATUS_W-1:0] status_q;
+  reg                         key_req_q;
+  reg                         arm_q;
+  reg                         bound_q;
+  reg                         end_q;
+  reg                         fp_seen_q;
+  reg                         chk_seen_q;
+  reg     [     MRM_TS_W-1:0] frame_ts_q;
+  reg     [MRM_STROBES_W-1:0] strobes_q;
+  reg     [MRM_SAT_CNT_W-1:0] sat_count_q;
+  reg                         record_start_q;
 
   // Counter and interrupt pulses
-  reg                        cnt_frames_q;
-  reg                        cnt_ignored_q;
-  reg                        cnt_in_job_q;
-  reg                        cnt_missed_q;
-  reg                        irq_verdict_q;
+  reg                         cnt_frames_q;
+  reg                         cnt_ignored_q;
+  reg                         cnt_in_job_q;
+  reg                         cnt_missed_q;
+  reg                         irq_verdict_q;
 
-  wire    [  MRM_DESC_W-1:0] head_desc;
-  wire    [   MRM_SEQ_W-1:0] head_seq;
-  wire    [   MRM_GEN_W-1:0] head_mf_gen;
-  wire    [   MRM_GEN_W-1:0] head_fp_gen;
-  wire                       push;
-  wire                       pop;
-  wire                       head_offered;
-  wire                       marked;
-  wire                       validate_start;
-  wire                       validate_done;
-  wire                       validate_invalid;
-  wire                       tables_built;
-  wire                       admit_go;
-  wire                       bind_take;
-  wire                       results_in;
-  reg                        end_now;
-  reg     [MRM_STATUS_W-1:0] end_status;
-  wire    [MRM_STATUS_W-1:0] final_status;
-  wire                       record_done;
-  wire    [   MRM_REC_W-1:0] record;
-  wire                       status_ok;
-  wire                       status_no_path;
-  wire                       blocks_follow;
+  wire    [   MRM_DESC_W-1:0] head_desc;
+  wire    [    MRM_SEQ_W-1:0] head_seq;
+  wire    [    MRM_GEN_W-1:0] head_mf_gen;
+  wire    [    MRM_GEN_W-1:0] head_fp_gen;
+  reg     [   MRM_DESC_W-1:0] job_desc_q;
+  reg     [    MRM_SEQ_W-1:0] job_seq_q;
+  reg     [    MRM_GEN_W-1:0] job_mf_gen_q;
+  reg     [    MRM_GEN_W-1:0] job_fp_gen_q;
+  wire                        push;
+  wire                        pop;
+  wire                        head_offered;
+  wire                        marked;
+  wire                        validate_start;
+  wire                        validate_done;
+  wire                        validate_invalid;
+  wire                        tables_built;
+  wire                        admit_go;
+  wire                        bind_take;
+  wire                        results_in;
+  reg                         end_now;
+  reg     [ MRM_STATUS_W-1:0] end_status;
+  wire    [ MRM_STATUS_W-1:0] final_status;
+  wire                        record_done;
+  wire    [    MRM_REC_W-1:0] record;
+  wire                        status_ok;
+  wire                        status_no_path;
+  wire                        blocks_follow;
 
-  integer                    entry;
+  integer                     entry;
 
   assign push = reg_push && (count_q != FULL_COUNT);
   assign pop  = (state_q == ST_HANDOFF) && dma_rec_ready;
@@ -214,6 +286,22 @@ module mrm_seq #(
   assign head_mf_gen = queue_mf_gen[head_q];
   assign head_fp_gen = queue_fp_gen[head_q];
 
+  // Copy the head job when its check starts. The copy keeps the queue's read
+  // select out of every unit that decodes the descriptor.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_desc_q   <= {MRM_DESC_W{1'b0}};
+      job_seq_q    <= {MRM_SEQ_W{1'b0}};
+      job_mf_gen_q <= {MRM_GEN_W{1'b0}};
+      job_fp_gen_q <= {MRM_GEN_W{1'b0}};
+    end else if (validate_start) begin
+      job_desc_q   <= head_desc;
+      job_seq_q    <= head_seq;
+      job_mf_gen_q <= head_mf_gen;
+      job_fp_gen_q <= head_fp_gen;
+    end
+  end
+
   // A record is handed over once offered, so an abort no longer changes it
   assign head_offered = (state_q == ST_HANDOFF);
 
@@ -245,8 +333,8 @@ module mrm_seq #(
   assign validate_start = (state_q == ST_IDLE) && (count_q != 0);
 
   // Admit once the last job's sources are released and the tables are built
-  assign tables_built = !(mf_building && (head_mf_gen == mf_gen_committed)) &&
-      !(fp_building && (head_fp_gen == fp_gen_committed));
+  assign tables_built = !(mf_building && (job_mf_gen_q == mf_gen_committed)) &&
+      !(fp_building && (job_fp_gen_q == fp_gen_committed));
   assign admit_go = !dma_src_busy && !fp_busy && dma_ring_free && tables_built;
 
   assign bind_take = (state_q == ST_ARMED) && ing_bind;
@@ -398,15 +486,15 @@ module mrm_seq #(
       fp_seen_q   <= 1'b0;
       chk_seen_q  <= 1'b0;
       frame_ts_q  <= {MRM_TS_W{1'b0}};
-      strobes_q   <= 16'd0;
-      sat_count_q <= 16'd0;
+      strobes_q   <= {MRM_STROBES_W{1'b0}};
+      sat_count_q <= {MRM_SAT_CNT_W{1'b0}};
     end else begin
       if (validate_start) begin
         fp_seen_q   <= 1'b0;
         chk_seen_q  <= 1'b0;
         frame_ts_q  <= {MRM_TS_W{1'b0}};
-        strobes_q   <= 16'd0;
-        sat_count_q <= 16'd0;
+        strobes_q   <= {MRM_STROBES_W{1'b0}};
+        sat_count_q <= {MRM_SAT_CNT_W{1'b0}};
       end else if (state_q == ST_RUN) begin
         if (fp_done) begin
           fp_seen_q <= 1'b1;
@@ -414,7 +502,7 @@ module mrm_seq #(
         if (chk_done) begin
           chk_seen_q <= 1'b1;
         end
-        if (ing_edge && !end_now && (strobes_q != 16'hFFFF)) begin
+        if (ing_edge && !end_now && (strobes_q != {MRM_STROBES_W{1'b1}})) begin
           strobes_q <= strobes_q + 1'b1;
         end
         if (end_now) begin
@@ -437,9 +525,9 @@ module mrm_seq #(
       .start         (record_start_q),
       .done          (record_done),
       .record        (record),
-      .job_seq       (head_seq),
-      .job_tag       (head_desc[MRM_D_TAG_LSB+:MRM_D_TAG_W]),
-      .job_sts_offset(head_desc[MRM_D_STS_OFFSET_LSB+:MRM_D_STS_OFFSET_W]),
+      .job_seq       (job_seq_q),
+      .job_tag       (job_desc_q[MRM_D_TAG_LSB+:MRM_D_TAG_W]),
+      .job_sts_offset(job_desc_q[MRM_D_STS_OFFSET_LSB+:MRM_D_STS_OFFSET_W]),
       .job_status    (final_status),
       .job_bound     (bound_q),
       .job_frame_ts  (frame_ts_q),
@@ -488,7 +576,7 @@ module mrm_seq #(
   assign seq_armed = arm_q && !bound_q;
   assign seq_running = arm_q && bound_q;
   assign seq_slot_busy = (state_q == ST_RESERVE) || (state_q == ST_KEY) || arm_q;
-  assign seq_slot = head_desc[MRM_D_SLOT_LSB+:MRM_D_SLOT_W];
+  assign seq_slot = job_desc_q[MRM_D_SLOT_LSB+:MRM_D_SLOT_W];
   assign seq_cnt_frames = cnt_frames_q;
   assign seq_cnt_ignored = cnt_ignored_q;
   assign seq_cnt_in_job = cnt_in_job_q;
@@ -496,21 +584,21 @@ module mrm_seq #(
   assign seq_irq_verdict = irq_verdict_q;
   assign seq_irq_missed = cnt_missed_q;
 
-  assign seq_desc = head_desc;
+  assign seq_desc = job_desc_q;
   assign seq_arm = arm_q;
   assign seq_bound = arm_q && bound_q;
   assign seq_end = end_q;
-  assign seq_mf_gen = head_mf_gen;
-  assign seq_fp_gen = head_fp_gen;
+  assign seq_mf_gen = job_mf_gen_q;
+  assign seq_fp_gen = job_fp_gen_q;
   assign seq_key_req = key_req_q;
 
   assign seq_rec_valid = (state_q == ST_HANDOFF);
   assign seq_rec_data = record;
   assign blocks_follow = status_ok || status_no_path;
-  assign seq_rec_snap = head_desc[MRM_D_SNAP_EN_LSB] && (VERIFY == 0) && blocks_follow;
-  assign seq_rec_met = head_desc[MRM_D_MET_EN_LSB] && blocks_follow;
-  assign seq_rec_window = head_desc[MRM_D_WINDOW_LSB+:MRM_D_WINDOW_W];
-  assign seq_rec_snap_addr = head_desc[MRM_D_SNAP_ADDR_LSB+:64];
-  assign seq_rec_met_addr = head_desc[MRM_D_MET_ADDR_LSB+:64];
+  assign seq_rec_snap = job_desc_q[MRM_D_SNAP_EN_LSB] && (VERIFY == 0) && blocks_follow;
+  assign seq_rec_met = job_desc_q[MRM_D_MET_EN_LSB] && blocks_follow;
+  assign seq_rec_window = job_desc_q[MRM_D_WINDOW_LSB+:MRM_D_WINDOW_W];
+  assign seq_rec_snap_addr = job_desc_q[MRM_D_SNAP_ADDR_LSB+:MRM_AXI_ADDR_W];
+  assign seq_rec_met_addr = job_desc_q[MRM_D_MET_ADDR_LSB+:MRM_AXI_ADDR_W];
 
 endmodule

@@ -3,45 +3,73 @@
 module mrm_seq_record #(
     parameter VERIFY = 0
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         start,
-    output wire         done,
-    output wire [511:0] record,
-
-    // Job
-    input wire [15:0] job_seq,
-    input wire [15:0] job_tag,
-    input wire [15:0] job_sts_offset,
-    input wire [ 7:0] job_status,
-    input wire        job_bound,
-    input wire [47:0] job_frame_ts,
-    input wire [15:0] job_strobes,
-    input wire [15:0] job_sat_count,
-
-    // First path
-    input wire [17:0] fp_q6,
-    input wire [10:0] fp_peak_lag,
-    input wire [31:0] fp_floor,
-    input wire [31:0] fp_thr,
-    input wire [15:0] sch_resid_q6,
-
-    // Checker
-    input wire [ 5:0] chk_reason,
-    input wire [15:0] chk_n,
-    input wire [31:0] chk_e_fp,
-    input wire [31:0] chk_early,
-    input wire [ 6:0] chk_agree,
-    input wire [ 6:0] chk_disp,
-    input wire [15:0] chk_cnt,
-    input wire [25:0] chk_t_i,
-    input wire [25:0] chk_t_q
+    clk,
+    rst_n,
+    start,
+    done,
+    record,
+    job_seq,
+    job_tag,
+    job_sts_offset,
+    job_status,
+    job_bound,
+    job_frame_ts,
+    job_strobes,
+    job_sat_count,
+    fp_q6,
+    fp_peak_lag,
+    fp_floor,
+    fp_thr,
+    sch_resid_q6,
+    chk_reason,
+    chk_n,
+    chk_e_fp,
+    chk_early,
+    chk_agree,
+    chk_disp,
+    chk_cnt,
+    chk_t_i,
+    chk_t_q
 );
 
   // The shared definitions carry every unit's constants
   /* verilator lint_off UNUSEDPARAM */
   `include "mrm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire start;
+  output wire done;
+  output wire [MRM_REC_W-1:0] record;
+
+  // Job
+  input wire [MRM_SEQ_W-1:0] job_seq;
+  input wire [MRM_D_TAG_W-1:0] job_tag;
+  input wire [MRM_D_STS_OFFSET_W-1:0] job_sts_offset;
+  input wire [MRM_STATUS_W-1:0] job_status;
+  input wire job_bound;
+  input wire [MRM_TS_W-1:0] job_frame_ts;
+  input wire [MRM_STROBES_W-1:0] job_strobes;
+  input wire [MRM_SAT_CNT_W-1:0] job_sat_count;
+
+  // First path
+  input wire [MRM_Q6_W-1:0] fp_q6;
+  input wire [MRM_LAG_W-1:0] fp_peak_lag;
+  input wire [MRM_ENERGY_W-1:0] fp_floor;
+  input wire [MRM_ENERGY_W-1:0] fp_thr;
+  input wire [MRM_RESID_W-1:0] sch_resid_q6;
+
+  // Checker
+  input wire [MRM_CHK_REASON_W-1:0] chk_reason;
+  input wire [MRM_CHECKED_W-1:0] chk_n;
+  input wire [MRM_ENERGY_W-1:0] chk_e_fp;
+  input wire [MRM_ENERGY_W-1:0] chk_early;
+  input wire [MRM_TALLY_W-1:0] chk_agree;
+  input wire [MRM_TALLY_W-1:0] chk_disp;
+  input wire [MRM_CHECKED_W-1:0] chk_cnt;
+  input wire [MRM_CIR_W-1:0] chk_t_i;
+  input wire [MRM_CIR_W-1:0] chk_t_q;
 
   localparam integer STEP_W = 3;
   localparam [STEP_W-1:0] STEP_BASE_LOW = 3'd0;
@@ -54,13 +82,16 @@ module mrm_seq_record #(
   localparam integer TS_HIGH_W = MRM_TS_W - TS_LOW_W;
   localparam integer SUM_LOW_W = 22;
   localparam integer SUM_MID_W = 22;
-  localparam integer SUM_HIGH_W = 64 - SUM_LOW_W - SUM_MID_W;
+  localparam integer Q6_TS_W = 64;
+  localparam integer WORD_W = 32;
+  localparam integer HALF_W = 16;
+  localparam integer SUM_HIGH_W = Q6_TS_W - SUM_LOW_W - SUM_MID_W;
   localparam integer DIFF_W = 20;
   localparam integer Q6_SHIFT = 6;
 
   reg                     active_q;
   reg  [      STEP_W-1:0] step_q;
-  reg  [           511:0] record_q;
+  reg  [   MRM_REC_W-1:0] record_q;
 
   // Timestamp slices
   reg  [      TS_LOW_W:0] base_low_q;
@@ -70,8 +101,8 @@ module mrm_seq_record #(
   reg  [     SUM_MID_W:0] sum_mid_q;
   reg  [  SUM_HIGH_W-1:0] sum_high_q;
 
-  wire [            63:0] base_q6;
-  wire [            63:0] diff_wide;
+  wire [     Q6_TS_W-1:0] base_q6;
+  wire [     Q6_TS_W-1:0] diff_wide;
   wire                    status_ok;
   wire                    status_no_path;
   wire                    fp_valid;
@@ -79,7 +110,7 @@ module mrm_seq_record #(
   wire                    resid_valid;
   wire [MRM_REASON_W-1:0] reason;
   wire                    pass;
-  wire [            63:0] ts_q6;
+  wire [     Q6_TS_W-1:0] ts_q6;
 
   // Walk the steps once per record
   always @(posedge clk or negedge rst_n) begin
@@ -100,9 +131,12 @@ module mrm_seq_record #(
   end
 
   assign base_q6 = {
-    {(64 - MRM_TS_W - 1 - Q6_SHIFT) {1'b0}}, base_high_q, base_low_q[TS_LOW_W-1:0], {Q6_SHIFT{1'b0}}
+    {(Q6_TS_W - MRM_TS_W - 1 - Q6_SHIFT) {1'b0}},
+    base_high_q,
+    base_low_q[TS_LOW_W-1:0],
+    {Q6_SHIFT{1'b0}}
   };
-  assign diff_wide = {{(64 - DIFF_W) {diff_q[DIFF_W-1]}}, diff_q};
+  assign diff_wide = {{(Q6_TS_W - DIFF_W) {diff_q[DIFF_W-1]}}, diff_q};
 
   // Form TS_Q6 one slice per step, carries registered between slices
   always @(posedge clk or negedge rst_n) begin
@@ -116,9 +150,10 @@ module mrm_seq_record #(
     end else if (active_q) begin
       case (step_q)
         STEP_BASE_LOW: begin
-          base_low_q <= {1'b0, job_frame_ts[TS_LOW_W-1:0]} + {9'd0, job_sts_offset};
+          base_low_q <= {1'b0, job_frame_ts[TS_LOW_W-1:0]} +
+              {{(TS_LOW_W + 1 - MRM_D_STS_OFFSET_W) {1'b0}}, job_sts_offset};
           diff_q <= {{(DIFF_W - MRM_Q6_W) {fp_q6[MRM_Q6_W-1]}}, fp_q6} -
-              {{(DIFF_W - 16) {sch_resid_q6[15]}}, sch_resid_q6};
+              {{(DIFF_W - MRM_RESID_W) {sch_resid_q6[MRM_RESID_W-1]}}, sch_resid_q6};
         end
         STEP_BASE_HIGH: begin
           base_high_q <= {1'b0, job_frame_ts[MRM_TS_W-1:TS_LOW_W]} +
@@ -132,7 +167,7 @@ module mrm_seq_record #(
               {1'b0, diff_wide[SUM_LOW_W+:SUM_MID_W]} + {{SUM_MID_W{1'b0}}, sum_low_q[SUM_LOW_W]};
         end
         STEP_SUM_HIGH: begin
-          sum_high_q <= base_q6[63-:SUM_HIGH_W] + diff_wide[63-:SUM_HIGH_W] +
+          sum_high_q <= base_q6[Q6_TS_W-1-:SUM_HIGH_W] + diff_wide[Q6_TS_W-1-:SUM_HIGH_W] +
               {{(SUM_HIGH_W - 1) {1'b0}}, sum_mid_q[SUM_MID_W]};
         end
         default: ;
@@ -148,7 +183,7 @@ module mrm_seq_record #(
   assign fp_valid = status_ok && (VERIFY == 0);
   assign fp_stats_valid = (status_ok || status_no_path) && (VERIFY == 0);
   assign resid_valid = status_ok || status_no_path;
-  assign reason = {status_no_path, status_ok ? chk_reason : 6'd0};
+  assign reason = {status_no_path, status_ok ? chk_reason : {MRM_CHK_REASON_W{1'b0}}};
   assign pass = status_ok && (reason == {MRM_REASON_W{1'b0}});
 
   // Pack the record
@@ -157,37 +192,37 @@ module mrm_seq_record #(
       record_q <= {MRM_REC_W{1'b0}};
     end else if (active_q && (step_q == STEP_PACK)) begin
       record_q <= {MRM_REC_W{1'b0}};
-      record_q[MRM_R_SEQ_LSB+:16] <= job_seq;
-      record_q[MRM_R_STATUS_LSB+:8] <= job_status;
+      record_q[MRM_R_SEQ_LSB+:MRM_SEQ_W] <= job_seq;
+      record_q[MRM_R_STATUS_LSB+:MRM_STATUS_W] <= job_status;
       record_q[MRM_R_PASS_LSB] <= pass;
       record_q[MRM_R_REASON_LSB+:MRM_REASON_W] <= reason;
-      record_q[MRM_R_TAG_LSB+:16] <= job_tag;
+      record_q[MRM_R_TAG_LSB+:MRM_D_TAG_W] <= job_tag;
       if (job_bound) begin
         record_q[MRM_R_FRAME_TS_LSB+:MRM_TS_W] <= job_frame_ts;
-        record_q[MRM_R_STROBES_LSB+:16] <= job_strobes;
-        record_q[MRM_R_SAT_CNT_LSB+:16] <= job_sat_count;
+        record_q[MRM_R_STROBES_LSB+:MRM_STROBES_W] <= job_strobes;
+        record_q[MRM_R_SAT_CNT_LSB+:MRM_SAT_CNT_W] <= job_sat_count;
       end
       if (fp_valid) begin
-        record_q[MRM_R_TS_Q6_LSB+:64] <= ts_q6;
-        record_q[MRM_R_FP_Q6_LSB+:32] <= {{(32 - MRM_Q6_W) {fp_q6[MRM_Q6_W-1]}}, fp_q6};
+        record_q[MRM_R_TS_Q6_LSB+:Q6_TS_W] <= ts_q6;
+        record_q[MRM_R_FP_Q6_LSB+:WORD_W]  <= {{(WORD_W - MRM_Q6_W) {fp_q6[MRM_Q6_W-1]}}, fp_q6};
       end
       if (resid_valid) begin
-        record_q[MRM_R_RESID_Q6_LSB+:16] <= sch_resid_q6;
+        record_q[MRM_R_RESID_Q6_LSB+:MRM_RESID_W] <= sch_resid_q6;
       end
       if (fp_stats_valid) begin
-        record_q[MRM_R_PEAK_LAG_LSB+:16] <= {5'd0, fp_peak_lag};
-        record_q[MRM_R_FLOOR_LSB+:32] <= fp_floor;
-        record_q[MRM_R_THRESHOLD_LSB+:32] <= fp_thr;
+        record_q[MRM_R_PEAK_LAG_LSB+:HALF_W] <= {{(HALF_W - MRM_LAG_W) {1'b0}}, fp_peak_lag};
+        record_q[MRM_R_FLOOR_LSB+:MRM_ENERGY_W] <= fp_floor;
+        record_q[MRM_R_THRESHOLD_LSB+:MRM_ENERGY_W] <= fp_thr;
       end
       if (status_ok) begin
-        record_q[MRM_R_E_FP_LSB+:32] <= chk_e_fp;
-        record_q[MRM_R_EARLY_SUM_LSB+:32] <= chk_early;
-        record_q[MRM_R_N_CHECKED_LSB+:16] <= chk_n;
-        record_q[MRM_R_AGREE_LSB+:7] <= chk_agree;
-        record_q[MRM_R_DISP_CNT_LSB+:7] <= chk_disp;
-        record_q[MRM_R_OVR_CNT_LSB+:16] <= chk_cnt;
-        record_q[MRM_R_T_I_LSB+:32] <= {{6{chk_t_i[25]}}, chk_t_i};
-        record_q[MRM_R_T_Q_LSB+:32] <= {{6{chk_t_q[25]}}, chk_t_q};
+        record_q[MRM_R_E_FP_LSB+:MRM_ENERGY_W] <= chk_e_fp;
+        record_q[MRM_R_EARLY_SUM_LSB+:MRM_ENERGY_W] <= chk_early;
+        record_q[MRM_R_N_CHECKED_LSB+:MRM_CHECKED_W] <= chk_n;
+        record_q[MRM_R_AGREE_LSB+:MRM_TALLY_W] <= chk_agree;
+        record_q[MRM_R_DISP_CNT_LSB+:MRM_TALLY_W] <= chk_disp;
+        record_q[MRM_R_OVR_CNT_LSB+:MRM_CHECKED_W] <= chk_cnt;
+        record_q[MRM_R_T_I_LSB+:WORD_W] <= {{(WORD_W - MRM_CIR_W) {chk_t_i[MRM_CIR_W-1]}}, chk_t_i};
+        record_q[MRM_R_T_Q_LSB+:WORD_W] <= {{(WORD_W - MRM_CIR_W) {chk_t_q[MRM_CIR_W-1]}}, chk_t_q};
       end
     end
   end

@@ -3,12 +3,12 @@
 module mrm_seq_validate #(
     parameter VERIFY = 0
 ) (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          start,
-    input  wire [1023:0] desc,
-    output wire          done,
-    output wire          invalid
+    clk,
+    rst_n,
+    start,
+    desc,
+    done,
+    invalid
 );
 
   // The shared definitions carry every unit's constants
@@ -16,21 +16,32 @@ module mrm_seq_validate #(
   `include "mrm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  input wire clk;
+  input wire rst_n;
+  input wire start;
+  input wire [MRM_DESC_W-1:0] desc;
+  output wire done;
+  output wire invalid;
+
   localparam [MRM_D_SEG_LEN_W-1:0] SEG_MIN = 13'd64;
   localparam [MRM_D_SEG_LEN_W-1:0] SEG_MAX = 13'd4096;
   localparam [MRM_D_WINDOW_W-1:0] WINDOW_MIN = 11'd256;
   localparam [MRM_D_WINDOW_W-1:0] WINDOW_MAX = 11'd1024;
   localparam [MRM_D_WINDOW_W-1:0] WINDOW_MAX_SPACING_4 = 11'd512;
   localparam integer LAG_SUM_W = MRM_LAG_W + 1;
-  localparam [15:0] DRIFT_LOW_POS = MRM_DRIFT_MAX[15:0];
-  localparam [15:0] DRIFT_LOW_NEG = 16'd0 - MRM_DRIFT_MAX[15:0];
-  localparam [15:0] STS_OFFSET_MIN = 16'd16;
-  localparam [3:0] DC_LOG2_MIN = 4'd4;
-  localparam [3:0] DC_LOG2_MAX = 4'd10;
-  localparam [3:0] MF_SHIFT_MAX = 4'd12;
-  localparam [3:0] FP_SHIFT_MAX = 4'd10;
-  localparam [3:0] NF_LOG2_MIN = 4'd3;
-  localparam [3:0] NF_LOG2_MAX = 4'd8;
+  localparam integer SEGMENTS = 4;
+  localparam integer DRIFT_HALF_W = MRM_D_DRIFT_W / 2;
+  localparam integer WINDOW_ALIGN_W = 7;
+  localparam [MRM_D_SPACING_W-1:0] SPACING_RESERVED = 2'd3;
+  localparam [DRIFT_HALF_W-1:0] DRIFT_LOW_POS = MRM_DRIFT_MAX[DRIFT_HALF_W-1:0];
+  localparam [DRIFT_HALF_W-1:0] DRIFT_LOW_NEG = 16'd0 - MRM_DRIFT_MAX[DRIFT_HALF_W-1:0];
+  localparam [MRM_D_STS_OFFSET_W-1:0] STS_OFFSET_MIN = 16'd16;
+  localparam [MRM_D_DC_LOG2_W-1:0] DC_LOG2_MIN = 4'd4;
+  localparam [MRM_D_DC_LOG2_W-1:0] DC_LOG2_MAX = 4'd10;
+  localparam [MRM_D_MF_SHIFT_W-1:0] MF_SHIFT_MAX = 4'd12;
+  localparam [MRM_D_FP_SHIFT_W-1:0] FP_SHIFT_MAX = 4'd10;
+  localparam [MRM_D_NF_LOG2_W-1:0] NF_LOG2_MIN = 4'd3;
+  localparam [MRM_D_NF_LOG2_W-1:0] NF_LOG2_MAX = 4'd8;
   localparam integer ADDR_ALIGN_W = 3;
 
   // Fields
@@ -46,7 +57,7 @@ module mrm_seq_validate #(
   wire    [   MRM_D_NF_LOG2_W-1:0] nf_log2;
   wire    [    MRM_D_WINDOW_W-1:0] window;
   wire    [MRM_D_STS_OFFSET_W-1:0] sts_offset;
-  wire    [   MRM_D_SEG_LEN_W-1:0] seg_len           [0:3];
+  wire    [   MRM_D_SEG_LEN_W-1:0] seg_len           [0:SEGMENTS-1];
   wire    [     MRM_D_DRIFT_W-1:0] drift;
   wire    [         MRM_LAG_W-1:0] place_lag;
   wire    [MRM_D_PRE_OFFSET_W-1:0] pre_offset;
@@ -56,7 +67,7 @@ module mrm_seq_validate #(
 
   // Stage 1
   reg                              busy_s1;
-  reg     [                   3:0] seg_bad_s1;
+  reg     [          SEGMENTS-1:0] seg_bad_s1;
   reg                              spacing_bad_s1;
   reg                              window_bad_s1;
   reg                              drift_bad_s1;
@@ -76,9 +87,9 @@ module mrm_seq_validate #(
   reg                              invalid_s2;
 
   wire    [    MRM_D_WINDOW_W-1:0] window_limit;
-  reg     [                  15:0] dc_offset_min;
+  reg     [MRM_D_STS_OFFSET_W-1:0] dc_offset_min;
   wire                             dc_log2_bad;
-  reg     [                   3:0] seg_bad;
+  reg     [          SEGMENTS-1:0] seg_bad;
 
   integer                          segment;
 
@@ -128,7 +139,7 @@ module mrm_seq_validate #(
 
   // Flag used segments out of range
   always @(*) begin
-    for (segment = 0; segment < 4; segment = segment + 1) begin
+    for (segment = 0; segment < SEGMENTS; segment = segment + 1) begin
       seg_bad[segment] = (segment[MRM_D_NSEG_W-1:0] <= nseg) &&
           ((seg_len[segment] < SEG_MIN) || (seg_len[segment] > SEG_MAX));
     end
@@ -138,7 +149,7 @@ module mrm_seq_validate #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_s1           <= 1'b0;
-      seg_bad_s1        <= 4'd0;
+      seg_bad_s1        <= {SEGMENTS{1'b0}};
       spacing_bad_s1    <= 1'b0;
       window_bad_s1     <= 1'b0;
       drift_bad_s1      <= 1'b0;
@@ -156,13 +167,16 @@ module mrm_seq_validate #(
       busy_s1 <= start;
       if (start) begin
         seg_bad_s1 <= seg_bad;
-        spacing_bad_s1 <= (spacing == 2'd3);
-        window_bad_s1 <= (window[6:0] != 7'd0) || (window < WINDOW_MIN) ||
+        spacing_bad_s1 <= (spacing == SPACING_RESERVED);
+        window_bad_s1 <= (window[WINDOW_ALIGN_W-1:0] != {WINDOW_ALIGN_W{1'b0}}) || (window < WINDOW_MIN) ||
             (window > WINDOW_MAX) || (window > window_limit);
 
         // Compare the drift a half word at a time
-        drift_bad_s1 <= drift[31] ? ((drift[31:16] != 16'hFFFF) || (drift[15:0] < DRIFT_LOW_NEG)) :
-            ((drift[31:16] != 16'h0000) || (drift[15:0] > DRIFT_LOW_POS));
+        drift_bad_s1 <= drift[MRM_D_DRIFT_W-1] ?
+            ((drift[MRM_D_DRIFT_W-1:DRIFT_HALF_W] != {DRIFT_HALF_W{1'b1}}) ||
+             (drift[DRIFT_HALF_W-1:0] < DRIFT_LOW_NEG)) :
+            ((drift[MRM_D_DRIFT_W-1:DRIFT_HALF_W] != {DRIFT_HALF_W{1'b0}}) ||
+             (drift[DRIFT_HALF_W-1:0] > DRIFT_LOW_POS));
 
         dc_bad_s1 <= (dc_en && dc_log2_bad) || (sts_offset < dc_offset_min);
         shift_bad_s1 <= (mf_shift > MF_SHIFT_MAX) || (fp_shift > FP_SHIFT_MAX) ||
@@ -171,7 +185,8 @@ module mrm_seq_validate #(
         // The verify build binds only at EARLIEST, so EARLY_EN must be set
         place_mode_bad_s1 <= (place && ((nseg == 2'd0) || (VERIFY != 0))) ||
             ((VERIFY != 0) && !desc[MRM_D_EARLY_EN_LSB]);
-        addr_bad_s1 <= (snap_en && (snap_addr_low != 3'd0)) || (met_en && (met_addr_low != 3'd0));
+        addr_bad_s1 <= (snap_en && (snap_addr_low != {ADDR_ALIGN_W{1'b0}})) ||
+            (met_en && (met_addr_low != {ADDR_ALIGN_W{1'b0}}));
         place_reg_s1 <= !place;
         place_lag_s1 <= place_lag;
         pre_offset_s1 <= pre_offset;
@@ -191,7 +206,7 @@ module mrm_seq_validate #(
       if (busy_s1) begin
         invalid_s2 <= (|seg_bad_s1) || spacing_bad_s1 || window_bad_s1 || drift_bad_s1 ||
             dc_bad_s1 || shift_bad_s1 || early_bad_s1 || place_mode_bad_s1 || addr_bad_s1 ||
-            (place_reg_s1 && ((place_lag_s1 < {5'd0, pre_offset_s1}) ||
+            (place_reg_s1 && ((place_lag_s1 < {{(MRM_LAG_W - MRM_D_PRE_OFFSET_W) {1'b0}}, pre_offset_s1}) ||
                               (place_end_s1 > window_pre_s1)));
       end
     end

@@ -317,6 +317,7 @@ module mrm_seq_tb;
     if (early_span > pre_offset) return 1;
     if (!place && (place_lag < pre_offset || place_lag - pre_offset + 64 > window)) return 1;
     if (place && (segments == 1 || VERIFY != 0)) return 1;
+    if (VERIFY != 0 && !desc[11]) return 1;
     if (snap_en && desc[32*22+:3] != 3'd0) return 1;
     if (met_en && desc[32*24+:3] != 3'd0) return 1;
     return 0;
@@ -340,6 +341,7 @@ module mrm_seq_tb;
     put(desc, 0, 2, 2, segments - 1);
     put(desc, 0, 7, 1, (segments > 1 && VERIFY == 0) ? chance(50) : 0);
     put(desc, 0, 10, 1, dc_en);
+    if (VERIFY != 0) put(desc, 0, 11, 1, 1);
     put(desc, 0, 12, 4, dc_log2);
     put(desc, 0, 16, 4, random_range(0, 12));
     put(desc, 0, 20, 4, random_range(0, 10));
@@ -397,10 +399,14 @@ module mrm_seq_tb;
         put(desc, 24, 0, 3, random_range(0, 7));
       end
       default: begin
-        put(desc, 0, 2, 2, 0);
-        put(desc, 0, 7, 1, 0);
-        put(desc, 3, 0, 13, random_range(0, 8191));
-        put(desc, 1, 0, 11, (spacing == 0) ? 640 : 1024);
+        if (VERIFY != 0 && chance(50)) begin
+          put(desc, 0, 11, 1, 0);
+        end else begin
+          put(desc, 0, 2, 2, 0);
+          put(desc, 0, 7, 1, 0);
+          put(desc, 3, 0, 13, random_range(0, 8191));
+          put(desc, 1, 0, 11, (spacing == 0) ? 640 : 1024);
+        end
       end
     endcase
     return desc;
