@@ -120,6 +120,8 @@ module mrm_corr #(
   wire                      pipe_busy;
 
   // Read requests
+  wire                      ext_req;
+  wire [         ROW_W-1:0] ext_req_row;
   reg                       ext_valid_q;
   reg                       ext_tag_q;
   reg  [         ROW_W-1:0] ext_row_q;
@@ -213,17 +215,20 @@ module mrm_corr #(
   end
 
   // Register read requests, fp first
+  assign ext_req = fp_rd_req || dma_rd_req;
+  assign ext_req_row = fp_rd_req ? fp_rd_row : dma_rd_row;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ext_valid_q <= 1'b0;
     end else begin
-      ext_valid_q <= fp_rd_req || dma_rd_req;
+      ext_valid_q <= ext_req;
     end
   end
 
   always @(posedge clk) begin
     ext_tag_q <= !fp_rd_req;
-    ext_row_q <= fp_rd_req ? fp_rd_row : dma_rd_row;
+    ext_row_q <= ext_req_row;
   end
 
   mrm_corr_lanes #(
@@ -232,13 +237,18 @@ module mrm_corr #(
   ) u_lanes (
       .clk          (clk),
       .rst_n        (rst_n),
+      .seq_end      (seq_end),
+      .task_valid_s2(task_valid_s2),
+      .task_row_s2  (task_row_s2),
       .task_valid_s3(task_valid_s3),
       .task_row_s3  (task_row_s3),
+      .task_first_s3(task_info_s3[INFO_FIRST]),
       .task_valid_s4(task_valid_s4),
       .task_row_s4  (task_row_s4),
-      .task_first_s4(task_info_s4[INFO_FIRST]),
       .task_wb_s4   (place_q && task_info_s4[INFO_SEG1_LAST]),
       .lanes_s4     (lanes_s4),
+      .ext_req      (ext_req),
+      .ext_req_row  (ext_req_row),
       .ext_valid    (ext_valid_q),
       .ext_tag      (ext_tag_q),
       .ext_row      (ext_row_q),

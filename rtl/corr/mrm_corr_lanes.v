@@ -1,22 +1,25 @@
 // Correlator lanes and CIR banks
 
-// The bank read for a task is issued in stage 3 and its sum is written in
-// stage 4. A task that follows another on the same row reads the row before
-// that write lands, so it takes the previous sum from the forward register.
 module mrm_corr_lanes #(
-    parameter LANES = 128,
-    parameter ROWS  = 8,
-    parameter ROW_W = $clog2(ROWS)
+    parameter LANES       = 128,
+    parameter ROWS        = 8,
+    parameter ROW_W       = $clog2(ROWS),
+    parameter GROUP_LANES = 4
 ) (
     clk,
     rst_n,
+    seq_end,
+    task_valid_s2,
+    task_row_s2,
     task_valid_s3,
     task_row_s3,
+    task_first_s3,
     task_valid_s4,
     task_row_s4,
-    task_first_s4,
     task_wb_s4,
     lanes_s4,
+    ext_req,
+    ext_req_row,
     ext_valid,
     ext_tag,
     ext_row,
@@ -35,16 +38,23 @@ module mrm_corr_lanes #(
 
   localparam integer SAMPLE_W = 2 * MRM_MF_W;
   localparam integer SUM_W = 2 * MRM_CIR_W;
+  localparam integer GROUP_SIZE = (LANES < GROUP_LANES) ? LANES : GROUP_LANES;
+  localparam integer GROUPS = LANES / GROUP_SIZE;
 
   input wire clk;
   input wire rst_n;
+  input wire seq_end;
+  input wire task_valid_s2;
+  input wire [ROW_W-1:0] task_row_s2;
   input wire task_valid_s3;
   input wire [ROW_W-1:0] task_row_s3;
+  input wire task_first_s3;
   input wire task_valid_s4;
   input wire [ROW_W-1:0] task_row_s4;
-  input wire task_first_s4;
   input wire task_wb_s4;
   input wire [LANES*SAMPLE_W-1:0] lanes_s4;
+  input wire ext_req;
+  input wire [ROW_W-1:0] ext_req_row;
   input wire ext_valid;
   input wire ext_tag;
   input wire [ROW_W-1:0] ext_row;
@@ -58,26 +68,58 @@ module mrm_corr_lanes #(
   output wire [LANES*MRM_CIR_W-1:0] rd_i;
   output wire [LANES*MRM_CIR_W-1:0] rd_q;
 
-  wire                   bank_rd_en;
-  wire [      ROW_W-1:0] bank_rd_row;
   wire [LANES*SUM_W-1:0] bank_rd_data;
   wire [LANES*SUM_W-1:0] sum_s4;
   reg  [LANES*SUM_W-1:0] forward_q;
-  reg                    forward_valid_q;
-  reg  [      ROW_W-1:0] forward_row_q;
-  wire                   forward_hit;
+  wire                   task_keep_s2;
+  wire                   task_keep_s3;
+  wire                   forward_hit_s3;
 
-  // Share the read port, tasks first
-  assign bank_rd_en  = task_valid_s3 || ext_valid;
-  assign bank_rd_row = task_valid_s3 ? task_row_s3 : ext_row;
+  // Bank controls, one copy per lane group
+  reg  [     GROUPS-1:0] read_en_s3;
+  reg  [      ROW_W-1:0] read_row_s3    [0:GROUPS-1];
+  reg  [     GROUPS-1:0] write_en_s4;
+  reg  [      ROW_W-1:0] write_row_s4   [0:GROUPS-1];
+  reg  [     GROUPS-1:0] use_forward_s4;
+  reg  [     GROUPS-1:0] use_bank_s4;
 
-  assign forward_hit = forward_valid_q && (forward_row_q == task_row_s4);
+  assign task_keep_s2   = task_valid_s2 && !seq_end;
+  assign task_keep_s3   = task_valid_s3 && !seq_end;
+
+  // A task that follows another on the same row reads the bank before that
+  // write lands, so it takes the previous sum from the forward register.
+  assign forward_hit_s3 = task_valid_s4 && (task_row_s4 == task_row_s3);
+
+  // Register the bank controls a stage early, one copy per lane group
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_en_s3[group]     <= 1'b0;
+          write_en_s4[group]    <= 1'b0;
+          use_forward_s4[group] <= 1'b0;
+          use_bank_s4[group]    <= 1'b0;
+        end else begin
+          read_en_s3[group]     <= task_keep_s2 || ext_req;
+          write_en_s4[group]    <= task_keep_s3;
+          use_forward_s4[group] <= !task_first_s3 && forward_hit_s3;
+          use_bank_s4[group]    <= !task_first_s3 && !forward_hit_s3;
+        end
+      end
+
+      always @(posedge clk) begin
+        read_row_s3[group]  <= task_keep_s2 ? task_row_s2 : ext_req_row;
+        write_row_s4[group] <= task_row_s3;
+      end
+    end
+  endgenerate
 
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [MRM_CIR_W-1:0] stored_i;
-      wire [MRM_CIR_W-1:0] stored_q;
+      localparam integer GROUP = lane / GROUP_SIZE;
+
       wire [MRM_CIR_W-1:0] prior_i;
       wire [MRM_CIR_W-1:0] prior_q;
       wire [MRM_CIR_W-1:0] base_i;
@@ -90,13 +132,12 @@ module mrm_corr_lanes #(
       assign sample_i = lanes_s4[SAMPLE_W*lane+:MRM_MF_W];
       assign sample_q = lanes_s4[SAMPLE_W*lane+MRM_MF_W+:MRM_MF_W];
 
-      // Pick the running sum
-      assign stored_i = forward_hit ? forward_q[SUM_W*lane+:MRM_CIR_W] :
-          bank_rd_data[SUM_W*lane+:MRM_CIR_W];
-      assign stored_q = forward_hit ? forward_q[SUM_W*lane+MRM_CIR_W+:MRM_CIR_W] :
-          bank_rd_data[SUM_W*lane+MRM_CIR_W+:MRM_CIR_W];
-      assign prior_i = task_first_s4 ? {MRM_CIR_W{1'b0}} : stored_i;
-      assign prior_q = task_first_s4 ? {MRM_CIR_W{1'b0}} : stored_q;
+      // Pick the running sum, zero for the first task of a row
+      assign prior_i = ({MRM_CIR_W{use_forward_s4[GROUP]}} & forward_q[SUM_W*lane+:MRM_CIR_W]) |
+          ({MRM_CIR_W{use_bank_s4[GROUP]}} & bank_rd_data[SUM_W*lane+:MRM_CIR_W]);
+      assign prior_q =
+          ({MRM_CIR_W{use_forward_s4[GROUP]}} & forward_q[SUM_W*lane+MRM_CIR_W+:MRM_CIR_W]) |
+          ({MRM_CIR_W{use_bank_s4[GROUP]}} & bank_rd_data[SUM_W*lane+MRM_CIR_W+:MRM_CIR_W]);
 
       // Add the signed sample, one add per component
       assign term_i = {{(MRM_CIR_W - MRM_MF_W) {sample_i[MRM_MF_W-1]}}, sample_i};
@@ -111,11 +152,11 @@ module mrm_corr_lanes #(
       ) u_bank (
           .clk    (clk),
           .rst_n  (rst_n),
-          .wr_en  (task_valid_s4),
-          .wr_addr(task_row_s4),
+          .wr_en  (write_en_s4[GROUP]),
+          .wr_addr(write_row_s4[GROUP]),
           .wr_data(sum_s4[SUM_W*lane+:SUM_W]),
-          .rd_en  (bank_rd_en),
-          .rd_addr(bank_rd_row),
+          .rd_en  (read_en_s3[GROUP]),
+          .rd_addr(read_row_s3[GROUP]),
           .rd_data(bank_rd_data[SUM_W*lane+:SUM_W])
       );
 
@@ -129,19 +170,16 @@ module mrm_corr_lanes #(
   // Keep the last written row for forwarding and write-back
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      forward_valid_q <= 1'b0;
-      wb_valid        <= 1'b0;
+      wb_valid <= 1'b0;
     end else begin
-      forward_valid_q <= task_valid_s4;
-      wb_valid        <= task_valid_s4 && task_wb_s4;
+      wb_valid <= task_valid_s4 && task_wb_s4;
     end
   end
 
   always @(posedge clk) begin
     if (task_valid_s4) begin
-      forward_q     <= sum_s4;
-      forward_row_q <= task_row_s4;
-      wb_row        <= task_row_s4;
+      forward_q <= sum_s4;
+      wb_row    <= task_row_s4;
     end
   end
 

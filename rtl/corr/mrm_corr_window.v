@@ -1,14 +1,11 @@
 // Correlator sample window
 
-// Bank b holds the samples whose index is b modulo LANES. A task reads
-// LANES consecutive samples, so each bank reads at the task's base row or
-// the row after it, and a two-stage barrel rotator by the start offset puts
-// sample start + k on lane k.
 module mrm_corr_window #(
-    parameter LANES  = 128,
-    parameter SWIN   = 256,
-    parameter LANE_W = $clog2(LANES),
-    parameter WIN_W  = $clog2(SWIN)
+    parameter LANES       = 128,
+    parameter SWIN        = 256,
+    parameter LANE_W      = $clog2(LANES),
+    parameter WIN_W       = $clog2(SWIN),
+    parameter GROUP_LANES = 4
 ) (
     clk,
     rst_n,
@@ -32,6 +29,8 @@ module mrm_corr_window #(
   localparam integer ROT_SPLIT = LANE_W / 2;
   localparam integer HIGH_STEPS = LANE_W - ROT_SPLIT;
   localparam integer VECTOR_W = LANES * SAMPLE_W;
+  localparam integer GROUP_SIZE = (LANES < GROUP_LANES) ? LANES : GROUP_LANES;
+  localparam integer GROUPS = LANES / GROUP_SIZE;
 
   input wire clk;
   input wire rst_n;
@@ -50,19 +49,23 @@ module mrm_corr_window #(
   wire [    BANK_ROW_W-1:0] wr_row;
   wire [        LANE_W-1:0] offset_s1;
   wire [    BANK_ROW_W-1:0] base_row_s1;
-  reg  [        LANE_W-1:0] offset_s2;
-  reg  [        LANE_W-1:0] offset_s3;
   wire [LANES*SAMPLE_W-1:0] banks_s2;
-  wire [LANES*SAMPLE_W-1:0] signed_s2;
   reg  [LANES*SAMPLE_W-1:0] rotated_s3;
+  wire [LANES*SAMPLE_W-1:0] signed_s3;
   reg  [LANES*SAMPLE_W-1:0] rotated_s4;
+
+  // Rotator controls, one copy per lane group
+  reg  [        LANE_W-1:0] offset_s2   [0:GROUPS-1];
+  reg  [        LANE_W-1:0] offset_s3   [0:GROUPS-1];
+  reg  [        GROUPS-1:0] neg_s3;
 
   assign wr_bank = wr_idx[LANE_W-1:0];
   assign wr_row = wr_idx[WIN_W-1:LANE_W];
   assign offset_s1 = rd_start_s1[LANE_W-1:0];
   assign base_row_s1 = rd_start_s1[WIN_W-1:LANE_W];
 
-  // Sample banks, even banks take sample 0 and odd banks sample 1
+  // Store sample n in bank n modulo LANES. A task reads LANES consecutive
+  // samples, so each bank reads at the task's base row or the row after it.
   genvar bank;
   generate
     for (bank = 0; bank < LANES; bank = bank + 1) begin : g_bank
@@ -77,15 +80,6 @@ module mrm_corr_window #(
         assign write = wr_valid && (wr_bank == bank - 1);
         assign write_data = {wr_q1, wr_i1};
       end
-
-      // Apply the polarity. The clamp on the MF output keeps -y in range.
-      wire [MRM_MF_W-1:0] stored_i;
-      wire [MRM_MF_W-1:0] stored_q;
-
-      assign stored_i = banks_s2[SAMPLE_W*bank+:MRM_MF_W];
-      assign stored_q = banks_s2[SAMPLE_W*bank+MRM_MF_W+:MRM_MF_W];
-      assign signed_s2[SAMPLE_W*bank+:SAMPLE_W] = rd_neg_s2 ? {-stored_q, -stored_i} :
-          {stored_q, stored_i};
 
       assign read_row = (bank < offset_s1) ? base_row_s1 + 1'b1 : base_row_s1;
 
@@ -105,18 +99,25 @@ module mrm_corr_window #(
     end
   endgenerate
 
-  always @(posedge clk) begin
-    offset_s2 <= offset_s1;
-    offset_s3 <= offset_s2;
-  end
+  // Copy the offset and polarity for each lane group
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      always @(posedge clk) begin
+        offset_s2[group] <= offset_s1;
+        offset_s3[group] <= offset_s2[group];
+        neg_s3[group]    <= rd_neg_s2;
+      end
+    end
+  endgenerate
 
-  // Rotate by the low offset bits
+  // Rotate by the start offset so that sample start + k lands on lane k
 
   wire [ VECTOR_W*(ROT_SPLIT+1)-1:0] low_chain;
   wire [VECTOR_W*(HIGH_STEPS+1)-1:0] high_chain;
 
-  assign low_chain[VECTOR_W-1:0]  = signed_s2;
-  assign high_chain[VECTOR_W-1:0] = rotated_s3;
+  assign low_chain[VECTOR_W-1:0]  = banks_s2;
+  assign high_chain[VECTOR_W-1:0] = signed_s3;
 
   genvar step;
   genvar lane;
@@ -124,17 +125,33 @@ module mrm_corr_window #(
     for (step = 0; step < ROT_SPLIT; step = step + 1) begin : g_low
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         localparam integer SOURCE = (lane + (1 << step)) % LANES;
-        assign low_chain[VECTOR_W*(step+1)+SAMPLE_W*lane+:SAMPLE_W] = offset_s2[step] ?
+        wire select;
+
+        assign select = offset_s2[lane/GROUP_SIZE][step];
+        assign low_chain[VECTOR_W*(step+1)+SAMPLE_W*lane+:SAMPLE_W] = select ?
             low_chain[VECTOR_W*step+SAMPLE_W*SOURCE+:SAMPLE_W] :
             low_chain[VECTOR_W*step+SAMPLE_W*lane+:SAMPLE_W];
       end
     end
 
-    // Rotate by the high offset bits
+    // Apply the polarity. The clamp on the MF output keeps -y in range.
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_sign
+      wire [MRM_MF_W-1:0] stored_i;
+      wire [MRM_MF_W-1:0] stored_q;
+
+      assign stored_i = rotated_s3[SAMPLE_W*lane+:MRM_MF_W];
+      assign stored_q = rotated_s3[SAMPLE_W*lane+MRM_MF_W+:MRM_MF_W];
+      assign signed_s3[SAMPLE_W*lane+:SAMPLE_W] = neg_s3[lane/GROUP_SIZE] ?
+          {-stored_q, -stored_i} : {stored_q, stored_i};
+    end
+
     for (step = 0; step < HIGH_STEPS; step = step + 1) begin : g_high
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         localparam integer SOURCE = (lane + (1 << (step + ROT_SPLIT))) % LANES;
-        assign high_chain[VECTOR_W*(step+1)+SAMPLE_W*lane+:SAMPLE_W] = offset_s3[step+ROT_SPLIT] ?
+        wire select;
+
+        assign select = offset_s3[lane/GROUP_SIZE][step+ROT_SPLIT];
+        assign high_chain[VECTOR_W*(step+1)+SAMPLE_W*lane+:SAMPLE_W] = select ?
             high_chain[VECTOR_W*step+SAMPLE_W*SOURCE+:SAMPLE_W] :
             high_chain[VECTOR_W*step+SAMPLE_W*lane+:SAMPLE_W];
       end

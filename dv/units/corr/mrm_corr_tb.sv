@@ -268,7 +268,7 @@ module mrm_corr_tb #(
       if (mf_valid) sample_ptr <= sample_ptr + 2;
     end
     if (rst_n && cor_overrun) overrun_seen <= 1'b1;
-    if (rst_n && dut.task_valid_s4 && dut.u_lanes.forward_hit) forward_hits <= forward_hits + 1;
+    if (rst_n && dut.task_valid_s4 && dut.u_lanes.use_forward_s4[0]) forward_hits <= forward_hits + 1;
   end
 
   // Check write-back rows against the reference of segment 1
