@@ -1,26 +1,23 @@
 // Carrier derotation
 
 module mrm_derot (
-    input  wire          clk,
-    input  wire          rst_n,
-    // Only the NCO fields of the descriptor are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [1023:0] seq_desc,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire          ing_valid,
-    input  wire          ing_sof,
-    input  wire [  19:0] ing_idx,
-    input  wire [   8:0] ing_i0,
-    input  wire [   8:0] ing_q0,
-    input  wire [   8:0] ing_i1,
-    input  wire [   8:0] ing_q1,
-    output reg           rot_valid,
-    output reg           rot_sof,
-    output reg  [  19:0] rot_idx,
-    output wire [   9:0] rot_i0,
-    output wire [   9:0] rot_q0,
-    output wire [   9:0] rot_i1,
-    output wire [   9:0] rot_q1
+    clk,
+    rst_n,
+    seq_desc,
+    ing_valid,
+    ing_sof,
+    ing_idx,
+    ing_i0,
+    ing_q0,
+    ing_i1,
+    ing_q1,
+    rot_valid,
+    rot_sof,
+    rot_idx,
+    rot_i0,
+    rot_q0,
+    rot_i1,
+    rot_q1
 );
 
   `include "mrm_defs.vh"
@@ -30,6 +27,27 @@ module mrm_derot (
   localparam integer DELAY = 5;
   localparam integer SAMPLES_W = 4 * MRM_ING_W;
   localparam integer LATENCY = 8;
+
+  input wire clk;
+  input wire rst_n;
+  // Only the NCO fields of the descriptor are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [MRM_DESC_W-1:0] seq_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire ing_valid;
+  input wire ing_sof;
+  input wire [MRM_IDX_W-1:0] ing_idx;
+  input wire [MRM_ING_W-1:0] ing_i0;
+  input wire [MRM_ING_W-1:0] ing_q0;
+  input wire [MRM_ING_W-1:0] ing_i1;
+  input wire [MRM_ING_W-1:0] ing_q1;
+  output reg rot_valid;
+  output reg rot_sof;
+  output reg [MRM_IDX_W-1:0] rot_idx;
+  output wire [MRM_ROT_W-1:0] rot_i0;
+  output wire [MRM_ROT_W-1:0] rot_q0;
+  output wire [MRM_ROT_W-1:0] rot_i1;
+  output wire [MRM_ROT_W-1:0] rot_q1;
 
   wire [MRM_NCO_W-1:0] nco_inc;
   wire [MRM_NCO_W-1:0] nco_step;

@@ -1,12 +1,12 @@
 // Table rotator for one sample
 
 module mrm_derot_rotator (
-    input  wire       clk,
-    input  wire [9:0] angle_s3,
-    input  wire [8:0] sample_i_s5,
-    input  wire [8:0] sample_q_s5,
-    output reg  [9:0] rot_i,
-    output reg  [9:0] rot_q
+    clk,
+    angle_s3,
+    sample_i_s5,
+    sample_q_s5,
+    rot_i,
+    rot_q
 );
 
   `include "mrm_defs.vh"
@@ -17,14 +17,23 @@ module mrm_derot_rotator (
   localparam [MRM_TRIG_W-1:0] QUARTER = 256;
   localparam [SUM_W-1:0] ROUND_HALF = 128;
   localparam integer FRACTION_W = 8;
+  localparam integer QUADRANT_W = 2;
+  localparam integer OFFSET_W = MRM_TRIG_ADDR_W - QUADRANT_W;
 
-  wire        [           1:0] quadrant;
-  wire        [           7:0] offset;
-  wire        [           8:0] mirror;
+  input wire clk;
+  input wire [MRM_TRIG_ADDR_W-1:0] angle_s3;
+  input wire [MRM_ING_W-1:0] sample_i_s5;
+  input wire [MRM_ING_W-1:0] sample_q_s5;
+  output reg [MRM_ROT_W-1:0] rot_i;
+  output reg [MRM_ROT_W-1:0] rot_q;
+
+  wire        [QUADRANT_W-1:0] quadrant;
+  wire        [  OFFSET_W-1:0] offset;
+  wire        [    OFFSET_W:0] mirror;
   wire        [   TABLE_W-1:0] near_value;
   wire        [   TABLE_W-1:0] far_value;
 
-  reg         [           1:0] quadrant_s4;
+  reg         [QUADRANT_W-1:0] quadrant_s4;
   reg         [   TABLE_W-1:0] near_s4;
   reg         [   TABLE_W-1:0] far_s4;
   reg signed  [MRM_TRIG_W-1:0] cos_s5;
@@ -42,8 +51,8 @@ module mrm_derot_rotator (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Look up C[k] and C[256 - k]
-  assign quadrant = angle_s3[9:8];
-  assign offset   = angle_s3[7:0];
+  assign quadrant = angle_s3[MRM_TRIG_ADDR_W-1:OFFSET_W];
+  assign offset   = angle_s3[OFFSET_W-1:0];
   assign mirror   = QUARTER - {1'b0, offset};
 
   mrm_derot_cos_table near_table (

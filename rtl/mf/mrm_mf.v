@@ -1,47 +1,81 @@
 // Matched filter
 
 module mrm_mf (
-    input  wire          clk,
-    input  wire          rst_n,
-    // Only MF_SHIFT is used from the descriptor
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [1023:0] seq_desc,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [   3:0] seq_mf_gen,
-    input  wire          ing_bind,
-    input  wire          rot_valid,
-    input  wire          rot_sof,
-    input  wire [  19:0] rot_idx,
-    input  wire [   9:0] rot_i0,
-    input  wire [   9:0] rot_q0,
-    input  wire [   9:0] rot_i1,
-    input  wire [   9:0] rot_q1,
-    input  wire          reg_mf_tap_we,
-    input  wire [   3:0] reg_mf_tap_idx,
-    input  wire [   7:0] reg_mf_tap_wdata,
-    input  wire          reg_mf_commit,
-    output wire [ 127:0] mf_taps,
-    output wire [   3:0] mf_gen_active,
-    output wire [   3:0] mf_gen_committed,
-    output wire          mf_pending,
-    output wire          mf_building,
-    output reg           mf_valid,
-    output reg           mf_sof,
-    output reg  [  19:0] mf_idx,
-    output wire [  11:0] mf_i0,
-    output wire [  11:0] mf_q0,
-    output wire [  11:0] mf_i1,
-    output wire [  11:0] mf_q1
+    clk,
+    rst_n,
+    seq_desc,
+    seq_mf_gen,
+    ing_bind,
+    rot_valid,
+    rot_sof,
+    rot_idx,
+    rot_i0,
+    rot_q0,
+    rot_i1,
+    rot_q1,
+    reg_mf_tap_we,
+    reg_mf_tap_idx,
+    reg_mf_tap_wdata,
+    reg_mf_commit,
+    mf_taps,
+    mf_gen_active,
+    mf_gen_committed,
+    mf_pending,
+    mf_building,
+    mf_valid,
+    mf_sof,
+    mf_idx,
+    mf_i0,
+    mf_q0,
+    mf_i1,
+    mf_q1
 );
 
   `include "mrm_defs.vh"
+
+  localparam integer TAP_IDX_W = $clog2(MRM_TAPS);
+  localparam integer GROUP_TAPS = 4;
+  localparam integer TABLE_W = (MRM_TAPS / GROUP_TAPS) * (1 << (GROUP_TAPS - 1)) * (MRM_TAP_W + 2);
+  localparam integer TAP_SUM_W = MRM_TAP_W + 5;
+
+  input wire clk;
+  input wire rst_n;
+  // Only MF_SHIFT is used from the descriptor
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [MRM_DESC_W-1:0] seq_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [MRM_GEN_W-1:0] seq_mf_gen;
+  input wire ing_bind;
+  input wire rot_valid;
+  input wire rot_sof;
+  input wire [MRM_IDX_W-1:0] rot_idx;
+  input wire [MRM_ROT_W-1:0] rot_i0;
+  input wire [MRM_ROT_W-1:0] rot_q0;
+  input wire [MRM_ROT_W-1:0] rot_i1;
+  input wire [MRM_ROT_W-1:0] rot_q1;
+  input wire reg_mf_tap_we;
+  input wire [TAP_IDX_W-1:0] reg_mf_tap_idx;
+  input wire [MRM_TAP_W-1:0] reg_mf_tap_wdata;
+  input wire reg_mf_commit;
+  output wire [MRM_TAPS*MRM_TAP_W-1:0] mf_taps;
+  output wire [MRM_GEN_W-1:0] mf_gen_active;
+  output wire [MRM_GEN_W-1:0] mf_gen_committed;
+  output wire mf_pending;
+  output wire mf_building;
+  output reg mf_valid;
+  output reg mf_sof;
+  output reg [MRM_IDX_W-1:0] mf_idx;
+  output wire [MRM_MF_W-1:0] mf_i0;
+  output wire [MRM_MF_W-1:0] mf_q0;
+  output wire [MRM_MF_W-1:0] mf_i1;
+  output wire [MRM_MF_W-1:0] mf_q1;
 
   localparam integer SPAN = MRM_TAPS + 1;
   localparam integer WINDOW_W = MRM_TAPS * MRM_ROT_W;
   localparam integer LATENCY = 10;
 
-  wire    [               319:0] table_words;
-  wire    [                12:0] table_tap_sum;
+  wire    [         TABLE_W-1:0] table_words;
+  wire    [       TAP_SUM_W-1:0] table_tap_sum;
   wire    [MRM_D_MF_SHIFT_W-1:0] shift;
 
   reg     [       MRM_ROT_W-1:0] window_i_q    [   0:SPAN-1];

@@ -1,20 +1,12 @@
 // Distributed-arithmetic filter lane
 
-// Every bit plane of the 16-sample window addresses its own copy of the group
-// tables, so a whole inner product is formed every cycle. The tables hold the
-// offset-binary words, which make the sum twice the filter output, and the
-// final halving is exact. The tables and the Q(0) term follow S. A. White,
-// "Applications of Distributed Arithmetic to Digital Signal Processing: A
-// Tutorial Review", section "Technical Overview of Distributed Arithmetic";
-// the copy per bit plane is the partition of its section "Increasing the
-// Speed of DA Multiplication".
 module mrm_mf_lane (
-    input  wire         clk,
-    input  wire [159:0] window,
-    input  wire [319:0] table_words,
-    input  wire [ 12:0] table_tap_sum,
-    input  wire [  3:0] shift,
-    output reg  [ 11:0] mf_out
+    clk,
+    window,
+    table_words,
+    table_tap_sum,
+    shift,
+    mf_out
 );
 
   `include "mrm_defs.vh"
@@ -31,14 +23,32 @@ module mrm_mf_lane (
   localparam integer UNIT_W = PLANE_W + 2;
   localparam integer UNITS = PLANES / 2;
   localparam integer SUM_W = MRM_MF_ACC_W + 2;
-  localparam integer TAP_SUM_W = 13;
+  localparam integer TAP_SUM_W = MRM_TAP_W + 5;
+  localparam integer WINDOW_W = MRM_TAPS * MRM_ROT_W;
+  localparam integer TABLE_W = GROUPS * WORDS * WORD_W;
+
   localparam signed [SUM_W-1:0] OUT_MAX = MRM_MF_MAX[SUM_W-1:0];
   localparam signed [SUM_W-1:0] OUT_MIN = -OUT_MAX;
+
+  input wire clk;
+  input wire [WINDOW_W-1:0] window;
+  input wire [TABLE_W-1:0] table_words;
+  input wire [TAP_SUM_W-1:0] table_tap_sum;
+  input wire [MRM_D_MF_SHIFT_W-1:0] shift;
+  output reg [MRM_MF_W-1:0] mf_out;
 
   wire [LOOKUP_W-1:0] lookup_s1[0:PLANES*GROUPS-1];
   wire [ PLANE_W-1:0] plane_s3 [       0:PLANES-1];
   wire [  UNIT_W-1:0] unit_s4  [        0:UNITS-1];
 
+  // Every bit plane of the 16-sample window addresses its own copy of the group
+  // tables, so a whole inner product is formed every cycle. The tables hold the
+  // offset-binary words, which make the sum twice the filter output, and the
+  // final halving is exact. The tables and the Q(0) term follow S. A. White,
+  // "Applications of Distributed Arithmetic to Digital Signal Processing: A
+  // Tutorial Review", section "Technical Overview of Distributed Arithmetic";
+  // the copy per bit plane is the partition of its section "Increasing the
+  // Speed of DA Multiplication".
   genvar plane;
   genvar group;
   genvar position;

@@ -1,23 +1,21 @@
 // Matched filter tap tables
 
-// The builder reads the shadow taps while it runs. Tap writes and commits are
-// ignored while a committed set waits, so the taps cannot change under it.
 module mrm_mf_tables (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         reg_mf_tap_we,
-    input  wire [  3:0] reg_mf_tap_idx,
-    input  wire [  7:0] reg_mf_tap_wdata,
-    input  wire         reg_mf_commit,
-    input  wire         ing_bind,
-    input  wire [  3:0] seq_mf_gen,
-    output wire [127:0] mf_taps,
-    output reg  [  3:0] mf_gen_active,
-    output reg  [  3:0] mf_gen_committed,
-    output reg          mf_pending,
-    output reg          mf_building,
-    output wire [319:0] table_words,
-    output wire [ 12:0] table_tap_sum
+    clk,
+    rst_n,
+    reg_mf_tap_we,
+    reg_mf_tap_idx,
+    reg_mf_tap_wdata,
+    reg_mf_commit,
+    ing_bind,
+    seq_mf_gen,
+    mf_taps,
+    mf_gen_active,
+    mf_gen_committed,
+    mf_pending,
+    mf_building,
+    table_words,
+    table_tap_sum
 );
 
   `include "mrm_defs.vh"
@@ -33,6 +31,24 @@ module mrm_mf_tables (
   localparam integer GROUP_SUM_W = SUM_W - 1;
   localparam [ADDR_W-1:0] LAST_WORD = {ADDR_W{1'b1}};
   localparam integer LAST = WORDS - 1;
+  localparam integer TAP_IDX_W = $clog2(MRM_TAPS);
+  localparam integer TABLE_W = GROUPS * WORDS * WORD_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire reg_mf_tap_we;
+  input wire [TAP_IDX_W-1:0] reg_mf_tap_idx;
+  input wire [MRM_TAP_W-1:0] reg_mf_tap_wdata;
+  input wire reg_mf_commit;
+  input wire ing_bind;
+  input wire [MRM_GEN_W-1:0] seq_mf_gen;
+  output wire [MRM_TAPS*MRM_TAP_W-1:0] mf_taps;
+  output reg [MRM_GEN_W-1:0] mf_gen_active;
+  output reg [MRM_GEN_W-1:0] mf_gen_committed;
+  output reg mf_pending;
+  output reg mf_building;
+  output wire [TABLE_W-1:0] table_words;
+  output wire [SUM_W-1:0] table_tap_sum;
 
   reg     [  MRM_TAP_W-1:0] tap_q         [    0:MRM_TAPS-1];
   reg     [     WORD_W-1:0] shadow_word_q [0:GROUPS*WORDS-1];
@@ -63,7 +79,8 @@ module mrm_mf_tables (
   assign accept_commit = reg_mf_commit && !mf_pending;
   assign swap = ing_bind && (seq_mf_gen != mf_gen_active) && mf_pending && !mf_building;
 
-  // Shadow taps
+  // Shadow taps. The builder reads them while it runs, so tap writes and
+  // commits are ignored while a committed set waits.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (tap_index = 0; tap_index < MRM_TAPS; tap_index = tap_index + 1) begin
