@@ -3,34 +3,42 @@
 module mrm_chk_checker #(
     parameter int WINDOW_SAMPLES = 256,
     parameter int MET_LATENCY    = 2,
-    parameter int EVAL_BOUND     = 192
+    parameter int EVAL_BOUND     = 192,
+    parameter int LANES          = 16,
+    parameter int EVENT_W        = 52,
+    parameter int MET_INDEX_W    = 7,
+    parameter int REASON_W       = 6,
+    parameter int GROUP_W        = 2,
+    parameter int COUNT_W        = 21
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        seq_arm,
-    input logic        seq_end,
-    input logic        sch_k_valid,
-    input logic        sch_k_ready,
-    input logic [51:0] sch_k_event,
-    input logic        dma_met_req,
-    input logic [ 6:0] dma_met_idx,
-    input logic        chk_met_valid,
-    input logic        chk_done,
-    input logic        chk_overrun,
-    input logic [ 5:0] chk_reason,
-    input logic        running_q,
-    input logic        task_issue,
-    input logic        task_overrun,
-    input logic [ 1:0] task_group_q,
-    input logic [20:0] task_start_q,
-    input logic [20:0] written_q,
-    input logic        base_ready_q,
-    input logic        eval_start,
-    input logic        tasks_done_q,
-    input logic        blk_wr_en,
-    input logic        blk_rd_en,
-    input logic        lane_valid
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   seq_arm,
+    input logic                   seq_end,
+    input logic                   sch_k_valid,
+    input logic                   sch_k_ready,
+    input logic [    EVENT_W-1:0] sch_k_event,
+    input logic                   dma_met_req,
+    input logic [MET_INDEX_W-1:0] dma_met_idx,
+    input logic                   chk_met_valid,
+    input logic                   chk_done,
+    input logic                   chk_overrun,
+    input logic [   REASON_W-1:0] chk_reason,
+    input logic                   running_q,
+    input logic                   task_issue,
+    input logic                   task_overrun,
+    input logic [    GROUP_W-1:0] task_group_q,
+    input logic [    COUNT_W-1:0] task_start_q,
+    input logic [    COUNT_W-1:0] written_q,
+    input logic                   base_ready_q,
+    input logic                   eval_start,
+    input logic                   tasks_done_q,
+    input logic                   blk_wr_en,
+    input logic                   blk_rd_en,
+    input logic                   lane_valid
 );
+
+  localparam logic [GROUP_W-1:0] LAST_GROUP = '1;
 
   // Reset closes the event port and quiets every pulse
   a_reset_closed :
@@ -96,16 +104,16 @@ module mrm_chk_checker #(
   a_task_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
                    task_issue && !task_overrun |->
-                   (written_q >= task_start_q + 21'd16) &&
-                   (written_q - task_start_q <= 21'(WINDOW_SAMPLES)))
+                   (written_q >= task_start_q + COUNT_W'(LANES)) &&
+                   (written_q - task_start_q <= COUNT_W'(WINDOW_SAMPLES)))
   else $error("mrm_chk %m: task reads outside the window");
 
   // A job end drops the rest of the pulse's lag groups
   a_group_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   task_issue && !seq_end && task_group_q != 2'd3 |=> task_group_q == $past(
+                   task_issue && !seq_end && task_group_q != LAST_GROUP |=> task_group_q == $past(
       task_group_q
-  ) + 2'd1)
+  ) + GROUP_W'(1))
   else $error("mrm_chk %m: lag groups out of order");
 
   // Evaluation
