@@ -374,8 +374,23 @@ def _sample_gap(sc):
         seed += 0x10
         tag += 1
 
-    bound_cases = ("tag jump forward", "tag jump backward", "tag jump across the wrap",
-                   "early TLAST", "early TLAST one sample short")
+    sc.note("tag jump past EARLIEST before binding")
+    earliest = 0x380000
+    job = sc.push_job(dict(base, EARLIEST=earliest, TAG=tag, SEED=seed))
+    noise = sc.rng.integers(-128, 128, (2, 400))
+    sc.add(verify.capture(earliest - 80, noise[0], noise[1], tags=[(10, earliest + 8)]))
+    out = sc.resolve(job)
+    assert out.status == fd.ST_SAMPLE_GAP and not out.bound
+    sc.flush()
+    sc.expect_record(job)
+    seed += 0x10
+    tag += 1
+    follow_up(sc, base, earliest + 0x10000, tag, seed)
+    seed += 0x10
+    tag += 1
+
+    bound_cases = ("tag jump forward", "tag jump across the wrap", "early TLAST",
+                   "early TLAST one sample short", "tag jump backward")
     for index, text in enumerate(bound_cases):
         sc.note(text)
         earliest = 0x400000 + 0x20000 * index
@@ -411,7 +426,7 @@ def _sample_gap(sc):
         follow_up(sc, base, (earliest + 0x10000) & verify.TS_MASK, tag, seed)
         seed += 0x10
         tag += 1
-    sc.read(fd.A_CNT_FRAMES, len(bound_cases) + len(late_cases) + len(bound_cases))
+    sc.read(fd.A_CNT_FRAMES, len(bound_cases) + len(late_cases) + 1 + len(bound_cases))
 
 
 def follow_up(sc, base, earliest, tag, seed):
