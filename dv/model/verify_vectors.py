@@ -426,7 +426,31 @@ def _sample_gap(sc):
         follow_up(sc, base, (earliest + 0x10000) & verify.TS_MASK, tag, seed)
         seed += 0x10
         tag += 1
-    sc.read(fd.A_CNT_FRAMES, len(bound_cases) + len(late_cases) + 1 + len(bound_cases))
+    sc.note("gaps near the end of a wide window whose checked lags end early")
+    wide = dict(base, WINDOW=1024, PLACE_LAG=24, PRE_OFFSET=24)
+    for index, text in enumerate(("early TLAST", "tag jump")):
+        earliest = 0x600000 + 0x20000 * index
+        job = sc.push_job(dict(wide, EARLIEST=earliest, TAG=tag, SEED=seed))
+        last = verify.span_end(job.desc)
+        pre = 4 + (-last) % 4
+        x_i, x_q, _ = sc.frame(job.desc, pre, 0, sat=10, snr_db=5.0)
+        cut = pre + last - 8
+        if text == "tag jump":
+            beats = verify.capture(earliest - pre, x_i, x_q, tags=[(cut // 4, earliest + 0x1000)])
+        else:
+            beats = verify.capture(earliest - pre, x_i[:cut], x_q[:cut])
+        sc.add(beats)
+        out = sc.resolve(job)
+        assert out.status == fd.ST_SAMPLE_GAP and out.bound
+        sc.note("%s 8 samples before the end of the span" % text)
+        sc.flush()
+        sc.expect_record(job)
+        seed += 0x10
+        tag += 1
+        follow_up(sc, base, earliest + 0x10000, tag, seed)
+        seed += 0x10
+        tag += 1
+    sc.read(fd.A_CNT_FRAMES, len(bound_cases) + len(late_cases) + 1 + len(bound_cases) + 4)
 
 
 def follow_up(sc, base, earliest, tag, seed):
