@@ -837,7 +837,11 @@ Status codes
      - A sample of the span was missing
    * - 5
      - OVERRUN
-     - Correlator or checker sample window overrun, or a late pulse event
+     - Correlator or checker sample window overrun, or a late pulse event.
+       A descriptor that passes validation cannot cause it, because W / 128
+       correlator tasks per pulse never exceed the cycles between pulses and
+       the event buffer keeps the scheduler ahead of both readers, so it
+       marks a fault
    * - 6
      - NO_PATH
      - No lag above the threshold
