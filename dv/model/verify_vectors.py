@@ -287,7 +287,10 @@ def random_desc(sc, k, max_pulses):
 @scenario("random40")
 def _random40(sc):
     """Forty random frames, each on its own capture with random TVALID gaps,
-    repeated tags, dropped early captures and orphan beats."""
+    repeated tags, dropped early captures and orphan beats.
+
+    A frame holds at most 1,536 pulses, or 4,096 in every tenth frame, to keep
+    the run near a minute; full_rate covers 16,384 pulses."""
     sc.setup()
     sc.memory_mode(aw_ready=70, w_ready=70, b_delay=6)
     rng = sc.rng
