@@ -26,11 +26,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_inline.v" -match "*'ing_stream_r
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/mrm_ingress.v" -match "*'adc_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/mrm_ingress.v" -match "*'s_axis_t*'*"
 
-// Unit outputs that the verify build does not consume: the same four as the
-// inline build, the correlator's event stream (no correlator), and the DMA's
+// Unit outputs that the verify build does not consume: the bound job level,
+// the scheduler's checked count, the checker base, the correlator's event stream (no correlator), and the DMA's
 // CIR read request, which never fires because no snapshot is requested
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_verify.v" -match "*'seq_bound'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_verify.v" -match "*'ing_span_done'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_verify.v" -match "*'sch_n_checked'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_verify.v" -match "*'chk_base'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_verify.v" -match "*'sch_c_*'*"

@@ -188,6 +188,7 @@ module mrm_verify #(
   wire                      ing_bind;
   wire [      MRM_TS_W-1:0] ing_frame_ts;
   wire                      ing_gap;
+  wire                      ing_span_done;
   wire [     COUNT16_W-1:0] ing_sat_count;
   wire [     SAT_INC_W-1:0] ing_sat_inc;
   wire                      ing_valid;
@@ -272,7 +273,6 @@ module mrm_verify #(
   wire                      dma_src_busy;
 
   // Outputs that this build has no use for
-  wire                      ing_span_done;
   wire                      seq_bound;
   wire                      sch_c_valid;
   wire [      MRM_EV_W-1:0] sch_c_event;
@@ -280,6 +280,23 @@ module mrm_verify #(
   wire [     MRM_LAG_W-1:0] chk_base;
   wire                      dma_rd_req;
   wire [         ROW_W-1:0] dma_rd_row;
+
+  // Hold the checker's done until the whole span is in. With a low base the
+  // checker finishes early, and SAT_CNT and a late gap must still cover the span.
+  reg                       chk_done_held_q;
+  wire                      chk_done_span;
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      chk_done_held_q <= 1'b0;
+    end else if (seq_end || ing_span_done) begin
+      chk_done_held_q <= 1'b0;
+    end else if (chk_done) begin
+      chk_done_held_q <= 1'b1;
+    end
+  end
+
+  assign chk_done_span = (chk_done || chk_done_held_q) && ing_span_done;
 
   mrm_rst_sync reset_sync (
       .clk       (clk),
@@ -416,7 +433,7 @@ module mrm_verify #(
       .fp_floor         ({MRM_ENERGY_W{1'b0}}),
       .fp_thr           ({MRM_ENERGY_W{1'b0}}),
       .fp_busy          (1'b0),
-      .chk_done         (chk_done),
+      .chk_done         (chk_done_span),
       .chk_overrun      (chk_overrun),
       .chk_reason       (chk_reason),
       .chk_n            (chk_n),
