@@ -16,7 +16,7 @@ bind mrm_sched mrm_sched_checker sched_checker (
     .sch_span_valid (sch_span_valid),
     .sch_resid_valid(sch_resid_valid),
     .sch_resid_q6   (sch_resid_q6),
-    .wr_en          (valid_s2),
+    .wr_en          (event_write),
     .inflight       (evbuf.inflight_q),
     .queue_ready    (evbuf.queue_ready)
 );

@@ -411,13 +411,19 @@ module mrm_sched (
     end
   end
 
+  // Drop an event that reaches the buffer in the cycle of seq_end, which has
+  // already lowered seq_arm and flushes the buffer
+  wire event_write;
+
+  assign event_write = valid_s2 && !seq_end;
+
   mrm_sched_evbuf evbuf (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (seq_end),
       .issue_ptr(pulse_q[PTR_W-1:0]),
       .room     (room),
-      .wr_en    (valid_s2),
+      .wr_en    (event_write),
       .wr_data  (event_s2),
       .c_valid  (sch_c_valid),
       .c_ready  (sch_c_ready),
@@ -450,7 +456,7 @@ module mrm_sched (
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (resid_clear),
-      .in_valid   (valid_s2),
+      .in_valid   (event_write),
       .in_add     (cir_s2),
       .in_last    (last_s2),
       .in_resid   (resid_s2),
