@@ -1,8 +1,9 @@
 """False-alarm and detection rates of the checks"""
 
 import argparse
-import itertools
+import math
 import multiprocessing
+import os
 import pickle
 import sys
 import time
@@ -11,7 +12,7 @@ import numpy as np
 
 from . import channel, core
 from . import fields as fd
-from .vectors import default_desc
+from .vectors import auto_fp_shift, default_desc
 
 KEY = bytes(range(0x40, 0x50))
 PATH_LAG = (96.0, 112.0)
@@ -21,64 +22,142 @@ FALSE_ALARM_LIMIT = 0.01
 DETECTION_TARGET = 0.99
 KINDS = ("legit", "cicada", "edlc")
 ATTACK_NAMES = {"cicada": "Cicada", "edlc": "early-detect/late-commit"}
+TEST_NAMES = {fd.RSN_COHERENCE: "coherence", fd.RSN_PHASE: "phase agreement",
+              fd.RSN_DISPERSION: "dispersion", fd.RSN_EARLY: "early-lag energy",
+              fd.RSN_OVER_ENERGY: "over-energy"}
 
-# An attack counts when it moves the first path 1 m (3.3 samples) earlier, within 0.3 m
-MOVE_RANGE = (2.3, 4.3)
-MOVE_LEAST = 1.0
+# A frame is attacked when the attack moves the first path 1 m (3.3 samples) earlier
+MOVE_LEAST = 3.3
+
+# Attack geometry in samples: where the committed (or Cicada) pulses land ahead of
+# the true first path, and how long before them the guessed head goes out
+ATTACK_SHIFT_RANGE = (3.3, 10.0)
+COMMIT_DELAY_RANGE = (0.5, 2.0)
+
+# Share of previous-segment frames whose attacker is active in segment 1 only
+SEGMENT1_SHARE = 0.25
 
 # Noise that the modem reports, per ADC component in LSB
 NOISE_SIGMA = 12.0
 
-# Host policy chosen on seed 11 (OVR_THR is OVR_FACTOR times the noise pulse energy)
-POLICY = {"COH_THR": 2, "OVR_FACTOR": 10, "OVR_MAX": 32}
+# Seed sets: thresholds are chosen on TUNE_SEED and measured on MEASURE_SEED
+TUNE_SEED = 11
+MEASURE_SEED = 12
 
-# Threshold of the proposed coherence test, in COH_THR units
-PROPOSED_COH_THR = 7
+# Pulse cap of the CI run; the full run draws up to 16,384 pulses
+CI_PULSES = 1024
+FULL_PULSES = 16384
+
+# Host policy, chosen with --tune on the tuning seed set
+POLICY = {
+    "NOISE_SCALE": 0, "FLOOR_SIGMAS": 0, "COH_THR": 0, "EARLY_SPAN": 4, "EARLY_THR": 0xC0,
+    "OVR_FACTOR": 10, "OVR_RATE": 128, "PHA_TOL": 1, "PHA_MIN": 12,
+    "DISP_HI": 0x40, "DISP_LO": 0, "DISP_MAX": 4, "PRE_OFFSET": 32,
+}
 
 SNR_BINS = (-15, -10, -5, 0, 5)
+PULSE_BINS = (64, 256, 1024, 4096, 16385)
+NOISE_ERRORS = (-1.0, -0.5, 0.0, 0.5)
 ATTACK_BINS = (-10, 0, 10, 20)
+EARLY_LAGS = 16
+PE_KEEP = 2.0
 
 
-def noise_energy(desc, taps, sigma=NOISE_SIGMA):
-    """Mean checker pulse energy pe of noise alone at the MF output."""
-    gain = sum(int(t) * int(t) for t in taps)
-    variance = sigma * sigma * gain / float(1 << (2 * desc["MF_SHIFT"]))
+def noise_pe(sigma, taps, mf_shift, dc_log2=None):
+    """Mean checker pulse energy pe of noise alone at the checked lag.
+
+    Counts the rounding of the ADC, the rotator and the MF, and with DC removal
+    (dc_log2 set) the error of the DC estimate, which the MF passes with its
+    DC gain because the carrier offset leaves it close to DC.
+    """
+    rotator = (255.0 / 256) ** 2
+    scale = float(1 << (2 * mf_shift))
+    variance = ((sigma * sigma + 1.0 / 12) * rotator + 1.0 / 12) * \
+        sum(int(t) * int(t) for t in taps) / scale
+    if dc_log2 is not None:
+        dc_error = sigma * sigma / float(1 << dc_log2) + 1.0 / 12
+        variance += dc_error * rotator * sum(int(t) for t in taps) ** 2 / scale
+    if mf_shift:
+        variance += 1.0 / 12
     return 2.0 * variance / 256.0
 
 
-def rate_desc(**fields):
-    """The measured configuration: spacing 8, one segment of 1,024 pulses, W = 512."""
-    desc = default_desc(SPACING=1, WINDOW=512, SEG_LEN0=1024, FP_SHIFT=4, PLACE_LAG=112)
-    desc.update(fields)
-    return desc
+def host_policy(sigma, taps, mf_shift, count, dc_log2=None, policy=None):
+    """Checker fields that host software writes from the modem's noise estimate.
+
+    sigma is the noise per ADC component in LSB, count the number of checked
+    pulses N. E_NOISE is NOISE_SCALE/16 times N times the noise pe, and E_FLOOR
+    is FLOOR_SIGMAS/16 standard deviations of the noise in E at one lag.
+    """
+    policy = dict(POLICY if policy is None else policy)
+    noise = noise_pe(sigma, taps, mf_shift, dc_log2)
+    e_noise = int(round(count * noise * policy["NOISE_SCALE"] / 16.0))
+    return {
+        "E_NOISE": min(e_noise, (1 << 32) - 1),
+        "E_FLOOR": int(round(policy["FLOOR_SIGMAS"] / 16.0 * math.sqrt(count) * noise)),
+        "COH_THR": policy["COH_THR"],
+        "EARLY_SPAN": policy["EARLY_SPAN"],
+        "EARLY_THR": policy["EARLY_THR"],
+        "PRE_OFFSET": policy["PRE_OFFSET"],
+        "OVR_THR": min(int(round(policy["OVR_FACTOR"] * noise)), 0xFFFF),
+        "OVR_MAX": min((count * policy["OVR_RATE"] + 1023) >> 10, 0xFFFF),
+        "PHA_TOL": policy["PHA_TOL"],
+        "PHA_MIN": policy["PHA_MIN"],
+        "DISP_HI": policy["DISP_HI"],
+        "DISP_LO": policy["DISP_LO"],
+        "DISP_MAX": policy["DISP_MAX"],
+    }
 
 
-def host_fields(desc, taps, policy):
-    """Checker fields that host software writes from the modem's noise estimate."""
-    noise = noise_energy(desc, taps)
-    return {"COH_THR": policy["COH_THR"],
-            "OVR_THR": int(round(policy["OVR_FACTOR"] * noise)),
-            "OVR_MAX": policy["OVR_MAX"]}
+def checked_count(desc):
+    """Number of checked pulses N."""
+    lengths = fd.seg_lengths(desc)
+    return sum(lengths[1:]) if desc["PLACE"] else sum(lengths)
 
 
-def frame_desc(rng, ppm, taps=None):
+def draw_lengths(rng, segments, max_pulses):
+    """Segment lengths of 64 to 4,096 pulses, scaled down to the pulse cap."""
+    total = int(round(math.exp(rng.uniform(math.log(64 * segments),
+                                           math.log(min(4096 * segments, max_pulses))))))
+    weights = rng.uniform(0.5, 1.5, segments)
+    lengths = np.maximum(64, np.round(total * weights / weights.sum())).astype(int)
+    return [int(min(v, 4096)) for v in lengths]
+
+
+def draw_config(rng, max_pulses):
+    """A legal descriptor across the parameter range, without the checker fields."""
+    spacing = int(rng.integers(0, 3))
+    chips = 4 << spacing
+    segments = int(rng.integers(1, 5))
+    while 64 * segments > max_pulses:
+        segments -= 1
+    lengths = draw_lengths(rng, segments, max_pulses) + [64] * (4 - segments)
+    window = 128 * int(rng.integers(2, min(8, chips) + 1))
+    place = int(segments > 1 and rng.random() < 0.5)
+    ppm = float(rng.uniform(-40, 40))
     drift, _ = channel.ppm_fields(ppm)
-    desc = rate_desc(DRIFT=drift, SEED=int(rng.integers(0, 1 << 62)))
-    desc.update(host_fields(desc, taps or channel.mf_taps(), POLICY))
-    return desc
+    path = float(rng.uniform(*PATH_LAG))
+    count = sum(lengths[1:segments]) if place else sum(lengths[:segments])
+    desc = default_desc(
+        SPACING=spacing, NSEG=segments - 1, WINDOW=window, PLACE=place, DRIFT=drift,
+        SEG_LEN0=lengths[0], SEG_LEN1=lengths[1], SEG_LEN2=lengths[2], SEG_LEN3=lengths[3],
+        GAP0=int(rng.integers(0, 300)), GAP1=int(rng.integers(0, 300)),
+        GAP2=int(rng.integers(0, 300)), FP_SHIFT=auto_fp_shift(count),
+        SB_SPAN=2 * chips - 1, PLACE_LAG=int(round(path + 8 + rng.uniform(-4, 4))),
+        SEED=int(rng.integers(0, 1 << 62)))
+    return desc, ppm, path
 
 
 def analyse(desc, frame):
     """Record of the bit-exact model and the checker's raw values at the first path."""
     taps = channel.mf_taps()
     tpl0, tpl1 = channel.fit_templates()
-    inc, phase = channel.nco_fields(frame)
-    desc = dict(desc, NCO_INC=inc, NCO_PHASE0=phase)
     rec, _, _, info = core.run_frame(desc, KEY, taps, tpl0, tpl1, frame.x_i, frame.x_q)
     out = {"record": rec, "base": info["base"]}
     if rec["STATUS"] != fd.ST_OK:
         return out
     i = info["fp"]["L"] - info["base"]
+    out["L"] = info["fp"]["L"]
     if 0 <= i < 64:
         used = info["used"]
         lag = info["fp"]["L"]
@@ -86,36 +165,91 @@ def analyse(desc, frame):
         pol = info["pol"][used]
         v_i = pol * info["y_i"][pos + lag]
         v_q = pol * info["y_q"][pos + lag]
-        out["pe"] = ((v_i * v_i + v_q * v_q) >> 8).astype(np.int32)
-        out["c_i"] = info["acc"]["C_I"][:, i]
-        out["c_q"] = info["acc"]["C_Q"][:, i]
-    out["acc"] = {k: info["acc"][k] for k in ("T_I", "T_Q", "E")}
-    out["L"] = info["fp"]["L"]
+        pe = (v_i * v_i + v_q * v_q + 128) >> 8
+        keep = desc["E_NOISE"] * PE_KEEP / max(1, rec["N"])
+        out["pe"] = np.sort(pe[pe > keep]).astype(np.int32)
+        out["c_i"] = info["acc"]["C_I"][:, i].copy()
+        out["c_q"] = info["acc"]["C_Q"][:, i].copy()
+        acc = info["acc"]
+        out["t"] = (int(acc["T_I"][i]), int(acc["T_Q"][i]))
+        early = [int(acc["E"][i - k]) if i - k >= 0 else -1 for k in range(EARLY_LAGS + 1)]
+        out["e"] = early
     return out
 
 
-def one_frame(args):
-    index, seed, kind = args
+def frame_fields(desc, taps, sigma=NOISE_SIGMA):
+    dc_log2 = desc["DC_LOG2"] if desc["DC_EN"] else None
+    desc.update(host_policy(sigma, taps, desc["MF_SHIFT"], checked_count(desc), dc_log2))
+    return desc
+
+
+def first_path_only(desc, frame):
+    """FP_Q6 of the bit-exact model, without the checker, or None for no path."""
     taps = channel.mf_taps()
-    rng = np.random.default_rng([seed, index])
-    ppm = rng.uniform(-40, 40)
-    snr = rng.uniform(*SNR_RANGE)
-    lag = rng.uniform(*PATH_LAG)
-    desc = frame_desc(rng, ppm, taps)
+    tpl0, tpl1 = channel.fit_templates()
+    pos, _, segment = core.pulse_positions(desc)
+    pol = core.polarities(KEY, desc["SEED"], len(pos))
+    span_end = int(pos[-1]) + desc["WINDOW"]
+    y_i, y_q, _ = core.front_end(frame.x_i, frame.x_q, desc, taps, span_end)
+    used = segment > 0 if desc["PLACE"] else np.ones(len(pos), dtype=bool)
+    cir_i = core.correlate(y_i, pos[used], pol[used], desc["WINDOW"])
+    cir_q = core.correlate(y_q, pos[used], pol[used], desc["WINDOW"])
+    fpr = core.first_path(cir_i, cir_q, desc, tpl0, tpl1)
+    return None if fpr["NO_PATH"] else fpr["FP_Q6"]
+
+
+def one_frame(args):
+    """Legitimate frame, or attacked frame with the first path of its unattacked twin.
+
+    An attacked frame goes through the whole model only when it counts.
+    """
+    index, seed, kind, max_pulses = args
+    taps = channel.mf_taps()
+    rng = np.random.default_rng([seed, KINDS.index(kind), index])
+    desc, ppm, lag = draw_config(rng, max_pulses)
+    frame_fields(desc, taps)
+    snr = float(rng.uniform(*SNR_RANGE))
     profile = channel.multipath_profile(rng)
     noise_seed = int(rng.integers(0, 1 << 62))
-    attack_db = rng.uniform(*ATTACK_RANGE)
+    attack_db = float(rng.uniform(*ATTACK_RANGE))
+    shift = float(rng.uniform(*ATTACK_SHIFT_RANGE))
+    delay = float(rng.uniform(*COMMIT_DELAY_RANGE))
+    segments = None
+    if desc["PLACE"] and rng.random() < SEGMENT1_SHARE:
+        segments = (0,)
     common = dict(snr_db=snr, ppm=ppm, path_lag=lag, profile=profile)
     frame = channel.Frame(desc, KEY, np.random.default_rng(noise_seed), **common)
+    inc, phase = channel.nco_fields(frame)
+    desc.update({"NCO_INC": inc, "NCO_PHASE0": phase})
     result = {"index": index, "snr": snr, "kind": kind, "path_lag": lag, "desc": desc,
-              "clean": analyse(desc, frame)}
-    if kind != "legit":
-        attacked = channel.Frame(desc, KEY, np.random.default_rng(noise_seed), attack=kind,
-                                 attack_db=attack_db,
-                                 attack_rng=np.random.default_rng([seed, index, 1]), **common)
-        result["attack_db"] = attack_db
-        result["attacked"] = analyse(desc, attacked)
+              "ppm": ppm}
+    if kind == "legit":
+        result["data"] = analyse(desc, frame)
+        return result
+    attacked = channel.Frame(desc, KEY, np.random.default_rng(noise_seed), attack=kind,
+                             attack_db=attack_db, attack_shift=shift, commit_delay=delay,
+                             attack_segments=segments,
+                             attack_rng=np.random.default_rng([seed, 9, index]), **common)
+    result.update({"attack_db": attack_db, "shift": shift, "delay": delay,
+                   "segment1": segments is not None, "twin_fp": first_path_only(desc, frame),
+                   "fp": first_path_only(desc, attacked)})
+    if moved(result):
+        result["data"] = analyse(desc, attacked)
+        if result["data"]["record"].get("FP_Q6") != result["fp"]:
+            raise RuntimeError("frame %d: first path differs between model runs" % index)
     return result
+
+
+def shift_samples(result):
+    """How far the attacker moved the first path, in samples, or None."""
+    if result["twin_fp"] is None or result["fp"] is None:
+        return None
+    return (result["twin_fp"] - result["fp"]) / 64.0
+
+
+def moved(result):
+    shift = shift_samples(result)
+    return shift is not None and shift >= MOVE_LEAST
 
 
 def verdict(data, desc):
@@ -123,69 +257,51 @@ def verdict(data, desc):
     rec = data["record"]
     if rec["STATUS"] != fd.ST_OK:
         return 1 << fd.RSN_NO_PATH
-    if "pe" not in data:
-        return 1 << fd.RSN_OUTSIDE
     i = data["L"] - data["base"]
-    acc = dict(data["acc"])
+    if "pe" not in data or i < desc["EARLY_SPAN"]:
+        return 1 << fd.RSN_OUTSIDE
+    e_lags = np.zeros(64, dtype=np.int64)
+    for k in range(desc["EARLY_SPAN"] + 1):
+        e_lags[i - k] = data["e"][k]
+    t_i = np.zeros(64, dtype=np.int64)
+    t_q = np.zeros(64, dtype=np.int64)
+    t_i[i], t_q[i] = data["t"]
     c_i = np.zeros((64, 64), dtype=np.int64)
     c_q = np.zeros((64, 64), dtype=np.int64)
     c_i[:, i] = data["c_i"]
     c_q[:, i] = data["c_q"]
     cnt = np.zeros(64, dtype=np.int64)
-    cnt[i] = int(np.count_nonzero(data["pe"] > desc["OVR_THR"]))
-    acc.update({"C_I": c_i, "C_Q": c_q, "CNT": cnt})
+    cnt[i] = over_count(data, desc["OVR_THR"])
+    acc = {"T_I": t_i, "T_Q": t_q, "E": e_lags, "C_I": c_i, "C_Q": c_q, "CNT": cnt}
     return core.checker_metrics(acc, desc, data["L"], data["base"], rec["N"])["REASON"]
 
 
-def proposed_coherence(t_i, t_q, e_f, count, e_noise, threshold):
-    """Proposal, not in the specification and not used by the bit-exact model.
-
-    Coherence over the first-path energy less the noise energy expected at the
-    lag: T_i^2 + T_q^2 >= threshold * N * (E[F] - E_NOISE), with E_NOISE a new
-    descriptor field that the host sets to N times the per-pulse noise energy.
-    A frame whose E[F] does not exceed E_NOISE passes.
-    """
-    excess = e_f - e_noise
-    if excess <= 0:
-        return True
-    return t_i * t_i + t_q * t_q >= threshold * count * excess
+def over_count(data, threshold):
+    """Pulses with pe above threshold; exact for thresholds above the kept values."""
+    pe = data["pe"]
+    return int(len(pe) - np.searchsorted(pe, threshold, side="right"))
 
 
-def proposed_reason(data, desc, noise, threshold=PROPOSED_COH_THR):
-    """Reason bits with the coherence test replaced by the proposal."""
-    reason = verdict(data, desc)
-    if reason & ((1 << fd.RSN_NO_PATH) | (1 << fd.RSN_OUTSIDE)):
-        return reason
-    i = data["L"] - data["base"]
-    t_i = int(data["acc"]["T_I"][i])
-    t_q = int(data["acc"]["T_Q"][i])
-    e_f = int(data["acc"]["E"][i])
-    count = data["record"]["N"]
-    reason &= ~(1 << fd.RSN_COHERENCE)
-    if not proposed_coherence(t_i, t_q, e_f, count, int(round(count * noise)), threshold):
-        reason |= 1 << fd.RSN_COHERENCE
-    return reason
-
-
-def shift_samples(result):
-    """How far the attacker moved the first path, in samples, or None."""
-    clean = result["clean"]["record"]
-    attacked = result["attacked"]["record"]
-    if clean["STATUS"] != fd.ST_OK or attacked["STATUS"] != fd.ST_OK:
-        return None
-    return (clean["FP_Q6"] - attacked["FP_Q6"]) / 64.0
-
-
-def classify(result):
-    """moved (about 1 m earlier), less, further or unmoved."""
-    shift = shift_samples(result)
-    if shift is None or shift < MOVE_LEAST:
-        return "unmoved"
-    if shift < MOVE_RANGE[0]:
-        return "less"
-    if shift <= MOVE_RANGE[1]:
-        return "moved"
-    return "further"
+def collect(seed, kind, wanted, max_pulses, pool, log, condition=None):
+    """Draw frames in index order until wanted of them meet condition."""
+    results = []
+    done = 0
+    batch = max(64, wanted // 4)
+    start = time.time()
+    while True:
+        work = [(k, seed, kind, max_pulses) for k in range(done, done + batch)]
+        for result in pool.imap_unordered(one_frame, work, chunksize=4):
+            results.append(result)
+        done += batch
+        results.sort(key=lambda r: r["index"])
+        hits = [r for r in results if condition is None or condition(r)]
+        log("  %s: %d drawn, %d counted (%.0f s)" % (ATTACK_NAMES.get(kind, "legitimate"), done,
+                                                  len(hits), time.time() - start))
+        if len(hits) >= wanted:
+            last = hits[wanted - 1]["index"]
+            return [r for r in results if r["index"] <= last], hits[:wanted]
+        rate = max(len(hits), 1) / float(done)
+        batch = int(min(max(64, (wanted - len(hits)) / rate * 1.1), 8 * wanted))
 
 
 def bin_index(value, edges):
@@ -197,6 +313,10 @@ def bin_names(edges):
     return ["%+d..%+d" % pair for pair in zip(edges[:-1], edges[1:])]
 
 
+def config_name(desc):
+    return "S%d" % (4 << desc["SPACING"])
+
+
 def print_grid(title, rows):
     """Missed over counted frames by SNR (rows) and attacker power (columns)."""
     print("  %s, missed/counted by SNR (dB) and attacker power (dB):" % title)
@@ -206,9 +326,23 @@ def print_grid(title, rows):
         for column in range(len(ATTACK_BINS) - 1):
             chosen = [r for r in rows if bin_index(r["snr"], SNR_BINS) == row
                       and bin_index(r["attack_db"], ATTACK_BINS) == column]
-            missed = sum(1 for r in chosen if r["pass"])
+            missed = sum(1 for r in chosen if r["reason"] == 0)
             cells.append("%d/%d" % (missed, len(chosen)))
         print("    %-10s" % label + "".join("%12s" % c for c in cells))
+
+
+def print_spread(title, rows, bad):
+    """Counts of bad over all frames by spacing, segments and placement."""
+    groups = {}
+    for r in rows:
+        d = r["desc"]
+        key = "spacing %2d chips, %d seg, place %d" % (4 << d["SPACING"], d["NSEG"] + 1,
+                                                       d["PLACE"])
+        total, count = groups.get(key, (0, 0))
+        groups[key] = (total + 1, count + int(bad(r)))
+    print("  %s by configuration:" % title)
+    for key in sorted(groups):
+        print("    %-36s %d of %d" % (key, groups[key][1], groups[key][0]))
 
 
 def target_line(name, count, total, target, at_most):
@@ -224,202 +358,181 @@ def target_line(name, count, total, target, at_most):
     return met
 
 
-def summarise(results):
-    """Print the rates and return True when every target is met."""
+def print_pulse_bins(legit, attacks):
+    """False alarms and misses by the number of checked pulses N."""
+    print("by checked pulses N (false alarms of legitimate frames with a path, misses):")
+    for low, high in zip(PULSE_BINS[:-1], PULSE_BINS[1:]):
+        def chosen(rows):
+            return [r for r in rows if low <= checked_count(r["desc"]) < high]
+        rows = chosen(legit)
+        cells = ["false alarms %d of %d" % (sum(1 for r in rows if r["reason"]), len(rows))]
+        for kind in KINDS[1:]:
+            rows = chosen(attacks[kind])
+            cells.append("%s missed %d of %d" % (ATTACK_NAMES[kind],
+                                                 sum(1 for r in rows if not r["reason"]),
+                                                 len(rows)))
+        print("  N %5d to %5d: %s" % (low, high - 1, ", ".join(cells)))
+
+
+def noise_error_sweep(legit, attacks):
+    """Rates when the modem's noise estimate is off by a few tenths of a dB."""
     taps = channel.mf_taps()
+    print("against an error in the modem's noise estimate (fields recomputed by the policy):")
+    for error in NOISE_ERRORS:
+        sigma = NOISE_SIGMA * 10 ** (error / 20.0)
+        cells = []
+        for kind, rows in [("legit", legit)] + [(k, attacks[k]) for k in KINDS[1:]]:
+            rejected = 0
+            for r in rows:
+                desc = dict(r["desc"])
+                frame_fields(desc, taps, sigma)
+                rejected += int(verdict(r["data"], desc) != 0)
+            if kind == "legit":
+                cells.append("false alarms %d of %d" % (rejected, len(rows)))
+            else:
+                cells.append("%s detected %d of %d" % (ATTACK_NAMES[kind], rejected, len(rows)))
+        print("  %+.1f dB: %s" % (error, ", ".join(cells)))
+
+
+def contributions(legit, attacks):
+    """Detections lost with each test alone switched off, and false alarms it alone causes."""
+    print("what each test adds (R = reason bits of the record):")
+    for bit, name in sorted(TEST_NAMES.items()):
+        alone = sum(1 for r in legit if r["reason"] == 1 << bit)
+        lost = []
+        for kind in KINDS[1:]:
+            lost.append("%s %d" % (ATTACK_NAMES[kind], sum(
+                1 for r in attacks[kind] if r["reason"] == 1 << bit)))
+        print("  %-17s alone rejects %d legitimate frames; switched off, loses %s" % (
+            name, alone, ", ".join(lost)))
+
+
+def summarise(legit, drawn, attacks, reevaluate=False):
+    """Print the rates and return True when every target is met."""
     passed = True
+    taps = channel.mf_taps()
 
     # Check that the model's verdicts match the re-evaluated ones
     mismatches = 0
-    for r in results:
-        for name in ("clean", "attacked"):
-            if name in r:
-                rec = r[name]["record"]
-                model = rec.get("REASON", 1 << fd.RSN_NO_PATH)
-                if model != verdict(r[name], r["desc"]):
-                    mismatches += 1
-    if mismatches:
+    for r in legit + [a for kind in KINDS[1:] for a in attacks[kind]]:
+        data = r["data"]
+        if reevaluate:
+            frame_fields(r["desc"], taps)
+            r["reason"] = verdict(data, r["desc"])
+            continue
+        model = data["record"].get("REASON", 1 << fd.RSN_NO_PATH)
+        if model != verdict(data, r["desc"]):
+            mismatches += 1
+        r["reason"] = model
+    if reevaluate:
+        print("verdicts re-evaluated from the saved checker values under the policy above")
+    elif mismatches:
         print("re-evaluated verdicts differ from the model in %d frames" % mismatches)
         passed = False
     else:
         print("re-evaluated verdicts match the model in every frame")
 
-    # False alarms
-    legit = [r for r in results if r["kind"] == "legit"]
-    for r in legit:
-        r["pass"] = bool(r["clean"]["record"].get("PASS", 0))
-    alarms = [r for r in legit if not r["pass"]]
+    # False alarms over frames with a first path
+    found = [r for r in legit if r["data"]["record"]["STATUS"] == fd.ST_OK]
+    alarms = [r for r in found if r["reason"]]
     reasons = {}
     for r in alarms:
-        reason = r["clean"]["record"]["REASON"]
-        reasons[reason] = reasons.get(reason, 0) + 1
-    print("legitimate frames %d, false alarms %d, reasons %s" % (
-        len(legit), len(alarms), ", ".join("%02x x%d" % kv for kv in sorted(reasons.items()))
-        or "none"))
+        reasons[r["reason"]] = reasons.get(r["reason"], 0) + 1
+    print("legitimate frames %d, %d with no path, false alarms %d, reasons %s" % (
+        len(legit), len(legit) - len(found), len(alarms),
+        ", ".join("%02x x%d" % kv for kv in sorted(reasons.items())) or "none"))
     for row, label in enumerate(bin_names(SNR_BINS)):
-        chosen = [r for r in legit if bin_index(r["snr"], SNR_BINS) == row]
-        rejected = sum(1 for r in chosen if not r["pass"])
-        print("  SNR %s dB: %d of %d" % (label, rejected, len(chosen)))
-    lines = [("false alarms", len(alarms), len(legit), FALSE_ALARM_LIMIT, True)]
-
-    # Where a legitimate first path lands after the path delay
-    offsets = [r["clean"]["record"]["FP_Q6"] / 64.0 - r["path_lag"] for r in legit
-               if r["clean"]["record"]["STATUS"] == fd.ST_OK]
-    earliest = float(np.percentile(offsets, 1)) if offsets else 0.0
-    print("  legitimate first path at least %.2f samples after the path delay in 99%% of frames"
-          % earliest)
+        chosen = [r for r in found if bin_index(r["snr"], SNR_BINS) == row]
+        print("  SNR %s dB: %d of %d" % (label, sum(1 for r in chosen if r["reason"]),
+                                         len(chosen)))
+    print_spread("false alarms", found, lambda r: r["reason"] != 0)
+    lines = [("false alarms", len(alarms), len(found), FALSE_ALARM_LIMIT, True)]
 
     # Detection
     for kind in KINDS[1:]:
-        attacks = [r for r in results if r["kind"] == kind]
-        if not attacks:
-            continue
-        groups = {"moved": [], "less": [], "further": [], "unmoved": []}
-        for r in attacks:
-            r["pass"] = bool(r["attacked"]["record"].get("PASS", 0))
-            groups[classify(r)].append(r)
-        moved = groups["moved"]
-        shifts = [shift_samples(r) for r in moved]
-        print("%s frames %d: first path moved %.1f to %.1f samples earlier in %d" % (
-            ATTACK_NAMES[kind], len(attacks), MOVE_RANGE[0], MOVE_RANGE[1], len(moved)))
-        if shifts:
-            print("  counted frames moved %.2f to %.2f samples, mean %.2f" % (
-                min(shifts), max(shifts), float(np.mean(shifts))))
-            late = [r["index"] for r in moved
-                    if r["attacked"]["record"]["FP_Q6"] / 64.0 - r["path_lag"] >= earliest]
-            print("  counted frames whose first path is not ahead of a legitimate one: %d %s" % (
-                len(late), late))
-        labels = {"less": "moved %.1f to %.1f samples" % (MOVE_LEAST, MOVE_RANGE[0]),
-                  "further": "moved over %.1f samples" % MOVE_RANGE[1],
-                  "unmoved": "moved under %.1f samples or no path" % MOVE_LEAST}
-        for name in ("less", "further", "unmoved"):
-            group = groups[name]
-            print("  not counted, %s: %d frames, %d rejected" % (
-                labels[name], len(group), sum(1 for r in group if not r["pass"])))
-        print_grid(ATTACK_NAMES[kind], moved)
-        for r in moved:
-            if r["pass"]:
-                print("  missed: frame %d, SNR %+.1f dB, attacker %+.1f dB, moved %.2f samples" % (
-                    r["index"], r["snr"], r["attack_db"], shift_samples(r)))
-        caught = sum(1 for r in moved if not r["pass"])
-        lines.append(("%s detection" % ATTACK_NAMES[kind], caught, len(moved), DETECTION_TARGET,
-                      False))
+        rows = attacks[kind]
+        print("%s: %d frames drawn, %d moved the first path %.1f samples or more" % (
+            ATTACK_NAMES[kind], drawn[kind], len(rows), MOVE_LEAST))
+        if rows:
+            shifts = [shift_samples(r) for r in rows]
+            print("  counted frames moved %.2f to %.2f samples, median %.2f" % (
+                min(shifts), max(shifts), float(np.median(shifts))))
+        print_grid(ATTACK_NAMES[kind], rows)
+        print_spread("missed", rows, lambda r: r["reason"] == 0)
+        misses = [r for r in rows if r["reason"] == 0]
+        for r in misses[:20]:
+            d = r["desc"]
+            print("  missed: frame %d, S%d, N %d, SNR %+.1f dB, attacker %+.1f dB, "
+                  "moved %.2f" % (r["index"], 4 << d["SPACING"], checked_count(d), r["snr"],
+                                  r["attack_db"], shift_samples(r)))
+        caught = len(rows) - len(misses)
+        lines.append(("%s detection" % ATTACK_NAMES[kind], caught, len(rows),
+                      DETECTION_TARGET, False))
+    contributions(found, attacks)
+    print_pulse_bins(found, attacks)
+    noise_error_sweep(found, attacks)
 
     for line in lines:
         passed &= target_line(*line)
-
-    # Proposed coherence test, reported apart from the targets
-    noise = noise_energy(rate_desc(), taps)
-    print("proposal (not the specified checker): coherence over E[F] less %.1f * N, "
-          "threshold %d/256" % (noise, PROPOSED_COH_THR))
-    alarms = sum(1 for r in legit if proposed_reason(r["clean"], r["desc"], noise))
-    print("  proposal false alarms: %d of %d" % (alarms, len(legit)))
-    for kind in KINDS[1:]:
-        moved = [r for r in results if r["kind"] == kind and classify(r) == "moved"]
-        caught = sum(1 for r in moved if proposed_reason(r["attacked"], r["desc"], noise))
-        further = [r for r in results if r["kind"] == kind and classify(r) == "further"]
-        print("  proposal %s detection: %d of %d counted, %d of %d moved further" % (
-            ATTACK_NAMES[kind], caught, len(moved),
-            sum(1 for r in further if proposed_reason(r["attacked"], r["desc"], noise)),
-            len(further)))
     return passed
 
 
-def features(data, noise):
-    """Per-frame values that the threshold search sweeps, or None without a checked lag."""
-    if data["record"]["STATUS"] != fd.ST_OK or "pe" not in data:
-        return None
-    i = data["L"] - data["base"]
-    t_i = int(data["acc"]["T_I"][i])
-    t_q = int(data["acc"]["T_Q"][i])
-    e_f = int(data["acc"]["E"][i])
-    count = data["record"]["N"]
-    desc = dict(rate_desc(), PHA_MIN=0, DISP_MAX=64)
-    tested = (1 << fd.RSN_COHERENCE) | (1 << fd.RSN_OVER_ENERGY)
-    coherence = (t_i * t_i + t_q * t_q) / float(count * e_f) if count * e_f else 0.0
-    return {"coh": coherence, "pe": data["pe"] / noise, "other": verdict(data, desc) & ~tested}
+def run(seed, frames, max_pulses, jobs, log):
+    """Legitimate frames and attacked frames of each kind, for one seed set."""
+    with multiprocessing.Pool(jobs) as pool:
+        log("seed set %d: %d legitimate frames" % (seed, frames))
+        legit, _ = collect(seed, "legit", frames, max_pulses, pool, log)
+        drawn = {}
+        attacks = {}
+        for kind in KINDS[1:]:
+            log("seed set %d: drawing %s frames until %d moved the first path" % (
+                seed, ATTACK_NAMES[kind], frames))
+            results, hits = collect(seed, kind, frames, max_pulses, pool, log, moved)
+            drawn[kind] = len(results)
+            attacks[kind] = hits
+    return legit, drawn, attacks
 
 
-def tune(results):
-    """Search COH_THR, OVR_THR and OVR_MAX for the best detection at most 0.5% false alarms."""
-    noise = noise_energy(rate_desc(), channel.mf_taps())
-    rows = []
-    for r in results:
-        if r["kind"] == "legit":
-            data = features(r["clean"], noise)
-        elif classify(r) == "moved":
-            data = features(r["attacked"], noise)
-        else:
-            continue
-        rows.append((r["kind"], data))
-    best = None
-    for coh, factor, limit in itertools.product((1, 2, 3), (2, 3, 4, 6, 8, 10, 12, 16),
-                                                (0, 4, 8, 16, 32, 64, 128, 256)):
-        rejected = {kind: 0 for kind in KINDS}
-        totals = {kind: 0 for kind in KINDS}
-        for kind, f in rows:
-            totals[kind] += 1
-            if (f is None or f["coh"] < coh or np.count_nonzero(f["pe"] > factor) > limit
-                    or f["other"]):
-                rejected[kind] += 1
-        if rejected["legit"] > 0.005 * totals["legit"]:
-            continue
-        score = min(rejected[k] / max(1, totals[k]) for k in KINDS[1:])
-        key = (score, -rejected["legit"])
-        if best is None or key > best[0]:
-            policy = {"COH_THR": coh, "OVR_FACTOR": factor, "OVR_MAX": limit}
-            best = (key, policy, rejected, totals)
-    if best is None:
-        print("no setting keeps false alarms at or below 0.5%")
-        return
-    _, policy, rejected, totals = best
-    print("best policy %s: false alarms %d of %d, detection %s" % (
-        policy, rejected["legit"], totals["legit"],
-        ", ".join("%s %d of %d" % (ATTACK_NAMES[k], rejected[k], totals[k]) for k in KINDS[1:])))
+def default_jobs():
+    """Worker processes: every core but one, and at least one."""
+    return max(1, (os.cpu_count() or 2) - 1)
 
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--frames", type=int, default=2000, help="frames of each kind")
-    parser.add_argument("--seed", type=int, default=12)
-    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--frames", type=int, default=2000,
+                        help="legitimate frames, and counted attacked frames of each kind")
+    parser.add_argument("--seed", type=int, default=MEASURE_SEED)
+    parser.add_argument("--max-pulses", type=int, default=CI_PULSES)
+    parser.add_argument("--jobs", type=int, default=default_jobs())
     parser.add_argument("--save", help="pickle the per-frame results here")
     parser.add_argument("--load", help="summarise pickled results instead of running frames")
-    parser.add_argument("--tune", action="store_true", help="search the host policy")
+    parser.add_argument("--reevaluate", action="store_true",
+                        help="with --load, apply the current policy to the saved values")
     args = parser.parse_args(argv)
 
-    # Run or load the frames
+    def log(text):
+        print(text, flush=True)
+
     start = time.time()
     if args.load:
         with open(args.load, "rb") as source:
-            results = pickle.load(source)
-        print("loaded %d results from %s" % (len(results), args.load))
+            legit, drawn, attacks = pickle.load(source)
+        log("loaded results from %s" % args.load)
     else:
-        work = []
-        for offset, kind in enumerate(KINDS):
-            work += [(k, 1000 * args.seed + offset, kind) for k in range(args.frames)]
-        print("running %d frames of each kind, seed %d, %d processes" % (
-            args.frames, args.seed, args.jobs), flush=True)
-        results = []
-        with multiprocessing.Pool(args.jobs) as pool:
-            for count, result in enumerate(pool.imap_unordered(one_frame, work, chunksize=8), 1):
-                results.append(result)
-                if count % 500 == 0:
-                    print("%d of %d frames (%.0f s)" % (count, len(work), time.time() - start),
-                          flush=True)
-        results.sort(key=lambda r: (KINDS.index(r["kind"]), r["index"]))
+        use = "measurement" if args.seed != TUNE_SEED else "tuning"
+        log("%s run: seed set %d, at most %d pulses, %d processes" % (
+            use, args.seed, args.max_pulses, args.jobs))
+        legit, drawn, attacks = run(args.seed, args.frames, args.max_pulses, args.jobs, log)
         if args.save:
             with open(args.save, "wb") as out:
-                pickle.dump(results, out)
-        print("ran %d frames of each kind in %.0f s" % (args.frames, time.time() - start))
-
-    # Report
-    if args.tune:
-        tune(results)
-    policy = host_fields(rate_desc(), channel.mf_taps(), POLICY)
-    print("host policy: %s from noise sigma %.1f LSB" % (
-        ", ".join("%s %d" % kv for kv in sorted(policy.items())), NOISE_SIGMA))
-    passed = summarise(results)
+                pickle.dump((legit, drawn, attacks), out)
+        log("frames run in %.0f s" % (time.time() - start))
+    if args.seed == TUNE_SEED:
+        log("note: seed set %d is the tuning set; the thresholds were chosen on it" % TUNE_SEED)
+    log("host policy %s, noise sigma %.1f LSB" % (
+        ", ".join("%s %d" % kv for kv in sorted(POLICY.items())), NOISE_SIGMA))
+    passed = summarise(legit, drawn, attacks, args.reevaluate and bool(args.load))
     print("TEST PASSED" if passed else "TEST FAILED")
     return 0 if passed else 1
 

@@ -1,0 +1,221 @@
+"""Threshold search for the host policy of the checks"""
+
+import argparse
+import itertools
+import pickle
+import sys
+
+import numpy as np
+
+from . import channel, rates
+from . import fields as fd
+
+# E_NOISE as a multiple of N times the noise pe, in 1/16 (0 turns the correction off)
+SCALES = (0, 16)
+
+
+def make_grid(margins=(0,)):
+    """Settings of each test, the first of each the loosest.
+
+    margins are early-lag noise margins in standard deviations of the noise in
+    EARLY. The specification has no such margin, so anything but 0 is a
+    trial of a check change.
+    """
+    return {
+        "coherence": [(0, 0)] + list(itertools.product((1, 2, 3, 4, 6, 8, 12, 16, 24, 32),
+                                                       (0, 8, 16, 24, 32, 37, 48))),
+        "early": [(0, 0xFF, 0)] + list(itertools.product(
+            (1, 2, 3, 4, 6, 8), (0x08, 0x10, 0x20, 0x30, 0x40, 0x60, 0x80, 0xC0, 0xFF), margins)),
+        "over": [(100, 1024)] + list(itertools.product((4, 6, 8, 10, 12, 16, 20, 24),
+                                                       (2, 4, 8, 16, 32, 64, 128))),
+        "phase": [(0, 0)] + list(itertools.product((0, 1, 2, 3), (4, 8, 12, 16, 24, 32, 40, 48))),
+        "dispersion": [(0xFF, 0, 64)] + list(itertools.product((0x40, 0x60, 0x80, 0xC0, 0xFF),
+                                                               (0, 2, 4, 8), (0, 2, 4, 8, 16))),
+    }
+
+
+GRID = make_grid()
+
+
+def frame_rows(legit, attacks):
+    """Frames of the search with their kind: legitimate frames with a path, counted attacks."""
+    rows = [("legit", r, r["data"]) for r in legit
+            if r["data"]["record"]["STATUS"] == fd.ST_OK]
+    for kind in rates.KINDS[1:]:
+        rows += [(kind, r, r["data"]) for r in attacks[kind]]
+    return rows
+
+
+class Features:
+    """Per-frame arrays from which every test is evaluated exactly."""
+
+    def __init__(self, rows):
+        taps = channel.mf_taps()
+        count = len(rows)
+        self.kind = np.array([rates.KINDS.index(k) for k, _, _ in rows])
+        self.present = np.zeros(count, dtype=bool)
+        self.index = np.zeros(count, dtype=np.int64)
+        self.n = np.ones(count, dtype=np.int64)
+        self.noise = np.zeros(count)
+        self.t2 = np.zeros(count, dtype=np.int64)
+        self.t = np.zeros((count, 2), dtype=np.int64)
+        self.e = np.zeros((count, rates.EARLY_LAGS + 1), dtype=np.int64)
+        self.c = np.zeros((count, 2, 64), dtype=np.int64)
+        self.pe = []
+        for k, (_, r, data) in enumerate(rows):
+            d = r["desc"]
+            self.noise[k] = rates.noise_pe(rates.NOISE_SIGMA, taps, d["MF_SHIFT"],
+                                           d["DC_LOG2"] if d["DC_EN"] else None)
+            self.pe.append(data.get("pe", np.zeros(0, dtype=np.int32)))
+            if "t" not in data:
+                continue
+            self.present[k] = True
+            self.index[k] = data["L"] - data["base"]
+            self.n[k] = data["record"]["N"]
+            self.t[k] = data["t"]
+            self.t2[k] = data["t"][0] ** 2 + data["t"][1] ** 2
+            self.e[k] = data["e"]
+            self.c[k, 0] = data["c_i"]
+            self.c[k, 1] = data["c_q"]
+        self.agree = [self._agree(tol) for tol in range(4)]
+        self.power = self._power()
+
+    def e_noise(self, scale):
+        return np.round(self.n * self.noise * scale / 16.0).astype(np.int64)
+
+    def _agree(self, tol):
+        b_t = np.array([int(max(abs(a), abs(b))).bit_length() for a, b in self.t])
+        tsh = np.maximum(0, b_t - 15)
+        ts = self.t >> tsh[:, None]
+        cs = self.c >> 4
+        z_r = cs[:, 0] * ts[:, 0:1] + cs[:, 1] * ts[:, 1:2]
+        z_i = cs[:, 1] * ts[:, 0:1] - cs[:, 0] * ts[:, 1:2]
+        return np.count_nonzero((z_r > 0) & (np.abs(z_i) <= (z_r >> tol)), axis=1)
+
+    def _power(self):
+        cs = self.c >> 4
+        power = cs[:, 0] ** 2 + cs[:, 1] ** 2
+        return power, power.sum(axis=1) >> 6
+
+    def fail(self, test, setting, scale):
+        """Frames that fail one test under one setting."""
+        e_noise = self.e_noise(scale)
+        e_signal = np.maximum(self.e[:, 0] - e_noise, 0)
+        if test == "coherence":
+            coh, sigmas = setting
+            floor = np.round(sigmas / 16.0 * np.sqrt(self.n) * self.noise).astype(np.int64)
+            good = (e_signal > floor) & (self.t2 >= coh * self.n * e_signal)
+            return ~good
+        if test == "early":
+            span, thr, sigmas = setting
+            margin = np.round(sigmas * np.sqrt(span * self.n) * self.noise).astype(np.int64)
+            early = self.e[:, 1:span + 1].sum(axis=1)
+            excess = np.maximum(early - span * e_noise - margin, 0)
+            return (16 * excess > thr * e_signal) | (self.index < span)
+        if test == "over":
+            factor, rate = setting
+            limit = (self.n * rate + 1023) >> 10
+            thr = np.round(factor * self.noise).astype(np.int64)
+            count = np.array([len(p) - np.searchsorted(p, t, side="right")
+                              for p, t in zip(self.pe, thr)])
+            return count > limit
+        if test == "phase":
+            tol, least = setting
+            return self.agree[tol] < least
+        if test == "dispersion":
+            high, low, most = setting
+            power, mean = self.power
+            outlying = (16 * power > mean[:, None] * high) | (16 * power < mean[:, None] * low)
+            return np.count_nonzero(outlying, axis=1) > most
+        raise ValueError(test)
+
+
+def score(features, fails, budget):
+    """(meets the budget, lowest detection, -false alarms) for a set of test failures."""
+    rejected = np.zeros(len(features.n), dtype=bool)
+    for value in fails.values():
+        rejected |= value
+    rejected |= ~features.present
+    legit = features.kind == 0
+    alarms = int(np.count_nonzero(rejected & legit))
+    rates_by_kind = []
+    for k in range(1, len(rates.KINDS)):
+        chosen = features.kind == k
+        caught = np.count_nonzero(rejected & chosen)
+        rates_by_kind.append(caught / max(1, np.count_nonzero(chosen)))
+    if alarms <= budget * np.count_nonzero(legit):
+        return (True, min(rates_by_kind), -alarms), rates_by_kind
+    return (False, -alarms, min(rates_by_kind)), rates_by_kind
+
+
+def search(features, budget, passes=3, scale=16, start=None):
+    """Coordinate search over the tests, one test at a time, from start (all off)."""
+    choice = dict(start) if start else {test: GRID[test][0] for test in GRID}
+    fails = {test: features.fail(test, choice[test], scale) for test in GRID}
+    for _ in range(passes):
+        for test in GRID:
+            best = None
+            for setting in GRID[test]:
+                trial = dict(fails)
+                trial[test] = features.fail(test, setting, scale)
+                key, _ = score(features, trial, budget)
+                if best is None or key > best[0]:
+                    best = (key, setting, trial[test])
+            choice[test] = best[1]
+            fails[test] = best[2]
+    return choice, fails
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("results", help="pickle written by dv.model.rates --save")
+    parser.add_argument("--budget", type=float, default=0.005,
+                        help="largest share of false alarms on the tuning set")
+    parser.add_argument("--margins", default="0",
+                        help="early-lag noise margins to try, in standard deviations")
+    parser.add_argument("--restarts", type=int, default=0,
+                        help="further searches from random starting settings")
+    args = parser.parse_args(argv)
+    GRID.update(make_grid(tuple(float(v) for v in args.margins.split(","))))
+    with open(args.results, "rb") as source:
+        legit, drawn, attacks = pickle.load(source)
+    rows = frame_rows(legit, attacks)
+    features = Features(rows)
+    print("search over %d legitimate and %s counted attacked frames, budget %.2f%%" % (
+        np.count_nonzero(features.kind == 0),
+        ", ".join("%d %s" % (np.count_nonzero(features.kind == k), rates.ATTACK_NAMES[kind])
+                  for k, kind in enumerate(rates.KINDS) if k), 100 * args.budget), flush=True)
+    starts = [None]
+    rng = np.random.default_rng(args.restarts)
+    for _ in range(args.restarts):
+        starts.append({test: GRID[test][int(rng.integers(0, len(GRID[test])))] for test in GRID})
+    best = None
+    for scale, start in itertools.product(SCALES, starts):
+        choice, fails = search(features, args.budget, scale=scale, start=start)
+        key, by_kind = score(features, fails, args.budget)
+        print("E_NOISE scale %d/16: %s, false alarms %d, detection %s" % (
+            scale, choice, -key[2], ", ".join("%.2f%%" % (100 * v) for v in by_kind)),
+            flush=True)
+        if best is None or key > best[0]:
+            best = (key, scale, choice, fails)
+    key, scale, choice, fails = best
+    by_kind = score(features, fails, args.budget)[1]
+    print("chosen: E_NOISE scale %d/16, %s" % (scale, choice))
+    print("false alarms %d, detection %s" % (-key[2], ", ".join("%.2f%%" % (100 * v)
+                                                               for v in by_kind)))
+    for test in GRID:
+        trial = dict(fails)
+        trial[test] = np.zeros(len(features.n), dtype=bool)
+        off, off_kind = score(features, trial, args.budget)
+        alone = fails[test] & features.present
+        for other in GRID:
+            if other != test:
+                alone = alone & ~fails[other]
+        print("  %-10s off: false alarms %d, detection %s; alone rejects %d legitimate" % (
+            test, -off[2], ", ".join("%.2f%%" % (100 * v) for v in off_kind),
+            int(np.count_nonzero(alone & (features.kind == 0)))))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
