@@ -973,6 +973,104 @@ def _error_table(sc):
     sc.read(fd.A_CNT_MISSED, 1)
 
 
+def replayed_frame(sc, desc, frame_kwargs):
+    """Model run of the frame that the next run_job draws, leaving the generator as it was."""
+    state = sc.rng.bit_generator.state
+    frame = sc.frame_samples(desc, **frame_kwargs)
+    sc.rng.bit_generator.state = state
+    key = sc.block.keys.keys[desc["SLOT"]]
+    rec, _, _, info = core.run_frame(desc, key, sc.taps, sc.tpl0, sc.tpl1, frame.x_i, frame.x_q)
+    return rec, info
+
+
+def noise_outcome(desc, info, e_noise):
+    """Reason bits at the first path for one E_NOISE value."""
+    count = int(np.count_nonzero(info["used"]))
+    return core.checker_metrics(info["acc"], dict(desc, E_NOISE=e_noise), info["fp"]["L"],
+                                info["base"], count)["REASON"]
+
+
+def noise_value(case, desc, rec, info):
+    """E_NOISE for one case of checks_noise, from the frame's own accumulators."""
+    i = info["fp"]["L"] - info["base"]
+    e_f = int(info["acc"]["E"][i])
+    t2 = int(info["acc"]["T_I"][i]) ** 2 + int(info["acc"]["T_Q"][i]) ** 2
+    coh_pass = e_f - t2 // (desc["COH_THR"] * rec["N"])
+    early = 1 << fd.RSN_EARLY
+    if case == "coherence fails":
+        return coh_pass - 1
+    if case == "coherence passes":
+        return coh_pass
+    if case.startswith("early"):
+        scan = [noise_outcome(desc, info, v) & early for v in range(0, 2 * e_f)]
+        edges = [v for v in range(1, len(scan)) if scan[v] != scan[v - 1]]
+        if not edges:
+            return None
+        below, above = edges[0] - 1, edges[0]
+        failing = below if scan[below] else above
+        passing = above if scan[below] else below
+        return failing if case == "early fails" else passing
+    if case == "signal clamped":
+        return e_f + 1000
+    return (1 << 32) - 1
+
+
+@scenario("checks_noise")
+def _checks_noise(sc):
+    """E_NOISE values that flip the coherence and early-lag tests each way."""
+    sc.setup()
+    cases = ("coherence fails", "coherence passes", "early fails", "early passes",
+             "signal clamped", "largest field")
+    expected = {"coherence fails": (fd.RSN_COHERENCE, 1),
+                "coherence passes": (fd.RSN_COHERENCE, 0),
+                "early fails": (fd.RSN_EARLY, 1),
+                "early passes": (fd.RSN_EARLY, 0)}
+    for k, case in enumerate(cases):
+        desc = default_desc(WINDOW=256, SEG_LEN0=384, FP_SHIFT=auto_fp_shift(384), COH_THR=0xFF,
+                            EARLY_SPAN=4, EARLY_THR=0x20, OVR_MAX=0xFFFF, PHA_MIN=0,
+                            DISP_MAX=64, MET_EN=1, MET_ADDR=MET_BASE + 0x1000 * k,
+                            SEED=0x20000 * (k + 1),
+                            TAG=0x3000 + k)
+        frame_kwargs = {"snr_db": -3.0, "path_lag": 100.0}
+        rec, info = replayed_frame(sc, desc, frame_kwargs)
+        if rec["STATUS"] != fd.ST_OK:
+            raise ValueError("%s: the frame has no path" % case)
+        value = noise_value(case, desc, rec, info)
+        if value is None or not 0 <= value < 1 << 32:
+            raise ValueError("%s: no E_NOISE value" % case)
+        reason = noise_outcome(desc, info, value)
+        if case in expected:
+            bit, state = expected[case]
+            if (reason >> bit & 1) != state:
+                raise ValueError("%s: reason %02x" % (case, reason))
+        sc.note("%s: E_NOISE %d, reason %02x" % (case, value, reason))
+        sc.run_job(dict(desc, E_NOISE=value), frame_kwargs)
+
+
+@scenario("attack_seg1")
+def _attack_seg1(sc):
+    """Attacker in segment 1 only under previous-segment placement."""
+    sc.setup()
+    cases = (
+        (1, (512, 512, 64, 64), "edlc", 15.0, 6.0),
+        (1, (256, 768, 64, 64), "cicada", 20.0, 4.0),
+        (2, (384, 256, 256, 64), "edlc", 5.0, 9.0),
+    )
+    for k, (nseg, lengths, attack, power, shift) in enumerate(cases):
+        count = sum(lengths[1:nseg + 1])
+        desc = default_desc(WINDOW=512, PLACE=1, NSEG=nseg, SEG_LEN0=lengths[0],
+                            SEG_LEN1=lengths[1], SEG_LEN2=lengths[2], SEG_LEN3=lengths[3],
+                            GAP0=40, GAP1=0, FP_SHIFT=auto_fp_shift(count), MET_EN=1,
+                            MET_ADDR=MET_BASE + 0x1000 * k, SEED=0x30000 * (k + 1),
+                            TAG=0x3100 + k)
+        frame_kwargs = {"snr_db": 0.0, "path_lag": 110.0, "attack": attack, "attack_db": power,
+                        "attack_shift": shift, "attack_segments": (0,)}
+        rec, info = replayed_frame(sc, desc, frame_kwargs)
+        sc.note("%s in segment 1 at %+.0f dB, checker base %d, first path %s" % (
+            attack, power, info["base"], info["fp"].get("L")))
+        sc.run_job(desc, frame_kwargs)
+
+
 def build(name, seed, outdir):
     sc = Scenario(name, seed, outdir)
     SCENARIOS[name](sc)
