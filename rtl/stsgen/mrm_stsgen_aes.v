@@ -5,19 +5,30 @@ module mrm_stsgen_aes #(
     // to shorten a block, and the cipher is then not AES.
     parameter ROUNDS = 10
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         wipe,
-    input  wire         key_load,
-    input  wire [127:0] key_in,
-    input  wire         start,
-    input  wire [127:0] counter_in,
-    output wire         busy,
-    output wire         done,
-    output wire [127:0] block_out
+    clk,
+    rst_n,
+    wipe,
+    key_load,
+    key_in,
+    start,
+    counter_in,
+    busy,
+    done,
+    block_out
 );
 
   `include "mrm_stsgen_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire wipe;
+  input wire key_load;
+  input wire [STS_KEY_W-1:0] key_in;
+  input wire start;
+  input wire [STS_BLOCK_W-1:0] counter_in;
+  output wire busy;
+  output wire done;
+  output wire [STS_BLOCK_W-1:0] block_out;
 
   localparam PHASE_SUB = 1'b0;
   localparam PHASE_MIX = 1'b1;

@@ -1,27 +1,46 @@
 // Counter range check
 
 module mrm_stsgen_check (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         request,
-    input  wire [  1:0] segments_minus_one,
-    input  wire [ 12:0] seg_len0,
-    input  wire [ 12:0] seg_len1,
-    input  wire [ 12:0] seg_len2,
-    input  wire [ 12:0] seg_len3,
-    input  wire [127:0] seed,
-    input  wire [128:0] mark,
-    input  wire         loaded,
-    output wire         busy,
-    output wire         decide,
-    output wire         pass,
-    output wire [128:0] range_end,
-    output wire [  7:0] blocks
+    clk,
+    rst_n,
+    request,
+    segments_minus_one,
+    seg_len0,
+    seg_len1,
+    seg_len2,
+    seg_len3,
+    seed,
+    mark,
+    loaded,
+    busy,
+    decide,
+    pass,
+    range_end,
+    blocks
 );
 
+  `include "mrm_defs.vh"
   `include "mrm_stsgen_defs.vh"
 
+  input wire clk;
+  input wire rst_n;
+  input wire request;
+  input wire [MRM_D_NSEG_W-1:0] segments_minus_one;
+  input wire [MRM_D_SEG_LEN_W-1:0] seg_len0;
+  input wire [MRM_D_SEG_LEN_W-1:0] seg_len1;
+  input wire [MRM_D_SEG_LEN_W-1:0] seg_len2;
+  input wire [MRM_D_SEG_LEN_W-1:0] seg_len3;
+  input wire [STS_BLOCK_W-1:0] seed;
+  input wire [STS_MARK_W-1:0] mark;
+  input wire loaded;
+  output wire busy;
+  output wire decide;
+  output wire pass;
+  output wire [STS_MARK_W-1:0] range_end;
+  output wire [STS_NB_W-1:0] blocks;
+
   localparam integer STEP_W = 4;
+  localparam integer SEG_PAD_W = STS_PULSE_SUM_W - MRM_D_SEG_LEN_W;
   localparam [STEP_W-1:0] STEP_IDLE = 4'd0;
   localparam [STEP_W-1:0] STEP_PULSES = 4'd1;
   localparam [STEP_W-1:0] STEP_BLOCKS = 4'd2;
@@ -108,9 +127,9 @@ module mrm_stsgen_check (
       case (step_q)
         STEP_IDLE: begin
           if (request) begin
-            pair_sum0_q <= {2'b00, seg_len0} + {2'b00, (segments_minus_one >= 2'd1) ? seg_len1 : 13'd0};
-            pair_sum1_q <= {2'b00, (segments_minus_one >= 2'd2) ? seg_len2 : 13'd0} +
-                {2'b00, (segments_minus_one == 2'd3) ? seg_len3 : 13'd0};
+            pair_sum0_q <= {{SEG_PAD_W{1'b0}}, seg_len0} + {{SEG_PAD_W{1'b0}}, (segments_minus_one >= 2'd1) ? seg_len1 : {MRM_D_SEG_LEN_W{1'b0}}};
+            pair_sum1_q <= {{SEG_PAD_W{1'b0}}, (segments_minus_one >= 2'd2) ? seg_len2 : {MRM_D_SEG_LEN_W{1'b0}}} +
+                {{SEG_PAD_W{1'b0}}, (segments_minus_one == 2'd3) ? seg_len3 : {MRM_D_SEG_LEN_W{1'b0}}};
             carry_q <= 1'b0;
             below_q <= 1'b0;
             low_nonzero_q <= 1'b0;

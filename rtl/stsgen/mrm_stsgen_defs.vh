@@ -18,6 +18,8 @@ localparam integer STS_NB_W = 8;
 localparam integer STS_PULSES_PER_BLOCK_LOG2 = 7;
 
 // KEY_CMD fields
+localparam integer STS_CMD_W = 11;
+localparam integer STS_STAGE_IDX_W = 2;
 localparam integer STS_CMD_SLOT_LSB = 0;
 localparam integer STS_CMD_SLOT_W = 3;
 localparam integer STS_CMD_COMMIT = 8;

@@ -3,25 +3,43 @@
 module mrm_stsgen_keystore #(
     parameter SLOTS = 8
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             reg_key_stage_we,
-    input  wire [      1:0] reg_key_stage_idx,
-    input  wire [     31:0] reg_key_stage_wdata,
-    input  wire             reg_key_cmd_we,
-    input  wire [     10:0] reg_key_cmd,
-    input  wire [      2:0] select_slot,
-    output wire [    127:0] select_key,
-    output wire [    128:0] select_mark,
-    output wire             select_loaded,
-    input  wire             mark_we,
-    input  wire [    128:0] mark_value,
-    output wire [SLOTS-1:0] slot_loaded,
-    output wire [SLOTS-1:0] slot_exhausted,
-    output wire             busy
+    clk,
+    rst_n,
+    reg_key_stage_we,
+    reg_key_stage_idx,
+    reg_key_stage_wdata,
+    reg_key_cmd_we,
+    reg_key_cmd,
+    select_slot,
+    select_key,
+    select_mark,
+    select_loaded,
+    mark_we,
+    mark_value,
+    slot_loaded,
+    slot_exhausted,
+    busy
 );
 
+  `include "mrm_defs.vh"
   `include "mrm_stsgen_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire reg_key_stage_we;
+  input wire [STS_STAGE_IDX_W-1:0] reg_key_stage_idx;
+  input wire [STS_WORD_W-1:0] reg_key_stage_wdata;
+  input wire reg_key_cmd_we;
+  input wire [STS_CMD_W-1:0] reg_key_cmd;
+  input wire [STS_CMD_SLOT_W-1:0] select_slot;
+  output wire [STS_KEY_W-1:0] select_key;
+  output wire [STS_MARK_W-1:0] select_mark;
+  output wire select_loaded;
+  input wire mark_we;
+  input wire [STS_MARK_W-1:0] mark_value;
+  output wire [SLOTS-1:0] slot_loaded;
+  output wire [SLOTS-1:0] slot_exhausted;
+  output wire busy;
 
   reg     [       STS_KEY_W-1:0] stage_q;
   reg                            busy_q;
@@ -54,10 +72,10 @@ module mrm_stsgen_keystore #(
       stage_q <= {STS_KEY_W{1'b0}};
     end else if (reg_key_stage_we) begin
       case (reg_key_stage_idx)
-        2'd0: stage_q[127:96] <= reg_key_stage_wdata;
-        2'd1: stage_q[95:64] <= reg_key_stage_wdata;
-        2'd2: stage_q[63:32] <= reg_key_stage_wdata;
-        default: stage_q[31:0] <= reg_key_stage_wdata;
+        2'd0: stage_q[3*STS_WORD_W+:STS_WORD_W] <= reg_key_stage_wdata;
+        2'd1: stage_q[2*STS_WORD_W+:STS_WORD_W] <= reg_key_stage_wdata;
+        2'd2: stage_q[STS_WORD_W+:STS_WORD_W] <= reg_key_stage_wdata;
+        default: stage_q[0+:STS_WORD_W] <= reg_key_stage_wdata;
       endcase
     end
   end
@@ -115,7 +133,7 @@ module mrm_stsgen_keystore #(
     select_mark_r = {STS_MARK_W{1'b0}};
     select_loaded_r = 1'b0;
     for (index = 0; index < SLOTS; index = index + 1) begin
-      if (select_slot == index[2:0]) begin
+      if (select_slot == index[STS_CMD_SLOT_W-1:0]) begin
         select_key_r = key_q[index*STS_KEY_W+:STS_KEY_W];
         select_mark_r = mark_q[index*STS_MARK_W+:STS_MARK_W];
         select_loaded_r = loaded_q[index];
