@@ -58,7 +58,11 @@ module mrm_fp (
   localparam integer ROW_BITS = LANES * MRM_CIR_W;
   localparam integer GROUP_BITS = PAR * MRM_CIR_W;
   localparam integer ENERGY_BITS = PAR * MRM_ENERGY_W;
-  localparam integer TPL_BITS = 2 * MRM_FIT_TAPS * 8;
+  localparam integer TPL_W = 8;
+  localparam integer TPL_IDX_W = $clog2(2 * MRM_FIT_TAPS);
+  localparam integer TPL_BITS = 2 * MRM_FIT_TAPS * TPL_W;
+  localparam integer LOOKUP_ADDR_W = 7;
+  localparam integer LOOKUP_W = 12;
   localparam integer HALF_W = MRM_ENERGY_W / 2;
   localparam integer SETTLE = 4;
   localparam [GROUP_W-1:0] LAST_GROUP = {GROUP_W{1'b1}};
@@ -79,8 +83,8 @@ module mrm_fp (
   input wire [MRM_GEN_W-1:0] seq_fp_gen;
   input wire ing_bind;
   input wire reg_fp_tpl_we;
-  input wire [3:0] reg_fp_tpl_idx;
-  input wire [7:0] reg_fp_tpl_wdata;
+  input wire [TPL_IDX_W-1:0] reg_fp_tpl_idx;
+  input wire [TPL_W-1:0] reg_fp_tpl_wdata;
   input wire reg_fp_commit;
   output wire [TPL_BITS-1:0] fp_tpl;
   output wire [MRM_GEN_W-1:0] fp_gen_active;
@@ -188,11 +192,11 @@ module mrm_fp (
   wire fit_rd_en;
   wire [WORD_W-1:0] fit_rd_addr;
   wire lookup_en;
-  wire [6:0] lookup_addr;
-  wire [11:0] lookup_num;
-  wire [11:0] lookup_den;
-  wire [11:0] q0_num;
-  wire [11:0] q0_den;
+  wire [LOOKUP_ADDR_W-1:0] lookup_addr;
+  wire [LOOKUP_W-1:0] lookup_num;
+  wire [LOOKUP_W-1:0] lookup_den;
+  wire [LOOKUP_W-1:0] q0_num;
+  wire [LOOKUP_W-1:0] q0_den;
 
   // Results
   reg place_valid_q;

@@ -33,6 +33,7 @@ module mrm_fp_fit (
   localparam integer V_BITS_W = 4;
   localparam integer BITLEN_W = 6;
   localparam integer TABLE_W = 12;
+  localparam integer LOOKUP_ADDR_W = 7;
   localparam integer ACC_W = TABLE_W + 2;
   localparam integer NUM_W = 28;
   localparam integer FRAC_W = 7;
@@ -59,7 +60,7 @@ module mrm_fp_fit (
   output wire [WORD_W-1:0] rd_addr;
   input wire [PAR*MRM_ENERGY_W-1:0] rd_data;
   output wire lookup_en;
-  output wire [6:0] lookup_addr;
+  output wire [LOOKUP_ADDR_W-1:0] lookup_addr;
   input wire [TABLE_W-1:0] lookup_num;
   input wire [TABLE_W-1:0] lookup_den;
   input wire [TABLE_W-1:0] q0_num;

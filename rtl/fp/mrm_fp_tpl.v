@@ -39,7 +39,7 @@ module mrm_fp_tpl (
   input wire [MRM_GEN_W-1:0] seq_fp_gen;
   input wire ing_bind;
   input wire reg_fp_tpl_we;
-  input wire [3:0] reg_fp_tpl_idx;
+  input wire [$clog2(2 * TAPS)-1:0] reg_fp_tpl_idx;
   input wire [TPL_W-1:0] reg_fp_tpl_wdata;
   input wire reg_fp_commit;
   output wire [SHADOW_W-1:0] fp_tpl;
