@@ -1,9 +1,5 @@
 // Correlator task issue
 
-// The open-pulse table keeps every pulse that still owes a task to some row.
-// Each row walks the table with its own cursor. The oldest-first choice
-// reads only registered ready bits and pairwise age bits, which are formed
-// a cycle ahead for every outcome of the current choice.
 module mrm_corr_issue #(
     parameter LANES  = 128,
     parameter ROWS   = 8,
@@ -64,14 +60,14 @@ module mrm_corr_issue #(
   output reg [KEY_W-2:0] task_start_s1;
   output reg [INFO_W-1:0] task_info_s2;
 
-  // Open-pulse table
+  // Open-pulse table, every pulse that still owes a task to some row
   reg     [     IDX_W-1:0] pulse_pos       [0:OPEN-1];
   reg     [    INFO_W-1:0] pulse_info      [0:OPEN-1];
   reg     [     PTR_W-1:0] write_ptr_q;
   reg     [     PTR_W-1:0] retire_ptr_q;
   reg     [     IDX_W-1:0] wr_count_q;
 
-  // Row state
+  // Row state, each row walking the table with its own cursor
   reg     [     PTR_W-1:0] cursor_q        [0:ROWS-1];
   reg     [     IDX_W-1:0] head_pos_q      [0:ROWS-1];
   reg     [     IDX_W-1:0] next_pos_q      [0:ROWS-1];
@@ -266,7 +262,9 @@ module mrm_corr_issue #(
 
   // Age bit of each pair of rows, set when the lower row goes first. Keys of
   // ready tasks lie within one sample window, so the sign of their
-  // difference orders them. Equal keys go to the lower row.
+  // difference orders them. Equal keys go to the lower row. The bits are
+  // formed a cycle ahead for every outcome of the current choice, so the
+  // choice itself reads only registered ready and age bits.
   genvar k;
   generate
     for (j = 0; j < ROWS; j = j + 1) begin : g_low
