@@ -229,6 +229,7 @@ class Scenario:
         # irq is low at the last pulse and the latency can be measured.
         if latency and self.irq_pending:
             self.write(fd.A_IRQ_STATUS, 0x1F)
+        self.forget_trailers(desc)
         job = self.push(desc)
         if not self.block.start(job):
             raise ValueError("job does not arm")
@@ -273,6 +274,17 @@ class Scenario:
             self.idle(4)
             self.irq_level(0)
         return job, frame
+
+    def forget_trailers(self, desc):
+        """Drop old write responses at this job's trailer addresses before it starts.
+
+        A scenario may reuse block addresses, and the response of an earlier
+        job's trailer would otherwise end the wait for this one at once.
+        """
+        if desc["SNAP_EN"]:
+            self.lines.append("N %x" % (desc["SNAP_ADDR"] + 8 * desc["WINDOW"]))
+        if desc["MET_EN"]:
+            self.lines.append("N %x" % (desc["MET_ADDR"] + 8 * 128))
 
     def next_slot(self):
         """Ring slot of the next record; counts the record for CNT_RECORDS."""
@@ -935,9 +947,10 @@ def _error_table(sc):
     if job.record["STATUS"] != fd.ST_NO_PATH:
         raise ValueError("no-path job has status %d" % job.record["STATUS"])
 
-    sc.note("DMA_ERR on the metrics block")
-    sc.memory_mode(aw_ready=70, w_ready=70, b_delay=4, err_lo=MET_BASE, err_hi=MET_BASE + 0x800)
-    sc.run_job(dict(good, TAG=0x3007, SEED=0x5000, MET_EN=1, MET_ADDR=MET_BASE),
+    sc.note("DMA_ERR on the metrics data, trailer written without error")
+    met_addr = MET_BASE + 0x2000
+    sc.memory_mode(aw_ready=70, w_ready=70, b_delay=4, err_lo=met_addr, err_hi=met_addr + 0x400)
+    sc.run_job(dict(good, TAG=0x3007, SEED=0x5000, MET_EN=1, MET_ADDR=met_addr),
                {"snr_db": 5.0}, met_error=True, irq=(rec_bits | block_done | dma_err, 0x1F),
                pin=1)
     sc.read(fd.A_DMA_ERR, 0)

@@ -295,6 +295,11 @@ module mrm_tb_top;
           target = memory.w_beats + d;
           while (memory.w_beats < target) @(negedge clk);
         end
+        "N": begin
+          bit [63:0] addr;
+          n = $sscanf(line, "N %h", addr);
+          memory.done.delete(addr);
+        end
         "T": begin
           bit [63:0] addr;
           n = $sscanf(line, "T %h %d", addr, d);
