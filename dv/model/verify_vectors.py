@@ -597,6 +597,55 @@ def _latency_sweep(sc):
         sc.simple_job(desc, kwargs, pre=2, tail=12, latency=True, no_stall=True)
 
 
+@scenario("bresp_error")
+def _bresp_error(sc):
+    """SLVERR on the metrics block, then on a record, with backpressure."""
+    sc.setup()
+    sc.set_gaps("random")
+    dma_err = 1 << fd.IRQ_DMA_ERR
+    sc.note("SLVERR on every data burst of the metrics block")
+    sc.memory_mode(aw_ready=70, w_ready=70, b_delay=4, err_lo=MET_BASE,
+                   err_hi=MET_BASE + 8 * 128)
+    desc = verify_desc(WINDOW=512, SEG_LEN0=256, FP_SHIFT=auto_fp_shift(256), EARLIEST=0x70000,
+                       TAG=0x0B01, MET_EN=1, MET_ADDR=MET_BASE)
+    job = sc.push_job(desc)
+    x_i, x_q, _ = sc.frame(job.desc, 6, 2, snr_db=5.0)
+    sc.add(verify.capture(0x70000 - 6, x_i, x_q))
+    sc.resolve(job)
+    sc.flush()
+    slot = sc.records % RING_SIZE
+    sc.records += 1
+    sc.wait_count(fd.A_CNT_RECORDS, sc.records)
+    sc.wait_write(MET_BASE + 8 * 128)
+    words = [(RING_BASE + 64 * slot + 8 * k, beat, MASK64, vectors.KIND_EXACT)
+             for k, beat in enumerate(fd.pack_record(job.record))]
+    words += sc.block_words(MET_BASE, job.metrics, job.seq, error=True)
+    sc.expect(words)
+    sc.read(fd.A_IRQ_STATUS, dma_err, dma_err)
+    sc.read(fd.A_DMA_ERR, job.seq | 1 << 16 | 2 << 17, 0x7FFFF)
+    sc.write(fd.A_IRQ_STATUS, 0x1F)
+    sc.read(fd.A_IRQ_STATUS, 0, dma_err)
+    sc.read(fd.A_DMA_ERR, 0)
+
+    sc.note("SLVERR on the next record; the ring index still advances")
+    record_addr = RING_BASE + 64 * (sc.records % RING_SIZE)
+    sc.memory_mode(aw_ready=70, w_ready=70, b_delay=4, err_lo=record_addr,
+                   err_hi=record_addr + 64)
+    second = dict(desc, EARLIEST=0x90000, TAG=0x0B02, SEED=0x2000, MET_EN=0)
+    job = sc.push_job(second)
+    x_i, x_q, _ = sc.frame(job.desc, 6, 2, snr_db=5.0)
+    sc.add(verify.capture(0x90000 - 6, x_i, x_q))
+    sc.resolve(job)
+    sc.flush()
+    sc.records += 1
+    sc.wait_count(fd.A_RING_WR, sc.records)
+    sc.wait_write(record_addr + 56)
+    sc.expect([(record_addr + 8 * k, beat, MASK64, vectors.KIND_EXACT)
+               for k, beat in enumerate(fd.pack_record(job.record))])
+    sc.read(fd.A_IRQ_STATUS, dma_err, dma_err)
+    sc.read(fd.A_DMA_ERR, job.seq | 1 << 16, 0x7FFFF)
+
+
 @scenario("abort")
 def _abort(sc):
     """Abort of an armed job with one queued, then of a bound job mid-capture."""
