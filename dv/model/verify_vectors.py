@@ -646,6 +646,37 @@ def _bresp_error(sc):
     sc.read(fd.A_DMA_ERR, job.seq | 1 << 16, 0x7FFFF)
 
 
+@scenario("queued")
+def _queued(sc):
+    """Four jobs queued at once and four captures back to back at full rate,
+    each running past its span so the rest is dropped before the next job."""
+    sc.setup()
+    sc.set_gaps("full")
+    jobs = []
+    start = 0x200000
+    for k in range(4):
+        spacing = (1, 2, 0, 1)[k]
+        desc = verify_desc(SPACING=spacing, WINDOW=256 + 128 * k, SEG_LEN0=200 + 100 * k,
+                           FP_SHIFT=auto_fp_shift(200 + 100 * k), EARLIEST=start, TAG=0x5100 + k,
+                           SEED=0x1000 * (k + 1), MET_EN=k % 2, MET_ADDR=MET_BASE,
+                           PLACE_LAG=110 + 40 * k)
+        job = sc.push_job(desc)
+        assert job.armed
+        x_i, x_q, _ = sc.frame(job.desc, 3 + k, 20 + 10 * k, sat=3, snr_db=float(2 * k))
+        sc.add(verify.capture(start - 3 - k, x_i, x_q))
+        jobs.append(job)
+        start += len(x_i) + 64
+    sc.read(fd.A_QUEUE, 4, 0x7)
+    for job in jobs:
+        out = sc.resolve(job)
+        assert out.status == fd.ST_OK
+    sc.flush()
+    for job in jobs:
+        sc.expect_record(job)
+    sc.read(fd.A_CNT_FRAMES, 4)
+    sc.read(fd.A_QUEUE, 4 << 16, 0xFFFF0007)
+
+
 @scenario("abort")
 def _abort(sc):
     """Abort of an armed job with one queued, then of a bound job mid-capture."""
@@ -714,6 +745,15 @@ def _zeroize(sc):
     sc.load_key(0)
     sc.simple_job(dict(desc, TAG=0x0F02, SEG_LEN0=512, FP_SHIFT=auto_fp_shift(512),
                        EARLIEST=0xF0000, MET_EN=1, MET_ADDR=MET_BASE), {"snr_db": 5.0})
+
+    sc.note("zeroize of an armed job that has not bound")
+    armed = sc.push_job(dict(desc, TAG=0x0F03, SEED=0x8000, EARLIEST=0x110000))
+    sc.poll(fd.A_STATUS, fd.STATUS_ARMED, fd.STATUS_ARMED)
+    sc.write(fd.A_KEY_CMD, (1 << 9) | 0)
+    sc.block.keys.zeroize(0)
+    armed.record = {"SEQ": armed.seq, "STATUS": fd.ST_ZEROIZED, "TAG": armed.desc["TAG"]}
+    sc.expect_record(armed)
+    sc.read(fd.A_CNT_FRAMES, 2)
 
 
 @scenario("host_candidate")
