@@ -88,6 +88,12 @@ class VerifyScenario(vectors.Scenario):
     def not_written(self, addr, beats):
         self.lines.append("N %x %d" % (addr, beats))
 
+    def finish(self):
+        """Every beat written must have been taken by the port by the end."""
+        self.note("stream drained")
+        self.stream_drain(20000)
+        return super().finish()
+
     # Block setup
     def setup(self, key_slots=(0,)):
         self.note("identity and ring")
