@@ -93,7 +93,7 @@ package mrm_tbv_pkg;
     endfunction
 
     // Handshake and ready checks, before the rising edge updates the design
-    function void sample();
+    function void sample ();
       if (!vif.run) return;
       if (low_cycles > 0) begin
         if (sif.s_axis_tready)

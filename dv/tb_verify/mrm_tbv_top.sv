@@ -233,7 +233,8 @@ module mrm_tbv_top;
     ) != 0) begin
       lines++;
       if (line.len() < 1 || line[0] == "#" || line[0] == "\n") begin
-        if (line.len() > 2 && line[0] == "#") $write("[%0d] %s", tb.cycle, line.substr(2, line.len() - 1));
+        if (line.len() > 2 && line[0] == "#")
+          $write("[%0d] %s", tb.cycle, line.substr(2, line.len() - 1));
         continue;
       end
       op = line.substr(0, 0);
@@ -283,7 +284,8 @@ module mrm_tbv_top;
             end
             repeat (8) @(negedge clk);
           end
-          if (data > b) $display("[%0d] %h reached %0d while waiting for %0d", tb.cycle, a, data, b);
+          if (data > b)
+            $display("[%0d] %h reached %0d while waiting for %0d", tb.cycle, a, data, b);
         end
         "S": begin
           n = $sscanf(line, "S %s", name);
@@ -315,8 +317,8 @@ module mrm_tbv_top;
           bit [63:0] addr;
           n = $sscanf(line, "N %h %d", addr, d);
           for (longint k = 0; k < d; k++)
-            if (memory.mem.exists(addr + 8 * k))
-              Log::error($sformatf("line %0d: %h written, expected untouched", lines, addr + 8 * k));
+          if (memory.mem.exists(addr + 8 * k))
+            Log::error($sformatf("line %0d: %h written, expected untouched", lines, addr + 8 * k));
         end
         "B": begin
           bit [63:0] lo, hi;
@@ -361,8 +363,8 @@ module mrm_tbv_top;
       $display("worst verdict latency %0d cycles over %0d jobs", latency_worst, latency_count);
     if (stream.span_beats > 0)
       $display("%0d span beats at full rate, %0d stalled", stream.span_beats, stream.stalls);
-    $display("%0d beats accepted, %0d words compared, %0d mismatched, %0d errors",
-             stream.accepted, board.compared, board.mismatched, Log::errors);
+    $display("%0d beats accepted, %0d words compared, %0d mismatched, %0d errors", stream.accepted,
+             board.compared, board.mismatched, Log::errors);
     if (Log::errors == 0 && board.compared > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
