@@ -300,6 +300,7 @@ def _random40(sc):
     sc.setup()
     sc.memory_mode(aw_ready=70, w_ready=70, b_delay=6)
     rng = sc.rng
+    saturated = 0
     for k in range(40):
         max_pulses = 4096 if k % 10 == 3 else 1536
         desc, kwargs = random_desc(sc, k, max_pulses)
@@ -351,7 +352,12 @@ def _random40(sc):
         sc.flush()
         sc.expect_record(job)
         sc.write(fd.A_IRQ_STATUS, 0x1F)
+        saturated += job.record["SAT_CNT"]
     sc.read(fd.A_CNT_FRAMES, 40)
+    sc.read(fd.A_CNT_SAT, saturated)
+    sc.read(fd.A_CNT_IGNORED, 0)
+    sc.read(fd.A_CNT_IN_JOB, 0)
+    sc.read(fd.A_CNT_MISSED, 0)
 
 
 @scenario("sample_gap")
