@@ -61,7 +61,7 @@ Architecture review
      - serious
      - The base is the placing first path minus PRE_OFFSET, and the
        descriptor check makes the early span fit.
-     - ``chk_outside`` (first path below EARLY_SPAN and outside) and the passing verdicts of ``top_s8_w512_n1024_clean``; the verify-build case is not yet covered because that build is not built
+     - ``chk_outside`` (first path below EARLY_SPAN and outside), the passing verdicts of ``top_s8_w512_n1024_clean`` and, in the verify build, ``top_verify_host_candidate`` (host candidate on a legitimate first path passes)
    * - R7
      - One scheduler feeding both the correlator and the later checker
        through a shallow FIFO makes the checker late, so every frame ends
@@ -103,7 +103,7 @@ Architecture review
        is past the span's start, leaves the job waiting forever.
      - serious
      - SAMPLE_GAP in both cases, with wrap-safe compares.
-     - Not yet covered (verify build not built)
+     - ``top_verify_sample_gap`` (first sample after EARLIEST, also across the 2^48 wrap, tag jumps, early TLAST and TLAST one sample short, each followed by a job that runs bit-exact) and ``ingress_stream_unit``
    * - R13
      - Zeroize flushes the keystream FIFO but not the polarities already in
        the event path.
@@ -115,7 +115,7 @@ Architecture review
        received.
      - minor
      - The coherence test requires E above E_FLOOR.
-     - ``chk_efloor`` (E at and just above E_FLOOR); the verify-build case is not yet covered
+     - ``chk_efloor`` (E at and just above E_FLOOR) and ``top_verify_host_candidate`` (noise-only and all-zero frames rejected with COHERENCE)
    * - R15
      - The plan did not say whether the ring's write index advances when a
        record write fails.
@@ -150,7 +150,7 @@ A second reading of the plan found five more cases, all of which held.
      - The CIR restarts at segment 2 and the residual mean uses the same
        pulses, so every pulse that forms the reported first path is
        checked.
-     - ``corr_sweep`` (restart at segment 2 with the write-back rows checked) and ``top_place_seg4_gaps``; an attacker active in segment 1 only is not yet run
+     - ``corr_sweep`` (restart at segment 2 with the write-back rows checked), ``top_place_seg4_gaps`` and ``top_attack_seg1`` (attacker in segment 1 only, bit-exact); the same attacker is part of the rate population of ``model_rates``
    * - S2
      - The next job overwrites the checker's per-lag results while the DMA
        is still writing the previous job's metrics block.
@@ -165,7 +165,7 @@ A second reading of the plan found five more cases, all of which held.
      - The descriptor carries EARLIEST, and an armed job ignores earlier
        edges. In the verify build the stream is stalled until a job is
        armed, and a capture that ends before the span is discarded.
-     - ``ingress_unit`` (EARLIEST in the past, in the future and across the wrap) and ``top_edges_and_errors``; the verify-build rules are not yet covered
+     - ``ingress_unit`` (EARLIEST in the past, in the future and across the wrap), ``top_edges_and_errors``, ``top_verify_short_capture`` (port stalled with no job armed, captures that end before EARLIEST dropped) and ``top_verify_armed_between``
    * - S4
      - An interrupt raised at the record hand-off can be cleared before the
        record is in memory, so software sleeps on a record that lands later.
@@ -180,3 +180,81 @@ A second reading of the plan found five more cases, all of which held.
      - Only a zeroize that covers the running job's slot clears the AES
        state, keystream FIFO and event buffer and ends the job.
      - ``stsgen_unit`` and ``top_zeroize_mid_frame`` (zeroize of another slot first; the job completes bit-exact)
+
+Checker noise-correction review
+-------------------------------
+
+The change that subtracts a host noise energy E_NOISE from the first-path
+and early-lag energies was reviewed the same way, from the requirements and
+the changed specification only, with the metric formulas worked in a small
+Monte Carlo run. The review recomputed every width and found that none
+that the specification states can overflow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - With the floor on the raw E[F], a clamped ES = 0 turns coherence
+       into T^2 >= 0. E_NOISE = 2^32 - 1 passes every frame, and a lag
+       holding only noise passes in about half of all frames.
+     - serious
+     - The floor applies to the corrected energy: coherence needs
+       ES > E_FLOOR.
+     - ``chk_noise_max`` and ``chk_noise`` (E_NOISE at or above E[F] gives COHERENCE), ``top_checks_noise`` and ``top_verify_host_candidate`` (noise-only lag rejected)
+   * - C2
+     - The host must know the noise energy to about 0.14 dB at -15 dB
+       per-pulse SNR. The truncated pulse energy made the obvious host
+       formula 0.27 dB high, which hides an early-detect/late-commit head.
+     - serious
+     - The pulse energy is rounded, so E_NOISE is N times the mean noise
+       energy with no bias term. In-band measurement was not adopted,
+       because an attacker can raise the energy at any lag the block would
+       measure. The user guide gives the host formula and the accuracy it
+       needs.
+     - ``model_rates`` (detection and false alarms against an E_NOISE error of -1 to +0.5 dB)
+   * - C3
+     - An E_NOISE 1 dB low fails every legitimate -15 dB frame of 16,384
+       pulses in coherence, and in the early-lag test with a wide span.
+     - serious
+     - As C2.
+     - ``model_rates``
+   * - C4
+     - Even with an exact E_NOISE, ES is dominated by noise statistics
+       below about 5,400 checked pulses at -15 dB, and the early-lag test
+       fails any positive excess when ES is 0.
+     - serious
+     - No change to the checks. The rate measurement reports false alarms
+       by N and SNR and the user guide states where the targets hold.
+     - ``model_rates``
+   * - C5
+     - Previous-segment placement with a short, weak segment 1 finds no
+       path and placed the checker at 0, so a legitimate first path fell
+       OUTSIDE.
+     - minor
+     - With no path in segment 1 the checker is placed at PLACE_LAG, as
+       for register placement.
+     - ``chk_place1`` (no path in segment 1, base in the middle and clamped at both ends)
+   * - C6
+     - With no noise, a first path of 15 LSB or less gave pe = 0, so a
+       clean path failed coherence.
+     - minor
+     - The rounded pulse energy moves the limit to 11 LSB.
+     - ``top_zero_floor`` runs a noise-free frame bit-exact with the rounded
+       energy; first paths of 11 to 16 LSB are not run
+   * - C7
+     - The record's EARLY saturates while the test uses the exact sum, so
+       the record alone cannot reproduce the verdict for EARLY_SPAN above 8.
+     - minor
+     - The specification says so and points to the metrics block.
+     - ``chk_noise_max`` (exact EARLY above 2^32 - 1 where the saturated value would reverse the test)
+   * - C8
+     - The reason bits that come with OUTSIDE were not stated.
+     - minor
+     - OUTSIDE is reported alone.
+     - ``chk_outside`` (i = -1, -3, 64, 70 and EARLY_SPAN - 1)
