@@ -31,6 +31,7 @@ package mrm_tbv_pkg;
     longint span_end_cycle;
     bit span_end_seen;
     int low_cycles;
+    longint last_accept;
 
     function new(virtual mrm_tb_if vif, virtual mrm_tbv_stream_if sif, string dir);
       this.vif = vif;
@@ -43,6 +44,7 @@ package mrm_tbv_pkg;
       stalls = 0;
       span_end_seen = 0;
       low_cycles = 0;
+      last_accept = -2;
     endfunction
 
     function void enqueue(string name);
@@ -60,6 +62,7 @@ package mrm_tbv_pkg;
       files.delete();
       have = 0;
       low_cycles = 0;
+      last_accept = -2;
     endfunction
 
     function void load();
@@ -102,6 +105,9 @@ package mrm_tbv_pkg;
       end
       if (!sif.s_axis_tvalid) return;
       if (sif.s_axis_tready) begin
+        if (vif.cycle == last_accept + 1)
+          Log::error($sformatf("[%0d] stream beats accepted in two cycles in a row", vif.cycle));
+        last_accept = vif.cycle;
         accepted++;
         if ((flags & FLAG_NO_STALL) != 0) span_beats++;
         if ((flags & FLAG_SPAN_END) != 0) begin
