@@ -1,14 +1,19 @@
-# Bounded proof that every sample updates exactly the right accumulators
-# once, 24 cycles deep from reset, at LANES = 2 and WMAX = 8
+# Every sample updates exactly the right accumulators once, at LANES = 2
+# and WMAX = 8.
+# prove: bounded at 20 cycles from reset. The reach task finds a full
+#   update of a later pulse at step 11, a four-row update at step 13 and a
+#   finished frame with its one landing at step 14, so the bound leaves six
+#   cycles past a whole frame. Each cycle past 20 roughly doubles the run time.
+# reach: the three cover points, within 20 cycles
 [tasks]
 prove
 reach
 
 [options]
 prove: mode bmc
-prove: depth 24
+prove: depth 20
 reach: mode cover
-reach: depth 24
+reach: depth 20
 
 [engines]
 smtbmc yices

@@ -1,14 +1,16 @@
-# Bounded proof that the MF tables swap only at a frame boundary, 30 cycles
-# deep from reset, which covers a commit, a whole build and a swap
+# The MF tables swap only at a frame boundary, the taps hold while a
+# committed set waits, and a build ends within 16 cycles.
+# prove: k-induction at depth 4, so the result holds at any depth
+# reach: a commit, the whole 12-cycle build and a swap, found at step 16
 [tasks]
 prove
 reach
 
 [options]
-prove: mode bmc
-prove: depth 30
+prove: mode prove
+prove: depth 4
 reach: mode cover
-reach: depth 30
+reach: depth 20
 
 [engines]
 smtbmc boolector

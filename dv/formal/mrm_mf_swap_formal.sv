@@ -85,6 +85,23 @@ module mrm_mf_swap_formal (
     end
   end
 
+  // Keep the build pipeline in step with the cycle count for the induction
+  logic [4:0] build_step;
+  assign build_step = build_cycles_q;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_run_count : assert (!dut.run_q || (mf_building && build_step == {2'd0, dut.word_q}));
+      a_drain_count : assert (!mf_building || dut.run_q || (build_step >= 5'd8 && build_step <= 5'd11));
+      a_stage1 : assert (dut.valid_b1 == (mf_building && build_step >= 5'd1 && build_step <= 5'd8));
+      a_stage1_word : assert (!dut.valid_b1 || {2'd0, dut.word_b1} == build_step - 5'd1);
+      a_stage2 : assert (dut.valid_b2 == (mf_building && build_step >= 5'd2 && build_step <= 5'd9));
+      a_stage2_word : assert (!dut.valid_b2 || {2'd0, dut.word_b2} == build_step - 5'd2);
+      a_stage3 : assert (dut.total_b3 == (mf_building && build_step == 5'd10));
+      a_stage4 : assert (dut.total_b4 == (mf_building && build_step == 5'd11));
+    end
+  end
+
   // Reach a swap
   always_ff @(posedge clk) begin
     if (rst_n && past_valid_q) c_swap : cover (mf_gen_active != past_active_q);

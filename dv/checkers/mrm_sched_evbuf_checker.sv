@@ -1,0 +1,105 @@
+// Pulse event buffer checker
+
+module mrm_sched_evbuf_checker #(
+    parameter int DEPTH = 256,
+    parameter int EV_W = 52,
+    parameter int WAIT_LIMIT = 4
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic            flush,
+    input logic            wr_en,
+    input logic [EV_W-1:0] wr_data,
+    input logic            c_valid,
+    input logic            c_ready,
+    input logic [EV_W-1:0] c_event,
+    input logic            k_valid,
+    input logic            k_ready,
+    input logic [EV_W-1:0] k_event
+);
+
+  localparam int SHADOW = 2 * DEPTH;
+
+  logic            write;
+  logic            c_take;
+  logic            k_take;
+  int              written_q;
+  int              c_taken_q;
+  int              k_taken_q;
+  int              c_wait_q;
+  int              k_wait_q;
+  logic [EV_W-1:0] shadow_q    [SHADOW];
+
+  assign write  = wr_en && !flush;
+  assign c_take = c_valid && c_ready;
+  assign k_take = k_valid && k_ready;
+
+  // Count writes and takes within the job
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= 0;
+      c_taken_q <= 0;
+      k_taken_q <= 0;
+      c_wait_q  <= 0;
+      k_wait_q  <= 0;
+    end else if (flush) begin
+      written_q <= 0;
+      c_taken_q <= 0;
+      k_taken_q <= 0;
+      c_wait_q  <= 0;
+      k_wait_q  <= 0;
+    end else begin
+      written_q <= written_q + int'(write);
+      c_taken_q <= c_taken_q + int'(c_take);
+      k_taken_q <= k_taken_q + int'(k_take);
+      c_wait_q  <= (written_q != c_taken_q && !c_valid) ? c_wait_q + 1 : 0;
+      k_wait_q  <= (written_q != k_taken_q && !k_valid) ? k_wait_q + 1 : 0;
+    end
+  end
+
+  // Keep every written event for the compare
+  always_ff @(posedge clk) begin
+    if (write) shadow_q[written_q%SHADOW] <= wr_data;
+  end
+
+  // No overwrite of a needed event
+  a_c_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n) write |-> written_q - c_taken_q < DEPTH)
+  else $error("mrm_sched_evbuf %m: write over an event the correlator still needs");
+
+  a_k_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n) write |-> written_q - k_taken_q < DEPTH)
+  else $error("mrm_sched_evbuf %m: write over an event the checker still needs");
+
+  // Every event once and in order
+  a_c_written :
+  assert property (@(posedge clk) disable iff (!rst_n) c_take && !flush |-> c_taken_q < written_q)
+  else $error("mrm_sched_evbuf %m: correlator took event %0d of %0d written", c_taken_q, written_q);
+
+  a_k_written :
+  assert property (@(posedge clk) disable iff (!rst_n) k_take && !flush |-> k_taken_q < written_q)
+  else $error("mrm_sched_evbuf %m: checker took event %0d of %0d written", k_taken_q, written_q);
+
+  a_c_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_take && !flush |-> c_event == shadow_q[c_taken_q%SHADOW])
+  else $error("mrm_sched_evbuf %m: correlator event %0d differs from the one written", c_taken_q);
+
+  a_k_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      k_take && !flush |-> k_event == shadow_q[k_taken_q%SHADOW])
+  else $error("mrm_sched_evbuf %m: checker event %0d differs from the one written", k_taken_q);
+
+  // Written events are offered soon
+  a_c_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) c_wait_q < WAIT_LIMIT)
+  else $error("mrm_sched_evbuf %m: correlator event waits %0d cycles", c_wait_q);
+
+  a_k_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) k_wait_q < WAIT_LIMIT)
+  else $error("mrm_sched_evbuf %m: checker event waits %0d cycles", k_wait_q);
+
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) written_q - k_taken_q == DEPTH);
+
+endmodule
