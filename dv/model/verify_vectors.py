@@ -35,6 +35,7 @@ class VerifyScenario(vectors.Scenario):
         self.streams = 0
         self.model = verify.StreamModel(self.beats)
         self.gap_mode = "full"
+        self.untouched = []
 
     # Stream primitives
     def set_gaps(self, mode):
@@ -89,9 +90,12 @@ class VerifyScenario(vectors.Scenario):
         self.lines.append("N %x %d" % (addr, beats))
 
     def finish(self):
-        """Every beat written must have been taken by the port by the end."""
+        """Every beat written must have been taken by the port by the end, and
+        no snapshot, and no metrics block of a job that did not end OK, written."""
         self.note("stream drained")
         self.stream_drain(20000)
+        for addr, beats in self.untouched:
+            self.not_written(addr, beats)
         return super().finish()
 
     # Block setup
@@ -166,7 +170,9 @@ class VerifyScenario(vectors.Scenario):
             words += self.block_words(job.desc["MET_ADDR"], job.metrics, job.seq)
         self.expect(words)
         if job.desc["SNAP_EN"]:
-            self.not_written(job.desc["SNAP_ADDR"], SNAP_CHECK_BEATS)
+            self.untouched.append((job.desc["SNAP_ADDR"], SNAP_CHECK_BEATS))
+        if job.desc["MET_EN"] and job.record["STATUS"] != fd.ST_OK:
+            self.untouched.append((job.desc["MET_ADDR"], 129))
 
     def frame(self, desc, pre=0, tail=0, sat=0, **kwargs):
         """Channel samples from n = -pre to the span's end plus tail, with
@@ -825,6 +831,7 @@ def after_reset(sc, tag):
     """An access and a tag beat in the first cycle after reset, then a job
     that binds to that capture."""
     sc.reset(5)
+    sc.untouched = []
     sc.block = Block(sc.taps, sc.tpl0, sc.tpl1)
     sc.records = 0
     sc.model.index = len(sc.beats)
