@@ -527,6 +527,21 @@ def _short_capture(sc):
     sc.flush()
     sc.expect_record(job)
     sc.read(fd.A_CNT_FRAMES, 2)
+    sc.write(fd.A_IRQ_STATUS, 0x1F)
+
+    sc.note("a capture whose TLAST beat ends exactly at the span's last sample")
+    earliest = 0x9000
+    job = sc.push_job(dict(desc, EARLIEST=earliest, TAG=0x7003, SEED=0x3000))
+    last = verify.span_end(job.desc)
+    pre = (-(last + 1)) % 4 + 4
+    x_i, x_q, _ = sc.frame(job.desc, pre, 0, snr_db=3.0)
+    assert len(x_i) % 4 == 0
+    sc.add(verify.capture(earliest - pre, x_i, x_q))
+    out = sc.resolve(job)
+    assert out.status == fd.ST_OK and sc.beats[out.end_beat].last
+    sc.flush()
+    sc.expect_record(job)
+    sc.read(fd.A_CNT_FRAMES, 3)
 
 
 @scenario("armed_between")
