@@ -738,6 +738,7 @@ def _abort(sc):
     sc.write(fd.A_CTRL, 1)
     running.record = {"SEQ": running.seq, "STATUS": fd.ST_ABORTED, "TAG": running.desc["TAG"],
                       "FRAME_TS": 0xB0000}
+    # SAT_CNT depends on how far the stream got before the abort, so it is not compared
     sc.expect_record(running, masks={6: 0xFFFF << 48 ^ MASK64})
     sc.read(fd.A_CNT_FRAMES, 1)
 
@@ -773,6 +774,7 @@ def _zeroize(sc):
     sc.poll(fd.A_KEY_STATUS, 0x100FF, 0)
     job.record = {"SEQ": job.seq, "STATUS": fd.ST_ZEROIZED, "TAG": job.desc["TAG"],
                   "FRAME_TS": 0xD0000}
+    # SAT_CNT depends on how far the stream got before the zeroize, so it is not compared
     sc.expect_record(job, masks={6: 0xFFFF << 48 ^ MASK64})
     sc.write(fd.A_IRQ_STATUS, 0x1F)
     sc.load_key(0)
