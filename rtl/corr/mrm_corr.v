@@ -50,6 +50,7 @@ module mrm_corr #(
   localparam integer INFO_NEG = 0;
   localparam integer INFO_FIRST = 1;
   localparam integer INFO_SEG1_LAST = 2;
+  localparam integer START_COPIES = (LANES >= 16) ? LANES / 16 : 1;
 
   input wire clk;
   input wire rst_n;
@@ -88,43 +89,43 @@ module mrm_corr #(
   output wire [LANES*MRM_CIR_W-1:0] cor_rd_i;
   output wire [LANES*MRM_CIR_W-1:0] cor_rd_q;
 
-  reg                       arm_q;
-  reg                       run_q;
-  reg                       place_q;
-  reg                       last_seen_q;
-  wire                      job_start;
-  wire                      clear;
+  reg                               arm_q;
+  reg                               run_q;
+  reg                               place_q;
+  reg                               last_seen_q;
+  wire                              job_start;
+  wire                              clear;
   // The window is a multiple of LANES, so its low bits are not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [MRM_D_WINDOW_W-1:0] window;
+  wire [        MRM_D_WINDOW_W-1:0] window;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                      wr_step;
-  wire                      table_empty;
-  wire                      late;
-  wire                      window_overrun;
+  wire                              wr_step;
+  wire                              table_empty;
+  wire                              late;
+  wire                              window_overrun;
 
   // Task pipeline
-  wire                      task_valid_s1;
-  wire [         ROW_W-1:0] task_row_s1;
-  wire [         KEY_W-2:0] task_start_s1;
-  reg                       task_valid_s2;
-  reg  [         ROW_W-1:0] task_row_s2;
-  wire [        INFO_W-1:0] task_info_s2;
-  reg                       task_valid_s3;
-  reg  [         ROW_W-1:0] task_row_s3;
-  reg  [        INFO_W-1:0] task_info_s3;
-  reg                       task_valid_s4;
-  reg  [         ROW_W-1:0] task_row_s4;
-  reg  [        INFO_W-1:0] task_info_s4;
-  wire [LANES*SAMPLE_W-1:0] lanes_s4;
-  wire                      pipe_busy;
+  wire                              task_valid_s1;
+  wire [                 ROW_W-1:0] task_row_s1;
+  wire [START_COPIES*(KEY_W-1)-1:0] task_start_s1;
+  reg                               task_valid_s2;
+  reg  [                 ROW_W-1:0] task_row_s2;
+  wire [                INFO_W-1:0] task_info_s2;
+  reg                               task_valid_s3;
+  reg  [                 ROW_W-1:0] task_row_s3;
+  reg  [                INFO_W-1:0] task_info_s3;
+  reg                               task_valid_s4;
+  reg  [                 ROW_W-1:0] task_row_s4;
+  reg  [                INFO_W-1:0] task_info_s4;
+  wire [        LANES*SAMPLE_W-1:0] lanes_s4;
+  wire                              pipe_busy;
 
   // Read requests
-  wire                      ext_req;
-  wire [         ROW_W-1:0] ext_req_row;
-  reg                       ext_valid_q;
-  reg                       ext_tag_q;
-  reg  [         ROW_W-1:0] ext_row_q;
+  wire                              ext_req;
+  wire [                 ROW_W-1:0] ext_req_row;
+  reg                               ext_valid_q;
+  reg                               ext_tag_q;
+  reg  [                 ROW_W-1:0] ext_row_q;
 
   // Start and end of a job
   assign job_start = seq_arm && !arm_q;
@@ -155,7 +156,8 @@ module mrm_corr #(
       .OPEN  (OPEN),
       .SWIN  (SWIN),
       .IDX_W (IDX_W),
-      .INFO_W(INFO_W)
+      .INFO_W(INFO_W),
+      .COPIES(START_COPIES)
   ) u_issue (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -176,8 +178,9 @@ module mrm_corr #(
   );
 
   mrm_corr_window #(
-      .LANES(LANES),
-      .SWIN (SWIN)
+      .LANES (LANES),
+      .SWIN  (SWIN),
+      .COPIES(START_COPIES)
   ) u_window (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -187,7 +190,6 @@ module mrm_corr #(
       .wr_q0      (mf_q0),
       .wr_i1      (mf_i1),
       .wr_q1      (mf_q1),
-      .rd_valid_s1(task_valid_s1),
       .rd_start_s1(task_start_s1),
       .rd_neg_s2  (task_info_s2[INFO_NEG]),
       .lanes_s4   (lanes_s4)

@@ -8,7 +8,8 @@ module mrm_corr_issue #(
     parameter IDX_W  = 20,
     parameter ROW_W  = $clog2(ROWS),
     parameter KEY_W  = $clog2(SWIN) + 1,
-    parameter INFO_W = 17
+    parameter INFO_W = 17,
+    parameter COPIES = 1
 ) (
     clk,
     rst_n,
@@ -57,7 +58,7 @@ module mrm_corr_issue #(
   output reg window_overrun;
   output reg task_valid_s1;
   output reg [ROW_W-1:0] task_row_s1;
-  output reg [KEY_W-2:0] task_start_s1;
+  output reg [COPIES*(KEY_W-1)-1:0] task_start_s1;
   output reg [INFO_W-1:0] task_info_s2;
 
   // Open-pulse table, every pulse that still owes a task to some row
@@ -337,11 +338,20 @@ module mrm_corr_issue #(
   end
 
   always @(posedge clk) begin
-    task_row_s1   <= selected_row;
-    task_start_s1 <= selected_start;
-    task_slot_s1  <= selected_cursor;
-    task_info_s2  <= pulse_info[task_slot_s1];
+    task_row_s1  <= selected_row;
+    task_slot_s1 <= selected_cursor;
+    task_info_s2 <= pulse_info[task_slot_s1];
   end
+
+  // Copy the start for each group of sample banks
+  genvar copy;
+  generate
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_start
+      always @(posedge clk) begin
+        task_start_s1[(KEY_W-1)*copy+:KEY_W-1] <= selected_start;
+      end
+    end
+  endgenerate
 
   // Flag heads that the writer has reached
   always @(posedge clk or negedge rst_n) begin

@@ -5,7 +5,8 @@ module mrm_corr_window #(
     parameter SWIN        = 256,
     parameter LANE_W      = $clog2(LANES),
     parameter WIN_W       = $clog2(SWIN),
-    parameter GROUP_LANES = 4
+    parameter GROUP_LANES = 4,
+    parameter COPIES      = 1
 ) (
     clk,
     rst_n,
@@ -15,7 +16,6 @@ module mrm_corr_window #(
     wr_q0,
     wr_i1,
     wr_q1,
-    rd_valid_s1,
     rd_start_s1,
     rd_neg_s2,
     lanes_s4
@@ -40,32 +40,27 @@ module mrm_corr_window #(
   input wire [MRM_MF_W-1:0] wr_q0;
   input wire [MRM_MF_W-1:0] wr_i1;
   input wire [MRM_MF_W-1:0] wr_q1;
-  input wire rd_valid_s1;
-  input wire [WIN_W-1:0] rd_start_s1;
+  input wire [COPIES*WIN_W-1:0] rd_start_s1;
   input wire rd_neg_s2;
   output wire [LANES*SAMPLE_W-1:0] lanes_s4;
 
   wire [        LANE_W-1:0] wr_bank;
   wire [    BANK_ROW_W-1:0] wr_row;
-  wire [        LANE_W-1:0] offset_s1;
-  wire [    BANK_ROW_W-1:0] base_row_s1;
   wire [LANES*SAMPLE_W-1:0] banks_s2;
   reg  [LANES*SAMPLE_W-1:0] rotated_s3;
   wire [LANES*SAMPLE_W-1:0] signed_s3;
   reg  [LANES*SAMPLE_W-1:0] rotated_s4;
 
   // Rotator controls, one copy per lane group
-  reg  [        LANE_W-1:0] offset_s2   [0:GROUPS-1];
-  reg  [        LANE_W-1:0] offset_s3   [0:GROUPS-1];
+  reg  [        LANE_W-1:0] offset_s2  [0:GROUPS-1];
+  reg  [        LANE_W-1:0] offset_s3  [0:GROUPS-1];
   reg  [        GROUPS-1:0] neg_s3;
 
   assign wr_bank = wr_idx[LANE_W-1:0];
-  assign wr_row = wr_idx[WIN_W-1:LANE_W];
-  assign offset_s1 = rd_start_s1[LANE_W-1:0];
-  assign base_row_s1 = rd_start_s1[WIN_W-1:LANE_W];
+  assign wr_row  = wr_idx[WIN_W-1:LANE_W];
 
-  // Store sample n in bank n modulo LANES. A task reads LANES consecutive
-  // samples, so each bank reads at the task's base row or the row after it.
+  // Store sample n in bank n modulo LANES. The banks read every cycle, so
+  // the task valid need not reach every bank, and an idle read is ignored.
   genvar bank;
   generate
     for (bank = 0; bank < LANES; bank = bank + 1) begin : g_bank
@@ -81,6 +76,15 @@ module mrm_corr_window #(
         assign write_data = {wr_q1, wr_i1};
       end
 
+      // Read at the base row or the row after it, from this bank's copy of
+      // the start
+      localparam integer COPY = bank / (LANES / COPIES);
+
+      wire [    LANE_W-1:0] offset_s1;
+      wire [BANK_ROW_W-1:0] base_row_s1;
+
+      assign offset_s1 = rd_start_s1[WIN_W*COPY+:LANE_W];
+      assign base_row_s1 = rd_start_s1[WIN_W*COPY+LANE_W+:BANK_ROW_W];
       assign read_row = (bank < offset_s1) ? base_row_s1 + 1'b1 : base_row_s1;
 
       mrm_ram_1r1w #(
@@ -92,7 +96,7 @@ module mrm_corr_window #(
           .wr_en  (write),
           .wr_addr(wr_row),
           .wr_data(write_data),
-          .rd_en  (rd_valid_s1),
+          .rd_en  (1'b1),
           .rd_addr(read_row),
           .rd_data(banks_s2[SAMPLE_W*bank+:SAMPLE_W])
       );
@@ -103,8 +107,10 @@ module mrm_corr_window #(
   genvar group;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      localparam integer COPY = group * GROUP_SIZE / (LANES / COPIES);
+
       always @(posedge clk) begin
-        offset_s2[group] <= offset_s1;
+        offset_s2[group] <= rd_start_s1[WIN_W*COPY+:LANE_W];
         offset_s3[group] <= offset_s2[group];
         neg_s3[group]    <= rd_neg_s2;
       end
