@@ -630,6 +630,23 @@ def _latency_sweep(sc):
         sc.simple_job(desc, kwargs, pre=2, tail=12, latency=True, no_stall=True)
 
 
+@scenario("long_gaps")
+def _long_gaps(sc):
+    """Four segments with gaps up to the largest GAP field at the drift limits, at full rate."""
+    sc.setup()
+    sc.set_gaps("full")
+    cases = ((0, (65535, 1, 40000), 40.0), (2, (0, 65535, 3), -40.0))
+    for k, (spacing, gaps, ppm) in enumerate(cases):
+        drift, _ = channel.ppm_fields(ppm)
+        desc = verify_desc(SPACING=spacing, NSEG=3, WINDOW=256, SEG_LEN0=64, SEG_LEN1=100,
+                           SEG_LEN2=64, SEG_LEN3=80, GAP0=gaps[0], GAP1=gaps[1], GAP2=gaps[2],
+                           DRIFT=drift, FP_SHIFT=2, EARLIEST=0x800000 + 0x200000 * k,
+                           TAG=0x3300 + k, SEED=0x1000 * (k + 1), MET_EN=1, MET_ADDR=MET_BASE)
+        kwargs = {"snr_db": 5.0, "ppm": ppm, "path_lag": 90.0}
+        sc.tuned(desc, **kwargs)
+        sc.simple_job(desc, kwargs, pre=5, tail=7, latency=True, no_stall=True)
+
+
 @scenario("bresp_error")
 def _bresp_error(sc):
     """SLVERR on the metrics block, then on a record, with backpressure."""
