@@ -702,7 +702,7 @@ def confirm_slip(sc, desc, index):
                                                                    desc["GAP%d" % index], drift))
 
 
-# Longest STS: four 4,096-pulse segments at the offset limit, with a slip at a gap
+# Run the longest STS at both offset limits, with a slip at one gap
 for _chips, _window in ((4, 512), (8, 1024), (16, 1024)):
     for _sign, _label in ((1, "pos"), (-1, "neg")):
         def _make_long(sc, chips=_chips, window=_window, sign=_sign):
@@ -749,7 +749,7 @@ def confirm_drift(sc, desc):
     sc.note("last pulse at %d, %+d samples of drift" % (int(pos[-1]), int(pos[-1]) - nominal))
 
 
-# Heaviest load: one correlator task a cycle, closer pulses at -40 ppm, no gaps
+# Give the correlator one task a cycle, with no gaps and the closer pulses of -40 ppm
 for _chips, _window in ((4, 512), (8, 1024)):
     def _make_heavy(sc, chips=_chips, window=_window):
         sc.setup()
@@ -761,7 +761,7 @@ for _chips, _window in ((4, 512), (8, 1024)):
     SCENARIOS["heavy_s%d_w%d" % (_chips, _window)] = _make_heavy
 
 
-# Checker base at W - 64, placed by register and by segment 1
+# Put the checker base at W - 64, by register and by segment 1
 for _place, _label, _ppm in ((0, "reg", 40.0), (1, "prev", -40.0)):
     def _make_base(sc, place=_place, ppm=_ppm):
         sc.setup()
@@ -822,8 +822,8 @@ def _latency_sweep(sc):
                     sweep_job(float(sc.rng.uniform(-40, 40)), SPACING=spacing, NSEG=nseg,
                               WINDOW=window, PLACE=place, SNAP_EN=blocks, MET_EN=blocks)
 
-    # Checker base at W - 64 with the path near the end of the window, which
-    # is where the checker finishes last, with the narrowest and widest search
+    # Add the checker base at W - 64, where the checker finishes last, with the
+    # narrowest and widest search-back
     for spacing, window in ((0, 512), (1, 1024), (2, 1024)):
         for place in (0, 1):
             for search in (15, 1023):
