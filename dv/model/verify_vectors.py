@@ -355,6 +355,7 @@ def _random40(sc):
         out = sc.resolve(job)
         if out.status != fd.ST_OK:
             raise ValueError("random frame %d: status %d" % (k, out.status))
+        sc.latency_next()
         sc.flush()
         sc.expect_record(job)
         sc.write(fd.A_IRQ_STATUS, 0x1F)
