@@ -68,7 +68,7 @@ def main(argv=None):
                       flush=True)
     results.sort(key=lambda r: r["index"])
 
-    # Compare; a path found by one model only counts as a miss
+    # Compare; a frame where either model finds no path counts as a miss
     good = [r for r in results if within(r)]
     one_sided = sum(1 for r in results if (r["fixed"] is None) != (r["float"] is None))
     neither = sum(1 for r in results if r["fixed"] is None and r["float"] is None)
@@ -80,6 +80,8 @@ def main(argv=None):
         len(good), 100.0 * len(good) / total, 100 * TARGET))
     print("no path in either model: %d, path in one model only: %d, other leading-edge lag: %d"
           % (neither, one_sided, other_lag))
+    print("within 1/64 sample over the %d frames where a model found a path: %.2f%%" % (
+        total - neither, 100.0 * len(good) / max(1, total - neither)))
     for low, high in zip(SNR_BANDS[:-1], SNR_BANDS[1:]):
         band = [r for r in results if low <= r["snr"] < high or (high == SNR_BANDS[-1]
                                                                   and r["snr"] == high)]
