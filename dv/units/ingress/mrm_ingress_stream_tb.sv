@@ -465,7 +465,7 @@ module mrm_ingress_stream_tb #(
             $sformatf("%s: %0d samples, expected %0d", name, got_idx.size(),
                       2 * pairs_expected));
       check(span_done_seen, $sformatf("%s: no span done", name));
-      check(int'(ing_sat_count) == o.sat || !span_done_seen,
+      check(int'(ing_sat_count) == (o.sat > 65535 ? 65535 : o.sat),
             $sformatf("%s: SAT_CNT %0d, expected %0d", name, ing_sat_count, o.sat));
     end else begin
       check(got_idx.size() == 0, $sformatf("%s: %0d samples with no binding", name,
@@ -669,6 +669,58 @@ module mrm_ingress_stream_tb #(
     #0.1;
     check(!s_axis_tready, "reset: ready with no job in the first cycle after reset");
     run_job("after_reset", e, 401, 0, 4, 1, 0);
+
+    // SAMPLE_GAP: TLAST on the beat that binds
+    reset_dut(3);
+    beats.delete();
+    e = 64'h0000_0000_6002;
+    add_capture(e - 14, 4, 0);
+    run_job("gap_last_at_bind", e, 300, 0, 4, 1, 0);
+
+    // A job ended in mid-capture: the rest of the capture is taken and dropped
+    reset_dut(3);
+    beats.delete();
+    e = 64'h0000_0000_9100;
+    add_capture(e - 4, 100, 0);
+    first = beats.size();
+    add_capture(e + 2000 - 3, 150, 0);
+    set_job(e, 0, 4);
+    @(negedge clk);
+    seq_arm = 1'b1;
+    sch_span_valid = 1'b1;
+    sch_span_end = 20'd2000;
+    binds_seen = 0;
+    next_beat = 0;
+    drive_until = first;
+    fork
+      drive();
+    join_none
+    for (int w = 0; w < 2000 && next_beat < 40; w++) @(posedge clk);
+    check(binds_seen == 1, "abort: the job did not bind");
+    end_job();
+    got_idx.delete();
+    for (int w = 0; w < 2000 && next_beat < first; w++) @(posedge clk);
+    check(next_beat == first, $sformatf("abort: %0d of %0d beats of the capture taken",
+                                        next_beat, first));
+    repeat (4) @(negedge clk);
+    check(!s_axis_tready, "abort: ready after the dropped capture with no job armed");
+    check(got_idx.size() <= 8, $sformatf("abort: %0d samples after the job end",
+                                         got_idx.size()));
+    disable fork;
+    run_job("after_abort", e + 2000, 301, 0, 4, 1, first);
+
+    // SAT_CNT saturates at 65,535 over a long span of clipped samples
+    reset_dut(3);
+    beats.delete();
+    e = 64'h0000_0001_0000;
+    beats.push_back(tag_beat(e));
+    for (int n = 0; n < 17000; n++) begin
+      beat_t b;
+      b = data_beat(n == 16999);
+      for (int k = 0; k < BeatSamples; k++) b.sample[k] = (n % 3 == 0) ? 16'h7F80 : 16'h807F;
+      beats.push_back(b);
+    end
+    run_job("sat_limit", e, 67999, 0, 4, 1, 0);
 
     $display("checks %0d, errors %0d", checks, errors);
     if (errors == 0) $display("TEST PASSED");
