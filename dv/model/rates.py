@@ -82,6 +82,23 @@ def noise_pe(sigma, taps, mf_shift, dc_log2=None):
     return 2.0 * variance / 256.0
 
 
+def check_noise_pe(samples=200000, tolerance=0.01):
+    """Compare noise_pe with noise alone through the bit-exact front end."""
+    taps = channel.mf_taps()
+    desc = default_desc(NCO_INC=channel.ppm_fields(20.0)[1], NCO_PHASE0=12345)
+    rng = np.random.default_rng(5)
+    x_i = np.clip(np.round(rng.normal(3.0, NOISE_SIGMA, samples)), -128, 127).astype(np.int64)
+    x_q = np.clip(np.round(rng.normal(-2.0, NOISE_SIGMA, samples)), -128, 127).astype(np.int64)
+    y_i, y_q, _ = core.front_end(x_i, x_q, desc, taps, samples - 1)
+    skip = 1 << desc["DC_LOG2"]
+    measured = float(np.mean((y_i[skip:] ** 2 + y_q[skip:] ** 2 + 128) >> 8))
+    formula = noise_pe(NOISE_SIGMA, taps, desc["MF_SHIFT"], desc["DC_LOG2"])
+    good = abs(measured / formula - 1.0) <= tolerance
+    print("noise pe: %.2f from the policy formula, %.2f over %d noise samples of the model: %s"
+          % (formula, measured, samples, "ok" if good else "FAIL"))
+    return good
+
+
 def host_policy(sigma, taps, mf_shift, count, dc_log2=None, policy=None):
     """Checker fields that host software writes from the modem's noise estimate.
 
@@ -515,6 +532,7 @@ def main(argv=None):
         print(text, flush=True)
 
     start = time.time()
+    formula_ok = check_noise_pe()
     if args.load:
         with open(args.load, "rb") as source:
             legit, drawn, attacks = pickle.load(source)
@@ -532,7 +550,7 @@ def main(argv=None):
         log("note: seed set %d is the tuning set; the thresholds were chosen on it" % TUNE_SEED)
     log("host policy %s, noise sigma %.1f LSB" % (
         ", ".join("%s %d" % kv for kv in sorted(POLICY.items())), NOISE_SIGMA))
-    passed = summarise(legit, drawn, attacks, args.reevaluate and bool(args.load))
+    passed = summarise(legit, drawn, attacks, args.reevaluate and bool(args.load)) and formula_ok
     print("TEST PASSED" if passed else "TEST FAILED")
     return 0 if passed else 1
 
