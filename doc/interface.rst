@@ -989,6 +989,9 @@ Interrupts and errors
      - BLOCK_DONE
      - A snapshot or metrics trailer was written
 
+A bit is set in IRQ_STATUS, and ``irq`` follows, by the third cycle after
+the handshake or write response that causes it (for REC_WRITTEN and
+BLOCK_DONE, the response that completes the record or the trailer).
 Software waits on REC_WRITTEN to read records; a record is in memory when
 its REC_WRITTEN is set. On the first DMA_ERR since the bit was last
 cleared, DMA_ERR_INFO captures the sequence number and the kind of write.
