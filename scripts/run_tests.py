@@ -33,10 +33,23 @@ def read_table(path):
 
 def split_timeout(command, default):
     """A command may start with timeout=<seconds> to set its own limit."""
+    command, _ = split_after(command)
     if command.startswith("timeout="):
         value, rest = command.split(None, 1)
         return rest, float(value.split("=", 1)[1])
     return command, default
+
+
+def split_after(command):
+    """A command may start with after=<test> to wait until that test ends.
+
+    The wait holds no worker, so a shared build that many tests need runs
+    once, ahead of them, and its time never counts against their limits.
+    """
+    if command.startswith("after="):
+        value, rest = command.split(None, 1)
+        return rest, value.split("=", 1)[1]
+    return command, None
 
 
 def judge(exit_code, log_text):
@@ -91,6 +104,10 @@ def main():
     names = [name for name, _ in tests]
     if len(set(names)) != len(names):
         sys.exit("dv/tests.txt lists a test name twice")
+    for name, command in tests:
+        _, after = split_after(command)
+        if after is not None and after not in names:
+            sys.exit(f"dv/tests.txt: {name} waits for '{after}', which is not a test")
     for name in known:
         if name not in names:
             print(f"warning: known issue '{name}' is not in the test list")
@@ -103,12 +120,26 @@ def main():
 
     passed, failed, not_started = [], [], []
     known_failed, known_passed = [], []
+    selected = {name for name, _ in tests}
+    waiting = {}
+    ready = []
+    for name, command in tests:
+        _, after = split_after(command)
+        job = (name,) + split_timeout(command, args.timeout)
+        if after in selected:
+            waiting.setdefault(after, []).append(job)
+        else:
+            ready.append(job)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        jobs = [(name,) + split_timeout(command, args.timeout) for name, command in tests]
         futures = {pool.submit(run_one, name, command, args.log_dir, limit): name
-                   for name, command, limit in jobs}
-        for future in concurrent.futures.as_completed(futures):
-            name = futures[future]
+                   for name, command, limit in ready}
+        while futures:
+            done, _ = concurrent.futures.wait(futures,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            future = done.pop()
+            name = futures.pop(future)
+            for job_name, command, limit in waiting.pop(name, []):
+                futures[pool.submit(run_one, job_name, command, args.log_dir, limit)] = job_name
             reason, seconds, started = future.result()
             if not started:
                 not_started.append(name)
