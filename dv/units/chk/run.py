@@ -10,6 +10,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[3]
 BUILD = ROOT / "build" / "chk"
 HERE = Path(__file__).resolve().parent
+COVERAGE = os.environ.get("COVERAGE") == "1"
 
 
 def file_list(path):
@@ -27,13 +28,14 @@ def sources():
 
 
 def build(delay_en):
-    obj = BUILD / ("obj_delay%d" % delay_en)
+    # Coverage builds keep their own folder so a plain build is never reused for them
+    obj = BUILD / ("obj_delay%d%s" % (delay_en, "_cov" if COVERAGE else ""))
     binary = obj / "Vtb_chk"
     files = sources()
     newest = max(os.path.getmtime(ROOT / f) for f in files)
     BUILD.mkdir(parents=True, exist_ok=True)
     # Tests of one build may start together, so only one of them compiles
-    with open(BUILD / ("build_delay%d.lock" % delay_en), "w") as lock:
+    with open(BUILD / ("%s.lock" % obj.name), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         if binary.exists() and os.path.getmtime(binary) > newest:
             return binary
@@ -42,11 +44,15 @@ def build(delay_en):
 
 
 def compile_testbench(delay_en, obj, files):
-    print("building testbench with DELAY_EN=%d" % delay_en, flush=True)
+    print("building testbench with DELAY_EN=%d%s" % (delay_en, ", coverage" if COVERAGE else ""),
+          flush=True)
     cmd = ["verilator", "--binary", "--timing", "--assert", "-j", "2", "-Wno-fatal",
            "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
            "-Irtl/include", "--top-module", "tb_chk", "-GDELAY_EN=%d" % delay_en,
-           "--Mdir", str(obj), "-o", "Vtb_chk", "-CFLAGS", "-O1"] + files
+           "--Mdir", str(obj), "-o", "Vtb_chk", "-CFLAGS", "-O1"]
+    if COVERAGE:
+        cmd += ["--coverage-line", "--coverage-user"]
+    cmd += files
     subprocess.run(cmd, cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
 
 
@@ -62,8 +68,11 @@ def main():
                    check=True)
     binary = build(delay_en)
     print("running %s" % test, flush=True)
-    result = subprocess.run([str(binary), "+vectors=%s" % vectors, "+verilator+seed+%d" % seed,
-                             "+verilator+rand+reset+2"], cwd=run_dir, text=True,
+    command = [str(binary), "+vectors=%s" % vectors, "+verilator+seed+%d" % seed,
+               "+verilator+rand+reset+2"]
+    if COVERAGE:
+        command.append("+verilator+coverage+file+%s" % (run_dir / "coverage.dat"))
+    result = subprocess.run(command, cwd=run_dir, text=True,
                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, timeout=300)
     print(result.stdout, end="")
     log = result.stdout.splitlines()
