@@ -1,12 +1,19 @@
 #!/usr/bin/env bash
-# Synthesize mrm_corr at LANES=16, WMAX=128, place it and time it at the
-# slow corner. Run from the repository root; output goes to build/corr/place.
+# Synthesize mrm_corr, place it and time it at the slow corner.
+# Usage: syn/corr/place.sh [LANES WMAX SWIN OPEN], from the repository root.
+# The default size is LANES=16, WMAX=128, SWIN=32, OPEN=16; output goes to
+# build/corr/place_<LANES> unless PLACE_OUT names another folder.
 set -euo pipefail
 
+lanes=${1:-16}
+wmax=${2:-128}
+swin=${3:-32}
+open=${4:-16}
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
-out=build/corr/place
+out=${PLACE_OUT:-build/corr/place_$lanes}
 mkdir -p $out/lib
 
+echo "place: LANES=$lanes WMAX=$wmax SWIN=$swin OPEN=$open, output in $out"
 echo "place: unpacking the slow-corner RVT libraries"
 for kind in SEQ INVBUF SIMPLE AO OA; do
   name=$(echo $kind | tr 'A-Z' 'a-z')
@@ -18,8 +25,11 @@ for kind in SEQ INVBUF SIMPLE AO OA; do
 done
 
 echo "place: running yosys"
-yosys -q -l $out/yosys.log -s syn/corr/place.ys
+sed -e "s|@LANES@|$lanes|; s|@WMAX@|$wmax|; s|@SWIN@|$swin|; s|@OPEN@|$open|; s|@OUT@|$out|g" \
+  syn/corr/place.ys >$out/place.ys
+yosys -q -l $out/yosys.log -s $out/place.ys
 grep -i "cells" $out/stat.txt | head -3
 
 echo "place: running OpenROAD"
-openroad -exit -no_init syn/corr/place.tcl | tee $out/place.txt | grep -v WARNING | tail -80
+PLACE_DIR=$out openroad -exit -no_init syn/corr/place.tcl | tee $out/place.txt | grep -v WARNING |
+  tail -80

@@ -1,11 +1,13 @@
-# Place the reduced correlator, buffer it and time it at the slow corner
+# Place the correlator, buffer it and time it at the slow corner
+
+set out $::env(PLACE_DIR)
 set lef_dir $::env(FLOW_HOME)/platforms/asap7/lef
 read_lef $lef_dir/asap7_tech_1x_201209.lef
 read_lef $lef_dir/asap7sc7p5t_28_R_1x_220121a.lef
-foreach lib [glob build/corr/place/lib/*.lib] {
+foreach lib [glob $out/lib/*.lib] {
   read_liberty $lib
 }
-read_verilog build/corr/place/mrm_corr.v
+read_verilog $out/mrm_corr.v
 link_design mrm_corr
 create_clock -name clk -period 2003 [get_ports clk]
 set_input_delay 0 -clock clk [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
