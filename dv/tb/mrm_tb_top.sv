@@ -89,11 +89,17 @@ module mrm_tb_top;
   longint latency_from;
   longint latency_worst = -1;
 
+  // From random initial state rst_n can start low with no falling edge, so
+  // the block's flops keep random values until the first rising edge. Check
+  // the reset outputs only after one rising edge has seen rst_n low.
+  logic reset_seen = 1'b0;
+
   // Per-cycle agents
   always @(posedge clk) begin
     total_cycles <= total_cycles + 1;
+    if (tb.rst_n === 1'b0) reset_seen <= 1'b1;
     if (memory != null) memory.sample();
-    if (!tb.run && tb.rst_n !== 1'bx) begin
+    if (!tb.run && tb.rst_n !== 1'bx && reset_seen) begin
       if (tb.s_axil_awready || tb.s_axil_wready || tb.s_axil_arready || tb.s_axil_bvalid ||
           tb.s_axil_rvalid || tb.m_axi_awvalid || tb.m_axi_wvalid || tb.m_axi_bready || tb.irq)
         Log::error($sformatf(

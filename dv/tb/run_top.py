@@ -61,6 +61,8 @@ def main():
     # Run from random initial state, as the vsim recipe does
     command = [binary, "+verilator+rand+reset+2", "+verilator+seed+%d" % args.seed,
                "+vec=" + outdir, "+max_cycles=%d" % args.max_cycles]
+    if os.environ.get("COVERAGE") == "1":
+        command.append("+verilator+coverage+file+" + os.path.join(outdir, "coverage.dat"))
     print("running %s" % " ".join(command), flush=True)
     start = time.time()
     latencies = {}
