@@ -38,21 +38,34 @@ module mrm_chk_checker #(
     input logic                   lane_valid
 );
 
+  // Check nothing before the first clock edge that sees reset. From random
+  // initial state the synchronized reset can start high with no falling edge,
+  // and the design then runs one cycle from that state before it is reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  final begin
+    if (!reset_seen) $error("%m: reset never seen at a clock edge, so nothing was checked");
+  end
+
   localparam logic [GROUP_W-1:0] LAST_GROUP = '1;
 
   // Reset closes the event port and quiets every pulse
   a_reset_closed :
-  assert property (@(posedge clk) !rst_n |-> !sch_k_ready && !chk_done && !chk_overrun &&
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !sch_k_ready && !chk_done && !chk_overrun &&
                    !chk_met_valid)
   else $error("mrm_chk %m: output active in reset");
 
   // Event handshake
   a_ready_only_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_k_ready |-> running_q)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sch_k_ready |-> running_q)
   else $error("mrm_chk %m: event taken outside a job");
 
   a_event_held :
-  assert property (@(posedge clk) disable iff (!rst_n || seq_end)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || seq_end)
                    sch_k_valid && !sch_k_ready |=> sch_k_valid && $stable(
       sch_k_event
   ))
@@ -60,49 +73,53 @@ module mrm_chk_checker #(
 
   // Metrics port answers a fixed number of cycles later
   a_met_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_met_req |-> ##MET_LATENCY chk_met_valid)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) dma_met_req |-> ##MET_LATENCY chk_met_valid)
   else $error("mrm_chk %m: metrics request not answered");
 
   a_met_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_met_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) chk_met_valid |-> $past(
       dma_met_req, MET_LATENCY
   ))
   else $error("mrm_chk %m: metrics answer without request");
 
   a_met_index_known :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_met_req |-> !$isunknown(dma_met_idx))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) dma_met_req |-> !$isunknown(
+      dma_met_idx
+  ))
   else $error("mrm_chk %m: unknown metrics index");
 
   // Pulses last one cycle
   a_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_done |=> !chk_done)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) chk_done |=> !chk_done)
   else $error("mrm_chk %m: done held");
 
   a_overrun_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_overrun |=> !chk_overrun)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) chk_overrun |=> !chk_overrun)
   else $error("mrm_chk %m: overrun held");
 
   a_done_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_done |-> running_q && seq_arm)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) chk_done |-> running_q && seq_arm)
   else $error("mrm_chk %m: done outside a job");
 
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !$isunknown(
       {sch_k_ready, chk_done, chk_overrun, chk_met_valid}
   ))
   else $error("mrm_chk %m: unknown control output");
 
   a_reason_known :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_done |-> !$isunknown(chk_reason))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) chk_done |-> !$isunknown(
+      chk_reason
+  ))
   else $error("mrm_chk %m: unknown reason at done");
 
   // Tasks
   a_task_placed :
-  assert property (@(posedge clk) disable iff (!rst_n) task_issue |-> base_ready_q)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) task_issue |-> base_ready_q)
   else $error("mrm_chk %m: task issued before the base is known");
 
   a_task_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
                    task_issue && !task_overrun |->
                    (written_q >= task_start_q + COUNT_W'(LANES)) &&
                    (written_q - task_start_q <= COUNT_W'(WINDOW_SAMPLES)))
@@ -110,7 +127,7 @@ module mrm_chk_checker #(
 
   // A job end drops the rest of the pulse's lag groups
   a_group_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
                    task_issue && !seq_end && task_group_q != LAST_GROUP |=> task_group_q == $past(
       task_group_q
   ) + GROUP_W'(1))
@@ -118,7 +135,7 @@ module mrm_chk_checker #(
 
   // Evaluation
   a_eval_after_tasks :
-  assert property (@(posedge clk) disable iff (!rst_n) eval_start |-> tasks_done_q)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) eval_start |-> tasks_done_q)
   else $error("mrm_chk %m: evaluation before the last task landed");
 
   // The evaluation is a fixed-length pass over the 64 blocks, so its length is
@@ -141,11 +158,11 @@ module mrm_chk_checker #(
   end
 
   a_eval_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) evaluating |-> eval_cycles < EVAL_BOUND)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) evaluating |-> eval_cycles < EVAL_BOUND)
   else $error("mrm_chk %m: evaluation ran past %0d cycles", EVAL_BOUND);
 
   a_no_block_write_in_eval :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_rd_en |-> !blk_wr_en && !lane_valid)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) blk_rd_en |-> !blk_wr_en && !lane_valid)
   else $error("mrm_chk %m: block RAM written during evaluation");
 
 endmodule

@@ -1,10 +1,5 @@
 // Correlator checker
 
-// The accumulation check follows one lag. Every pair from the sample bus
-// that holds t_p + TRACK_LAG for an accepted pulse pushes that pulse's term
-// s_p * y[t_p + TRACK_LAG]. Tasks on one row land in pulse order, so each
-// landing on the lag's row pops one term and must write the previous sum of
-// the lag plus that term.
 module mrm_corr_checker #(
     parameter int LANES     = 128,
     parameter int WMAX      = 1024,
@@ -14,48 +9,101 @@ module mrm_corr_checker #(
     parameter int KEY_W     = 9,
     parameter int TRACK_LAG = LANES + LANES / 2 + 1
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       seq_arm,
-    input logic                       seq_end,
-    input logic [             1023:0] seq_desc,
-    input logic                       run,
-    input logic                       mf_valid,
-    input logic                       mf_sof,
-    input logic [               19:0] mf_idx,
-    input logic [               11:0] mf_i0,
-    input logic [               11:0] mf_q0,
-    input logic [               11:0] mf_i1,
-    input logic [               11:0] mf_q1,
-    input logic                       sch_c_valid,
-    input logic                       sch_c_ready,
-    input logic [               51:0] sch_c_event,
-    input logic                       cor_done,
-    input logic                       cor_overrun,
-    input logic                       cor_wb_valid,
-    input logic                       cor_rd_valid,
-    input logic                       fp_rd_req,
-    input logic                       dma_rd_req,
-    input logic [          IDX_W-1:0] wr_count,
-    input logic                       table_empty,
-    input logic [           ROWS-1:0] issue,
-    input logic [           ROWS-1:0] cand_ready,
-    input logic [ROWS*(ROWS-1)/2-1:0] low_first,
-    input logic [     ROWS*KEY_W-1:0] head_key,
-    input logic [          KEY_W-2:0] issue_start,
-    input logic                       late,
-    input logic                       window_overrun,
-    input logic                       pipe_busy,
-    input logic                       task_valid_s3,
-    input logic                       ext_valid,
-    input logic                       task_valid_s4,
-    input logic [          ROW_W-1:0] task_row_s4,
-    input logic                       task_first_s4,
-    input logic [               13:0] task_pulse_s4,
-    input logic [       LANES*52-1:0] sum_s4
+    clk,
+    rst_n,
+    seq_arm,
+    seq_end,
+    seq_desc,
+    run,
+    mf_valid,
+    mf_sof,
+    mf_idx,
+    mf_i0,
+    mf_q0,
+    mf_i1,
+    mf_q1,
+    sch_c_valid,
+    sch_c_ready,
+    sch_c_event,
+    cor_done,
+    cor_overrun,
+    cor_wb_valid,
+    cor_rd_valid,
+    fp_rd_req,
+    dma_rd_req,
+    wr_count,
+    table_empty,
+    issue,
+    cand_ready,
+    low_first,
+    head_key,
+    issue_start,
+    late,
+    window_overrun,
+    pipe_busy,
+    task_valid_s3,
+    ext_valid,
+    task_valid_s4,
+    task_row_s4,
+    task_first_s4,
+    task_pulse_s4,
+    sum_s4
 );
 
+  // Check nothing before the first clock edge that sees reset. From random
+  // initial state the synchronized reset can start high with no falling edge,
+  // and the design then runs one cycle from that state before it is reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  final begin
+    if (!reset_seen) $error("%m: reset never seen at a clock edge, so nothing was checked");
+  end
+
   `include "mrm_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic seq_arm;
+  input logic seq_end;
+  input logic [MRM_DESC_W-1:0] seq_desc;
+  input logic run;
+  input logic mf_valid;
+  input logic mf_sof;
+  input logic [MRM_IDX_W-1:0] mf_idx;
+  input logic [MRM_MF_W-1:0] mf_i0;
+  input logic [MRM_MF_W-1:0] mf_q0;
+  input logic [MRM_MF_W-1:0] mf_i1;
+  input logic [MRM_MF_W-1:0] mf_q1;
+  input logic sch_c_valid;
+  input logic sch_c_ready;
+  input logic [MRM_EV_W-1:0] sch_c_event;
+  input logic cor_done;
+  input logic cor_overrun;
+  input logic cor_wb_valid;
+  input logic cor_rd_valid;
+  input logic fp_rd_req;
+  input logic dma_rd_req;
+  input logic [IDX_W-1:0] wr_count;
+  input logic table_empty;
+  input logic [ROWS-1:0] issue;
+  input logic [ROWS-1:0] cand_ready;
+  input logic [ROWS*(ROWS-1)/2-1:0] low_first;
+  input logic [ROWS*KEY_W-1:0] head_key;
+  input logic [KEY_W-2:0] issue_start;
+  input logic late;
+  input logic window_overrun;
+  input logic pipe_busy;
+  input logic task_valid_s3;
+  input logic ext_valid;
+  input logic task_valid_s4;
+  input logic [ROW_W-1:0] task_row_s4;
+  input logic task_first_s4;
+  input logic [MRM_EV_PULSE_W-1:0] task_pulse_s4;
+  input logic [LANES*2*MRM_CIR_W-1:0] sum_s4;
 
   localparam int TRACK_ROW = (TRACK_LAG / LANES) % ROWS;
   localparam int TRACK_LANE = TRACK_LAG % LANES;
@@ -65,31 +113,31 @@ module mrm_corr_checker #(
 
   // Handshakes and bus order
   a_reset_closed :
-  assert property (@(posedge clk) !rst_n |-> !sch_c_ready && !cor_rd_valid && !cor_wb_valid)
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !sch_c_ready && !cor_rd_valid && !cor_wb_valid)
   else $error("mrm_corr %m: port open in reset");
 
   a_event_held :
-  assert property (@(posedge clk) disable iff (!rst_n || seq_end)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || seq_end)
       sch_c_valid && !sch_c_ready |=> sch_c_valid && $stable(
       sch_c_event
   ))
   else $error("mrm_corr %m: event dropped or changed while waiting");
 
   a_sample_order :
-  assert property (@(posedge clk) disable iff (!rst_n) run && mf_valid |->
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) run && mf_valid |->
       mf_idx[IDX_W-1:0] == wr_count)
   else $error("mrm_corr %m: sample pair %0d out of order", mf_idx);
 
   a_sof_at_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) mf_valid && mf_sof |-> mf_idx == 20'd0)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) mf_valid && mf_sof |-> mf_idx == '0)
   else $error("mrm_corr %m: start of frame at a nonzero index");
 
   a_one_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issue))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $onehot0(issue))
   else $error("mrm_corr %m: more than one task issued");
 
   a_issue_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) run && (|cand_ready) |-> (|issue))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) run && (|cand_ready) |-> (|issue))
   else $error("mrm_corr %m: no task issued while rows are ready");
 
   // Every pair of ready rows is ordered by its head keys
@@ -101,27 +149,27 @@ module mrm_corr_checker #(
       assign difference = head_key[KEY_W*high+:KEY_W] - head_key[KEY_W*low+:KEY_W];
 
       a_age_order :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
           cand_ready[low] && cand_ready[high] |-> low_first[BIT] == !difference[KEY_W-1])
       else $error("mrm_corr %m: age bit of rows %0d and %0d disagrees with their keys", low, high);
     end
   end
 
   a_read_not_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) ext_valid |-> !task_valid_s3)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ext_valid |-> !task_valid_s3)
   else $error("mrm_corr %m: CIR read requested while a task is in flight");
 
   a_read_latency :
-  assert property (@(posedge clk) disable iff (!rst_n || seq_end)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || seq_end)
       (fp_rd_req || dma_rd_req) && !pipe_busy && table_empty |-> ##2 cor_rd_valid)
   else $error("mrm_corr %m: read not answered two cycles after its request");
 
   a_done_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) cor_done && run |-> table_empty && !pipe_busy)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) cor_done && run |-> table_empty && !pipe_busy)
   else $error("mrm_corr %m: done while tasks remain");
 
   a_done_low_at_arm :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(seq_arm) |=> !cor_done)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $rose(seq_arm) |=> !cor_done)
   else $error("mrm_corr %m: done high after arm");
 
   // Load bound. A legal job gives W / LANES tasks per pulse and at least that
@@ -222,14 +270,14 @@ module mrm_corr_checker #(
 
   // Report the peak backlog of each job
   always @(posedge clk) begin
-    if (rst_n && run && $rose(cor_done) && stream_legal) begin
+    if (reset_seen && rst_n && run && $rose(cor_done) && stream_legal) begin
       $display("mrm_corr %m: backlog peak %0d samples, bound %0d, window %0d", backlog_peak_q,
                backlog_limit, WINDOW_SAMPLES - LANES - 4);
     end
   end
 
   a_backlog_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || seq_end)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || seq_end)
       run && stream_legal && (|issue) |-> issue_age <= backlog_limit)
   else
     $error(
@@ -239,16 +287,20 @@ module mrm_corr_checker #(
     );
 
   a_window_kept :
-  assert property (@(posedge clk) disable iff (!rst_n || seq_end)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || seq_end)
       run && stream_legal |-> !window_overrun)
   else $error("mrm_corr %m: sample window overrun under a legal load");
 
   a_no_overrun :
-  assert property (@(posedge clk) disable iff (!rst_n || seq_end)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || seq_end)
       run && desc_legal && !overrun_expected |-> !cor_overrun)
   else $error("mrm_corr %m: OVERRUN from a legal descriptor");
 
-  // Terms of the tracked lag in pulse order
+  // Terms of the tracked lag in pulse order. Every pair from the sample bus
+  // that holds t_p + TRACK_LAG for an accepted pulse pushes that pulse's term
+  // s_p * y[t_p + TRACK_LAG]. Tasks on one row land in pulse order, so each
+  // landing on the lag's row pops one term and must write the previous sum of
+  // the lag plus that term.
   logic signed [     25:0] term_i       [TERMS];
   logic signed [     25:0] term_q       [TERMS];
   logic        [     13:0] term_pulse   [TERMS];
@@ -273,11 +325,11 @@ module mrm_corr_checker #(
 
   assign track_active = TRACK_LAG < int'(window);
   assign track_land = task_valid_s4 && (int'(task_row_s4) == TRACK_ROW) && track_active;
-  assign land_i = sum_s4[52*TRACK_LANE+:26];
-  assign land_q = sum_s4[52*TRACK_LANE+26+:26];
+  assign land_i = sum_s4[2*MRM_CIR_W*TRACK_LANE+:MRM_CIR_W];
+  assign land_q = sum_s4[2*MRM_CIR_W*TRACK_LANE+MRM_CIR_W+:MRM_CIR_W];
   assign term_ready = term_head != term_tail;
-  assign expect_i = (task_first_s4 ? 26'sd0 : shadow_i) + term_i[term_head%TERMS];
-  assign expect_q = (task_first_s4 ? 26'sd0 : shadow_q) + term_q[term_head%TERMS];
+  assign expect_i = (task_first_s4 ? '0 : shadow_i) + term_i[term_head%TERMS];
+  assign expect_q = (task_first_s4 ? '0 : shadow_q) + term_q[term_head%TERMS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -299,7 +351,7 @@ module mrm_corr_checker #(
       // Capture accepted pulses
       if (sch_c_valid && sch_c_ready) begin
         pending_pos[pending_tail%TERMS]   <= sch_c_event[POS_LSB+:IDX_W];
-        pending_pulse[pending_tail%TERMS] <= sch_c_event[13:0];
+        pending_pulse[pending_tail%TERMS] <= sch_c_event[MRM_EV_PULSE_LSB+:MRM_EV_PULSE_W];
         pending_neg[pending_tail%TERMS]   <= sch_c_event[NEG_BIT];
         pending_tail                      <= pending_tail + 1;
       end
@@ -309,12 +361,12 @@ module mrm_corr_checker #(
         for (int slot = 0; slot < 2; slot++) begin
           if (head != pending_tail &&
               int'(pending_pos[head%TERMS]) + TRACK_LAG == int'(mf_idx[IDX_W-1:0]) + slot) begin
-            logic signed [11:0] value_i;
-            logic signed [11:0] value_q;
+            logic signed [MRM_MF_W-1:0] value_i;
+            logic signed [MRM_MF_W-1:0] value_q;
             value_i = (slot == 0) ? mf_i0 : mf_i1;
             value_q = (slot == 0) ? mf_q0 : mf_q1;
-            term_i[tail%TERMS] <= pending_neg[head%TERMS] ? -26'(value_i) : 26'(value_i);
-            term_q[tail%TERMS] <= pending_neg[head%TERMS] ? -26'(value_q) : 26'(value_q);
+            term_i[tail%TERMS] <= pending_neg[head%TERMS] ? -MRM_CIR_W'(value_i) : MRM_CIR_W'(value_i);
+            term_q[tail%TERMS] <= pending_neg[head%TERMS] ? -MRM_CIR_W'(value_q) : MRM_CIR_W'(value_q);
             term_pulse[tail%TERMS] <= pending_pulse[head%TERMS];
             head = head + 1;
             tail = tail + 1;
@@ -341,7 +393,7 @@ module mrm_corr_checker #(
     end
   end
 
-  assign lag_off = !rst_n || seq_end || overrun_seen || cor_overrun;
+  assign lag_off = !reset_seen || !rst_n || seq_end || overrun_seen || cor_overrun;
 
   always_ff @(posedge clk) begin
     if (track_land) begin

@@ -24,6 +24,19 @@ module mrm_dma_checker (
     input logic        lane_known
 );
 
+  // Check nothing before the first clock edge that sees reset. From random
+  // initial state the synchronized reset can start high with no falling edge,
+  // and the design then runs one cycle from that state before it is reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  final begin
+    if (!reset_seen) $error("%m: reset never seen at a clock edge, so nothing was checked");
+  end
+
   int unsigned bursts_open;
   int unsigned beats_owed;
   int unsigned awaiting_response;
@@ -46,7 +59,7 @@ module mrm_dma_checker (
 
   // Hold address and data while stalled
   mrm_dma_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
       m_axi_awaddr
   ) && $stable(
@@ -54,7 +67,7 @@ module mrm_dma_checker (
   ));
 
   mrm_dma_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
       m_axi_wdata
   ) && $stable(
@@ -63,44 +76,44 @@ module mrm_dma_checker (
 
   // Burst shape
   mrm_dma_burst_len :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awlen <= 8'd15);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) m_axi_awvalid |-> m_axi_awlen <= 8'd15);
 
   mrm_dma_no_4k_cross :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       m_axi_awvalid |-> ({1'b0, m_axi_awaddr[11:0]} + {m_axi_awlen, 3'd0}) < 13'h1000);
 
   mrm_dma_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awaddr[2:0] == 3'd0);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) m_axi_awvalid |-> m_axi_awaddr[2:0] == 3'd0);
 
   // Data never runs ahead of its address
   mrm_dma_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> beats_owed != 0);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) m_axi_wvalid |-> beats_owed != 0);
 
   mrm_dma_wlast_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       m_axi_wvalid && m_axi_wlast |-> bursts_open != 0);
 
   mrm_dma_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) awaiting_response <= 4);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) awaiting_response <= 4);
 
   mrm_dma_no_orphan_response :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       m_axi_bvalid && m_axi_bready |-> awaiting_response != 0);
 
   // Ring index stays in range
   // A RING_SIZE write lands with the clear, one cycle before the index follows
   mrm_dma_ring_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       !reg_ring_clear |-> dma_ring_wr < reg_ring_size);
 
   mrm_dma_no_accept_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !dma_rec_ready);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !dma_rec_ready);
 
   // Internal credit invariants
   mrm_dma_beat_room :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_room);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) beat_push |-> beat_room);
 
   mrm_dma_lane_known :
-  assert property (@(posedge clk) disable iff (!rst_n) cir_response |-> lane_known);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) cir_response |-> lane_known);
 
 endmodule

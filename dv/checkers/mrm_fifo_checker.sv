@@ -17,6 +17,19 @@ module mrm_fifo_checker #(
     input logic [COUNT_WIDTH-1:0] count
 );
 
+  // Check nothing before the first clock edge that sees reset. From random
+  // initial state the synchronized reset can start high with no falling edge,
+  // and the design then runs one cycle from that state before it is reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  final begin
+    if (!reset_seen) $error("%m: reset never seen at a clock edge, so nothing was checked");
+  end
+
   logic push;
   logic pop;
 
@@ -25,24 +38,24 @@ module mrm_fifo_checker #(
 
   // Reset closes both sides
   a_reset_closed :
-  assert property (@(posedge clk) !rst_n |-> !in_ready && !out_valid)
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !in_ready && !out_valid)
   else $error("mrm_fifo %m: handshake open in reset");
 
   // Occupancy
   a_no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) !(push && count == DEPTH))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !(push && count == DEPTH))
   else $error("mrm_fifo %m: push when full");
 
   a_no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pop && count == 0))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !(pop && count == 0))
   else $error("mrm_fifo %m: pop when empty");
 
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) count <= DEPTH)
   else $error("mrm_fifo %m: count %0d above depth", count);
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) !flush |=> count == $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !flush |=> count == $past(
       count
   ) + $past(
       push
@@ -52,22 +65,22 @@ module mrm_fifo_checker #(
   else $error("mrm_fifo %m: count does not follow push and pop");
 
   a_flush_empties :
-  assert property (@(posedge clk) disable iff (!rst_n) flush |=> count == 0)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) flush |=> count == 0)
   else $error("mrm_fifo %m: count not zero after flush");
 
   // Flow control
   a_ready_when_room :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $past(
       rst_n
   ) && !flush && count < DEPTH |-> in_ready)
   else $error("mrm_fifo %m: in_ready low with room");
 
   a_valid_has_data :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> count != 0)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) out_valid |-> count != 0)
   else $error("mrm_fifo %m: out_valid with count zero");
 
   a_output_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       out_valid && !out_ready && !flush |=> out_valid && $stable(
       out_data
   ))

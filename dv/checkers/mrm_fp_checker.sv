@@ -29,6 +29,19 @@ module mrm_fp_checker #(
     input logic                fp_building
 );
 
+  // Check nothing before the first clock edge that sees reset. From random
+  // initial state the synchronized reset can start high with no falling edge,
+  // and the design then runs one cycle from that state before it is reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  final begin
+    if (!reset_seen) $error("%m: reset never seen at a clock edge, so nothing was checked");
+  end
+
   logic [ROW_W:0] wb_next_q;
 
   // Expect write-back rows in order from row 0 within a job
@@ -44,40 +57,40 @@ module mrm_fp_checker #(
 
   // Reset quiets every output strobe
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !fp_rd_req && !fp_done && !fp_place_valid)
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !fp_rd_req && !fp_done && !fp_place_valid)
   else $error("mrm_fp %m: strobe in reset");
 
   // Reads follow cor_done, one at a time
   a_read_after_done :
-  assert property (@(posedge clk) disable iff (!rst_n) fp_rd_req |-> cor_done)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) fp_rd_req |-> cor_done)
   else $error("mrm_fp %m: row read before cor_done");
 
   a_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) fp_rd_req |-> !outstanding)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) fp_rd_req |-> !outstanding)
   else $error("mrm_fp %m: second row read while one is outstanding");
 
   // A row never lands on a row still being digested
   a_row_free :
-  assert property (@(posedge clk) disable iff (!rst_n) row_load && row_busy |-> last_group)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) row_load && row_busy |-> last_group)
   else $error("mrm_fp %m: row loaded over a busy row buffer");
 
   a_wb_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       cor_wb_valid |-> cor_wb_row == wb_next_q[ROW_W-1:0])
   else $error("mrm_fp %m: write-back row %0d out of order", cor_wb_row);
 
   // The final result needs the whole CIR
   a_done_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n) fp_done |-> cor_done && !fp_busy)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) fp_done |-> cor_done && !fp_busy)
   else $error("mrm_fp %m: fp_done while the CIR is still read");
 
   a_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) fp_done |=> !fp_done)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) fp_done |=> !fp_done)
   else $error("mrm_fp %m: fp_done longer than one cycle");
 
   // Template generations move only at commit or at a binding
   a_swap_at_bind :
-  assert property (@(posedge clk) disable iff (!rst_n) fp_gen_active != $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) fp_gen_active != $past(
       fp_gen_active
   ) |-> $past(
       ing_bind
@@ -85,11 +98,15 @@ module mrm_fp_checker #(
   else $error("mrm_fp %m: active generation changed away from a binding");
 
   a_pending_clears_at_bind :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(fp_pending) |-> $past(ing_bind))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $fell(
+      fp_pending
+  ) |-> $past(
+      ing_bind
+  ))
   else $error("mrm_fp %m: PENDING fell away from a binding");
 
   a_shadow_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $past(
       fp_pending
   ) && fp_pending |-> fp_tpl == $past(
       fp_tpl
@@ -97,24 +114,24 @@ module mrm_fp_checker #(
   else $error("mrm_fp %m: shadow templates changed while a committed set waits");
 
   a_building_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) fp_building |-> fp_pending)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) fp_building |-> fp_pending)
   else $error("mrm_fp %m: BUILDING without PENDING");
 
   a_no_bind_while_building :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       ing_bind && fp_pending && seq_fp_gen != fp_gen_active |-> !fp_building)
   else $error("mrm_fp %m: a job bound to a generation that is still being built");
 
   a_build_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $rose(
       fp_building
   ) |-> ##[1:140] !fp_building)
   else $error("mrm_fp %m: table build took too long");
 
   c_swap :
-  cover property (@(posedge clk) disable iff (!rst_n) $fell(fp_pending));
+  cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) $fell(fp_pending));
 
   c_read_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) row_load && row_busy);
+  cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) row_load && row_busy);
 
 endmodule

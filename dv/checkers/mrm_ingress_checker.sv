@@ -17,6 +17,19 @@ module mrm_ingress_checker #(
     input logic [19:0] ing_idx
 );
 
+  // Check nothing before the first clock edge that sees reset. From random
+  // initial state the synchronized reset can start high with no falling edge,
+  // and the design then runs one cycle from that state before it is reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  final begin
+    if (!reset_seen) $error("%m: reset never seen at a clock edge, so nothing was checked");
+  end
+
   logic        bound_q;
   logic        gap_q;
   logic        started_q;
@@ -45,47 +58,47 @@ module mrm_ingress_checker #(
 
   // Binding
   a_bind_on_edge :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_bind && STREAM == 0 |-> ing_edge)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ing_bind && STREAM == 0 |-> ing_edge)
   else $error("mrm_ingress %m: bind without an edge");
 
   a_bind_when_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_bind |-> $past(seq_arm))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ing_bind |-> $past(seq_arm))
   else $error("mrm_ingress %m: bind with no armed job");
 
   a_one_bind_per_job :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_bind |-> !bound_q)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ing_bind |-> !bound_q)
   else $error("mrm_ingress %m: second bind in one job");
 
   // Gap and span
   a_gap_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       ing_gap |-> (bound_q || (STREAM != 0 && $past(seq_arm))) && !gap_q)
   else $error("mrm_ingress %m: gap outside a job or twice");
 
   a_done_not_after_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_span_done |-> !gap_q && !ing_gap)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ing_span_done |-> !gap_q && !ing_gap)
   else $error("mrm_ingress %m: span done after a gap");
 
   a_sat_inc_range :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_sat_inc <= 2'd2)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ing_sat_inc <= 2'd2)
   else $error("mrm_ingress %m: more than two saturated samples in a pair");
 
   // Sample bus
   a_sof_with_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_sof |-> ing_valid && ing_idx == '0)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ing_sof |-> ing_valid && ing_idx == '0)
   else $error("mrm_ingress %m: sof without valid or at index %0d", ing_idx);
 
   a_first_pair_is_sof :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_valid && !started_q |-> ing_sof)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ing_valid && !started_q |-> ing_sof)
   else $error("mrm_ingress %m: job starts without sof");
 
   a_idx_continues :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       ing_valid && !ing_sof && started_q |-> ing_idx == last_idx_q + 20'd2)
   else $error("mrm_ingress %m: index %0d after %0d", ing_idx, last_idx_q);
 
   a_valid_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_valid |-> bound_q)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ing_valid |-> bound_q)
   else $error("mrm_ingress %m: sample outside a job");
 
 endmodule

@@ -21,6 +21,19 @@ module mrm_mf_checker #(
     input logic [ 19:0] mf_idx
 );
 
+  // Check nothing before the first clock edge that sees reset. From random
+  // initial state the synchronized reset can start high with no falling edge,
+  // and the design then runs one cycle from that state before it is reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  final begin
+    if (!reset_seen) $error("%m: reset never seen at a clock edge, so nothing was checked");
+  end
+
   logic        started_q;
   logic [19:0] last_idx_q;
   int          build_cycles_q;
@@ -44,11 +57,11 @@ module mrm_mf_checker #(
 
   // Generations and tables
   a_building_is_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) mf_building |-> mf_pending)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) mf_building |-> mf_pending)
   else $error("mrm_mf %m: building without pending");
 
   a_pending_means_new_generation :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       mf_pending == (mf_gen_committed != mf_gen_active))
   else
     $error(
@@ -59,7 +72,7 @@ module mrm_mf_checker #(
     );
 
   a_swap_only_at_bind :
-  assert property (@(posedge clk) disable iff (!rst_n) mf_gen_active != $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) mf_gen_active != $past(
       mf_gen_active
   ) |-> $past(
       ing_bind
@@ -69,7 +82,7 @@ module mrm_mf_checker #(
   else $error("mrm_mf %m: tables swapped away from a bind");
 
   a_swap_when_needed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       ing_bind && mf_pending && !mf_building && seq_mf_gen != mf_gen_active
       |=> mf_gen_active == $past(
       mf_gen_committed
@@ -77,7 +90,7 @@ module mrm_mf_checker #(
   else $error("mrm_mf %m: bind did not swap in generation %0d", $past(seq_mf_gen));
 
   a_commit_steps_generation :
-  assert property (@(posedge clk) disable iff (!rst_n) mf_gen_committed != $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) mf_gen_committed != $past(
       mf_gen_committed
   ) |-> $past(
       reg_mf_commit
@@ -89,7 +102,7 @@ module mrm_mf_checker #(
   else $error("mrm_mf %m: committed generation moved without a commit");
 
   a_taps_hold_while_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $past(
       mf_pending
   ) |-> mf_taps == $past(
       mf_taps
@@ -97,31 +110,31 @@ module mrm_mf_checker #(
   else $error("mrm_mf %m: taps written while pending");
 
   a_build_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) build_cycles_q <= BUILD_LIMIT)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) build_cycles_q <= BUILD_LIMIT)
   else $error("mrm_mf %m: table build longer than %0d cycles", BUILD_LIMIT);
 
   // Input protocol from the sequencer
   a_bind_needs_built_generation :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       ing_bind && seq_mf_gen != mf_gen_active |-> seq_mf_gen == mf_gen_committed && !mf_building)
   else $error("mrm_mf %m: job needs generation %0d, which is not built", seq_mf_gen);
 
   // Sample bus
   a_pairs_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight_q >= 0 && in_flight_q <= LATENCY + 1)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) in_flight_q >= 0 && in_flight_q <= LATENCY + 1)
   else $error("mrm_mf %m: %0d pairs in flight", in_flight_q);
 
   a_sof_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       rot_valid && rot_sof |-> ##(LATENCY + 1) mf_valid && mf_sof)
   else $error("mrm_mf %m: sof lost");
 
   a_sof_with_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) mf_sof |-> mf_valid && mf_idx == '0)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) mf_sof |-> mf_valid && mf_idx == '0)
   else $error("mrm_mf %m: sof without valid or at index %0d", mf_idx);
 
   a_idx_continues :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       mf_valid && !mf_sof && started_q |-> mf_idx == last_idx_q + 20'd2)
   else $error("mrm_mf %m: index %0d after %0d", mf_idx, last_idx_q);
 

@@ -27,22 +27,35 @@ module mrm_regs_checker (
     input logic [31:0] reg_key_stage_wdata
 );
 
+  // Check nothing before the first clock edge that sees reset. From random
+  // initial state the synchronized reset can start high with no falling edge,
+  // and the design then runs one cycle from that state before it is reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  final begin
+    if (!reset_seen) $error("%m: reset never seen at a clock edge, so nothing was checked");
+  end
+
   // Closed in reset
   a_closed_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready &&
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !s_axil_awready && !s_axil_wready &&
                    !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !irq)
   else $error("mrm_regs: port open in reset");
 
   // Responses hold until taken
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ))
   else $error("mrm_regs: write response dropped or changed");
 
   a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
@@ -52,43 +65,43 @@ module mrm_regs_checker (
 
   // One transfer in flight per direction
   a_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       s_axil_bvalid |-> !s_axil_awready && !s_axil_wready)
   else $error("mrm_regs: write accepted with a response pending");
 
   a_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_arready)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) s_axil_rvalid |-> !s_axil_arready)
   else $error("mrm_regs: read accepted with a response pending");
 
   a_bresp_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       s_axil_bvalid |-> s_axil_bresp inside {2'b00, 2'b10})
   else $error("mrm_regs: write response other than OKAY or SLVERR");
 
   a_rresp_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       s_axil_rvalid |-> s_axil_rresp inside {2'b00, 2'b10})
   else $error("mrm_regs: read response other than OKAY or SLVERR");
 
   // Level interrupt
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) irq == |(irq_status_q & irq_enable_q))
   else $error("mrm_regs: irq does not follow status and enable");
 
   // Key staging reads as zero
   a_key_stage_reads_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       ar_held_q && (ar_word_q[9:2] == 8'hC0) |=> s_axil_rdata == 32'd0)
   else $error("mrm_regs: key staging word on read data");
 
   a_key_data_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       !reg_key_stage_we |-> reg_key_stage_wdata == 32'd0)
   else $error("mrm_regs: key word held outside its write");
 
   // No push into a full queue
   a_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) reg_push |-> seq_queue_count < 3'd4 || $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) reg_push |-> seq_queue_count < 3'd4 || $past(
       seq_queue_count
   ) < 3'd4)
   else $error("mrm_regs: push with the queue full");

@@ -25,6 +25,19 @@ module mrm_sched_checker #(
     input logic [     1:0] queue_ready
 );
 
+  // Check nothing before the first clock edge that sees reset. From random
+  // initial state the synchronized reset can start high with no falling edge,
+  // and the design then runs one cycle from that state before it is reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  final begin
+    if (!reset_seen) $error("%m: reset never seen at a clock edge, so nothing was checked");
+  end
+
   logic               c_take;
   logic               k_take;
   logic [PULSE_W-1:0] c_next_q;
@@ -61,19 +74,19 @@ module mrm_sched_checker #(
 
   // Reset closes every handshake
   a_reset_closed :
-  assert property (@(posedge clk) !rst_n |-> !sch_c_valid && !sch_k_valid && !sts_blk_ready)
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !sch_c_valid && !sch_k_valid && !sts_blk_ready)
   else $error("mrm_sched %m: handshake open in reset");
 
   // Events hold while stalled
   a_c_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       sch_c_valid && !sch_c_ready && !seq_end |=> sch_c_valid && $stable(
       sch_c_event
   ))
   else $error("mrm_sched %m: correlator event changed while stalled");
 
   a_k_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       sch_k_valid && !sch_k_ready && !seq_end |=> sch_k_valid && $stable(
       sch_k_event
   ))
@@ -81,7 +94,7 @@ module mrm_sched_checker #(
 
   // Every pulse in order on both streams
   a_c_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       c_take |-> sch_c_event[PULSE_W-1:0] == c_next_q)
   else
     $error(
@@ -89,33 +102,33 @@ module mrm_sched_checker #(
     );
 
   a_k_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       k_take |-> sch_k_event[PULSE_W-1:0] == k_next_q)
   else
     $error("mrm_sched %m: checker got pulse %0d, expected %0d", sch_k_event[PULSE_W-1:0], k_next_q);
 
   // No reader falls more than a buffer behind
   a_fill_c :
-  assert property (@(posedge clk) disable iff (!rst_n) written_q - c_taken_q <= DEPTH)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) written_q - c_taken_q <= DEPTH)
   else $error("mrm_sched %m: correlator %0d events behind", written_q - c_taken_q);
 
   a_fill_k :
-  assert property (@(posedge clk) disable iff (!rst_n) written_q - k_taken_q <= DEPTH)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) written_q - k_taken_q <= DEPTH)
   else $error("mrm_sched %m: checker %0d events behind", written_q - k_taken_q);
 
   // A fetched event always has room in its queue
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) (inflight & ~queue_ready) == 2'b00 || seq_end)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) (inflight & ~queue_ready) == 2'b00 || seq_end)
   else $error("mrm_sched %m: fetched event found its queue full");
 
   // Nothing is produced between jobs
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !seq_arm |-> !wr_en && !sts_blk_ready)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !seq_arm |-> !wr_en && !sts_blk_ready)
   else $error("mrm_sched %m: activity without an armed job");
 
   // The mean residual stays in its range
   a_resid_range :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_resid_valid |-> $signed(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sch_resid_valid |-> $signed(
       sch_resid_q6
   ) >= -32 && $signed(
       sch_resid_q6
@@ -124,9 +137,9 @@ module mrm_sched_checker #(
 
   // Keystream blocks are taken only when offered
   c_block_taken :
-  cover property (@(posedge clk) disable iff (!rst_n) sts_blk_valid && sts_blk_ready);
+  cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) sts_blk_valid && sts_blk_ready);
 
   c_buffer_full :
-  cover property (@(posedge clk) disable iff (!rst_n) written_q - k_taken_q == DEPTH);
+  cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) written_q - k_taken_q == DEPTH);
 
 endmodule

@@ -18,6 +18,19 @@ module mrm_sched_evbuf_checker #(
     input logic [EV_W-1:0] k_event
 );
 
+  // Check nothing before the first clock edge that sees reset. From random
+  // initial state the synchronized reset can start high with no falling edge,
+  // and the design then runs one cycle from that state before it is reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  final begin
+    if (!reset_seen) $error("%m: reset never seen at a clock edge, so nothing was checked");
+  end
+
   localparam int SHADOW = 2 * DEPTH;
 
   logic            write;
@@ -64,42 +77,42 @@ module mrm_sched_evbuf_checker #(
 
   // No overwrite of a needed event
   a_c_no_overwrite :
-  assert property (@(posedge clk) disable iff (!rst_n) write |-> written_q - c_taken_q < DEPTH)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) write |-> written_q - c_taken_q < DEPTH)
   else $error("mrm_sched_evbuf %m: write over an event the correlator still needs");
 
   a_k_no_overwrite :
-  assert property (@(posedge clk) disable iff (!rst_n) write |-> written_q - k_taken_q < DEPTH)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) write |-> written_q - k_taken_q < DEPTH)
   else $error("mrm_sched_evbuf %m: write over an event the checker still needs");
 
   // Every event once and in order
   a_c_written :
-  assert property (@(posedge clk) disable iff (!rst_n) c_take && !flush |-> c_taken_q < written_q)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) c_take && !flush |-> c_taken_q < written_q)
   else $error("mrm_sched_evbuf %m: correlator took event %0d of %0d written", c_taken_q, written_q);
 
   a_k_written :
-  assert property (@(posedge clk) disable iff (!rst_n) k_take && !flush |-> k_taken_q < written_q)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) k_take && !flush |-> k_taken_q < written_q)
   else $error("mrm_sched_evbuf %m: checker took event %0d of %0d written", k_taken_q, written_q);
 
   a_c_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       c_take && !flush |-> c_event == shadow_q[c_taken_q%SHADOW])
   else $error("mrm_sched_evbuf %m: correlator event %0d differs from the one written", c_taken_q);
 
   a_k_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       k_take && !flush |-> k_event == shadow_q[k_taken_q%SHADOW])
   else $error("mrm_sched_evbuf %m: checker event %0d differs from the one written", k_taken_q);
 
   // Written events are offered soon
   a_c_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) c_wait_q < WAIT_LIMIT)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) c_wait_q < WAIT_LIMIT)
   else $error("mrm_sched_evbuf %m: correlator event waits %0d cycles", c_wait_q);
 
   a_k_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) k_wait_q < WAIT_LIMIT)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) k_wait_q < WAIT_LIMIT)
   else $error("mrm_sched_evbuf %m: checker event waits %0d cycles", k_wait_q);
 
   c_full :
-  cover property (@(posedge clk) disable iff (!rst_n) written_q - k_taken_q == DEPTH);
+  cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) written_q - k_taken_q == DEPTH);
 
 endmodule

@@ -13,6 +13,19 @@ module mrm_sched_pos_checker #(
     input logic [  EV_W-1:0] event_s2
 );
 
+  // Check nothing before the first clock edge that sees reset. From random
+  // initial state the synchronized reset can start high with no falling edge,
+  // and the design then runs one cycle from that state before it is reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  final begin
+    if (!reset_seen) $error("%m: reset never seen at a clock edge, so nothing was checked");
+  end
+
   `include "mrm_defs.vh"
 
   localparam longint Unity = 64'sd1 << MRM_FRAC_W;
@@ -91,22 +104,22 @@ module mrm_sched_pos_checker #(
 
   // Events in order at their exact positions
   a_pulse_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       seq_arm && write |-> int'(event_s2[MRM_EV_PULSE_LSB+:MRM_EV_PULSE_W]) == pulse_q)
   else $error("mrm_sched %m: pulse %0d written, expected %0d",
               event_s2[MRM_EV_PULSE_LSB+:MRM_EV_PULSE_W], pulse_q);
 
   a_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_arm && write |-> seg_q <= nseg)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) seq_arm && write |-> seg_q <= nseg)
   else $error("mrm_sched %m: event written after the last pulse");
 
   a_position :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_arm && write |-> ev_pos == ref_pos)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) seq_arm && write |-> ev_pos == ref_pos)
   else $error("mrm_sched %m: pulse %0d at sample %0d, expected %0d", pulse_q, ev_pos, ref_pos);
 
   // A step is the spacing plus gap, drifted, within one sample
   a_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       seq_arm && write && have_prev_q |->
       pos_step * Unity - prev_step_q * drift_ratio < Unity &&
       prev_step_q * drift_ratio - pos_step * Unity < Unity)
@@ -114,7 +127,7 @@ module mrm_sched_pos_checker #(
               prev_step_q);
 
   c_slip :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       seq_arm && write && have_prev_q && pos_step != prev_step_q);
 
 endmodule

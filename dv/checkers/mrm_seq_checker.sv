@@ -22,6 +22,19 @@ module mrm_seq_checker (
     input logic         dma_ring_free
 );
 
+  // Check nothing before the first clock edge that sees reset. From random
+  // initial state the synchronized reset can start high with no falling edge,
+  // and the design then runs one cycle from that state before it is reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  final begin
+    if (!reset_seen) $error("%m: reset never seen at a clock edge, so nothing was checked");
+  end
+
   logic [15:0] offered_seq;
   logic [15:0] jobs_open;
   logic        pushed;
@@ -51,25 +64,25 @@ module mrm_seq_checker (
 
   // One record per pushed job, in push order
   a_record_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) handed |-> seq_rec_data[15:0] == offered_seq)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) handed |-> seq_rec_data[15:0] == offered_seq)
   else $error("mrm_seq: record %0d handed off, expected %0d", seq_rec_data[15:0], offered_seq);
 
   a_no_record_without_job :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_rec_valid |-> jobs_open != 16'd0)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) seq_rec_valid |-> jobs_open != 16'd0)
   else $error("mrm_seq: record offered with no job open");
 
   a_count_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_queue_count == jobs_open[2:0] &&
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) seq_queue_count == jobs_open[2:0] &&
                    jobs_open <= 16'd4)
   else $error("mrm_seq: queue count does not follow pushes and hand-offs");
 
   a_next_seq :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_next_seq == 16'(offered_seq + jobs_open))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) seq_next_seq == 16'(offered_seq + jobs_open))
   else $error("mrm_seq: next sequence number skips");
 
   // Record offer holds until taken
   a_record_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       seq_rec_valid && !dma_rec_ready |=> seq_rec_valid && $stable(
       seq_rec_data
   ) && $stable(
@@ -81,36 +94,42 @@ module mrm_seq_checker (
 
   // Exactly one end per armed job
   a_end_once :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_end |-> !seq_arm)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) seq_end |-> !seq_arm)
   else $error("mrm_seq: arm still high at the end pulse");
 
   a_armed_job_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(seq_arm) |-> seq_end)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $fell(seq_arm) |-> seq_end)
   else $error("mrm_seq: armed job dropped without an end pulse");
 
   a_end_single :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_end |=> !seq_end)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) seq_end |=> !seq_end)
   else $error("mrm_seq: end pulse longer than one cycle");
 
   a_no_record_while_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_arm |-> !seq_rec_valid)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) seq_arm |-> !seq_rec_valid)
   else $error("mrm_seq: record offered while a job is armed");
 
   // Admission
   a_arm_sources_free :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(seq_arm) |-> !dma_src_busy && !fp_busy)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $rose(
+      seq_arm
+  ) |-> !dma_src_busy && !fp_busy)
   else $error("mrm_seq: job armed while the CIR or metrics are still read");
 
   a_bound_inside_arm :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_bound |-> seq_arm)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) seq_bound |-> seq_arm)
   else $error("mrm_seq: bound without arm");
 
   a_key_one_request :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_key_req |-> !key_open)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) seq_key_req |-> !key_open)
   else $error("mrm_seq: key request while one is answered");
 
   a_arm_after_key :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(seq_arm) |-> $past(sts_key_ack))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $rose(
+      seq_arm
+  ) |-> $past(
+      sts_key_ack
+  ))
   else $error("mrm_seq: arm without a key answer");
 
 endmodule
