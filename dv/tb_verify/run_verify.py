@@ -46,14 +46,17 @@ def main():
         return fail("%s does not exist, so the design cannot be built" % FILE_LIST)
 
     # Shared build, copied out under the lock so a rebuild never replaces a running binary
-    binary = os.path.join(build, "bin", run_name, TOP)
+    # A coverage build gets its own folder, so it never replaces the plain one
+    coverage = os.environ.get("COVERAGE") == "1"
+    binary = os.path.join(build, "bin_cov" if coverage else "bin", run_name, TOP)
     os.makedirs(os.path.dirname(binary), exist_ok=True)
-    sim_dir = os.path.join(build, "sim")
+    sim_dir = os.path.join(build, "sim_cov" if coverage else "sim")
     with open(os.path.join(build, ".build.lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         print("building the testbench against %s" % FILE_LIST, flush=True)
         make = ["make", "-s", "-f", "scripts/vsim.mk", "NAME=" + SIM_NAME, "SIM_DIR=" + sim_dir,
-                "TOP=" + TOP, "FILES=-f %s -f dv/tb_verify/tb.f" % FILE_LIST, "build"]
+                "TOP=" + TOP, "FILES=-f %s -f dv/tb_verify/tb.f" % FILE_LIST,
+                "COVERAGE=%d" % coverage, "build"]
         if subprocess.call(make) != 0:
             return fail("testbench build failed")
         shutil.copy2(os.path.join(sim_dir, "obj", TOP), binary)
@@ -61,6 +64,8 @@ def main():
     # Run from random initial state
     command = [binary, "+verilator+rand+reset+2", "+verilator+seed+%d" % args.seed,
                "+vec=" + outdir, "+max_cycles=%d" % args.max_cycles]
+    if coverage:
+        command.append("+verilator+coverage+file+" + os.path.join(outdir, "coverage.dat"))
     print("running %s" % " ".join(command), flush=True)
     return subprocess.call(command)
 
