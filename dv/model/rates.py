@@ -48,12 +48,32 @@ MEASURE_SEED = 12
 CI_PULSES = 1024
 FULL_PULSES = 16384
 
-# Host policy, chosen with --tune on the tuning seed set
-POLICY = {
-    "NOISE_SCALE": 0, "FLOOR_SIGMAS": 0, "COH_THR": 0, "EARLY_SPAN": 4, "EARLY_THR": 0xC0,
-    "OVR_FACTOR": 10, "OVR_RATE": 128, "PHA_TOL": 1, "PHA_MIN": 12,
-    "DISP_HI": 0x40, "DISP_LO": 0, "DISP_MAX": 4, "PRE_OFFSET": 32,
+# Per-group host policy of the second attempt, chosen on the tuning seed set with
+# dv.model.tune_checks --groups, one setting for each spacing code and for N
+# under or at least POLICY_SPLIT
+POLICY_SPLIT = 256
+COMMON = {"NOISE_SCALE": 0, "FLOOR_SIGMAS": 0, "PRE_OFFSET": 32}
+POLICIES = {
+    (0, 0): dict(COMMON, COH_THR=0, EARLY_SPAN=8, EARLY_THR=192, OVR_FACTOR=24, OVR_RATE=8,
+                 PHA_TOL=0, PHA_MIN=0, DISP_HI=255, DISP_LO=0, DISP_MAX=64),
+    (0, 1): dict(COMMON, COH_THR=0, EARLY_SPAN=4, EARLY_THR=192, OVR_FACTOR=10, OVR_RATE=128,
+                 PHA_TOL=0, PHA_MIN=0, DISP_HI=255, DISP_LO=0, DISP_MAX=64),
+    (1, 0): dict(COMMON, COH_THR=0, EARLY_SPAN=0, EARLY_THR=255, OVR_FACTOR=10, OVR_RATE=2,
+                 PHA_TOL=0, PHA_MIN=0, DISP_HI=64, DISP_LO=2, DISP_MAX=16),
+    (1, 1): dict(COMMON, COH_THR=0, EARLY_SPAN=2, EARLY_THR=64, OVR_FACTOR=12, OVR_RATE=8,
+                 PHA_TOL=0, PHA_MIN=0, DISP_HI=64, DISP_LO=0, DISP_MAX=4),
+    (2, 0): dict(COMMON, COH_THR=12, EARLY_SPAN=0, EARLY_THR=255, OVR_FACTOR=6, OVR_RATE=128,
+                 PHA_TOL=0, PHA_MIN=0, DISP_HI=255, DISP_LO=0, DISP_MAX=64),
+    (2, 1): dict(COMMON, COH_THR=0, EARLY_SPAN=3, EARLY_THR=64, OVR_FACTOR=12, OVR_RATE=8,
+                 PHA_TOL=1, PHA_MIN=12, DISP_HI=128, DISP_LO=0, DISP_MAX=0),
 }
+
+# Use the single policy; the per-group one of the second attempt meets fewer targets
+GROUPED = False
+
+# Single policy, chosen on the tuning seed set without groups
+POLICY = dict(COMMON, COH_THR=0, EARLY_SPAN=4, EARLY_THR=0xC0, OVR_FACTOR=10, OVR_RATE=128,
+              PHA_TOL=1, PHA_MIN=12, DISP_HI=0x40, DISP_LO=0, DISP_MAX=4)
 
 SNR_BINS = (-15, -10, -5, 0, 5)
 PULSE_BINS = (64, 256, 1024, 4096, 16385)
@@ -97,6 +117,11 @@ def check_noise_pe(samples=200000, tolerance=0.01):
     print("noise pe: %.2f from the policy formula, %.2f over %d noise samples of the model: %s"
           % (formula, measured, samples, "ok" if good else "FAIL"))
     return good
+
+
+def policy_for(spacing, count):
+    """Policy of the group that a frame of this spacing code and N falls in."""
+    return POLICIES[(spacing, int(count >= POLICY_SPLIT))]
 
 
 def host_policy(sigma, taps, mf_shift, count, dc_log2=None, policy=None):
@@ -196,7 +221,9 @@ def analyse(desc, frame):
 
 def frame_fields(desc, taps, sigma=NOISE_SIGMA):
     dc_log2 = desc["DC_LOG2"] if desc["DC_EN"] else None
-    desc.update(host_policy(sigma, taps, desc["MF_SHIFT"], checked_count(desc), dc_log2))
+    count = checked_count(desc)
+    policy = policy_for(desc["SPACING"], count) if GROUPED else POLICY
+    desc.update(host_policy(sigma, taps, desc["MF_SHIFT"], count, dc_log2, policy))
     return desc
 
 
@@ -524,6 +551,8 @@ def main(argv=None):
     parser.add_argument("--jobs", type=int, default=default_jobs())
     parser.add_argument("--save", help="pickle the per-frame results here")
     parser.add_argument("--load", help="summarise pickled results instead of running frames")
+    parser.add_argument("--grouped", action="store_true",
+                        help="use the per-group policy of the second attempt")
     parser.add_argument("--reevaluate", action="store_true",
                         help="with --load, apply the current policy to the saved values")
     args = parser.parse_args(argv)
@@ -548,8 +577,16 @@ def main(argv=None):
         log("frames run in %.0f s" % (time.time() - start))
     if args.seed == TUNE_SEED:
         log("note: seed set %d is the tuning set; the thresholds were chosen on it" % TUNE_SEED)
-    log("host policy %s, noise sigma %.1f LSB" % (
-        ", ".join("%s %d" % kv for kv in sorted(POLICY.items())), NOISE_SIGMA))
+    global GROUPED
+    GROUPED = args.grouped
+    if GROUPED:
+        for group in sorted(POLICIES):
+            log("host policy, spacing code %d, N %s %d: %s" % (
+                group[0], "at least" if group[1] else "under", POLICY_SPLIT,
+                ", ".join("%s %d" % kv for kv in sorted(POLICIES[group].items()))))
+    else:
+        log("host policy %s" % ", ".join("%s %d" % kv for kv in sorted(POLICY.items())))
+    log("noise sigma %.1f LSB" % NOISE_SIGMA)
     passed = summarise(legit, drawn, attacks, args.reevaluate and bool(args.load)) and formula_ok
     print("TEST PASSED" if passed else "TEST FAILED")
     return 0 if passed else 1

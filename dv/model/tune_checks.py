@@ -10,6 +10,9 @@ import numpy as np
 from . import channel, rates
 from . import fields as fd
 
+# Checked-pulse count at which the per-frame policy changes group
+GROUP_SPLIT = 256
+
 # E_NOISE as a multiple of N times the noise pe, in 1/16 (0 turns the correction off)
 SCALES = (0, 16)
 
@@ -44,6 +47,12 @@ def frame_rows(legit, attacks):
     for kind in rates.KINDS[1:]:
         rows += [(kind, r, r["data"]) for r in attacks[kind]]
     return rows
+
+
+def group_of(result):
+    """Per-frame policy group: spacing code and checked-pulse range."""
+    count = rates.checked_count(result["desc"])
+    return result["desc"]["SPACING"], 0 if count < GROUP_SPLIT else 1
 
 
 class Features:
@@ -166,6 +175,40 @@ def search(features, budget, passes=3, scale=16, start=None):
     return choice, fails
 
 
+def alarms_of(key):
+    """False alarms from a score key."""
+    return -key[2] if key[0] else -key[1]
+
+
+def report(features, starts, budget):
+    """Search, then print the chosen setting and what each test adds."""
+    best = None
+    for scale, start in itertools.product(SCALES, starts):
+        choice, fails = search(features, budget, scale=scale, start=start)
+        key, by_kind = score(features, fails, budget)
+        print("E_NOISE scale %d/16: %s, false alarms %d, detection %s" % (
+            scale, choice, alarms_of(key), ", ".join("%.2f%%" % (100 * v) for v in by_kind)),
+            flush=True)
+        if best is None or key > best[0]:
+            best = (key, scale, choice, fails)
+    key, scale, choice, fails = best
+    by_kind = score(features, fails, budget)[1]
+    print("chosen: E_NOISE scale %d/16, %s" % (scale, choice))
+    print("false alarms %d, detection %s" % (alarms_of(key), ", ".join("%.2f%%" % (100 * v)
+                                                               for v in by_kind)))
+    for test in GRID:
+        trial = dict(fails)
+        trial[test] = np.zeros(len(features.n), dtype=bool)
+        off, off_kind = score(features, trial, budget)
+        alone = fails[test] & features.present
+        for other in GRID:
+            if other != test:
+                alone = alone & ~fails[other]
+        print("  %-10s off: false alarms %d, detection %s; alone rejects %d legitimate" % (
+            test, alarms_of(off), ", ".join("%.2f%%" % (100 * v) for v in off_kind),
+            int(np.count_nonzero(alone & (features.kind == 0)))))
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("results", help="pickle written by dv.model.rates --save")
@@ -173,6 +216,8 @@ def main(argv=None):
                         help="largest share of false alarms on the tuning set")
     parser.add_argument("--margins", default="0",
                         help="early-lag noise margins to try, in standard deviations")
+    parser.add_argument("--groups", action="store_true",
+                        help="search each spacing and checked-pulse range on its own")
     parser.add_argument("--restarts", type=int, default=0,
                         help="further searches from random starting settings")
     args = parser.parse_args(argv)
@@ -189,31 +234,14 @@ def main(argv=None):
     rng = np.random.default_rng(args.restarts)
     for _ in range(args.restarts):
         starts.append({test: GRID[test][int(rng.integers(0, len(GRID[test])))] for test in GRID})
-    best = None
-    for scale, start in itertools.product(SCALES, starts):
-        choice, fails = search(features, args.budget, scale=scale, start=start)
-        key, by_kind = score(features, fails, args.budget)
-        print("E_NOISE scale %d/16: %s, false alarms %d, detection %s" % (
-            scale, choice, -key[2], ", ".join("%.2f%%" % (100 * v) for v in by_kind)),
-            flush=True)
-        if best is None or key > best[0]:
-            best = (key, scale, choice, fails)
-    key, scale, choice, fails = best
-    by_kind = score(features, fails, args.budget)[1]
-    print("chosen: E_NOISE scale %d/16, %s" % (scale, choice))
-    print("false alarms %d, detection %s" % (-key[2], ", ".join("%.2f%%" % (100 * v)
-                                                               for v in by_kind)))
-    for test in GRID:
-        trial = dict(fails)
-        trial[test] = np.zeros(len(features.n), dtype=bool)
-        off, off_kind = score(features, trial, args.budget)
-        alone = fails[test] & features.present
-        for other in GRID:
-            if other != test:
-                alone = alone & ~fails[other]
-        print("  %-10s off: false alarms %d, detection %s; alone rejects %d legitimate" % (
-            test, -off[2], ", ".join("%.2f%%" % (100 * v) for v in off_kind),
-            int(np.count_nonzero(alone & (features.kind == 0)))))
+    if args.groups:
+        for group in sorted(set(group_of(r) for _, r, _ in rows)):
+            chosen = [row for row in rows if group_of(row[1]) == group]
+            print("group spacing code %d, %s %d checked pulses:" % (
+                group[0], "under" if group[1] == 0 else "at least", GROUP_SPLIT))
+            report(Features(chosen), starts, args.budget)
+        return 0
+    report(features, starts, args.budget)
     return 0
 
 
