@@ -124,13 +124,18 @@ samples) the carrier turns 167.8 times and the timing drifts by 21.0
 samples. The scenarios set NCO_INC to the generator's carrier step, so the
 derotated frame keeps only a constant phase.
 
-Two attacks place the attacker's pulses 3.3 samples (1 m) ahead of the true
-first path, at -10 to +20 dB relative to it:
+Two attacks place the attacker's pulses ahead of the true first path, at
+-10 to +20 dB relative to it:
 
-* Cicada sends random polarities.
-* Early-detect/late-commit sends a guessed polarity early, then the true
-  polarity half a sample after the true path, which is the earliest point
-  at which it can know it.
+* Cicada sends random polarities, 3.3 to 10 samples early.
+* Early-detect/late-commit sends a guessed-polarity head, then 0.5 to 2
+  samples later a committed copy with the true polarity, which lands 3.3
+  to 10 samples ahead of the true path. The committed copy builds a real
+  CIR peak there, so the attack shortens the distance, and only the head
+  tells it from an earlier path.
+
+The attacker can be kept to chosen segments, which the rate population
+and ``top_attack_seg1`` use for an attacker in segment 1 only.
 
 Top-level testbench
 -------------------
@@ -304,198 +309,45 @@ collected as functional coverage.
 Measured targets
 ----------------
 
-The rate script runs the bit-exact model on spacing 8, one 1,024-pulse
-segment and W = 512, with random multipath, per-pulse SNR from -15 to +5 dB
-and offsets up to 40 ppm. Every attacked frame (Cicada or
-early-detect/late-commit, -10 to +20 dB relative to the true first path) is
-generated together with the same frame without the attacker. The attacker
-draws from its own random stream, so both frames share the channel, the
-noise and the carrier phase, and any change of first path is caused by the
-attacker.
-
-An attacked frame is counted when its first path (FP_Q6) is 2.3 to 4.3
-samples earlier than on its unattacked twin, which is 1 m within 0.3 m, and
-it is detected when its record has PASS clear. Attacked frames moved by 1.0
-to 2.3 samples, by more than 4.3 samples, or by less than 1.0 sample or
-without a path, are reported apart with their rejections and are neither
-detections nor misses. A false alarm is a legitimate frame with PASS clear.
-
-The checker fields are descriptor fields, so the script writes them per
-frame as host software would. The host policy has one input, the noise that
-the modem reports (12 LSB RMS per ADC component). From it the host computes
-the mean pulse energy of noise alone at the checker,
-
-``pe_noise = 2 * sigma^2 * sum(tap^2) / 2^(2 * MF_SHIFT) / 256``
-
-which is 37.2 for the MF taps above and MF_SHIFT = 5. The policy does not
-use the SNR of the frame or whether it is attacked.
+The rate and timestamp measurements, the host threshold policy and how
+frames are counted are described in the user guide (doc/user_guide.rst,
+"Setting the checker thresholds"), which gives every figure with its
+command. In short, the thresholds are chosen on seed set 11 and measured
+on seed set 12 across spacing, segments, W, placement and drift, with
+attacked frames drawn until 2,000 of each kind move the first path 1 m or
+more.
 
 .. list-table::
    :header-rows: 1
 
-   * - Field
-     - Setting
-   * - COH_THR
-     - 2
-   * - OVR_THR
-     - 10 times pe_noise (372)
-   * - OVR_MAX
-     - 32
-   * - Other checker fields
-     - Defaults of ``vectors.default_desc``, listed below
-
-Note that the channel generator keeps the noise at 12 LSB in every frame,
-so the policy writes the same fields into every frame. A host has no other
-per-frame input that an attacker cannot steer. The SHR first path can be
-forged because the preamble is public, and the record of an earlier frame
-on the same link can itself be attacked.
-
-The policy was chosen on seed 11 with ``--tune``, which searches COH_THR 1
-to 3, OVR_THR 2 to 16 times pe_noise and OVR_MAX 0 to 256 for the highest
-lower detection rate at no more than 0.5% false alarms. An earlier search
-on the same seed, which counted frames whose leading edge moved by three
-lags or more, also swept
-PHA_TOL, PHA_MIN, DISP_HI, DISP_LO and DISP_MAX and found no setting that
-detected more frames at the same number of false alarms. On seed 11 the
-policy gave 10 false alarms in 2,000 frames and detected 36 of 38 Cicada and
-26 of 28 early-detect/late-commit frames. It was then measured once on
-seed 12:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Frames run
+   * - Test
      - Result
      - Target
-   * - 2,000 legitimate
-     - 3 false alarms (0.15%), all at +0 to +5 dB, two COHERENCE and one
-       COHERENCE with OVER_ENERGY
+   * - ``model_rates``, false alarms
+     - 17 of 1,902 legitimate frames with a path (0.89%), 98 of 2,000 with
+       no path counted apart
      - at most 1%
-   * - 2,000 Cicada
-     - 43 counted (moved 2.31 to 3.80 samples), 43 detected (100%).
-       Not counted: 90 moved 1.0 to 2.3 samples (78 rejected), 1,867 not
-       moved (373 rejected)
+   * - ``model_rates``, Cicada
+     - 1,680 of 2,000 counted (84.0%), 47,198 drawn
      - at least 99%
-   * - 2,000 early-detect/late-commit
-     - 21 counted (moved 2.33 to 4.11 samples), 20 detected (95.2%).
-       Not counted: 187 moved 1.0 to 2.3 samples (128 rejected), 18 moved
-       further (17 rejected), 1,774 not moved (364 rejected)
+   * - ``model_rates``, early-detect/late-commit
+     - 479 of 2,000 counted (24.0%), 2,905 drawn
      - at least 99%
+   * - ``model_ts_accuracy``, fixed-point against floating-point timestamp
+     - 1,967 of 2,000 frames within 1/64 sample (98.35%), -10 to +5 dB
+     - 99%
 
-On seed 12 every counted Cicada frame was detected, and the
-early-detect/late-commit target is missed by one frame. That frame (index
-368, SNR -14.9 dB, attacker -7.2 dB) is not an advance past the true path.
-Its twin found the first path late, 10.7 samples after the path delay, and
-the committed pulses made the true path detectable at 6.6 samples, where
-99% of legitimate first paths lie at 4.95 samples or later. The script
-lists such counted frames, and the counting rule was kept as it was fixed
-before the measurement. In 16 of the 18 frames moved further, the first
-path lies 12 to 15 samples early, on the sidelobe of the strong committed
-copy one pulse period away.
-
-These counts are too small to show 99%. Only 1 to 2% of attacked frames
-move the first path by about 1 m, because the random polarities spread the
-attacker's energy over every lag one pulse period apart, including the
-noise-floor lags, so the threshold rises with it. At 95% confidence, 43 of
-43 bounds the detection rate only above 93%, and 20 of 21 above 79%. A
-larger run on fresh frames (``python3 -m dv.model.rates --frames 10000
---seed 13``, 924 s with three processes) measured the same policy again:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Frames run
-     - Result
-     - Target
-   * - 10,000 legitimate
-     - 36 false alarms (0.36%), 32 of them at +0 to +5 dB
-     - at most 1%
-   * - 10,000 Cicada
-     - 178 counted, 174 detected (97.8%). Not counted: 462 moved 1.0 to
-       2.3 samples, 3 moved further, 9,357 not moved
-     - at least 99%
-   * - 10,000 early-detect/late-commit
-     - 137 counted, 123 detected (89.8%). Not counted: 967 moved 1.0 to
-       2.3 samples, 68 moved further, 8,828 not moved
-     - at least 99%
-
-The detection target is therefore missed with descriptor settings alone,
-and the Cicada pass on seed 12 comes from the small count. Every one of the
-18 misses has an SNR below 0 dB and an attacker 6 to 19 dB above the true
-first path. Two of the early-detect/late-commit misses (frames 1079 and
-7618) are counted frames whose first path is not ahead of a legitimate one.
-
-The misses show the limit of the specified metrics. Apart from frame 7618,
-the missed ghosts have a coherence of 2.0 to 4.0 in COH_THR units (1/256)
-and a mean pulse energy of 1.7 to 4.2 times pe_noise, on seeds 11 and 13
-alike. A legitimate path with that pulse energy would score about 100 or
-more, but a legitimate path at -15 dB scores near 7. The coherence test
-compares the coherent sum with signal and noise energy together, and a
-host cannot tell the two cases apart before the frame. COH_THR 3 would
-reject 47 of 1,999 legitimate frames of seed 11 (2.4%). The OVER_ENERGY
-counts of the missed ghosts (0 to 32 at OVR_THR 372) cannot be caught by a
-lower OVR_MAX without rejecting about 1% of legitimate frames.
-
-The script also prints a proposed coherence test that is not in the
-specification and not in the bit-exact model. It adds a descriptor field
-E_NOISE, written by the host as N times pe_noise, and passes coherence when
-E[F] <= E_NOISE or T_i^2 + T_q^2 >= COH_THR * N * (E[F] - E_NOISE). The
-noise then no longer dilutes a weak legitimate path, while a ghost of
-random polarities keeps a small coherent sum against a large excess
-energy. COH_THR 7 was chosen on seed 11, with the other fields of the host
-policy unchanged.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Seed, frames of each kind
-     - False alarms
-     - Cicada detected
-     - Early-detect/late-commit detected
-   * - 11, 2,000
-     - 15 (0.75%)
-     - 38 of 38
-     - 28 of 28
-   * - 12, 2,000
-     - 7 (0.35%)
-     - 43 of 43
-     - 20 of 21
-   * - 13, 10,000
-     - 70 (0.70%)
-     - 178 of 178
-     - 135 of 137 (98.5%)
-
-The proposal's misses are frame 368 of seed 12 and frame 7618 of seed 13,
-whose first paths are not ahead of a legitimate one, and frame 6312 of seed
-13, whose score equals the threshold. It also rejected 17 of 18 (seed 12)
-and 66 of 68 (seed 13) frames moved further.
-
-``python3 -m dv.model.rates`` runs the seed 12 measurement (2,000 frames of
-each kind, three processes), prints one line per target with the measured
-value, the target and PASS or MISS, and exits with a non-zero status when a
-target is missed. The full run took 169 s of wall time on a shared
-machine. Use ``--frames`` for a shorter run, ``--save`` and ``--load`` to
-keep and re-read the frames, and ``--seed 11 --tune`` to repeat the
-threshold search.
-
-The default thresholds are THR_FACTOR 0xC0, SB_SPAN 15 (one lag short of
-the pulse period at spacing 8, so the peak's own sidelobe one period
-earlier is never the leading edge), PRE_OFFSET 24, EARLY_SPAN 4, EARLY_THR
-0xFF, OVR_THR 350, OVR_MAX 16 (1/64 of N), COH_THR 1, PHA_TOL 0, PHA_MIN 4,
-DISP_HI 0xC0, DISP_LO 0 and DISP_MAX 8. The host policy replaces COH_THR,
-OVR_THR and OVR_MAX.
+Both tests cap a frame at 1,024 pulses so that they run in CI.
+``make rates-full`` and ``make ts-full`` run the same measurements at up to
+16,384 pulses. The three missed targets are listed in
+``dv/known_issues.txt``.
 
 The timestamp script compares TS_Q6 with the floating-point twin, in which
-nothing after the ADC is quantized, on frames at -10 to +5 dB.
-
-The specification rounds the fit fraction to nearest. On 400 frames
-(seed 7) the fixed-point TS landed within 1/64 sample of the floating-point
-TS in 397 frames (99.25%, target 99%), measured by
-``python3 -m dv.model.ts_accuracy --frames 400`` (test
-``model_ts_accuracy``). The two models chose different leading-edge lags in
-2 frames. An earlier version of the specification truncated the fraction
-toward zero, and then only 345 of the same 400 frames (86.25%) landed
-within 1/64 sample.
+nothing after the ADC is quantized. A frame counts as a miss when the
+timestamps differ by more than 1/64 sample or when either model finds no
+path. Of the 33 misses on seed 7, 12 have no path in either model, 1 has a
+path in one model only, 12 have a different leading-edge lag and 8 differ
+by more than 1/64 sample at the same lag.
 
 Top-level results
 -----------------
