@@ -55,6 +55,19 @@ Units
    * - ``mrm_regs``
      - AXI4-Lite slave, register map, interrupts, counters
 
+Verify build
+~~~~~~~~~~~~
+
+``mrm_verify`` is built from the same unit RTL with parameters. The ingress
+runs its stream front end (``STREAM = 1``, ``mrm_ingress_stream``), the
+checker runs without its delay line (``DELAY_EN = 0``) and takes PLACE_LAG
+as the first path, and the sequencer and register slave run their verify
+variants (``VERIFY = 1``). There is no correlator and no first-path search.
+The fp template registers and their commit stay, so FP_TPL and FP_COMMIT
+read back as the register map says. The top holds the checker's done pulse
+until ingress reports the whole span received, so SAT_CNT and a late
+SAMPLE_GAP cover every sample of the span when the checked lags end early.
+
 Conventions
 -----------
 
@@ -141,7 +154,12 @@ mrm_ingress
    * - ``adc_*``
      - in
      -
-     - ADC port of `interface.rst`
+     - ADC port of `interface.rst` (``STREAM = 0``)
+   * - ``s_axis_*``
+     - in, out
+     - 1, 64
+     - Stream port of `interface.rst` (``STREAM = 1``); the unused port of
+       each build is tied off at its top
    * - ``seq_desc``, ``seq_arm``, ``seq_end``
      - in
      -
@@ -154,7 +172,7 @@ mrm_ingress
    * - ``ing_edge``
      - out
      - 1
-     - Pulse, any frame-start edge
+     - Pulse, any frame-start edge (constant 0 in the stream build)
    * - ``ing_bind``
      - out
      - 1
@@ -166,7 +184,9 @@ mrm_ingress
    * - ``ing_gap``
      - out
      - 1
-     - Pulse, sample gap inside the span
+     - Pulse, sample gap inside the span; in the stream build it can also
+       come while the job is armed and unbound, and the sequencer then ends
+       the job with SAMPLE_GAP
    * - ``ing_span_done``
      - out
      - 1
