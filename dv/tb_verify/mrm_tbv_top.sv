@@ -89,12 +89,18 @@ module mrm_tbv_top;
   longint latency_worst = -1;
   int latency_count = 0;
 
+  // Skip the reset port check at the first edge after time 0. A flop whose
+  // asynchronous reset input starts low from random state sees no falling edge,
+  // so in simulation it keeps its random value until that clock edge.
+  bit reset_seen = 1'b0;
+
   // Per-cycle agents and checks
   always @(posedge clk) begin
     total_cycles <= total_cycles + 1;
     if (memory != null) memory.sample();
     if (stream != null) stream.sample();
-    if (!tb.run && tb.rst_n !== 1'bx) begin
+    if (!tb.run && tb.rst_n === 1'b0 && !reset_seen) reset_seen = 1'b1;
+    else if (!tb.run && tb.rst_n !== 1'bx) begin
       if (tb.s_axil_awready || tb.s_axil_wready || tb.s_axil_arready || tb.s_axil_bvalid ||
           tb.s_axil_rvalid || tb.m_axi_awvalid || tb.m_axi_wvalid || tb.m_axi_bready || tb.irq ||
           st.s_axis_tready)
