@@ -24,6 +24,9 @@ TESTS ?=
 # Verilator line coverage counts statement blocks and branch coverage counts
 # if, else and case arms. Both must reach this percentage.
 COVERAGE_GOAL ?= 90
+# Test build folders that hold coverage files. Mutants and proofs are left
+# out of the coverage run, because a mutant is a changed copy of the RTL.
+COVERAGE_DIRS := build/sim build/model build/verify build/chk
 
 # Shipped builds as <file list>:<top>, each only once its list exists
 BUILD_LISTS ?= $(strip $(if $(wildcard rtl/inline.f),rtl/inline.f:mrm_inline) \
@@ -85,10 +88,11 @@ test:
 coverage:
 	@$(call need,$(PYTHON) verilator_coverage)
 	@rm -rf build/coverage && mkdir -p build/coverage
-	@find build/sim -name coverage.dat -delete 2>/dev/null || true
+	@find $(COVERAGE_DIRS) -name coverage.dat -delete 2>/dev/null || true
 	COVERAGE=1 $(PYTHON) scripts/run_tests.py -j $(JOBS) --timeout $(TEST_TIMEOUT) \
-	  --exclude lint --exclude elab --log-dir build/coverage/logs $(TESTS)
-	@files=$$(find build/sim -name coverage.dat | sort); \
+	  --exclude lint --exclude elab --exclude mutants --exclude formal \
+	  --log-dir build/coverage/logs $(TESTS)
+	@files=$$(find $(COVERAGE_DIRS) -name coverage.dat 2>/dev/null | sort); \
 	test -n "$$files" || { echo "coverage: FAIL, no coverage.dat written"; exit 1; }; \
 	echo "coverage: merging $$(echo $$files | wc -w) files"; \
 	verilator_coverage --write build/coverage/merged.dat $$files
