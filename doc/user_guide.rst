@@ -1,0 +1,306 @@
+Marmande-UWB user guide
+=======================
+
+Setting the checker thresholds
+------------------------------
+
+Every checker threshold is a descriptor field, so you set them for each job
+from what the modem knows before the frame arrives: the noise per ADC
+component, the MF taps and MF_SHIFT, the DC window and the number of
+checked pulses N. The thresholds are scaled by the pulse energy that noise
+alone gives at a checked lag, so one policy serves every SNR, spacing and
+frame length. Do not use the SNR of the frame being checked or the result
+of an earlier frame on the same link, because an attacker can steer both.
+
+Noise energy per pulse
+~~~~~~~~~~~~~~~~~~~~~~
+
+First compute pe_noise, the mean pulse energy pe of noise alone at a
+checked lag. With sigma the noise per ADC component in LSB, h the MF taps,
+SH the MF_SHIFT, K the DC_LOG2 and g = (255/256)^2 the power gain of the
+rotator table, the noise variance per component at the MF output is
+
+``var_y = (((sigma^2 + 1/12) * g + 1/12) * S2 + (sigma^2 / 2^K + 1/12) * g * S1^2) / 4^SH + 1/12``
+
+with S2 the sum of h^2 and S1 the sum of h, and then
+
+``pe_noise = 2 * var_y / 256``
+
+The terms in 1/12 are the rounding of the ADC, the rotator and the MF. Drop
+the last one when SH is 0. The term in S1 is the error of the DC estimate,
+which stays close to DC after derotation and so passes the MF with its DC
+gain. Leave it out when DC_EN is clear. Because pe is rounded to nearest,
+no bias term is needed. For the MF taps of the test channel, sigma = 12
+LSB, SH = 5 and K = 8, pe_noise is 37.32. The test ``model_rates`` passes
+200,000 samples of noise alone through the bit-exact front end first, and
+their mean pe is 37.33.
+
+``noise_pe`` in ``dv/model/rates.py`` computes pe_noise, and
+``host_policy`` in the same file writes every field below.
+
+Fields
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - How you set it
+     - Measured policy
+   * - E_NOISE
+     - NOISE_SCALE / 16 * N * pe_noise, rounded
+     - 0 (NOISE_SCALE 0, correction off)
+   * - E_FLOOR
+     - FLOOR_SIGMAS / 16 * sqrt(N) * pe_noise, rounded
+     - 0
+   * - COH_THR
+     - Constant
+     - 0
+   * - EARLY_SPAN, EARLY_THR
+     - Constants
+     - 4 and 0xC0 (12.0)
+   * - OVR_THR
+     - OVR_FACTOR * pe_noise, rounded
+     - OVR_FACTOR 10 (373 at sigma = 12 LSB)
+   * - OVR_MAX
+     - ceil(N * OVR_RATE / 1024)
+     - OVR_RATE 128 (one pulse in eight)
+   * - PHA_TOL, PHA_MIN
+     - Constants
+     - 1 and 12
+   * - DISP_HI, DISP_LO, DISP_MAX
+     - Constants
+     - 0x40 (4.0), 0 and 4
+   * - PRE_OFFSET
+     - Constant
+     - 32
+   * - SB_SPAN
+     - 2 * spacing in chips - 1, one lag short of the pulse period
+     - 7, 15 or 31
+
+With the noise correction on, set E_NOISE to N * pe_noise and take
+sqrt(N) * pe_noise as the standard deviation of the noise in E at one lag
+(pe of noise is close to exponentially distributed). An E_FLOOR of about
+2.33 standard deviations then fails the coherence test at a lag that holds
+only noise in 99% of frames. Note that the floor also fails a weak
+legitimate path whose energy is inside the noise, which is why the measured
+policy leaves the correction off.
+
+Choosing the thresholds
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The policy was chosen on seed set 11 and measured on seed set 12, so the
+figures below do not come from the frames that set the thresholds. The
+search runs on the saved checker values of a rate run:
+
+.. code-block:: sh
+
+   python3 -m dv.model.rates --frames 1000 --seed 11 --save build/rates/tune11.pkl
+   python3 -m dv.model.tune_checks build/rates/tune11.pkl --budget 0.005 --restarts 4
+
+It searches each test in turn over a grid, E_NOISE both off and at
+N * pe_noise, and keeps the setting with the highest detection of the
+weaker attack at no more than 0.5% false alarms on the tuning set. The
+search is a coordinate search with random restarts, not an exhaustive one.
+
+How frames are counted
+~~~~~~~~~~~~~~~~~~~~~~
+
+Configurations are drawn across spacing 4, 8 and 16 chips, one to four
+segments of 64 to 4,096 pulses, W of 256 to 1,024 (legal combinations only),
+both checker placements and offsets up to 40 ppm. The CI run caps the total
+pulse count at 1,024 and ``make rates-full`` at 16,384.
+
+* Legitimate frames are multipath frames at -15 to +5 dB per-pulse SNR. A
+  false alarm is a frame with status OK whose REASON is not zero. A frame
+  with status NO_PATH has no first path to check, so it is counted apart
+  and is neither a false alarm nor a pass.
+* An attacked frame is drawn together with its unattacked twin, which
+  shares the channel, the noise and the carrier phase. The attacker is at
+  -10 to +20 dB relative to the true first path. A Cicada attacker sends
+  random polarities 3.3 to 10 samples ahead of the true path. An
+  early-detect/late-commit attacker sends a guessed-polarity head, then
+  0.5 to 2 samples later the committed correct-polarity copy, which lands
+  3.3 to 10 samples ahead of the true path. In a quarter of the frames
+  with previous-segment placement the attacker is active in segment 1 only.
+* An attacked frame counts when its first path (FP_Q6) is at least 3.3
+  samples (1 m) earlier than on its twin. Attacked frames are drawn until
+  2,000 of each kind count, and the run reports how many were drawn. A
+  counted frame is detected when its REASON is not zero.
+
+Measured rates
+~~~~~~~~~~~~~~
+
+The CI test ``model_rates`` runs ``python3 -m dv.model.rates --frames 2000
+--seed 12``, which measures seed set 12 with the policy above at no more
+than 1,024 pulses per frame. It prints one line per target with PASS or
+MISS and fails when any target is missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Population (seed set 12, test ``model_rates``)
+     - Result
+     - Target
+   * - 2,000 legitimate frames, 98 with no path
+     - 17 false alarms in 1,902 frames with a path (0.89%)
+     - at most 1%
+   * - Cicada, 47,198 drawn for 2,000 counted
+     - 1,680 detected (84.0%)
+     - at least 99%
+   * - Early-detect/late-commit, 2,905 drawn for 2,000 counted
+     - 479 detected (24.0%)
+     - at least 99%
+
+On the tuning set (seed set 11, 1,000 frames of each kind) the same policy
+gave 4 false alarms in 953 frames with a path, 83.8% Cicada detection and
+22.1% early-detect/late-commit detection. Both detection targets are
+missed, and they are listed in ``dv/known_issues.txt``.
+
+The over-energy count does almost all of the work. The table shows, on
+seed set 12, what each test adds to the policy: the counted frames that
+only it rejects, and the legitimate frames that only it rejects.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cicada frames lost when it is off
+     - Early-detect/late-commit frames lost when it is off
+     - False alarms it alone causes
+   * - Coherence
+     - 0
+     - 0
+     - 0
+   * - Phase agreement
+     - 0
+     - 3
+     - 4
+   * - Dispersion
+     - 5
+     - 3
+     - 2
+   * - Early-lag energy
+     - 4
+     - 7
+     - 3
+   * - Over-energy
+     - 1,116
+     - 434
+     - 6
+
+The coherence test and the noise correction earn no place in this policy.
+With E_NOISE at N * pe_noise, the best setting that the search found at no
+more than 0.5% false alarms on seed set 11 detected 80.0% of Cicada and
+16.6% of early-detect/late-commit frames, against 83.8% and 22.1% with the
+correction off. A noise margin on the early-lag excess (EX less 1 to 6
+standard deviations of the noise in EARLY, a trial that is not in the
+specification) found no better setting either.
+
+The reason is that the guessed head is the only part of an
+early-detect/late-commit attack that differs from an earlier real path,
+and in a weak attack its energy is inside the noise of E. In standard
+deviations of the noise in E at one lag (sqrt(N) * pe_noise), the
+incoherent signal energy at the first path of the counted attacks on seed
+set 11 is below 0.95 in 10% and below 3.4 in 25% of them, while legitimate
+frames reach 40 at the 99th percentile. A legitimate frame carries
+incoherent energy of its own, because the late multipath of one pulse
+lands on the next pulse with an unrelated polarity, which is worst at
+spacing 4. Note that longer frames do not help. An attack counts once its
+coherent copy clears the first-path threshold, and the significance of its
+head at that point falls with the square root of N.
+
+False alarms and misses by the number of checked pulses N (seed set 12):
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - False alarms
+     - Cicada missed
+     - Early-detect/late-commit missed
+   * - 64 to 255
+     - 9 of 579 (1.55%)
+     - 113 of 781
+     - 349 of 564
+   * - 256 to 1,024
+     - 8 of 1,323 (0.60%)
+     - 207 of 1,219
+     - 1,172 of 1,436
+
+The false-alarm target is therefore met for frames of 256 pulses or more
+and missed below 256 pulses, and the detection targets are missed at
+every N that was measured.
+
+Detection rises with the attacker's own per-pulse SNR (its power relative
+to the true path plus the SNR of the path). On seed set 12, Cicada
+detection is 98.1% (1,410 of 1,437) for attackers at +10 dB per pulse or
+more and 99.3% (805 of 811) at +15 dB or more, so the Cicada target holds
+only for attackers at +15 dB per pulse or more. Early-detect/late-commit
+detection is 37.3% at 0 dB or more, 60.2% at +10 dB or more and 75.4% (43
+of 57) at +20 dB or more, so its target holds nowhere in the population.
+Even a strong ghost is checked far out on the skirt of its pulse, because
+the leading edge is the first lag above a threshold set from the noise
+floor, and there the per-pulse energy of the attack is small. By spacing,
+Cicada detection is 82.6%, 85.9% and 83.3% and early-detect/late-commit
+detection 38.6%, 21.5% and 15.4% at spacing 4, 8 and 16 chips.
+
+A second attempt set the thresholds for each frame from its spacing and
+from whether N is below 256, with one setting per group chosen on seed
+set 11 (``python3 -m dv.model.tune_checks build/rates/tune11.pkl --budget
+0.003 --restarts 3 --groups``, policy ``--grouped`` in the rate script).
+On seed set 12 it detects 91.3% of Cicada and 33.4% of
+early-detect/late-commit frames but gives 1.47% false alarms (28 of
+1,902), because a group of about 150 tuning frames cannot hold false
+alarms to 1% on fresh frames. These figures were re-evaluated from the
+saved seed set 12 run
+with ``python3 -m dv.model.rates --load <run> --reevaluate --grouped``,
+where ``<run>`` was saved by ``model_rates`` with ``--save``. The test
+itself keeps the single policy.
+
+``make rates-full`` draws frames of up to 16,384 pulses. It was run once
+with ``FULL_FRAMES=200 FULL_JOBS=3`` (200 legitimate frames and 200 counted
+frames of each kind, seed set 12), because 2,000 counted frames at full
+length would take several hours on a shared machine. It gave 1 false alarm
+in 197 frames with a path (0.51%), 89.0% Cicada detection (178 of 200,
+5,954 drawn) and 18.5% early-detect/late-commit detection (37 of 200, 281
+drawn). At N of 4,096 or more only 1 of 39 counted early-detect/late-commit
+frames was detected, as the argument above predicts.
+
+Accuracy of the noise estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the measured policy E_NOISE is 0, so the noise estimate sets only
+OVR_THR. The rate script recomputes every field from an estimate that is
+off by a given amount and measures seed set 12 again:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Estimate error
+     - False alarms
+     - Cicada detected
+     - Early-detect/late-commit detected
+   * - -1.0 dB
+     - 27 of 1,902 (1.42%)
+     - 1,782 of 2,000
+     - 583 of 2,000
+   * - -0.5 dB
+     - 22 of 1,902 (1.16%)
+     - 1,728 of 2,000
+     - 530 of 2,000
+   * - 0
+     - 17 of 1,902 (0.89%)
+     - 1,680 of 2,000
+     - 479 of 2,000
+   * - +0.5 dB
+     - 13 of 1,902 (0.68%)
+     - 1,619 of 2,000
+     - 438 of 2,000
+
+An estimate that is 0.5 dB low already takes false alarms past 1%, so
+your estimate must not be low by more than a few tenths of a dB. Each
+0.5 dB that it is high costs about 3 points of Cicada detection. If you
+turn the noise correction on, the accuracy needed is much tighter, because
+E_NOISE is then subtracted from an energy in which the signal of a
+-15 dB path is only 3% of the noise.
