@@ -101,7 +101,7 @@ def tag_beat(ts):
     return Beat(1, 0, ts & TS_MASK, ts & TS_MASK)
 
 
-def capture(start, x_i, x_q, tags=(), last=True):
+def capture(start, x_i, x_q, tags=()):
     """A tag beat at timestamp start and data beats of x, padded to whole beats.
 
     tags lists (beat index, value) pairs: a tag beat with that value is put
@@ -121,7 +121,7 @@ def capture(start, x_i, x_q, tags=(), last=True):
         k = SAMPLES_PER_BEAT * index
         i = x_i[k:k + SAMPLES_PER_BEAT]
         q = x_q[k:k + SAMPLES_PER_BEAT]
-        beat = Beat(0, int(last and index == count - 1), pack_samples(i, q), ts, i, q)
+        beat = Beat(0, int(index == count - 1), pack_samples(i, q), ts, i, q)
         beats.append(beat)
         ts = (ts + SAMPLES_PER_BEAT) & TS_MASK
     return beats
