@@ -347,7 +347,12 @@ nothing after the ADC is quantized. A frame counts as a miss when the
 timestamps differ by more than 1/64 sample or when either model finds no
 path. Of the 33 misses on seed 7, 12 have no path in either model, 1 has a
 path in one model only, 12 have a different leading-edge lag and 8 differ
-by more than 1/64 sample at the same lag.
+by more than 1/64 sample at the same lag. A second attempt changed only
+host settings (``--fp-less`` and ``--thr-factor`` of the timestamp
+script). FP_SHIFT one or two below the usual choice gave 98.30% and
+97.50%, and THR_FACTOR 0x80 gave 98.00%. THR_FACTOR 0xFF gave 98.05%,
+because 29 frames then have no path in either model, but 99.49% over the
+1,971 frames where a model found a path. The test keeps THR_FACTOR 0xC0.
 
 Top-level results
 -----------------

@@ -16,9 +16,12 @@ SNR_BANDS = (-10, -5, 0, 5)
 
 
 def one_frame(args):
-    index, seed, max_pulses = args
+    index, seed, max_pulses, fp_less, thr_factor = args
     rng = np.random.default_rng([seed, index])
     desc, ppm, lag = rates.draw_config(rng, max_pulses)
+    desc["FP_SHIFT"] = max(0, desc["FP_SHIFT"] - fp_less)
+    if thr_factor:
+        desc["THR_FACTOR"] = thr_factor
     taps = channel.mf_taps()
     rates.frame_fields(desc, taps)
     snr = float(rng.uniform(*SNR_RANGE))
@@ -52,6 +55,10 @@ def main(argv=None):
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--max-pulses", type=int, default=rates.CI_PULSES)
     parser.add_argument("--jobs", type=int, default=rates.default_jobs())
+    parser.add_argument("--fp-less", type=int, default=0,
+                        help="lower FP_SHIFT below the usual choice by this much")
+    parser.add_argument("--thr-factor", type=lambda v: int(v, 0), default=0,
+                        help="THR_FACTOR in place of the usual 0xC0")
     args = parser.parse_args(argv)
     print("%d frames, seed %d, at most %d pulses, %d processes" % (
         args.frames, args.seed, args.max_pulses, args.jobs), flush=True)
@@ -59,7 +66,8 @@ def main(argv=None):
     # Run the frames
     start = time.time()
     results = []
-    work = [(k, args.seed, args.max_pulses) for k in range(args.frames)]
+    work = [(k, args.seed, args.max_pulses, args.fp_less, args.thr_factor)
+            for k in range(args.frames)]
     with multiprocessing.Pool(args.jobs) as pool:
         for count, res in enumerate(pool.imap_unordered(one_frame, work, 4), 1):
             results.append(res)
