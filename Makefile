@@ -9,6 +9,8 @@
 #   make mutants   every row of dv/mutants/mutants.tsv against its test
 #   make synth     full-size synthesis and slow-corner timing of mrm_inline
 #   make pnr       OpenROAD flow on mrm_inline at reduced size
+#   make rates-full  check rates at up to 16,384 pulses, outside CI
+#   make ts-full   timestamp accuracy at up to 16,384 pulses, outside CI
 
 SHELL := /bin/bash
 .SHELLFLAGS := -eo pipefail -c
@@ -54,7 +56,7 @@ need_flow = test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
 
 .PHONY: help ci lint elab test coverage formal mutants synth pnr clean
 help:
-	@sed -n '3,11p' Makefile
+	@sed -n '3,13p' Makefile
 
 ci: test
 
@@ -142,6 +144,24 @@ pnr:
 	  VERILOG_TOP_PARAMS="$(PNR_PARAMS)" NUM_CORES=$(NUM_CORES) \
 	  RULES_JSON=$(CURDIR)/syn/pnr/rules.json metadata
 	@echo "pnr: PASS, routed with no DRC error and no negative setup or hold slack"
+
+# Rate and timestamp runs at up to 16,384 pulses, too long for CI
+FULL_PULSES ?= 16384
+FULL_FRAMES ?= 2000
+FULL_JOBS ?= $(shell nproc)
+
+.PHONY: rates-full ts-full
+rates-full:
+	@$(call need,$(PYTHON))
+	@mkdir -p build/rates
+	$(PYTHON) -m dv.model.rates --frames $(FULL_FRAMES) --max-pulses $(FULL_PULSES) \
+	  --jobs $(FULL_JOBS) --save build/rates/full.pkl 2>&1 | tee build/rates/full.log
+
+ts-full:
+	@$(call need,$(PYTHON))
+	@mkdir -p build/rates
+	$(PYTHON) -m dv.model.ts_accuracy --frames $(FULL_FRAMES) --max-pulses $(FULL_PULSES) \
+	  --jobs $(FULL_JOBS) 2>&1 | tee build/rates/ts_full.log
 
 clean:
 	rm -rf build/sim build/test build/elab build/coverage build/formal build/mutants \
