@@ -20,7 +20,8 @@ def rrc(t):
     x = np.asarray(t, dtype=np.float64) / CHIP
     x = np.where(np.abs(x) < 1e-9, 1e-9, x)
     x = np.where(np.abs(np.abs(x) - 1.0 / (4.0 * ROLLOFF)) < 1e-9, x + 1e-9, x)
-    num = np.sin(math.pi * x * (1 - ROLLOFF)) + 4 * ROLLOFF * x * np.cos(math.pi * x * (1 + ROLLOFF))
+    num = np.sin(math.pi * x * (1 - ROLLOFF)) + \
+        4 * ROLLOFF * x * np.cos(math.pi * x * (1 + ROLLOFF))
     den = math.pi * x * (1 - (4 * ROLLOFF * x) ** 2)
     peak = (1 - ROLLOFF) + 4 * ROLLOFF / math.pi
     return num / den / peak
