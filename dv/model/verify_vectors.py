@@ -835,6 +835,14 @@ def _host_candidate(sc):
     if job.record["PASS"] != 0 or not job.record["REASON"] & 1 << fd.RSN_COHERENCE:
         raise ValueError("frame with no signal is not rejected in the model")
 
+    sc.note("no signal: E_NOISE at or above E at the candidate leaves no signal energy")
+    noisy = dict(desc, TAG=0x1204, SEED=0x3800, EARLIEST=0x150000, E_FLOOR=0,
+                 E_NOISE=100 * 1024)
+    job = sc.simple_job(noisy, {"snr_db": -200.0, "ppm": ppm, "path_lag": path})
+    if job.record["PASS"] != 0 or job.record["E_F"] > noisy["E_NOISE"] or \
+            not job.record["REASON"] & 1 << fd.RSN_COHERENCE:
+        raise ValueError("noise-only frame with E_NOISE is not rejected in the model")
+
     sc.note("no signal at all: every sample zero, E = 0")
     zero = dict(desc, TAG=0x1203, SEED=0x4000, EARLIEST=0x160000, DC_EN=0)
     job = sc.simple_job(zero, {"snr_db": -200.0, "noise_sigma": 0.0, "dc": (0.0, 0.0),
