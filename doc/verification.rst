@@ -354,6 +354,13 @@ script). FP_SHIFT one or two below the usual choice gave 98.30% and
 because 29 frames then have no path in either model, but 99.49% over the
 1,971 frames where a model found a path. The test keeps THR_FACTOR 0xC0.
 
+At full length, ``make ts-full FULL_JOBS=3`` (2,000 frames of up to 16,384
+pulses, seed 7) gave 1,973 of 2,000 within 1/64 sample (98.65%), 8 frames
+with no path in either model and 99.05% over the 1,992 frames with a path.
+``make rates-full FULL_FRAMES=200 FULL_JOBS=3`` gave 1 false alarm in 197
+frames with a path, 178 of 200 Cicada and 37 of 200
+early-detect/late-commit frames detected (see the user guide).
+
 Top-level results
 -----------------
 
