@@ -9,6 +9,7 @@
 #   make mutants   every row of dv/mutants/mutants.tsv against its test
 #   make synth     full-size synthesis and slow-corner timing of mrm_inline
 #   make pnr       OpenROAD flow on mrm_inline at reduced size
+#   make rates     check rates on 2,000 frames of each kind, outside CI
 #   make rates-full  check rates at up to 16,384 pulses, outside CI
 #   make ts-full   timestamp accuracy at up to 16,384 pulses, outside CI
 
@@ -145,12 +146,19 @@ pnr:
 	  RULES_JSON=$(CURDIR)/syn/pnr/rules.json metadata
 	@echo "pnr: PASS, routed with no DRC error and no negative setup or hold slack"
 
-# Rate and timestamp runs at up to 16,384 pulses, too long for CI
+# Rate runs on 2,000 frames and rate and timestamp runs at up to 16,384
+# pulses, too long for CI
 FULL_PULSES ?= 16384
 FULL_FRAMES ?= 2000
 FULL_JOBS ?= $(shell nproc)
 
-.PHONY: rates-full ts-full
+.PHONY: rates rates-full ts-full
+rates:
+	@$(call need,$(PYTHON))
+	@mkdir -p build/rates
+	$(PYTHON) -m dv.model.rates --frames $(FULL_FRAMES) --seed 12 \
+	  --jobs $(FULL_JOBS) 2>&1 | tee build/rates/rates.log
+
 rates-full:
 	@$(call need,$(PYTHON))
 	@mkdir -p build/rates
