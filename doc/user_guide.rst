@@ -131,15 +131,18 @@ pulse count at 1,024 and ``make rates-full`` at 16,384.
 Measured rates
 ~~~~~~~~~~~~~~
 
-The CI test ``model_rates`` runs ``python3 -m dv.model.rates --frames 2000
---seed 12``, which measures seed set 12 with the policy above at no more
-than 1,024 pulses per frame. It prints one line per target with PASS or
-MISS and fails when any target is missed.
+``make rates`` runs ``python3 -m dv.model.rates --frames 2000 --seed 12``,
+which measures seed set 12 with the policy above at no more than 1,024
+pulses per frame. It prints one line per target with PASS or MISS and
+fails when any target is missed. The CI test ``model_rates`` runs the same
+measurement with 500 frames of each kind, because 2,000 draw about 52,000
+frames. With 500 it gave 2 false alarms in 478 frames with a path (0.42%),
+84.2% Cicada and 23.4% early-detect/late-commit detection.
 
 .. list-table::
    :header-rows: 1
 
-   * - Population (seed set 12, test ``model_rates``)
+   * - Population (seed set 12, ``make rates``)
      - Result
      - Target
    * - 2,000 legitimate frames, 98 with no path

@@ -1,14 +1,15 @@
 Marmande-UWB verification
 =========================
 
-The inline build is verified against a transaction-level reference model
+Both builds are verified against one transaction-level reference model
 written in Python from the interface specification alone. The model turns a
 descriptor, a key, the MF taps, the fit templates and the frame's ADC
 samples into the exact record, CIR snapshot and metrics block that the
 block must write. A channel generator produces those samples, legitimate
 or attacked, from fixed seeds. A SystemVerilog testbench replays the
 samples into ``mrm_inline``, programs it over AXI4-Lite, plays the memory
-on its AXI4 master and compares every written word with the model.
+on its AXI4 master and compares every written word with the model. A
+second testbench does the same for ``mrm_verify`` through its stream port.
 
 Reference model
 ---------------
@@ -204,8 +205,18 @@ A scenario is a program of one command a line:
        the first cycle after reset ends
    * - ``C file``
      - Compare memory with expected words
+   * - ``N addr``
+     - Drop the recorded write response at an address, so that a later
+       ``T`` waits for a new write there
+   * - ``I level``
+     - Check that ``irq`` is at that level
    * - ``Z``
      - End
+
+Every job of a scenario measures its verdict latency. ``run_top.py``
+prints each frame's latency with its configuration (spacing, W, segments,
+PLACE, blocks, pulses, SB_SPAN, NF_LOG2 and checker base) and names the
+worst, and a frame whose verdict never comes is an error.
 
 Tests
 -----
@@ -282,12 +293,163 @@ design is missing, whose build fails or whose run times out fails.
    * - ``top_rand_init_seed7``
      - Noisy W = 512 frame, seed 7
      - Record bit-exact from another initial state
+   * - ``top_checks_noise``
+     - Six jobs with E_NOISE set so that coherence and the early-lag test
+       each pass and fail, ES clamped at zero, the largest E_NOISE
+     - Records and metrics bit-exact
+   * - ``top_attack_seg1``
+     - Attacker in segment 1 only, previous-segment placement
+     - Records and metrics bit-exact
+   * - ``top_rand_init_seed4``
+     - Noisy W = 512 frame, seed 4
+     - Record bit-exact from another initial state
+   * - ``top_long_s{4_w512,8_w1024,16_w1024}_{pos,neg}``
+     - Four 4,096-pulse segments (16,384 pulses) at +40 or -40 ppm,
+       snapshot and metrics on, AXI backpressure, one gap chosen so that
+       the position slips at it (the scenario fails unless the model
+       confirms the slip)
+     - Record, snapshot, metrics, trailers, latency
+   * - ``top_short_s4_w256_nogap``, ``top_short_s4_w256_maxgap``
+     - Spacing 4, W = 256, four 64-pulse segments, no gaps at -40 ppm, or
+       gaps of 65,535 chips with PLACE = 1 at +40 ppm
+     - Records and metrics bit-exact
+   * - ``top_heavy_s4_w512``, ``top_heavy_s8_w1024``
+     - One correlator task per cycle: four 4,096-pulse segments, no gaps,
+       -40 ppm, PLACE = 1
+     - Status OK (no OVERRUN) and every CIR word
+   * - ``top_base448_reg``, ``top_base448_prev``
+     - Spacing 4, W = 512, 16,384 pulses, checker base 448 by PLACE_LAG
+       and by segment 1
+     - Records and metrics bit-exact; the scenario fails unless the model
+       gives base 448 with the first path inside the checked lags
+   * - ``top_error_table``
+     - INVALID, KEY (empty slot and a range below the mark), ABORTED,
+       ZEROIZED and SAMPLE_GAP after binding, NO_PATH with both blocks,
+       DMA_ERR on metrics data and on a record, MISSED with a two-slot ring
+     - Records, IRQ_STATUS and ``irq`` after each, with every source
+       enabled
+   * - ``top_overrun_injected``
+     - Error injection: the correlator's event ready, an internal signal
+       named by the design, is forced low in mid-frame, because no valid
+       descriptor can cause OVERRUN
+     - OVERRUN record of a bound job and its interrupt
+   * - ``top_latency_sweep``
+     - 60 back-to-back jobs with AXI backpressure over spacing, W, one or
+       four segments, PLACE, blocks on and off, and the checker base at
+       W - 64 with SB_SPAN 15 and 1,023
+     - Verdict latency of each; the worst is printed
    * - ``model_ts_accuracy``
-     - 400 frames, -10 to +5 dB
+     - 2,000 frames across configurations, -10 to +5 dB
      - Timestamp target
    * - ``model_rates``
-     - 2,000 frames of each kind
+     - 500 frames of each kind across configurations
      - False-alarm and detection targets
+
+Verify build testbench
+----------------------
+
+The verify build is tested at its own top level by ``dv/tb_verify``, which
+reuses the interface, AXI4-Lite host, memory model and scoreboard of the
+inline testbench. The model's verify mode (``dv/model/verify.py``) walks the
+stream beat by beat with the binding, discard and error rules of the
+specification, and forms each job's record and metrics block from the
+samples the job bound to. Its self-test (``model_verify_selftest``) checks the
+binding at every sample of a beat and across the 2^48 wrap, every SAMPLE_GAP
+case, the drop rules, and the checker fields against the inline model with
+PLACE_LAG set to the inline build's first path.
+
+Because ``s_axis_tready`` stays low while no job is armed, the beats a job
+sees do not depend on when it was armed, so the model needs no cycle timing.
+The stream driver (``StreamDriver``) replays beat files with a given number
+of idle cycles before each beat. A beat flagged as inside the span must be
+accepted in the first cycle it is offered, and the beat with the span's
+last sample starts the verdict latency measurement.
+
+The verify scenarios add these commands to the program:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Action
+   * - ``S file``
+     - Queue a stream file on the driver
+   * - ``E timeout``
+     - Wait until the port has taken every queued beat
+   * - ``U cycles``
+     - Check that ``s_axis_tready`` stays low for that many cycles
+   * - ``L limit``
+     - Measure the verdict latency from the next beat that carries the
+       span's last sample
+   * - ``N addr beats``
+     - Check that nothing was written at those addresses
+   * - ``G addr value timeout``
+     - Read until a counter register reaches the value
+
+Every verify test ends with ``E``, so a beat that the model consumed but the
+port never took fails the test, and with ``N`` over every snapshot address
+and every metrics block of a job that did not end OK. The driver also fails
+the test when the port takes beats in two cycles in a row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checked
+   * - ``top_verify_random40``
+     - 40 random frames: spacing 4, 8 and 16, one to four segments, W 256
+       to 1,024, drift to 40 ppm, Cicada and early-detect/late-commit
+       attacks, EARLIEST across the 2^48 wrap, random TVALID gaps, repeated
+       tags, dropped captures, orphan beats, tag jumps before binding and
+       after the span. At most 1,536 pulses a frame (4,096 in every tenth)
+     - Every record and metrics word, CNT_SAT, verdict latency, no snapshot
+       written
+   * - ``top_verify_sample_gap``
+     - Every SAMPLE_GAP case, wrap-safe, each followed by a job that runs
+     - Records (FRAME_TS and SAT_CNT for bound jobs), next job bit-exact
+   * - ``top_verify_short_capture``
+     - A capture offered with no job armed, captures ending before EARLIEST,
+       a capture whose TLAST beat ends at the span's last sample
+     - ``s_axis_tready`` low, drops, CNT_FRAMES, records
+   * - ``top_verify_armed_between``
+     - The next job armed only after the previous capture ended
+     - ``s_axis_tready`` low until armed, both records
+   * - ``top_verify_full_rate``
+     - 16,384 pulses at spacing 4, W 512, base 448, -40 ppm, one beat every
+       two cycles, AXI backpressure
+     - No stall in the span, verdict latency, record and metrics
+   * - ``top_verify_latency_sweep``
+     - Seven configurations over spacing, window and base at full rate
+     - Verdict latency of each
+   * - ``top_verify_long_gaps``
+     - Four segments with gaps of up to 65,535 chips at +40 and -40 ppm
+     - Records, metrics, latency, no stall in the span
+   * - ``top_verify_bresp_error``
+     - SLVERR on the metrics block, then on a record
+     - Trailer error bit, DMA_ERR, DMA_ERR_INFO, RING_WR
+   * - ``top_verify_queued``
+     - Four jobs queued, four captures back to back
+     - Records in order
+   * - ``top_verify_abort``
+     - Abort of an armed and a queued job, then of a bound job
+     - ABORTED records, next job bit-exact
+   * - ``top_verify_zeroize_mid_frame``
+     - Zeroize of another slot, of the running job's slot, of an armed job's
+       slot
+     - ZEROIZED records, next job bit-exact
+   * - ``top_verify_host_candidate``
+     - A legitimate frame with the host's candidate, two frames of noise only
+       (E_FLOOR above E, and E_NOISE above E) and an all-zero frame
+     - PASS on the first, COHERENCE rejects on the others
+   * - ``top_verify_jobs``
+     - PLACE = 1, EARLY_EN clear, an empty key slot, a good job with SNAP_EN
+     - INVALID, INVALID, KEY, OK with no snapshot
+   * - ``top_verify_reset_mid_capture``, ``top_verify_reset_mid_burst``
+     - Reset in mid-capture and in the metrics burst, then a register read
+       and a tag beat in the first cycle after reset
+     - Reset values, the capture held until a job is armed, next job
+       bit-exact
 
 Cover points
 ------------
@@ -323,21 +485,23 @@ more.
    * - Test
      - Result
      - Target
-   * - ``model_rates``, false alarms
+   * - ``make rates``, false alarms
      - 17 of 1,902 legitimate frames with a path (0.89%), 98 of 2,000 with
        no path counted apart
      - at most 1%
-   * - ``model_rates``, Cicada
+   * - ``make rates``, Cicada
      - 1,680 of 2,000 counted (84.0%), 47,198 drawn
      - at least 99%
-   * - ``model_rates``, early-detect/late-commit
+   * - ``make rates``, early-detect/late-commit
      - 479 of 2,000 counted (24.0%), 2,905 drawn
      - at least 99%
    * - ``model_ts_accuracy``, fixed-point against floating-point timestamp
      - 1,967 of 2,000 frames within 1/64 sample (98.35%), -10 to +5 dB
      - 99%
 
-Both tests cap a frame at 1,024 pulses so that they run in CI.
+Both tests cap a frame at 1,024 pulses so that they run in CI, and the
+CI test ``model_rates`` counts 500 frames of each kind (0.42% false alarms,
+84.2% Cicada and 23.4% early-detect/late-commit detection).
 ``make rates-full`` and ``make ts-full`` run the same measurements at up to
 16,384 pulses. The three missed targets are listed in
 ``dv/known_issues.txt``.
@@ -380,8 +544,8 @@ Run the model checks and scripts from the repository root:
 .. code-block:: sh
 
    python3 -m dv.model.selftest
-   python3 -m dv.model.rates --frames 2000
-   python3 -m dv.model.ts_accuracy --frames 400
+   python3 -m dv.model.rates --frames 2000 --seed 12
+   python3 -m dv.model.ts_accuracy --frames 2000 --seed 7
    python3 -m dv.model.vectors --list
 
 Run one top-level scenario, which builds the testbench against
