@@ -21,6 +21,22 @@ FILE_LIST = os.path.join("rtl", "inline.f")
 LATENCY_LINE = re.compile(r"verdict latency (\d+) cycles from the last pulse of frame (\d+)")
 
 
+def build_testbench(binary):
+    """Build the shared testbench under its lock and copy it to binary."""
+    os.makedirs(BUILD, exist_ok=True)
+    with open(os.path.join(BUILD, ".build.lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        print("building the testbench against %s" % FILE_LIST, flush=True)
+        make = ["make", "-s", "-f", "scripts/vsim.mk", "NAME=" + SIM_NAME, "TOP=mrm_tb_top",
+                "FILES=-f %s -f dv/tb/tb.f" % FILE_LIST, "build"]
+        if subprocess.call(make) != 0:
+            return False
+        if binary is not None:
+            os.makedirs(os.path.dirname(binary), exist_ok=True)
+            shutil.copy2(os.path.join("build", "sim", SIM_NAME, "obj", "mrm_tb_top"), binary)
+    return True
+
+
 def fail(text):
     print("ERROR: %s" % text)
     print("TEST FAILED")
@@ -29,11 +45,22 @@ def fail(text):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("scenario", choices=sorted(vectors.SCENARIOS))
+    parser.add_argument("scenario", nargs="?", choices=sorted(vectors.SCENARIOS))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--max-cycles", type=int, default=4000000)
+    parser.add_argument("--build-only", action="store_true",
+                        help="build the shared testbench and stop")
     args = parser.parse_args()
     os.chdir(ROOT)
+
+    # Shared build alone, for the test that the top-level tests wait for
+    if args.build_only:
+        if not build_testbench(None):
+            return fail("testbench build failed")
+        print("TEST PASSED")
+        return 0
+    if args.scenario is None:
+        parser.error("a scenario is needed unless --build-only is given")
 
     # Vectors from the model
     run_name = "%s_s%d" % (args.scenario, args.seed)
@@ -45,18 +72,10 @@ def main():
     if not os.path.exists(FILE_LIST):
         return fail("%s does not exist, so the design cannot be built" % FILE_LIST)
 
-    # Shared build, copied out under the lock so a rebuild never replaces a running binary
-    os.makedirs(BUILD, exist_ok=True)
+    # Shared build, copied out so a rebuild never replaces a running binary
     binary = os.path.join(BUILD, "bin", run_name, "mrm_tb_top")
-    os.makedirs(os.path.dirname(binary), exist_ok=True)
-    with open(os.path.join(BUILD, ".build.lock"), "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        print("building the testbench against %s" % FILE_LIST, flush=True)
-        make = ["make", "-s", "-f", "scripts/vsim.mk", "NAME=" + SIM_NAME, "TOP=mrm_tb_top",
-                "FILES=-f %s -f dv/tb/tb.f" % FILE_LIST, "build"]
-        if subprocess.call(make) != 0:
-            return fail("testbench build failed")
-        shutil.copy2(os.path.join("build", "sim", SIM_NAME, "obj", "mrm_tb_top"), binary)
+    if not build_testbench(binary):
+        return fail("testbench build failed")
 
     # Run from random initial state, as the vsim recipe does
     command = [binary, "+verilator+rand+reset+2", "+verilator+seed+%d" % args.seed,
