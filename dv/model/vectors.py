@@ -259,6 +259,8 @@ class Scenario:
             words += self.block_words(job.desc["MET_ADDR"], job.metrics, job.seq, met_error)
         self.expect(words, index)
         if irq is not None:
+            # Give the last response its three cycles to reach IRQ_STATUS
+            self.idle(3)
             self.read(fd.A_IRQ_STATUS, irq[0], irq[1])
         if pin is not None:
             self.irq_level(pin)
