@@ -328,11 +328,6 @@ design is missing, whose build fails or whose run times out fails.
        DMA_ERR on metrics data and on a record, MISSED with a two-slot ring
      - Records, IRQ_STATUS and ``irq`` after each, with every source
        enabled
-   * - ``top_overrun_injected``
-     - Error injection: the correlator's event ready, an internal signal
-       named by the design, is forced low in mid-frame, because no valid
-       descriptor can cause OVERRUN
-     - OVERRUN record of a bound job and its interrupt
    * - ``top_latency_sweep``
      - 60 back-to-back jobs with AXI backpressure over spacing, W, one or
        four segments, PLACE, blocks on and off, and the checker base at
@@ -528,13 +523,18 @@ early-detect/late-commit frames detected (see the user guide).
 Top-level results
 -----------------
 
-The self-test and the 24 top-level tests were run through
-``scripts/run_tests.py`` on the inline build, and all of them pass. The 40
-random frames of ``top_random40`` match the model in every record and
-block (8,919 words). The worst verdict latency measured was 1,051 cycles,
-at W = 1,024 with the snapshot on and AXI backpressure. ``model_ts_accuracy``
-fails on its target, as described above, and ``model_rates`` fails on the
-detection target.
+Every test of ``dv/tests.txt`` runs in ``make ci``. On the inline build the
+40 random frames of ``top_random40`` match the model in every record and
+block (8,919 words), and the worst verdict latency of the sweep
+``top_latency_sweep`` is 1,356 cycles, at spacing 16, W = 1,024, four
+segments, PLACE = 1 and a checker base of 960. The checker base sets the
+latency (about B / 2 cycles more than at a low base), while backpressure
+and the snapshot do not. The 16,384-pulse frames give 913 to 1,102 cycles.
+On the verify build the 40 random frames of ``top_verify_random40`` match
+in every record and metrics word (2,384 words), and the worst latency is
+204 cycles, with the checker base at W - 64. ``model_rates`` and
+``model_ts_accuracy`` miss their targets and are listed in
+``dv/known_issues.txt``.
 
 Running
 -------
