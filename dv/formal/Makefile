@@ -3,7 +3,9 @@
 # Each task of each <name>.sby runs as its own job, up to FORMAL_JOBS at a
 # time, with its work folder in build/formal/<name> (build/formal/<name>_<task>
 # for a file with tasks). A task passes only when sby exits 0 and its status
-# file says PASS.
+# file says PASS. Each task names its own work folder, so that it also keeps
+# its own status database: tasks of one file that share a database can fail
+# with a disk I/O error when they start together.
 
 OUT := ../../build/formal
 SBY_FILES := $(sort $(wildcard *.sby))
@@ -43,7 +45,7 @@ run-%:
 	rm -rf $$dir; \
 	echo "formal: start $$run (log $$log)"; \
 	start=$$(date +%s); \
-	sby -f --prefix $(OUT)/$$proof $$proof.sby $$task > $$log 2>&1; \
+	sby -f -d $$dir $$proof.sby $$task > $$log 2>&1; \
 	code=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	status=$$(awk '{print $$1; exit}' $$dir/status 2>/dev/null); \
