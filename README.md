@@ -101,7 +101,7 @@ requirement's targets are given beside them.
 
 | Measure | Result | Target | Measured by |
 |---|---|---|---|
-| Checks in CI (lint and elab of both builds, 102 tests, the mutants and the proofs) | 105 passed, 1 failed (formal, two proof tasks of one file sharing a status database, fixed since), 2 known issues (`model_rates`, `model_ts_accuracy`), 28 min 41 s on 8 cores | all pass | `make ci` (`.ci/run` on a clean clone) |
+| Checks in CI (lint and elab of both builds, the unit and top-level tests, the mutants and the proofs) | 106 passed, 0 failed, 2 known issues (`model_rates`, `model_ts_accuracy`), 20 min 27 s on 8 cores | all pass | `make ci` (`.ci/run` on a clean clone) |
 | Bit-exact frames against the model, inline | 40 of 40 random frames, 8,919 words | 40 frames | test `top_random40` |
 | Bit-exact frames against the model, verify | 40 of 40 random frames, 2,384 words | 40 frames | test `top_verify_random40` |
 | Verdict latency, inline, worst of a sweep over spacing, segments, W, placement, checker base, snapshot and metrics with AXI backpressure | 1,356 cycles at spacing 16, W = 1,024, four segments, PLACE = 1, checker base 960 | at most 2,048 | test `top_latency_sweep` |
@@ -116,7 +116,7 @@ requirement's targets are given beside them.
 | Fixed-point timestamp within 1/64 sample of the floating-point model, -10 to +5 dB, across configurations | 1,967 of 2,000 (98.35%), 98.94% over the frames with a path | 99% | test `model_ts_accuracy` |
 | Same at up to 16,384 pulses | 1,973 of 2,000 (98.65%), 99.05% over the frames with a path | 99% | `make ts-full` |
 | Formal proofs | 9 proofs in 16 tasks, all pass (depths below) | all pass | `make formal` |
-| Mutants (deliberate one-line faults, applied to copies) | 38 rows, 8 of them added over the verify-only stream front end: 30 killed, 6 proved equivalent with eqy, 2 waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
+| Mutants (deliberate one-line faults, applied to copies) | 38 rows, 8 of them added over the verify-only stream front end: 30 killed, 6 proved equivalent with eqy (5 proofs re-run on the current RTL; the re-run for m022 did not finish in 50 minutes, so its proof is from the RTL before the clean-up), 2 waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 | Line and branch coverage | partial run only: 94.9% of lines and 98.8% of branches over the 47 of 103 tests that finished, with no data for the two top files | 90% at sign-off | `make coverage` (stopped) |
 | Full-size synthesis, inline | 995,779 cells, 148,000 um2, worst setup slack +516.3 ps before placement (data pins only) | 2.003 ns at the slow corner | `make synth` |
 | Full-size synthesis, verify | 363,283 cells, 56,800 um2, worst setup slack +555.4 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f` |
