@@ -447,6 +447,11 @@ The descriptor is 32 words (DESC0 to DESC31). Reserved bits are ignored.
      - 17:8
      - SB_SPAN
      - Search-back span in lags, 0 to 1,023
+   * - 15
+     - 21:18
+     - PK_LOG2
+     - Peak-relative threshold e[peak] >> PK_LOG2 for PK_LOG2 of 1 to 15;
+       0 turns it off
    * - 16
      - 31:0
      - THR_MIN
@@ -721,24 +726,66 @@ separately for I and Q. The 26-bit sums cannot overflow.
 First path
 ~~~~~~~~~~
 
-#. Lag amplitude: a[l] = clamp(CIR[l] >>> FP_SHIFT, -32768, 32767) for I
-   and Q, and lag energy e[l] = a_i[l]^2 + a_q[l]^2 (32 bits unsigned).
-#. Noise floor: F = (sum of e[l] for l < 2^NF_LOG2) >> NF_LOG2.
-#. Threshold: THR = max(min((F * THR_FACTOR) >> 4, 2^32 - 1), THR_MIN).
+#. Lag amplitude: a[l] = clamp((CIR[l] + R) >>> FP_SHIFT, -131072, 131071)
+   for I and Q, with R = 2^(FP_SHIFT - 1) when FP_SHIFT is above 0 and
+   R = 0 otherwise. The amplitude is rounded to nearest with halves rounded
+   up and kept as an 18-bit signed value. The lag energy
+   e[l] = a_i[l]^2 + a_q[l]^2 is 36 bits unsigned.
+#. Noise floor: F = (sum of e[l] for l < 2^NF_LOG2) >> NF_LOG2. The sum
+   needs 44 bits and F 36 bits.
 #. Peak: the smallest lag with the largest e.
-#. If e[peak] is not above THR, there is no path: status NO_PATH.
+#. Threshold: THR = max(THR_N, THR_MIN, THR_P), where
+   THR_N = min((F * THR_FACTOR) >> 4, 2^36 - 1), THR_MIN is zero-extended,
+   and THR_P = e[peak] >> PK_LOG2 when PK_LOG2 is 1 to 15 and 0 when
+   PK_LOG2 is 0.
+#. If e[peak] is not above THR, there is no path: status NO_PATH. THR_P is
+   below e[peak] whenever e[peak] is not zero, so the peak-relative term
+   never causes NO_PATH by itself.
 #. Leading edge: L is the smallest lag l in max(0, peak - SB_SPAN) to peak
    with e[l] > THR.
-#. Template fit: for k = -4 to 3, u_k = e[L + k], or 0 when L + k is
-   outside 0 to W - 1. With m the largest u_k and b the number of bits of m
-   (0 for m = 0), sh = max(0, b - 16) and v_k = u_k >> sh.
-   NUM = sum of TPL1[k + 4] * v_k and DEN = sum of TPL0[k + 4] * v_k, with
-   the signed 8-bit templates FP_TPL1 and FP_TPL0.
+#. Fit anchor: A is the smallest lag l in L to peak with e[l] >= e[l + 1],
+   taking e[W] = 0. It is the first local maximum at or after the leading
+   edge, and it is the peak when the energy rises all the way from L.
+#. Fit inputs: for k = -4 to 3, u_k = e[A + k] - THR (37 bits signed), with
+   e taken as 0 for a lag outside 0 to W - 1. A tap k is used when
+   TPL0[k + 4] or TPL1[k + 4] is not zero. With m the largest abs(u_k) over
+   the used taps (0 when no tap is used) and b the number of bits of m (0
+   for m = 0), sh = max(0, b - 15) and v_k is u_k >>> sh taken as a 16-bit
+   signed value (its low 16 bits). Every used v_k fits without wrapping.
+#. Fit sums: NUM = sum of TPL1[k + 4] * v_k and DEN = sum of
+   TPL0[k + 4] * v_k over k = -4 to 3, with the signed 8-bit templates
+   FP_TPL1 and FP_TPL0. Both sums are exact and fit 27 bits signed.
 #. Fraction: when DEN is zero or negative, f = 0. Otherwise
-   q = min(floor((128 * abs(NUM) + DEN) / (2 * DEN)), 63), which is
-   64 * abs(NUM) / DEN rounded to the nearest integer, and f = q when NUM is
-   zero or more, f = -q when NUM is negative.
-#. FP_Q6 = 64 * L + f, the first path in 1/64 lag.
+   q = min(floor((128 * abs(NUM) + DEN) / (2 * DEN)), 64), which is
+   64 * abs(NUM) / DEN rounded to nearest with halves rounded up, and
+   f = q when NUM is zero or more, f = -q when NUM is negative. f is
+   -64 to 64.
+#. FP_Q6 = 64 * A + f, the first path in 1/64 lag.
+
+L is not in the record, but the checker and previous-segment placement use
+L, not A, as the first-path lag.
+
+Rounding the amplitude moves e by at most abs(a_i) + abs(a_q) + 1/2, which
+is at most sqrt(2 e) + 1/2. Near THR that is a fraction of about
+sqrt(2 / THR) of THR, for example 0.3% when THR is 2^18.
+
+When the words of each template sum to zero, THR cancels from NUM and DEN
+and changes only the shift sh. The templates of the user guide fit a
+parabola through e[A - 1], e[A] and e[A + 1], so f is its vertex,
+32 (e[A + 1] - e[A - 1]) / (2 e[A] - e[A - 1] - e[A + 1]) rounded. Because
+A is a local maximum, f stays within -32 to 32, except when A is the first
+lag of the search-back range and e[A - 1] >= e[A].
+
+The sums can be formed in RAM-based distributed arithmetic over the
+signed inputs v_k, with offset-binary tables halved to 2^(K-1) words and
+the Q(0) initial term (S. A. White, "Applications of Distributed
+Arithmetic to Digital Signal Processing: A Tutorial Review", section
+"Technical Overview of Distributed Arithmetic"). A table word for a group
+of K taps, stored at twice its offset-binary value so that it is an
+integer, needs 9 + log2(K) bits. No bit may be lost at the accumulator
+shift (section "Increasing the Speed of DA Multiplication"), because the
+sums must be exact. The accumulator of one group over the 16 input bits
+therefore grows to 24 + log2(K) bits before the final halving.
 
 Timestamp
 ~~~~~~~~~
@@ -904,10 +951,10 @@ SAMPLE_GAP, NO_PATH and OK.
      - PEAK_LAG
    * - 4
      - 31:0
-     - Noise floor F
+     - Noise floor F, saturating at 2^32 - 1
    * - 4
      - 63:32
-     - Threshold THR
+     - Threshold THR, saturating at 2^32 - 1
    * - 5
      - 31:0
      - E[F]

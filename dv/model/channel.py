@@ -34,9 +34,9 @@ def mf_taps():
 
 
 def fit_templates():
-    """Energy centroid over lags L to L + 2, centred on L + 1."""
-    tpl0 = [0, 0, 0, 0, 32, 64, 32, 0]
-    tpl1 = [0, 0, 0, 0, -32, 0, 32, 0]
+    """Parabola through the anchor lag and its two neighbours."""
+    tpl0 = [0, 0, 0, -62, 124, -62, 0, 0]
+    tpl1 = [0, 0, 0, -31, 0, 31, 0, 0]
     return tpl0, tpl1
 
 

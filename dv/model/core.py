@@ -8,7 +8,9 @@ from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 from . import fields as fd
 
 MF_MAX = 2047
-AMP_MAX = 32767
+AMP_LIMIT = 1 << 17
+ENERGY_MAX = (1 << 36) - 1
+FIT_BITS = 15
 U32 = (1 << 32) - 1
 
 
@@ -138,35 +140,73 @@ def bit_length(value):
 
 def first_path(cir_i, cir_q, desc, tpl0, tpl1):
     """Noise floor, threshold, peak, leading edge and template fit."""
-    window = len(cir_i)
+    # Round the lag amplitude and form the 36-bit energy
     shift = desc["FP_SHIFT"]
-    a_i = np.clip(cir_i >> shift, -32768, AMP_MAX)
-    a_q = np.clip(cir_q >> shift, -32768, AMP_MAX)
+    rnd = (1 << (shift - 1)) if shift else 0
+    a_i = np.clip((cir_i + rnd) >> shift, -AMP_LIMIT, AMP_LIMIT - 1)
+    a_q = np.clip((cir_q + rnd) >> shift, -AMP_LIMIT, AMP_LIMIT - 1)
     energy = a_i * a_i + a_q * a_q
+
+    # Floor, peak and threshold
     nf_log2 = desc["NF_LOG2"]
     floor = int(energy[:1 << nf_log2].sum()) >> nf_log2
-    thr = max(min((floor * desc["THR_FACTOR"]) >> 4, U32), desc["THR_MIN"])
     peak = int(np.argmax(energy))
-    result = {"FLOOR": floor, "THR": thr, "PEAK_LAG": peak, "energy": energy}
-    if int(energy[peak]) <= thr:
+    e_peak = int(energy[peak])
+    thr_noise = min((floor * desc["THR_FACTOR"]) >> 4, ENERGY_MAX)
+    pk_log2 = desc.get("PK_LOG2", 0)
+    thr_peak = e_peak >> pk_log2 if pk_log2 else 0
+    thr = max(thr_noise, desc["THR_MIN"], thr_peak)
+    result = {"FLOOR": min(floor, U32), "THR": min(thr, U32), "PEAK_LAG": peak,
+              "energy": energy, "FLOOR_FULL": floor, "THR_FULL": thr,
+              "THR_NOISE": thr_noise, "THR_PEAK": thr_peak}
+    if e_peak <= thr:
         result["NO_PATH"] = True
         return result
+
+    # Search back from the peak
     low = max(0, peak - desc["SB_SPAN"])
     above = np.nonzero(energy[low:peak + 1] > thr)[0]
     lead = low + int(above[0])
-    u = [int(energy[lead + k]) if 0 <= lead + k < window else 0 for k in range(-4, 4)]
-    sh = max(0, bit_length(max(u)) - 16)
-    v = [x >> sh for x in u]
+
+    # Anchor the fit on the first local maximum from the leading edge
+    anchor = fit_anchor(energy, lead, peak)
+    num, den = fit_sums(energy, anchor, thr, tpl0, tpl1)
+    frac = fit_fraction(num, den)
+    result.update({"NO_PATH": False, "L": lead, "ANCHOR": anchor, "FRAC": frac,
+                   "FP_Q6": 64 * anchor + frac, "NUM": num, "DEN": den})
+    return result
+
+
+def fit_anchor(energy, lead, peak):
+    """Smallest lag from lead to peak whose energy is at least that of the next lag."""
+    ahead = np.append(energy[lead + 1:peak + 2], 0)[:peak + 1 - lead]
+    return lead + int(np.nonzero(energy[lead:peak + 1] >= ahead)[0][0])
+
+
+def fit_sums(energy, anchor, thr, tpl0, tpl1):
+    """NUM and DEN over the normalized threshold-relative energies around the anchor."""
+    window = len(energy)
+    u = [int(energy[anchor + k]) - thr if 0 <= anchor + k < window else -thr
+         for k in range(-4, 4)]
+    used = [abs(u[k]) for k in range(8) if tpl0[k] or tpl1[k]]
+    sh = max(0, bit_length(max(used, default=0)) - FIT_BITS)
+    v = [wrap16(x >> sh) for x in u]
     num = sum(int(tpl1[k]) * v[k] for k in range(8))
     den = sum(int(tpl0[k]) * v[k] for k in range(8))
+    return num, den
+
+
+def wrap16(value):
+    """Low 16 bits as a signed value."""
+    return ((value + 0x8000) & 0xFFFF) - 0x8000
+
+
+def fit_fraction(num, den):
+    """64 NUM / DEN rounded half up in magnitude, within -64 to 64."""
     if den <= 0:
-        frac = 0
-    else:
-        q = min((128 * abs(num) + den) // (2 * den), 63)
-        frac = q if num >= 0 else -q
-    result.update({"NO_PATH": False, "L": lead, "FRAC": frac, "FP_Q6": 64 * lead + frac,
-                   "NUM": num, "DEN": den})
-    return result
+        return 0
+    q = min((128 * abs(num) + den) // (2 * den), 64)
+    return q if num >= 0 else -q
 
 
 def block_index(count):

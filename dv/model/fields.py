@@ -91,6 +91,7 @@ DESC_FIELDS = {
     "NCO_PHASE0": (8, 0, 32, False),
     "THR_FACTOR": (15, 0, 8, False),
     "SB_SPAN": (15, 8, 10, False),
+    "PK_LOG2": (15, 18, 4, False),
     "THR_MIN": (16, 0, 32, False),
     "PLACE_LAG": (17, 0, 11, False),
     "PRE_OFFSET": (17, 16, 6, False),

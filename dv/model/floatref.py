@@ -25,18 +25,26 @@ def front_end(x_i, x_q, desc, taps):
 def first_path(cir, desc, tpl0, tpl1):
     window = len(cir)
     energy = np.abs(cir / 2.0 ** desc["FP_SHIFT"]) ** 2
+
+    # Threshold from the floor, the minimum and the peak
     floor = energy[:1 << desc["NF_LOG2"]].mean()
-    thr = max(floor * desc["THR_FACTOR"] / 16.0, float(desc["THR_MIN"]))
     peak = int(np.argmax(energy))
+    pk_log2 = desc.get("PK_LOG2", 0)
+    thr_peak = energy[peak] / 2.0 ** pk_log2 if pk_log2 else 0.0
+    thr = max(floor * desc["THR_FACTOR"] / 16.0, float(desc["THR_MIN"]), thr_peak)
     if energy[peak] <= thr:
         return None
+
+    # Leading edge, anchor and fit
     low = max(0, peak - desc["SB_SPAN"])
     lead = low + int(np.nonzero(energy[low:peak + 1] > thr)[0][0])
-    u = np.array([energy[lead + k] if 0 <= lead + k < window else 0.0 for k in range(-4, 4)])
+    anchor = core.fit_anchor(energy, lead, peak)
+    u = np.array([energy[anchor + k] if 0 <= anchor + k < window else 0.0
+                  for k in range(-4, 4)]) - thr
     num = float(np.dot(tpl1, u))
     den = float(np.dot(tpl0, u))
-    frac = 0.0 if den <= 0 else float(np.clip(64.0 * num / den, -63.0, 63.0))
-    return {"L": lead, "FP": 64.0 * lead + frac}
+    frac = 0.0 if den <= 0 else float(np.clip(64.0 * num / den, -64.0, 64.0))
+    return {"L": lead, "ANCHOR": anchor, "FP": 64.0 * anchor + frac, "THR": thr, "PEAK": peak}
 
 
 def timestamp(desc, taps, tpl0, tpl1, key, x_i, x_q, frame_ts=0):
@@ -52,4 +60,5 @@ def timestamp(desc, taps, tpl0, tpl1, key, x_i, x_q, frame_ts=0):
         return None
     mean_resid = resid[used].mean() / 2.0 ** 30
     ts = (frame_ts + desc["STS_OFFSET"]) * 64.0 + result["FP"] - 64.0 * mean_resid
-    return {"TS": ts, "L": result["L"]}
+    result["TS"] = ts
+    return result

@@ -4,6 +4,8 @@ import os
 import re
 import sys
 
+from fractions import Fraction
+
 import numpy as np
 
 from . import channel, core
@@ -139,6 +141,51 @@ def test_blocks():
               list(sizes) == expected and np.all(np.diff(blocks) >= 0))
 
 
+def plain_first_path(cir_i, cir_q, desc, tpl0, tpl1):
+    """First path with Python integers and plain loops."""
+    shift = desc["FP_SHIFT"]
+    rnd = (1 << shift) // 2
+    energy = []
+    for ci, cq in zip(cir_i, cir_q):
+        a_i = min(max((int(ci) + rnd) >> shift, -(1 << 17)), (1 << 17) - 1)
+        a_q = min(max((int(cq) + rnd) >> shift, -(1 << 17)), (1 << 17) - 1)
+        energy.append(a_i * a_i + a_q * a_q)
+    window = len(energy)
+    floor = sum(energy[:1 << desc["NF_LOG2"]]) >> desc["NF_LOG2"]
+    peak = energy.index(max(energy))
+    thr = min((floor * desc["THR_FACTOR"]) >> 4, (1 << 36) - 1)
+    thr = max(thr, desc["THR_MIN"])
+    if desc["PK_LOG2"]:
+        thr = max(thr, energy[peak] >> desc["PK_LOG2"])
+    out = {"FLOOR": min(floor, 0xFFFFFFFF), "THR": min(thr, 0xFFFFFFFF), "PEAK_LAG": peak}
+    if energy[peak] <= thr:
+        return dict(out, NO_PATH=True)
+    lead = max(0, peak - desc["SB_SPAN"])
+    while energy[lead] <= thr:
+        lead += 1
+    anchor = lead
+    while anchor < peak and energy[anchor] < energy[anchor + 1]:
+        anchor += 1
+    u = []
+    for k in range(-4, 4):
+        lag = anchor + k
+        u.append((energy[lag] if 0 <= lag < window else 0) - thr)
+    m = 0
+    for k in range(8):
+        if tpl0[k] or tpl1[k]:
+            m = max(m, abs(u[k]))
+    sh = max(0, m.bit_length() - 15)
+    v = [x // (1 << sh) for x in u]
+    num = sum(tpl1[k] * v[k] for k in range(8) if tpl0[k] or tpl1[k])
+    den = sum(tpl0[k] * v[k] for k in range(8) if tpl0[k] or tpl1[k])
+    frac = 0
+    if den > 0:
+        # Round 64 |NUM| / DEN half up with exact fractions
+        q = min(int(Fraction(64 * abs(num), den) + Fraction(1, 2)), 64)
+        frac = q if num >= 0 else -q
+    return dict(out, NO_PATH=False, L=lead, ANCHOR=anchor, FP_Q6=64 * anchor + frac)
+
+
 def test_first_path():
     desc = default_desc(FP_SHIFT=0, NF_LOG2=3, THR_FACTOR=0x30, THR_MIN=10, SB_SPAN=5)
     cir_i = np.zeros(256, dtype=np.int64)
@@ -150,17 +197,73 @@ def test_first_path():
     res = core.first_path(cir_i, cir_q, desc, tpl0, tpl1)
     check("noise floor and threshold", res["FLOOR"] == 4 and res["THR"] == 12)
     check("peak and search-back", res["PEAK_LAG"] == 50 and not res["NO_PATH"] and res["L"] == 50)
+    check("isolated peak fits to its own lag", res["FP_Q6"] == 64 * 50, "FP_Q6 %d" % res["FP_Q6"])
+
+    # Leading edge at 41, local maximum at 42, parabola through 400, 3600 and 900
     desc["SB_SPAN"] = 20
     res = core.first_path(cir_i, cir_q, desc, tpl0, tpl1)
-    num = 32 * 900 - 32 * 400
-    den = 32 * 400 + 64 * 3600 + 32 * 900
-    frac = min((128 * abs(num) + den) // (2 * den), 63)
-    check("leading edge and fit", res["L"] == 41 and res["FP_Q6"] == 64 * 41 + frac,
+    frac = int(Fraction(64 * (900 - 400), 2 * (2 * 3600 - 400 - 900)) + Fraction(1, 2))
+    check("leading edge, anchor and fit",
+          res["L"] == 41 and res.get("ANCHOR") == 42 and res["FP_Q6"] == 64 * 42 + frac,
           "FP_Q6 %d" % res["FP_Q6"])
+
+    # A peak-relative threshold of 10000 / 16 leaves 3600 above and 400 below
+    res = core.first_path(cir_i, cir_q, dict(desc, PK_LOG2=4), tpl0, tpl1)
+    check("peak-relative threshold moves the leading edge",
+          res["THR"] == 625 and res["L"] == 42 and res["ANCHOR"] == 42)
+    res = core.first_path(cir_i, cir_q, dict(desc, PK_LOG2=1), tpl0, tpl1)
+    check("peak-relative threshold never removes the path",
+          res["THR"] == 5000 and not res["NO_PATH"] and res["L"] == 50)
+
+    # Halves round up, also for negative amplitudes
+    small = dict(desc, FP_SHIFT=2, THR_FACTOR=0, THR_MIN=0)
+    cir_i[:] = 0
+    cir_q[:] = 0
+    cir_i[60:64] = [6, -6, 5, -7]
+    res = core.first_path(cir_i, cir_q, small, tpl0, tpl1)
+    check("amplitude rounds half up", list(res["energy"][60:64]) == [4, 1, 1, 4])
+
+    # Floor and threshold above 32 bits saturate in the record
+    cir_i[:] = (1 << 17) - 1
+    cir_q[:] = -(1 << 17)
+    cir_q[100] = (1 << 25) - 1
+    res = core.first_path(cir_i, cir_q, dict(desc, FP_SHIFT=1), tpl0, tpl1)
+    check("floor and threshold saturate at 2^32 - 1",
+          res["FLOOR"] == 0xFFFFFFFF and res["THR"] == 0xFFFFFFFF
+          and res["THR_FULL"] == min((res["FLOOR_FULL"] * 0x30) >> 4, (1 << 36) - 1))
+
     cir_i[:] = 0
     cir_q[:] = 0
     res = core.first_path(cir_i, cir_q, desc, tpl0, tpl1)
     check("all-zero CIR gives no path", res["NO_PATH"] and res["THR"] == 10)
+
+    # Random CIRs against plain loops, with other templates as well
+    rng = np.random.default_rng(11)
+    templates = [(tpl0, tpl1), ([0, 0, 0, 0, 32, 64, 32, 0], [0, 0, 0, 0, -32, 0, 32, 0]),
+                 ([0, 0, 0, -127, 127, 0, 0, 0], [0, 0, 0, 0, -127, 0, 0, 0]),
+                 (list(rng.integers(-128, 128, 8)), list(rng.integers(-128, 128, 8)))]
+    bad = 0
+    for trial in range(300):
+        window = 256
+        scale = 1 << int(rng.integers(4, 26))
+        cir_i = np.clip(rng.normal(0, scale / 40, window), -(1 << 25), (1 << 25) - 1).astype(np.int64)
+        cir_q = np.clip(rng.normal(0, scale / 40, window), -(1 << 25), (1 << 25) - 1).astype(np.int64)
+        where = int(rng.integers(0, window))
+        for offset, gain in ((0, 1.0), (int(rng.integers(1, 12)), rng.uniform(0.2, 2.0))):
+            lags = np.arange(window) - where - offset
+            cir_i += (gain * scale * np.sinc(lags / 2.0)).astype(np.int64)
+        cir_i = np.clip(cir_i, -(1 << 25), (1 << 25) - 1)
+        fields = dict(desc, FP_SHIFT=int(rng.integers(0, 11)), NF_LOG2=int(rng.integers(3, 9)),
+                      THR_FACTOR=int(rng.integers(0, 256)), THR_MIN=int(rng.integers(0, 1 << 20)),
+                      SB_SPAN=int(rng.integers(0, 1024)), PK_LOG2=int(rng.integers(0, 16)))
+        t0, t1 = templates[trial % len(templates)]
+        model = core.first_path(cir_i, cir_q, fields, t0, t1)
+        plain = plain_first_path(cir_i, cir_q, fields, [int(x) for x in t0], [int(x) for x in t1])
+        for key, value in plain.items():
+            if model.get(key) != value:
+                bad += 1
+                break
+    check("first path against plain loops, 300 random CIRs", bad == 0, "%d differ" % bad)
 
 
 def test_frame():

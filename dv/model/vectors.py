@@ -47,8 +47,8 @@ def default_desc(**overrides):
 
 
 def auto_fp_shift(npulses):
-    """CIR shift that keeps a strong path clear of the lag amplitude clamp."""
-    return max(0, int(np.ceil(np.log2(npulses))) - 6)
+    """CIR shift that keeps a strong path clear of the 18-bit lag amplitude clamp."""
+    return max(0, int(np.ceil(np.log2(npulses))) - 8)
 
 
 class Scenario:
