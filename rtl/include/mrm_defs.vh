@@ -27,6 +27,12 @@ localparam integer MRM_SEQ_W = 16;
 localparam integer MRM_CHECKED_W = 16;
 localparam integer MRM_GEN_W = 4;
 
+// First-path widths
+localparam integer MRM_FP_AMP_W = 18;
+localparam integer MRM_FP_ENERGY_W = 36;
+localparam integer MRM_FP_SUM_W = 44;
+localparam integer MRM_FP_FRAC_W = 8;
+
 // Widest add in one pipeline stage
 localparam integer MRM_ADD_W = 26;
 
@@ -103,6 +109,8 @@ localparam integer MRM_D_THR_FACTOR_LSB = 480;
 localparam integer MRM_D_THR_FACTOR_W = 8;
 localparam integer MRM_D_SB_SPAN_LSB = 488;
 localparam integer MRM_D_SB_SPAN_W = 10;
+localparam integer MRM_D_PK_LOG2_LSB = 498;
+localparam integer MRM_D_PK_LOG2_W = 4;
 localparam integer MRM_D_THR_MIN_LSB = 512;
 
 localparam integer MRM_D_PLACE_LAG_LSB = 544;
