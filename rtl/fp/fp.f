@@ -2,6 +2,7 @@ rtl/fp/mrm_fp_energy.v
 rtl/fp/mrm_fp_floor.v
 rtl/fp/mrm_fp_peak.v
 rtl/fp/mrm_fp_search.v
+rtl/fp/mrm_fp_edge.v
 rtl/fp/mrm_fp_divider.v
 rtl/fp/mrm_fp_fit.v
 rtl/fp/mrm_fp_tpl.v

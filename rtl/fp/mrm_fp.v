@@ -57,21 +57,23 @@ module mrm_fp (
   localparam integer LAG_W = WORD_W + 2;
   localparam integer ROW_BITS = LANES * MRM_CIR_W;
   localparam integer GROUP_BITS = PAR * MRM_CIR_W;
-  localparam integer ENERGY_BITS = PAR * MRM_ENERGY_W;
+  localparam integer ENERGY_W = MRM_FP_ENERGY_W;
+  localparam integer ENERGY_BITS = PAR * ENERGY_W;
   localparam integer TPL_W = 8;
   localparam integer TPL_IDX_W = $clog2(2 * MRM_FIT_TAPS);
   localparam integer TPL_BITS = 2 * MRM_FIT_TAPS * TPL_W;
   localparam integer LOOKUP_ADDR_W = 7;
   localparam integer LOOKUP_W = 12;
-  localparam integer HALF_W = MRM_ENERGY_W / 2;
-  localparam integer SETTLE = 4;
+  localparam integer HALF_W = ENERGY_W / 2;
+  localparam integer POST_STEPS = 5;
+  localparam integer BLOCKS = WORDS / 8;
   localparam [GROUP_W-1:0] LAST_GROUP = {GROUP_W{1'b1}};
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_WAIT = 3'd1;
   localparam [2:0] ST_PASS = 3'd2;
-  localparam [2:0] ST_EVAL = 3'd3;
-  localparam [2:0] ST_SEARCH = 3'd4;
+  localparam [2:0] ST_THR = 3'd3;
+  localparam [2:0] ST_EDGE = 3'd4;
   localparam [2:0] ST_FIT = 3'd5;
   localparam [2:0] ST_HOLD = 3'd6;
 
@@ -122,15 +124,17 @@ module mrm_fp (
   wire [MRM_D_NF_LOG2_W-1:0] desc_nf_log2;
   wire [MRM_D_THR_FACTOR_W-1:0] desc_thr_factor;
   wire [MRM_D_SB_SPAN_W-1:0] desc_sb_span;
+  wire [MRM_D_PK_LOG2_W-1:0] desc_pk_log2;
   wire [MRM_ENERGY_W-1:0] desc_thr_min;
   wire [WORD_W:0] window_words;
+  wire [WORD_W-1:0] last_word;
   wire [ROW_W:0] window_rows;
 
   // Control
   reg [2:0] state_q;
   reg started_q;
   reg final_q;
-  reg [SETTLE-1:0] settle_q;
+  reg [POST_STEPS-1:0] post_q;
   reg cor_idle_seen_q;
   wire cor_done_new;
   wire start;
@@ -158,34 +162,41 @@ module mrm_fp (
   wire energy_valid;
   wire [WORD_W-1:0] energy_word;
   wire [ENERGY_BITS-1:0] energy;
-  reg [WORD_W:0] words_done_q;
 
   // Threshold, peak and bitmap
-  wire [MRM_ENERGY_W-1:0] floor_value;
-  wire [MRM_ENERGY_W-1:0] thr;
+  wire [ENERGY_W-1:0] floor_value;
+  wire [ENERGY_W-1:0] thr_floor;
   wire thr_valid;
+  wire peak_valid;
   wire [LAG_W-1:0] peak_lag;
-  wire [MRM_ENERGY_W-1:0] peak_energy;
-  reg thr_seen_q;
-  reg [WORD_W:0] live_from_q;
-  reg [WORD_W:0] catch_addr_q;
-  reg catch_valid_s1;
-  reg [WORD_W-1:0] catch_word_s1;
-  reg [WMAX-1:0] bitmap_q;
-  wire catch_read;
-  wire catch_done;
-  wire [PAR-1:0] live_bits;
-  wire [PAR-1:0] catch_bits;
+  wire [ENERGY_W-1:0] peak_energy;
+  reg [ENERGY_W-1:0] thr_peak_q;
+  reg [2:0] thr_flags_q;
+  reg [ENERGY_W-1:0] thr_q;
+  reg [2:0] path_flags_q;
+  reg [LAG_W-1:0] low_lag_q;
+  wire path_none;
+  wire placement_none;
+  wire result_none;
+  wire [BLOCKS*ENERGY_W-1:0] block_max;
+  wire [LAG_W:0] low_diff;
   wire [ENERGY_BITS-1:0] ram_rd_data;
   wire ram_rd_en;
   wire [WORD_W-1:0] ram_rd_addr;
 
-  // Search and fit
-  reg search_start_q;
-  reg no_path_q;
-  wire search_done;
-  wire search_found;
-  wire [LAG_W-1:0] search_lag;
+  // Templates in use
+  reg pending_seen_q;
+  reg [MRM_FIT_TAPS-1:0] tap_used_q;
+  wire [MRM_FIT_TAPS-1:0] shadow_used;
+
+  // Edge and fit
+  reg edge_start_q;
+  wire edge_done;
+  wire edge_found;
+  wire [LAG_W-1:0] edge_lag;
+  wire [LAG_W-1:0] anchor_lag;
+  wire edge_rd_en;
+  wire [WORD_W-1:0] edge_rd_addr;
   reg fit_start_q;
   wire fit_done;
   wire [MRM_Q6_W-1:0] fit_q6;
@@ -216,9 +227,40 @@ module mrm_fp (
   assign desc_nf_log2 = seq_desc[MRM_D_NF_LOG2_LSB+:MRM_D_NF_LOG2_W];
   assign desc_thr_factor = seq_desc[MRM_D_THR_FACTOR_LSB+:MRM_D_THR_FACTOR_W];
   assign desc_sb_span = seq_desc[MRM_D_SB_SPAN_LSB+:MRM_D_SB_SPAN_W];
+  assign desc_pk_log2 = seq_desc[MRM_D_PK_LOG2_LSB+:MRM_D_PK_LOG2_W];
   assign desc_thr_min = seq_desc[MRM_D_THR_MIN_LSB+:MRM_ENERGY_W];
   assign window_words = desc_window[MRM_D_WINDOW_W-1:2];
+  assign last_word = window_words[WORD_W-1:0] - 1'b1;
   assign window_rows = desc_window[MRM_D_WINDOW_W-1:7];
+
+  // Split compare flags: a above b in the high half, equal in the high half,
+  // above in the low half
+  function automatic [2:0] split_flags;
+    input [ENERGY_W-1:0] a;
+    input [ENERGY_W-1:0] b;
+    begin
+      split_flags = {
+        a[ENERGY_W-1:HALF_W] > b[ENERGY_W-1:HALF_W],
+        a[ENERGY_W-1:HALF_W] == b[ENERGY_W-1:HALF_W],
+        a[HALF_W-1:0] > b[HALF_W-1:0]
+      };
+    end
+  endfunction
+
+  function automatic above;
+    input [2:0] flags;
+    begin
+      above = flags[2] || (flags[1] && flags[0]);
+    end
+  endfunction
+
+  // Saturate a 36-bit energy to the 32-bit record field
+  function automatic [MRM_ENERGY_W-1:0] saturate;
+    input [ENERGY_W-1:0] value;
+    begin
+      saturate = (|value[ENERGY_W-1:MRM_ENERGY_W]) ? {MRM_ENERGY_W{1'b1}} : value[MRM_ENERGY_W-1:0];
+    end
+  endfunction
 
   // Start once per arm
   assign start = seq_arm && !started_q && !seq_end;
@@ -247,23 +289,24 @@ module mrm_fp (
 
   assign cor_done_new = cor_done && cor_idle_seen_q;
 
-  // Sequence the placement pass, the final pass, the search and the fit
+  // Sequence the passes, the threshold, the edge search and the fit
   assign pass_clear = start || (state_q == ST_WAIT && final_q && cor_done_new);
-  assign pass_complete = (words_done_q == window_words) && thr_valid && thr_seen_q &&
-      catch_done && settle_q[SETTLE-1];
+  assign pass_complete = peak_valid && thr_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q        <= ST_IDLE;
-      final_q        <= 1'b0;
-      search_start_q <= 1'b0;
-      fit_start_q    <= 1'b0;
-      no_path_q      <= 1'b0;
+      state_q      <= ST_IDLE;
+      final_q      <= 1'b0;
+      post_q       <= {POST_STEPS{1'b0}};
+      edge_start_q <= 1'b0;
+      fit_start_q  <= 1'b0;
     end else begin
-      search_start_q <= 1'b0;
-      fit_start_q    <= 1'b0;
+      edge_start_q <= 1'b0;
+      fit_start_q  <= 1'b0;
+      post_q       <= {post_q[POST_STEPS-2:0], 1'b0};
       if (seq_end) begin
         state_q <= ST_IDLE;
+        post_q  <= {POST_STEPS{1'b0}};
       end else if (start) begin
         state_q <= desc_place ? ST_PASS : ST_WAIT;
         final_q <= !desc_place;
@@ -276,23 +319,28 @@ module mrm_fp (
           end
           ST_PASS: begin
             if (pass_complete) begin
-              state_q <= ST_EVAL;
+              post_q  <= {{(POST_STEPS - 1) {1'b0}}, 1'b1};
+              state_q <= ST_THR;
             end
           end
-          ST_EVAL: begin
-            no_path_q <= !((peak_energy[MRM_ENERGY_W-1:HALF_W] > thr[MRM_ENERGY_W-1:HALF_W]) ||
-                (peak_energy[MRM_ENERGY_W-1:HALF_W] == thr[MRM_ENERGY_W-1:HALF_W] &&
-                 peak_energy[HALF_W-1:0] > thr[HALF_W-1:0]));
-            search_start_q <= 1'b1;
-            state_q <= ST_SEARCH;
+          ST_THR: begin
+            if (post_q[POST_STEPS-1]) begin
+              if (above(path_flags_q)) begin
+                edge_start_q <= 1'b1;
+                state_q <= ST_EDGE;
+              end else if (!final_q) begin
+                final_q <= 1'b1;
+                state_q <= ST_WAIT;
+              end else begin
+                state_q <= ST_HOLD;
+              end
+            end
           end
-          ST_SEARCH: begin
-            if (search_done) begin
+          ST_EDGE: begin
+            if (edge_done) begin
               if (!final_q) begin
                 final_q <= 1'b1;
                 state_q <= ST_WAIT;
-              end else if (no_path_q) begin
-                state_q <= ST_HOLD;
               end else begin
                 fit_start_q <= 1'b1;
                 state_q <= ST_FIT;
@@ -311,6 +359,28 @@ module mrm_fp (
       end
     end
   end
+
+  // Form THR from the floor term and the peak term, then compare the peak
+  // with it. Every 36-bit compare takes two cycles, flags first.
+  always @(posedge clk) begin
+    if (post_q[0]) begin
+      thr_peak_q <= (desc_pk_log2 == {MRM_D_PK_LOG2_W{1'b0}}) ? {ENERGY_W{1'b0}} :
+          peak_energy >> desc_pk_log2;
+    end
+    if (post_q[1]) begin
+      thr_flags_q <= split_flags(thr_peak_q, thr_floor);
+    end
+    if (post_q[2]) begin
+      thr_q <= above(thr_flags_q) ? thr_peak_q : thr_floor;
+      low_lag_q <= low_diff[LAG_W] ? {LAG_W{1'b0}} : low_diff[LAG_W-1:0];
+    end
+    if (post_q[3]) begin
+      path_flags_q <= split_flags(peak_energy, thr_q);
+    end
+  end
+
+  assign low_diff = {1'b0, peak_lag} - {{(LAG_W + 1 - MRM_D_SB_SPAN_W) {1'b0}}, desc_sb_span};
+
 
   // Take rows from the write-back stream or from the read port. A row is
   // shifted out four lags a cycle, so the next read is requested only as the
@@ -384,6 +454,7 @@ module mrm_fp (
   ) energy_lanes (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (pass_clear || seq_end),
       .fp_shift  (desc_fp_shift),
       .in_valid  (row_busy_q && !pass_clear && !seq_end),
       .in_word   ({row_q, group_q}),
@@ -393,22 +464,6 @@ module mrm_fp (
       .out_word  (energy_word),
       .out_energy(energy)
   );
-
-  // Count digested words and let the peak pipeline settle
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      words_done_q <= {(WORD_W + 1) {1'b0}};
-      settle_q     <= {SETTLE{1'b0}};
-    end else if (pass_clear) begin
-      words_done_q <= {(WORD_W + 1) {1'b0}};
-      settle_q     <= {SETTLE{1'b0}};
-    end else begin
-      if (energy_valid) begin
-        words_done_q <= words_done_q + 1'b1;
-      end
-      settle_q <= {settle_q[SETTLE-2:0], (words_done_q == window_words) && !energy_valid};
-    end
-  end
 
   mrm_ram_1r1w #(
       .DEPTH(WORDS),
@@ -437,111 +492,78 @@ module mrm_fp (
       .in_word    (energy_word),
       .in_energy  (energy),
       .floor_value(floor_value),
-      .thr        (thr),
+      .thr        (thr_floor),
       .thr_valid  (thr_valid)
   );
 
   mrm_fp_peak #(
-      .WORD_W(WORD_W)
+      .WORD_W(WORD_W),
+      .BLOCKS(BLOCKS)
   ) peak_unit (
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (pass_clear),
       .in_valid   (energy_valid),
+      .in_last    (energy_word == last_word),
       .in_word    (energy_word),
       .in_energy  (energy),
+      .peak_valid (peak_valid),
       .peak_lag   (peak_lag),
-      .peak_energy(peak_energy)
+      .peak_energy(peak_energy),
+      .block_max  (block_max)
   );
 
-  // Compare energies with the threshold, split into 16-bit halves
-  function automatic above;
-    input [MRM_ENERGY_W-1:0] value;
-    input [MRM_ENERGY_W-1:0] limit;
-    begin
-      above = (value[MRM_ENERGY_W-1:HALF_W] > limit[MRM_ENERGY_W-1:HALF_W]) ||
-          (value[MRM_ENERGY_W-1:HALF_W] == limit[MRM_ENERGY_W-1:HALF_W] &&
-           value[HALF_W-1:0] > limit[HALF_W-1:0]);
-    end
-  endfunction
+  mrm_fp_edge #(
+      .WMAX  (WMAX),
+      .WORD_W(WORD_W)
+  ) edge_unit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (pass_clear || seq_end),
+      .in_valid  (energy_valid),
+      .in_last   (energy_word == last_word),
+      .in_word   (energy_word),
+      .in_energy (energy),
+      .start     (edge_start_q),
+      .anchor_en (final_q),
+      .thr       (thr_q),
+      .low_lag   (low_lag_q),
+      .peak_lag  (peak_lag),
+      .block_max (block_max),
+      .rd_en     (edge_rd_en),
+      .rd_addr   (edge_rd_addr),
+      .rd_data   (ram_rd_data),
+      .done      (edge_done),
+      .found     (edge_found),
+      .lead_lag  (edge_lag),
+      .anchor_lag(anchor_lag)
+  );
 
-  genvar lane;
+  assign ram_rd_en   = edge_rd_en || fit_rd_en;
+  assign ram_rd_addr = edge_rd_en ? edge_rd_addr : fit_rd_addr;
+
+  // Track which taps the active templates use. The shadow set is frozen
+  // while PENDING is high and is written at the earliest in the cycle after
+  // it falls, so on that cycle it still holds the set that was swapped in.
+  genvar tap;
   generate
-    for (lane = 0; lane < PAR; lane = lane + 1) begin : g_compare
-      assign live_bits[lane]  = above(energy[lane*MRM_ENERGY_W+:MRM_ENERGY_W], thr);
-      assign catch_bits[lane] = above(ram_rd_data[lane*MRM_ENERGY_W+:MRM_ENERGY_W], thr);
+    for (tap = 0; tap < MRM_FIT_TAPS; tap = tap + 1) begin : g_used
+      assign shadow_used[tap] = (fp_tpl[tap*TPL_W+:TPL_W] != {TPL_W{1'b0}}) ||
+          (fp_tpl[(MRM_FIT_TAPS+tap)*TPL_W+:TPL_W] != {TPL_W{1'b0}});
     end
   endgenerate
 
-  // Note where live compares began, then catch up on the earlier words. The
-  // threshold is known only after the noise-floor region, so the words that
-  // went by before it are compared again from the energy RAM while the rest
-  // of the pass streams in.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      thr_seen_q     <= 1'b0;
-      live_from_q    <= {(WORD_W + 1) {1'b0}};
-      catch_addr_q   <= {(WORD_W + 1) {1'b0}};
-      catch_valid_s1 <= 1'b0;
-      catch_word_s1  <= {WORD_W{1'b0}};
-    end else if (pass_clear) begin
-      thr_seen_q     <= 1'b0;
-      live_from_q    <= {(WORD_W + 1) {1'b0}};
-      catch_addr_q   <= {(WORD_W + 1) {1'b0}};
-      catch_valid_s1 <= 1'b0;
+      pending_seen_q <= 1'b0;
+      tap_used_q     <= {MRM_FIT_TAPS{1'b0}};
     end else begin
-      if (thr_valid && !thr_seen_q) begin
-        thr_seen_q  <= 1'b1;
-        live_from_q <= words_done_q;
-      end
-      catch_valid_s1 <= catch_read;
-      catch_word_s1  <= catch_addr_q[WORD_W-1:0];
-      if (catch_read) begin
-        catch_addr_q <= catch_addr_q + 1'b1;
+      pending_seen_q <= fp_pending;
+      if (pending_seen_q && !fp_pending) begin
+        tap_used_q <= shadow_used;
       end
     end
   end
-
-  assign catch_read  = thr_seen_q && (catch_addr_q != live_from_q) && (state_q == ST_PASS);
-  assign catch_done  = thr_seen_q && (catch_addr_q == live_from_q) && !catch_valid_s1;
-
-  assign ram_rd_en   = catch_read || fit_rd_en;
-  assign ram_rd_addr = catch_read ? catch_addr_q[WORD_W-1:0] : fit_rd_addr;
-
-  // Bitmap of lags above the threshold
-  genvar word;
-  generate
-    for (word = 0; word < WORDS; word = word + 1) begin : g_bitmap
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          bitmap_q[word*PAR+:PAR] <= {PAR{1'b0}};
-        end else if (pass_clear) begin
-          bitmap_q[word*PAR+:PAR] <= {PAR{1'b0}};
-        end else if (energy_valid && thr_valid && energy_word == word) begin
-          bitmap_q[word*PAR+:PAR] <= live_bits;
-        end else if (catch_valid_s1 && catch_word_s1 == word) begin
-          bitmap_q[word*PAR+:PAR] <= catch_bits;
-        end
-      end
-    end
-  endgenerate
-
-  mrm_fp_search #(
-      .WMAX  (WMAX),
-      .LAG_W (LAG_W),
-      .SPAN_W(MRM_D_SB_SPAN_W)
-  ) search (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .start   (search_start_q),
-      .bitmap  (bitmap_q),
-      .peak_lag(peak_lag),
-      .span    (desc_sb_span),
-      .done    (search_done),
-      .found   (search_found),
-      .lag     (search_lag)
-  );
-
   mrm_fp_tpl templates (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -570,8 +592,10 @@ module mrm_fp (
       .clk         (clk),
       .rst_n       (rst_n),
       .start       (fit_start_q),
-      .lead_lag    (search_lag),
+      .lead_lag    (anchor_lag),
       .window_words(window_words),
+      .thr         (thr_q),
+      .tap_used    (tap_used_q),
       .rd_en       (fit_rd_en),
       .rd_addr     (fit_rd_addr),
       .rd_data     (ram_rd_data),
@@ -586,6 +610,10 @@ module mrm_fp (
   );
 
   // Publish the placement and the final result
+  assign path_none = (state_q == ST_THR) && post_q[POST_STEPS-1] && !above(path_flags_q);
+  assign placement_none = path_none && !final_q;
+  assign result_none = path_none && final_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       place_valid_q    <= 1'b0;
@@ -610,19 +638,19 @@ module mrm_fp (
         result_peak_q    <= {MRM_LAG_W{1'b0}};
         result_floor_q   <= {MRM_ENERGY_W{1'b0}};
         result_thr_q     <= {MRM_ENERGY_W{1'b0}};
-      end else if (state_q == ST_SEARCH && search_done && !final_q && !seq_end) begin
+      end else if (!final_q && !seq_end && (placement_none || (state_q == ST_EDGE && edge_done))) begin
         place_valid_q <= 1'b1;
-        place_found_q <= !no_path_q && search_found;
-        place_lag_q   <= no_path_q ? {MRM_LAG_W{1'b0}} : {{(MRM_LAG_W - LAG_W) {1'b0}}, search_lag};
-      end else if (!seq_end && ((state_q == ST_SEARCH && search_done && final_q && no_path_q) ||
-                                (state_q == ST_FIT && fit_done))) begin
+        place_found_q <= !placement_none && edge_found;
+        place_lag_q   <= placement_none ? {MRM_LAG_W{1'b0}} :
+            {{(MRM_LAG_W - LAG_W) {1'b0}}, edge_lag};
+      end else if (final_q && !seq_end && (result_none || (state_q == ST_FIT && fit_done))) begin
         done_q <= 1'b1;
-        result_no_path_q <= no_path_q;
-        result_lag_q <= no_path_q ? {MRM_LAG_W{1'b0}} : {{(MRM_LAG_W - LAG_W) {1'b0}}, search_lag};
-        result_q6_q <= no_path_q ? {MRM_Q6_W{1'b0}} : fit_q6;
+        result_no_path_q <= result_none;
+        result_lag_q <= result_none ? {MRM_LAG_W{1'b0}} : {{(MRM_LAG_W - LAG_W) {1'b0}}, edge_lag};
+        result_q6_q <= result_none ? {MRM_Q6_W{1'b0}} : fit_q6;
         result_peak_q <= {{(MRM_LAG_W - LAG_W) {1'b0}}, peak_lag};
-        result_floor_q <= floor_value;
-        result_thr_q <= thr;
+        result_floor_q <= saturate(floor_value);
+        result_thr_q <= saturate(thr_q);
       end
     end
   end

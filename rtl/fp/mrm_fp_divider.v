@@ -12,10 +12,9 @@ module mrm_fp_divider (
 
   localparam integer VALUE_W = 28;
   localparam integer SLICE_W = VALUE_W / 2;
-  localparam integer FRAC_W = 7;
+  localparam integer FRAC_W = 8;
   localparam integer QUOT_W = 7;
   localparam [QUOT_W-1:0] QUOT_MAX = 7'd127;
-  localparam [FRAC_W-1:0] FRAC_MAX = 7'd63;
   localparam [2:0] LAST_BIT = 3'd6;
 
   localparam [2:0] ST_IDLE = 3'd0;
@@ -50,7 +49,6 @@ module mrm_fp_divider (
   wire [SLICE_W-1:0] sub_high;
   wire [VALUE_W-1:0] doubled;
   wire [VALUE_W-1:0] operand;
-  wire [ QUOT_W-1:0] rounded;
   wire [ FRAC_W-1:0] magnitude;
 
   // Divide by restoring shift-subtract. Every add and subtract is split into
@@ -69,9 +67,9 @@ module mrm_fp_divider (
   assign sub_high = operand[VALUE_W-1:SLICE_W] - den_q[VALUE_W-1:SLICE_W] -
       {{(SLICE_W - 1) {1'b0}}, carry_q};
 
-  // Round 128 |NUM| / DEN to 64 |NUM| / DEN, clamped to 63
-  assign rounded = quotient_q[QUOT_W-1:1] + {{(QUOT_W - 1) {1'b0}}, quotient_q[0]};
-  assign magnitude = (rounded > FRAC_MAX) ? FRAC_MAX : rounded;
+  // Round 128 |NUM| / DEN to 64 |NUM| / DEN. The saturated quotient rounds
+  // to 64, the end of the range, so no clamp follows.
+  assign magnitude = {2'b00, quotient_q[QUOT_W-1:1]} + {{(FRAC_W - 1) {1'b0}}, quotient_q[0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -6,6 +6,8 @@ module mrm_fp_fit (
     start,
     lead_lag,
     window_words,
+    thr,
+    tap_used,
     rd_en,
     rd_addr,
     rd_data,
@@ -27,6 +29,9 @@ module mrm_fp_fit (
 
   localparam integer LAG_W = WORD_W + 2;
   localparam integer TAPS = MRM_FIT_TAPS;
+  localparam integer ENERGY_W = MRM_FP_ENERGY_W;
+  localparam integer HALF_W = ENERGY_W / 2;
+  localparam integer U_W = ENERGY_W + 1;
   localparam integer READS = 3;
   localparam integer SPAN_LAGS = READS * PAR;
   localparam integer V_W = 16;
@@ -36,29 +41,36 @@ module mrm_fp_fit (
   localparam integer LOOKUP_ADDR_W = 7;
   localparam integer ACC_W = TABLE_W + 2;
   localparam integer NUM_W = 28;
-  localparam integer FRAC_W = 7;
+  localparam integer FRAC_W = MRM_FP_FRAC_W;
   localparam integer BASE_W = LAG_W + 1;
   localparam [BASE_W-1:0] HALF_TAPS = 4;
-  localparam [BITLEN_W-1:0] V_LEN = 16;
+  localparam [BITLEN_W-1:0] V_LEN = 6'd15;
+  localparam [V_BITS_W-1:0] SIGN_PLANE = 4'd15;
   localparam [1:0] LAST_READ = 2'd3;
 
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_READ = 3'd1;
-  localparam [2:0] ST_SELECT = 3'd2;
-  localparam [2:0] ST_NORMALIZE = 3'd3;
-  localparam [2:0] ST_SHIFT = 3'd4;
-  localparam [2:0] ST_PRODUCT = 3'd5;
-  localparam [2:0] ST_FINISH = 3'd6;
-  localparam [2:0] ST_DIVIDE = 3'd7;
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_READ = 4'd1;
+  localparam [3:0] ST_SELECT = 4'd2;
+  localparam [3:0] ST_SUB_LOW = 4'd3;
+  localparam [3:0] ST_SUB_HIGH = 4'd4;
+  localparam [3:0] ST_ABS_LOW = 4'd5;
+  localparam [3:0] ST_ABS_HIGH = 4'd6;
+  localparam [3:0] ST_NORMALIZE = 4'd7;
+  localparam [3:0] ST_SHIFT = 4'd8;
+  localparam [3:0] ST_PRODUCT = 4'd9;
+  localparam [3:0] ST_FINISH = 4'd10;
+  localparam [3:0] ST_DIVIDE = 4'd11;
 
   input wire clk;
   input wire rst_n;
   input wire start;
   input wire [LAG_W-1:0] lead_lag;
   input wire [WORD_W:0] window_words;
+  input wire [ENERGY_W-1:0] thr;
+  input wire [TAPS-1:0] tap_used;
   output wire rd_en;
   output wire [WORD_W-1:0] rd_addr;
-  input wire [PAR*MRM_ENERGY_W-1:0] rd_data;
+  input wire [PAR*ENERGY_W-1:0] rd_data;
   output wire lookup_en;
   output wire [LOOKUP_ADDR_W-1:0] lookup_addr;
   input wire [TABLE_W-1:0] lookup_num;
@@ -68,46 +80,49 @@ module mrm_fp_fit (
   output wire done;
   output wire [MRM_Q6_W-1:0] q6;
 
-  reg  [                 2:0] state_q;
-  reg  [                 1:0] count_q;
-  reg  [           LAG_W-1:0] lead_q;
-  reg  [          BASE_W-1:0] base_q;
-  reg                         read_valid_s1;
-  reg                         read_live_s1;
-  reg  [                 1:0] read_index_s1;
-  reg  [PAR*MRM_ENERGY_W-1:0] words_q         [    0:READS-1];
-  reg  [    MRM_ENERGY_W-1:0] u_q             [     0:TAPS-1];
-  reg  [        BITLEN_W-1:0] bitlen_q;
-  reg  [             V_W-1:0] v_q             [     0:TAPS-1];
-  reg  [          V_BITS_W:0] step_q;
-  reg                         lookup_valid_s1;
-  reg                         lookup_plus_s1;
-  reg  [           ACC_W-1:0] num_acc_q;
-  reg  [           ACC_W-1:0] den_acc_q;
+  reg  [             3:0] state_q;
+  reg  [             1:0] count_q;
+  reg  [       LAG_W-1:0] lead_q;
+  reg  [      BASE_W-1:0] base_q;
+  reg                     read_valid_s1;
+  reg                     read_live_s1;
+  reg  [             1:0] read_index_s1;
+  reg  [PAR*ENERGY_W-1:0] words_q         [    0:READS-1];
+  reg  [    ENERGY_W-1:0] energy_q        [     0:TAPS-1];
+  reg  [      HALF_W-1:0] low_q           [     0:TAPS-1];
+  reg  [        TAPS-1:0] carry_q;
+  reg  [         U_W-1:0] u_q             [     0:TAPS-1];
+  reg  [    ENERGY_W-1:0] magnitude_q     [     0:TAPS-1];
+  reg  [    BITLEN_W-1:0] bitlen_q;
+  reg  [         V_W-1:0] v_q             [     0:TAPS-1];
+  reg  [      V_BITS_W:0] step_q;
+  reg                     lookup_valid_s1;
+  reg                     lookup_plus_s1;
+  reg  [       ACC_W-1:0] num_acc_q;
+  reg  [       ACC_W-1:0] den_acc_q;
   // Bit 0 of the kept low bits is the even part of 2y and is dropped, as is
   // the redundant sign bit of the top word
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [             V_W-1:0] num_low_q;
-  reg  [             V_W-1:0] den_low_q;
-  wire [           ACC_W-1:0] num_top;
-  wire [           ACC_W-1:0] den_top;
+  reg  [         V_W-1:0] num_low_q;
+  reg  [         V_W-1:0] den_low_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [           NUM_W-1:0] num_q;
-  reg  [           NUM_W-1:0] den_q;
-  reg                         divide_start_q;
-  reg                         done_q;
-  reg  [        MRM_Q6_W-1:0] q6_q;
-  wire [          BASE_W-1:0] word_signed;
-  wire                        word_live;
-  wire                        reading;
-  wire [    MRM_ENERGY_W-1:0] span_lag        [0:SPAN_LAGS-1];
-  wire [    MRM_ENERGY_W-1:0] any_bits;
-  wire [            TAPS-1:0] step_bits;
-  wire [           ACC_W-1:0] num_sum;
-  wire [           ACC_W-1:0] den_sum;
-  wire [          V_BITS_W:0] shift;
-  wire                        divide_done;
-  wire [          FRAC_W-1:0] frac;
+  reg  [       NUM_W-1:0] num_q;
+  reg  [       NUM_W-1:0] den_q;
+  reg                     divide_start_q;
+  reg                     done_q;
+  reg  [    MRM_Q6_W-1:0] q6_q;
+  wire [      BASE_W-1:0] word_signed;
+  wire                    word_live;
+  wire                    reading;
+  wire [    ENERGY_W-1:0] span_lag        [0:SPAN_LAGS-1];
+  wire [    ENERGY_W-1:0] used_bits;
+  wire [        TAPS-1:0] step_bits;
+  wire                    sign_plane;
+  wire [       ACC_W-1:0] num_sum;
+  wire [       ACC_W-1:0] den_sum;
+  wire [      V_BITS_W:0] shift;
+  wire                    divide_done;
+  wire [      FRAC_W-1:0] frac;
 
   // Word index of each read, signed because L - 4 can be negative
   assign word_signed = {{2{base_q[BASE_W-1]}}, base_q[BASE_W-1:2]} +
@@ -133,26 +148,52 @@ module mrm_fp_fit (
 
   always @(posedge clk) begin
     if (read_valid_s1) begin
-      words_q[read_index_s1] <= read_live_s1 ? rd_data : {PAR * MRM_ENERGY_W{1'b0}};
+      words_q[read_index_s1] <= read_live_s1 ? rd_data : {PAR * ENERGY_W{1'b0}};
     end
   end
 
-  // Select u_k and find the bit length of the largest
   genvar lag_index;
   generate
     for (lag_index = 0; lag_index < SPAN_LAGS; lag_index = lag_index + 1) begin : g_span
-      assign span_lag[lag_index] = words_q[lag_index/PAR][(lag_index%PAR)*MRM_ENERGY_W+:MRM_ENERGY_W];
+      assign span_lag[lag_index] = words_q[lag_index/PAR][(lag_index%PAR)*ENERGY_W+:ENERGY_W];
     end
   endgenerate
 
-  assign any_bits = u_q[0] | u_q[1] | u_q[2] | u_q[3] | u_q[4] | u_q[5] | u_q[6] | u_q[7];
+  // Merge the magnitudes of the taps that a template uses
+  function automatic [ENERGY_W-1:0] merge_used;
+    input [TAPS-1:0] used;
+    input [TAPS*ENERGY_W-1:0] values;
+    integer i;
+    begin
+      merge_used = {ENERGY_W{1'b0}};
+      for (i = 0; i < TAPS; i = i + 1) begin
+        if (used[i]) begin
+          merge_used = merge_used | values[i*ENERGY_W+:ENERGY_W];
+        end
+      end
+    end
+  endfunction
+
+  assign used_bits = merge_used(
+      tap_used,
+      {
+        magnitude_q[7],
+        magnitude_q[6],
+        magnitude_q[5],
+        magnitude_q[4],
+        magnitude_q[3],
+        magnitude_q[2],
+        magnitude_q[1],
+        magnitude_q[0]
+      }
+  );
 
   function automatic [BITLEN_W-1:0] bit_length;
-    input [MRM_ENERGY_W-1:0] value;
+    input [ENERGY_W-1:0] value;
     integer i;
     begin
       bit_length = {BITLEN_W{1'b0}};
-      for (i = 0; i < MRM_ENERGY_W; i = i + 1) begin
+      for (i = 0; i < ENERGY_W; i = i + 1) begin
         if (value[i]) begin
           bit_length = i[BITLEN_W-1:0] + 1'b1;
         end
@@ -160,19 +201,19 @@ module mrm_fp_fit (
     end
   endfunction
 
-  // Scale the selected energies to 16 bits
+  // Scale the threshold-relative energies to 16 bits
   assign shift = (bitlen_q > V_LEN) ? bitlen_q[V_BITS_W:0] - V_LEN[V_BITS_W:0] :
       {(V_BITS_W + 1) {1'b0}};
 
   function automatic [V_W-1:0] scale;
-    input [MRM_ENERGY_W-1:0] value;
+    input [U_W-1:0] value;
     input [V_BITS_W:0] amount;
-    // The shift leaves the upper bits zero by construction
+    // The bits above the shifted value repeat its sign
     /* verilator lint_off UNUSEDSIGNAL */
-    reg [MRM_ENERGY_W-1:0] shifted;
+    reg [U_W-1:0] shifted;
     /* verilator lint_on UNUSEDSIGNAL */
     begin
-      shifted = value >> amount;
+      shifted = $signed(value) >>> amount;
       scale   = shifted[V_W-1:0];
     end
   endfunction
@@ -185,20 +226,19 @@ module mrm_fp_fit (
     end
   endgenerate
 
+  assign sign_plane = (step_q[V_BITS_W-1:0] == SIGN_PLANE);
   assign lookup_en = (state_q == ST_PRODUCT) && !step_q[V_BITS_W];
   assign lookup_addr = step_bits[0] ? step_bits[TAPS-1:1] : ~step_bits[TAPS-1:1];
 
   // Accumulate and shift, keeping the bit that leaves, so no product bit is
-  // lost. The accumulator starts at Q(0), and Q(0) is taken off the final
-  // word once more because the inputs are unsigned.
+  // lost. The accumulator starts at Q(0). The inputs are two's complement,
+  // so the sign plane is subtracted and the sum needs no final correction.
   assign num_sum = lookup_plus_s1 ?
       num_acc_q + {{(ACC_W - TABLE_W) {lookup_num[TABLE_W-1]}}, lookup_num} :
       num_acc_q - {{(ACC_W - TABLE_W) {lookup_num[TABLE_W-1]}}, lookup_num};
   assign den_sum = lookup_plus_s1 ?
       den_acc_q + {{(ACC_W - TABLE_W) {lookup_den[TABLE_W-1]}}, lookup_den} :
       den_acc_q - {{(ACC_W - TABLE_W) {lookup_den[TABLE_W-1]}}, lookup_den};
-  assign num_top = num_acc_q - {{(ACC_W - TABLE_W) {q0_num[TABLE_W-1]}}, q0_num};
-  assign den_top = den_acc_q - {{(ACC_W - TABLE_W) {q0_den[TABLE_W-1]}}, q0_den};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,7 +253,7 @@ module mrm_fp_fit (
       divide_start_q  <= 1'b0;
       done_q          <= 1'b0;
       lookup_valid_s1 <= lookup_en;
-      lookup_plus_s1  <= step_bits[0];
+      lookup_plus_s1  <= step_bits[0] ^ sign_plane;
       case (state_q)
         ST_IDLE: begin
           if (start) begin
@@ -228,6 +268,18 @@ module mrm_fp_fit (
           end
         end
         ST_SELECT: begin
+          state_q <= ST_SUB_LOW;
+        end
+        ST_SUB_LOW: begin
+          state_q <= ST_SUB_HIGH;
+        end
+        ST_SUB_HIGH: begin
+          state_q <= ST_ABS_LOW;
+        end
+        ST_ABS_LOW: begin
+          state_q <= ST_ABS_HIGH;
+        end
+        ST_ABS_HIGH: begin
           state_q <= ST_NORMALIZE;
         end
         ST_NORMALIZE: begin
@@ -248,35 +300,61 @@ module mrm_fp_fit (
           divide_start_q <= 1'b1;
           state_q        <= ST_DIVIDE;
         end
-        default: begin
+        ST_DIVIDE: begin
           if (divide_done) begin
             done_q  <= 1'b1;
             state_q <= ST_IDLE;
           end
         end
+        default: begin
+          state_q <= ST_IDLE;
+        end
       endcase
     end
   end
 
-  // Datapath registers
+  // Select the energies, subtract THR in two slices, then take the magnitude
+  // in two slices
   integer k;
   always @(posedge clk) begin
     if (start && state_q == ST_IDLE) begin
       lead_q <= lead_lag;
       base_q <= {1'b0, lead_lag} - HALF_TAPS;
     end
-    if (state_q == ST_SELECT) begin
-      for (k = 0; k < TAPS; k = k + 1) begin
-        u_q[k] <= span_lag[{2'b00, base_q[1:0]}+k[3:0]];
-      end
+    for (k = 0; k < TAPS; k = k + 1) begin
+      case (state_q)
+        ST_SELECT: begin
+          energy_q[k] <= span_lag[{2'b00, base_q[1:0]}+k[3:0]];
+        end
+        ST_SUB_LOW: begin
+          {carry_q[k], low_q[k]} <= {1'b0, energy_q[k][HALF_W-1:0]} - {1'b0, thr[HALF_W-1:0]};
+        end
+        ST_SUB_HIGH: begin
+          u_q[k] <= {
+            {1'b0, energy_q[k][ENERGY_W-1:HALF_W]} - {1'b0, thr[ENERGY_W-1:HALF_W]} -
+                {{HALF_W{1'b0}}, carry_q[k]},
+            low_q[k]
+          };
+        end
+        ST_ABS_LOW: begin
+          {carry_q[k], low_q[k]} <= u_q[k][U_W-1] ? {1'b0, ~u_q[k][HALF_W-1:0]} + 1'b1 :
+              {1'b0, u_q[k][HALF_W-1:0]};
+        end
+        ST_ABS_HIGH: begin
+          magnitude_q[k] <= {
+            (u_q[k][U_W-1] ? ~u_q[k][ENERGY_W-1:HALF_W] : u_q[k][ENERGY_W-1:HALF_W]) +
+                {{(HALF_W - 1) {1'b0}}, carry_q[k]},
+            low_q[k]
+          };
+        end
+        ST_SHIFT: begin
+          v_q[k] <= scale(u_q[k], shift);
+        end
+        default: ;
+      endcase
     end
     if (state_q == ST_NORMALIZE) begin
-      bitlen_q <= bit_length(any_bits);
-    end
-    if (state_q == ST_SHIFT) begin
-      for (k = 0; k < TAPS; k = k + 1) begin
-        v_q[k] <= scale(u_q[k], shift);
-      end
+      bitlen_q <= bit_length(used_bits);
     end
     if (state_q == ST_SHIFT) begin
       num_acc_q <= {{(ACC_W - TABLE_W) {q0_num[TABLE_W-1]}}, q0_num};
@@ -289,8 +367,8 @@ module mrm_fp_fit (
       den_low_q <= {den_sum[0], den_low_q[V_W-1:1]};
     end
     if (state_q == ST_FINISH) begin
-      num_q <= {num_top[NUM_W-V_W:0], num_low_q[V_W-1:1]};
-      den_q <= {den_top[NUM_W-V_W:0], den_low_q[V_W-1:1]};
+      num_q <= {num_acc_q[NUM_W-V_W:0], num_low_q[V_W-1:1]};
+      den_q <= {den_acc_q[NUM_W-V_W:0], den_low_q[V_W-1:1]};
     end
   end
 

@@ -22,13 +22,14 @@ module mrm_fp_floor (
   localparam integer PAR = 4;
 
   localparam [3:0] PAR_LOG2 = 4'd2;
-  localparam integer HALF_W = MRM_ENERGY_W / 2;
-  localparam integer ACC_W = 25;
-  localparam integer TOTAL_W = ACC_W + HALF_W;
+  localparam integer ENERGY_W = MRM_FP_ENERGY_W;
+  localparam integer HALF_W = ENERGY_W / 2;
+  localparam integer ACC_W = MRM_FP_SUM_W - HALF_W;
   localparam integer FACTOR_W = MRM_D_THR_FACTOR_W;
   localparam integer PART_W = HALF_W + FACTOR_W;
-  localparam integer PROD_W = MRM_ENERGY_W + FACTOR_W;
-  localparam integer STEPS = 6;
+  localparam integer PROD_W = ENERGY_W + FACTOR_W;
+  localparam integer SCALED_W = PROD_W - 4;
+  localparam integer STEPS = 7;
 
   input wire clk;
   input wire rst_n;
@@ -38,9 +39,9 @@ module mrm_fp_floor (
   input wire [MRM_ENERGY_W-1:0] thr_min;
   input wire in_valid;
   input wire [WORD_W-1:0] in_word;
-  input wire [PAR*MRM_ENERGY_W-1:0] in_energy;
-  output wire [MRM_ENERGY_W-1:0] floor_value;
-  output wire [MRM_ENERGY_W-1:0] thr;
+  input wire [PAR*ENERGY_W-1:0] in_energy;
+  output wire [ENERGY_W-1:0] floor_value;
+  output wire [ENERGY_W-1:0] thr;
   output wire thr_valid;
 
   wire [WORD_W-1:0] last_word;
@@ -57,18 +58,21 @@ module mrm_fp_floor (
   reg [ACC_W-1:0] low_acc_q;
   reg [ACC_W-1:0] high_acc_q;
   reg [STEPS-1:0] step_q;
-  reg [TOTAL_W-1:0] total_q;
-  reg [MRM_ENERGY_W-1:0] floor_q;
+  reg [MRM_FP_SUM_W-1:0] total_q;
+  reg [ENERGY_W-1:0] floor_q;
   // The low four product bits fall below the shift by four
   /* verilator lint_off UNUSEDSIGNAL */
   reg [PART_W-1:0] part_low_q;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [PART_W-1:0] part_high_q;
-  reg [PROD_W-5:0] product_q;
-  reg [MRM_ENERGY_W-1:0] scaled_q;
-  reg [MRM_ENERGY_W-1:0] thr_q;
+  reg [SCALED_W-1:0] product_q;
+  reg [ENERGY_W-1:0] scaled_q;
+  reg [ENERGY_W-1:0] thr_min_q;
+  reg min_low_above_q;
+  reg min_high_above_q;
+  reg min_high_equal_q;
+  reg [ENERGY_W-1:0] thr_q;
   reg thr_valid_q;
-  wire scaled_above_min;
 
   assign last_word = ({{(WORD_W - 1) {1'b0}}, 1'b1} << (nf_log2 - PAR_LOG2)) - 1'b1;
   assign in_floor  = in_word <= last_word;
@@ -97,16 +101,20 @@ module mrm_fp_floor (
   end
 
   always @(posedge clk) begin
-    low_pair_s1[0] <= {2'b00, in_energy[0+:HALF_W]} + {2'b00, in_energy[32+:HALF_W]};
-    low_pair_s1[1] <= {2'b00, in_energy[64+:HALF_W]} + {2'b00, in_energy[96+:HALF_W]};
-    high_pair_s1[0] <= {2'b00, in_energy[16+:HALF_W]} + {2'b00, in_energy[48+:HALF_W]};
-    high_pair_s1[1] <= {2'b00, in_energy[80+:HALF_W]} + {2'b00, in_energy[112+:HALF_W]};
+    low_pair_s1[0] <= {2'b00, in_energy[0*ENERGY_W+:HALF_W]} +
+        {2'b00, in_energy[1*ENERGY_W+:HALF_W]};
+    low_pair_s1[1] <= {2'b00, in_energy[2*ENERGY_W+:HALF_W]} +
+        {2'b00, in_energy[3*ENERGY_W+:HALF_W]};
+    high_pair_s1[0] <= {2'b00, in_energy[0*ENERGY_W+HALF_W+:HALF_W]} +
+        {2'b00, in_energy[1*ENERGY_W+HALF_W+:HALF_W]};
+    high_pair_s1[1] <= {2'b00, in_energy[2*ENERGY_W+HALF_W+:HALF_W]} +
+        {2'b00, in_energy[3*ENERGY_W+HALF_W+:HALF_W]};
     low_quad_s2 <= low_pair_s1[0] + low_pair_s1[1];
     high_quad_s2 <= high_pair_s1[0] + high_pair_s1[1];
   end
 
-  // Accumulate each half. The halves are joined only once, so no stage holds
-  // an add wider than 25 bits.
+  // Accumulate each half. The halves are joined only once, so the widest add
+  // is the 26-bit accumulator of 256 lags.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       low_acc_q  <= {ACC_W{1'b0}};
@@ -120,8 +128,8 @@ module mrm_fp_floor (
     end
   end
 
-  // Join, scale, multiply, saturate and floor at THR_MIN, one step a cycle.
-  // The product is formed from two 16 x 8 partial products.
+  // Join, scale, multiply, saturate, compare and floor at THR_MIN, one step
+  // a cycle. The product is formed from two 18 x 8 partial products.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_q <= {STEPS{1'b0}};
@@ -132,19 +140,16 @@ module mrm_fp_floor (
     end
   end
 
-  assign scaled_above_min = (scaled_q[31:16] > thr_min[31:16]) ||
-      (scaled_q[31:16] == thr_min[31:16] && scaled_q[15:0] > thr_min[15:0]);
-
   always @(posedge clk) begin
     if (step_q[0]) begin
       total_q <= {high_acc_q + {{HALF_W{1'b0}}, low_acc_q[ACC_W-1:HALF_W]}, low_acc_q[HALF_W-1:0]};
     end
     if (step_q[1]) begin
-      floor_q <= total_q[{2'b00, nf_log2}+:MRM_ENERGY_W];
+      floor_q <= total_q[{2'b00, nf_log2}+:ENERGY_W];
     end
     if (step_q[2]) begin
       part_low_q  <= floor_q[HALF_W-1:0] * thr_factor;
-      part_high_q <= floor_q[MRM_ENERGY_W-1:HALF_W] * thr_factor;
+      part_high_q <= floor_q[ENERGY_W-1:HALF_W] * thr_factor;
     end
     if (step_q[3]) begin
       product_q <= {
@@ -152,11 +157,16 @@ module mrm_fp_floor (
       };
     end
     if (step_q[4]) begin
-      scaled_q <= (|product_q[PROD_W-5:MRM_ENERGY_W]) ? {MRM_ENERGY_W{1'b1}} :
-          product_q[MRM_ENERGY_W-1:0];
+      scaled_q  <= (|product_q[SCALED_W-1:ENERGY_W]) ? {ENERGY_W{1'b1}} : product_q[ENERGY_W-1:0];
+      thr_min_q <= {{(ENERGY_W - MRM_ENERGY_W) {1'b0}}, thr_min};
     end
     if (step_q[5]) begin
-      thr_q <= scaled_above_min ? scaled_q : thr_min;
+      min_low_above_q  <= scaled_q[HALF_W-1:0] > thr_min_q[HALF_W-1:0];
+      min_high_above_q <= scaled_q[ENERGY_W-1:HALF_W] > thr_min_q[ENERGY_W-1:HALF_W];
+      min_high_equal_q <= scaled_q[ENERGY_W-1:HALF_W] == thr_min_q[ENERGY_W-1:HALF_W];
+    end
+    if (step_q[6]) begin
+      thr_q <= (min_high_above_q || (min_high_equal_q && min_low_above_q)) ? scaled_q : thr_min_q;
     end
   end
 
@@ -166,7 +176,7 @@ module mrm_fp_floor (
       thr_valid_q <= 1'b0;
     end else if (clear) begin
       thr_valid_q <= 1'b0;
-    end else if (step_q[5]) begin
+    end else if (step_q[STEPS-1]) begin
       thr_valid_q <= 1'b1;
     end
   end

@@ -1,12 +1,12 @@
-// Search-back priority encoder
+// First set lag in a range
 
 module mrm_fp_search (
     clk,
     rst_n,
     start,
     bitmap,
-    peak_lag,
-    span,
+    low_lag,
+    high_lag,
     done,
     found,
     lag
@@ -14,7 +14,6 @@ module mrm_fp_search (
 
   parameter integer WMAX = 1024;
   parameter integer LAG_W = 10;
-  parameter integer SPAN_W = 10;
 
   localparam integer GROUP_W = 32;
   localparam integer GROUP_BITS = 5;
@@ -25,21 +24,20 @@ module mrm_fp_search (
   input wire rst_n;
   input wire start;
   input wire [WMAX-1:0] bitmap;
-  input wire [LAG_W-1:0] peak_lag;
-  input wire [SPAN_W-1:0] span;
+  input wire [LAG_W-1:0] low_lag;
+  input wire [LAG_W-1:0] high_lag;
   output wire done;
   output wire found;
   output wire [LAG_W-1:0] lag;
 
-  reg  [           3:0] step_q;
-  reg  [     LAG_W-1:0] low_q;
-  reg  [     LAG_W-1:0] peak_q;
-  reg  [      WMAX-1:0] masked_q;
-  reg  [    GROUPS-1:0] any_q;
-  reg  [GROUP_BITS-1:0] first_q  [0:GROUPS-1];
-  reg                   found_q;
-  reg  [     LAG_W-1:0] lag_q;
-  wire [       LAG_W:0] low_diff;
+  reg [           3:0] step_q;
+  reg [     LAG_W-1:0] low_q;
+  reg [     LAG_W-1:0] high_q;
+  reg [      WMAX-1:0] masked_q;
+  reg [    GROUPS-1:0] any_q;
+  reg [GROUP_BITS-1:0] first_q  [0:GROUPS-1];
+  reg                  found_q;
+  reg [     LAG_W-1:0] lag_q;
 
   function automatic [GROUP_BITS-1:0] first_set;
     input [GROUP_W-1:0] bits;
@@ -76,17 +74,14 @@ module mrm_fp_search (
     end
   end
 
-  // Clip the span at lag 0
-  assign low_diff = {1'b0, peak_lag} - {{(LAG_W + 1 - SPAN_W) {1'b0}}, span};
-
   always @(posedge clk) begin
     if (start) begin
-      low_q  <= low_diff[LAG_W] ? {LAG_W{1'b0}} : low_diff[LAG_W-1:0];
-      peak_q <= peak_lag;
+      low_q  <= low_lag;
+      high_q <= high_lag;
     end
   end
 
-  // Mask the bitmap to the span. The compares at the first and last lag are
+  // Mask the bitmap to the range. The compares at the first and last lag are
   // constant, which is expected.
   /* verilator lint_off UNSIGNED */
   /* verilator lint_off CMPCONST */
@@ -97,7 +92,7 @@ module mrm_fp_search (
 
       always @(posedge clk) begin
         if (step_q[0]) begin
-          masked_q[bit_index] <= bitmap[bit_index] && (INDEX >= low_q) && (INDEX <= peak_q);
+          masked_q[bit_index] <= bitmap[bit_index] && (INDEX >= low_q) && (INDEX <= high_q);
         end
       end
     end
