@@ -26,5 +26,10 @@ bind mrm_fp mrm_fp_checker #(
     .fp_gen_active   (fp_gen_active),
     .fp_gen_committed(fp_gen_committed),
     .fp_pending      (fp_pending),
-    .fp_building     (fp_building)
+    .fp_building     (fp_building),
+    .tap_used        (tap_used_q),
+    .scan_read       (edge_rd_en),
+    .fit_read        (fit_rd_en),
+    .scanning        (state_q == ST_EDGE),
+    .pass_clear      (pass_clear)
 );

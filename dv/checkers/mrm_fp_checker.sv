@@ -26,7 +26,12 @@ module mrm_fp_checker #(
     input logic [   GEN_W-1:0] fp_gen_active,
     input logic [   GEN_W-1:0] fp_gen_committed,
     input logic                fp_pending,
-    input logic                fp_building
+    input logic                fp_building,
+    input logic [         7:0] tap_used,
+    input logic                scan_read,
+    input logic                fit_read,
+    input logic                scanning,
+    input logic                pass_clear
 );
 
   // Check nothing before the first clock edge that sees reset. From random
@@ -127,6 +132,41 @@ module mrm_fp_checker #(
       fp_building
   ) |-> ##[1:140] !fp_building)
   else $error("mrm_fp %m: table build took too long");
+
+  // The used-tap mask follows the active templates
+  a_used_at_swap :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) tap_used != $past(
+      tap_used
+  ) |-> $past(
+      fp_pending, 2
+  ) && !$past(
+      fp_pending
+  ))
+  else $error("mrm_fp %m: used-tap mask changed away from a swap");
+
+  // The scan and the fit share the energy RAM's read port in turn
+  a_one_reader :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !(scan_read && fit_read))
+  else $error("mrm_fp %m: scan and fit read the energy RAM together");
+
+  a_scan_state :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) scan_read |-> scanning)
+  else $error("mrm_fp %m: energy RAM scan outside the edge search");
+
+  // A pass scans at most two blocks of eight words
+  int scan_reads_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scan_reads_q <= 0;
+    else if (pass_clear || seq_end) scan_reads_q <= 0;
+    else if (scan_read) scan_reads_q <= scan_reads_q + 1;
+  end
+
+  a_scan_bound :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) scan_reads_q <= 16)
+  else $error("mrm_fp %m: %0d scan reads in one pass", scan_reads_q);
+
+  c_second_block :
+  cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) scan_reads_q == 16);
 
   c_swap :
   cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) $fell(fp_pending));

@@ -13,15 +13,6 @@ module mrm_fp_tb;
   localparam int JobTimeout = 20000;
 
   typedef struct {
-    bit     no_path;
-    int     lag;
-    int     q6;
-    int     peak;
-    longint floor_value;
-    longint thr;
-  } result_t;
-
-  typedef struct {
     string name;
     int    window;
     bit    place;
@@ -30,6 +21,7 @@ module mrm_fp_tb;
     int    thr_factor;
     int    sb_span;
     longint thr_min;
+    int    pk_log2;
     int    gen;
     int    rd_latency;
     int    reset_after;
@@ -135,89 +127,11 @@ module mrm_fp_tb;
   int   errors;
   int   cycle;
   int   worst_budget;
-  int   fractions;
+  int   worst_place;
+  int   jobs_file;
   int   rd_latency;
   bit   serving;
   job_t cur;
-
-  // Reference first path from the specification formulas
-  function automatic result_t reference(job_t j, ref int ci[Wmax], ref int cq[Wmax], input bit fit,
-                                        ref int tpl[16]);
-    result_t res;
-    longint  e      [Wmax];
-    longint  sum;
-    longint  scaled;
-    longint  emax;
-    longint  u      [   8];
-    longint  v      [   8];
-    longint  m;
-    longint  num;
-    longint  den;
-    longint  q;
-    int      b;
-    int      sh;
-    int      low;
-    int      f;
-    for (int l = 0; l < j.window; l++) begin
-      longint ai;
-      longint aq;
-      ai = longint'(ci[l]) >>> j.fp_shift;
-      aq = longint'(cq[l]) >>> j.fp_shift;
-      if (ai > 32767) ai = 32767;
-      if (ai < -32768) ai = -32768;
-      if (aq > 32767) aq = 32767;
-      if (aq < -32768) aq = -32768;
-      e[l] = ai * ai + aq * aq;
-    end
-    sum = 0;
-    for (int l = 0; l < (1 << j.nf_log2); l++) sum += e[l];
-    res.floor_value = sum >> j.nf_log2;
-    scaled = (res.floor_value * j.thr_factor) >> 4;
-    if (scaled > 64'hFFFF_FFFF) scaled = 64'hFFFF_FFFF;
-    res.thr = (scaled > j.thr_min) ? scaled : j.thr_min;
-    emax = -1;
-    res.peak = 0;
-    for (int l = 0; l < j.window; l++) begin
-      if (e[l] > emax) begin
-        emax = e[l];
-        res.peak = l;
-      end
-    end
-    res.no_path = !(e[res.peak] > res.thr);
-    res.lag = 0;
-    res.q6 = 0;
-    if (res.no_path) return res;
-    low = (res.peak > j.sb_span) ? res.peak - j.sb_span : 0;
-    res.lag = res.peak;
-    for (int l = res.peak; l >= low; l--) if (e[l] > res.thr) res.lag = l;
-    if (!fit) return res;
-    m = 0;
-    for (int k = 0; k < 8; k++) begin
-      int l;
-      l = res.lag + k - 4;
-      u[k] = (l >= 0 && l < j.window) ? e[l] : 0;
-      if (u[k] > m) m = u[k];
-    end
-    b = 0;
-    while (b < 40 && (m >> b) != 0) b++;
-    sh  = (b > 16) ? b - 16 : 0;
-    num = 0;
-    den = 0;
-    for (int k = 0; k < 8; k++) begin
-      v[k] = u[k] >> sh;
-      num += longint'(tpl[8+k]) * v[k];
-      den += longint'(tpl[k]) * v[k];
-    end
-    if (den <= 0) begin
-      f = 0;
-    end else begin
-      q = (128 * ((num < 0) ? -num : num) + den) / (2 * den);
-      if (q > 63) q = 63;
-      f = (num < 0) ? -int'(q) : int'(q);
-    end
-    res.q6 = 64 * res.lag + f;
-    return res;
-  endfunction
 
   function automatic logic [MRM_DESC_W-1:0] make_desc(job_t j);
     logic [MRM_DESC_W-1:0] d;
@@ -230,10 +144,11 @@ module mrm_fp_tb;
     d[MRM_D_THR_FACTOR_LSB+:MRM_D_THR_FACTOR_W] = j.thr_factor[7:0];
     d[MRM_D_SB_SPAN_LSB+:MRM_D_SB_SPAN_W] = j.sb_span[9:0];
     d[MRM_D_THR_MIN_LSB+:32] = j.thr_min[31:0];
+    d[MRM_D_PK_LOG2_LSB+:MRM_D_PK_LOG2_W] = j.pk_log2[3:0];
     // Unused fields carry noise so that decoding mistakes show
     d[MRM_D_MF_SHIFT_LSB+:MRM_D_MF_SHIFT_W] = 4'($urandom);
     d[MRM_D_STS_OFFSET_LSB+:MRM_D_STS_OFFSET_W] = 16'($urandom);
-    d[MRM_D_SB_SPAN_LSB+MRM_D_SB_SPAN_W+:4] = 4'($urandom);
+    d[MRM_D_PK_LOG2_LSB+MRM_D_PK_LOG2_W+:10] = 10'($urandom);
     d[MRM_D_PLACE_LAG_LSB+:11] = 11'($urandom);
     return d;
   endfunction
@@ -346,27 +261,30 @@ module mrm_fp_tb;
     end
   endtask
 
-  task automatic compare(string what, longint got, longint exp);
-    if (got != exp) begin
-      errors++;
-      $display("  %s: %s = %0d, expected %0d", cur.name, what, got, exp);
-    end
+  // Write one CIR to the job file
+  task automatic dump_cir(string label, ref int values[Wmax], input int window);
+    $fwrite(jobs_file, "%s", label);
+    for (int l = 0; l < window; l++) $fwrite(jobs_file, " %0d", values[l]);
+    $fwrite(jobs_file, "\n");
   endtask
 
-  // Run one job: optional placement rows, then the final pass
+  // Run one job: optional placement rows, then the final pass. The job's
+  // inputs and the unit's results go to the job file, where the model
+  // supplies the expected values.
   task automatic run_job(job_t j);
-    result_t exp_place;
-    result_t exp_final;
     int waited;
     int start_cycle;
     int budget;
     bit swap_expected;
+    bit place_seen;
+    bit place_found;
+    int place_lag;
     cur = j;
     rd_latency = j.rd_latency;
-    exp_final = reference(j, final_i, final_q, 1'b1, active);
     swap_expected = fp_pending && (j.gen != int'(fp_gen_active));
-    if (swap_expected) exp_final = reference(j, final_i, final_q, 1'b1, pending);
-    exp_place = reference(j, seg1_i, seg1_q, 1'b0, active);
+    place_seen = 1'b0;
+    place_found = 1'b0;
+    place_lag = 0;
     seq_desc   <= make_desc(j);
     seq_fp_gen <= j.gen[3:0];
     @(posedge clk);
@@ -386,6 +304,18 @@ module mrm_fp_tb;
                  fp_gen_active, fp_pending);
       end
     end
+
+    $fwrite(jobs_file, "job %s %0d %0d %0d %0d %0d %0d %0d %0d\n", j.name, j.window, j.place,
+            j.fp_shift, j.nf_log2, j.thr_factor, j.sb_span, j.thr_min, j.pk_log2);
+    $fwrite(jobs_file, "tpl");
+    for (int i = 0; i < 16; i++) $fwrite(jobs_file, " %0d", active[i]);
+    $fwrite(jobs_file, "\n");
+    if (j.place) begin
+      dump_cir("seg1_i", seg1_i, j.window);
+      dump_cir("seg1_q", seg1_q, j.window);
+    end
+    dump_cir("final_i", final_i, j.window);
+    dump_cir("final_q", final_q, j.window);
 
     if (j.place) begin
       for (int r = 0; r < j.window / Lanes; r++) begin
@@ -407,13 +337,16 @@ module mrm_fp_tb;
         errors++;
         $display("  %s: no placement", j.name);
       end else begin
-        compare("place found", longint'(fp_place_found), longint'(!exp_place.no_path));
-        compare("place lag", longint'(fp_place_lag), longint'(exp_place.lag));
+        place_seen  = 1'b1;
+        place_found = fp_place_found;
+        place_lag   = int'(fp_place_lag);
+        if (waited > worst_place) worst_place = waited;
         $display("job %s: placement %0d at lag %0d, %0d cycles after the last row", j.name,
                  fp_place_found, fp_place_lag, waited);
       end
       repeat (20 + $urandom % 200) @(posedge clk);
     end
+    $fwrite(jobs_file, "place %0d %0d %0d\n", place_seen, place_found, place_lag);
 
     // Final pass after cor_done
     cor_done <= 1'b1;
@@ -445,6 +378,7 @@ module mrm_fp_tb;
           pending[i] = 0;
         end
         rst_n <= 1'b1;
+        $fwrite(jobs_file, "reset %0d\n", waited);
         $display("job %s: reset %0d cycles into the final pass", j.name, waited);
         return;
       end
@@ -455,23 +389,16 @@ module mrm_fp_tb;
       $display("  %s: no fp_done", j.name);
     end
     @(posedge clk);
-    compare("no path", longint'(fp_no_path), longint'(exp_final.no_path));
-    compare("lag", longint'(fp_lag), longint'(exp_final.lag));
-    compare("q6", longint'($signed(fp_q6)), longint'(exp_final.q6));
-    compare("peak", longint'(fp_peak_lag), longint'(exp_final.peak));
-    compare("floor", longint'(fp_floor), exp_final.floor_value);
-    compare("thr", longint'(fp_thr), exp_final.thr);
+    $fwrite(jobs_file, "result %0d %0d %0d %0d %0d %0d %0d\n", fp_no_path, fp_lag, $signed(fp_q6),
+            fp_peak_lag, fp_floor, fp_thr, budget);
     if (fp_busy) begin
       errors++;
       $display("  %s: still busy after fp_done", j.name);
     end
     if (j.window == Wmax && budget > worst_budget) worst_budget = budget;
-    if (!exp_final.no_path && exp_final.q6 % 64 != 0 && (exp_final.q6 + 63) % 64 != 0 &&
-        (exp_final.q6 - 63) % 64 != 0)
-      fractions++;
     $display("job %s: W %0d, %s, lag %0d, q6 %0d, peak %0d, floor %0d, thr %0d, %0d cycles",
-             j.name, j.window, exp_final.no_path ? "NO_PATH" : "path", exp_final.lag, exp_final.q6,
-             exp_final.peak, exp_final.floor_value, exp_final.thr, budget);
+             j.name, j.window, fp_no_path ? "NO_PATH" : "path", fp_lag, $signed(fp_q6),
+             fp_peak_lag, fp_floor, fp_thr, budget);
     seq_end <= 1'b1;
     @(posedge clk);
     seq_end <= 1'b0;
@@ -492,6 +419,7 @@ module mrm_fp_tb;
     j.thr_factor = 64;
     j.sb_span = 100;
     j.thr_min = 5000;
+    j.pk_log2 = 0;
     j.gen = int'(fp_gen_committed);
     j.rd_latency = 2;
     j.reset_after = -1;
@@ -504,11 +432,21 @@ module mrm_fp_tb;
     static int tpl_a[16] = '{-3, -10, 5, 40, 100, 40, 5, -10, 1, 4, 20, 60, 0, -60, -20, -4};
     static int tpl_b[16] = '{0, 0, 10, 60, 127, 60, 10, 0, -128, -128, -64, -32, 127, 127, 64, 32};
     static int tpl_c[16] = '{7, 7, 7, 7, 7, 7, 7, 7, 1, 1, 1, 1, 1, 1, 1, 1};
+    static int tpl_ship[16] = '{0, 0, 0, -62, 124, -62, 0, 0, 0, 0, 0, -31, 0, 31, 0, 0};
+    static int tpl_edge[16] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+    string jobs_path;
+    int check_status;
     errors = 0;
     cycle = 0;
     worst_budget = 0;
-    fractions = 0;
+    worst_place = 0;
     serving = 1'b0;
+    if (!$value$plusargs("jobs=%s", jobs_path)) jobs_path = "build/sim/fp_unit/jobs.txt";
+    jobs_file = $fopen(jobs_path, "w");
+    if (jobs_file == 0) begin
+      $display("TEST FAILED: cannot open %s", jobs_path);
+      $finish;
+    end
     // Drive a falling edge so that the asynchronous reset acts before the first clock
     rst_n = 1'b1;
     #0.2 rst_n = 1'b0;
@@ -544,10 +482,6 @@ module mrm_fp_tb;
     fill_noise(final_i, final_q, 0);
     j = default_job("all_zero");
     run_job(j);
-    if (!fp_no_path || fp_thr != 5000) begin
-      errors++;
-      $display("  all_zero: expected NO_PATH with THR = THR_MIN");
-    end
 
     // Clear peak with an earlier leading edge, zero templates give f = 0
     fill_noise(final_i, final_q, 300);
@@ -671,6 +605,7 @@ module mrm_fp_tb;
       j.thr_factor = $urandom % 256;
       j.sb_span = $urandom % 1024;
       j.thr_min = longint'($urandom % 100000);
+      j.pk_log2 = ($urandom % 2) ? 0 : $urandom % 16;
       j.gen = int'(fp_gen_committed);
       j.rd_latency = 1 + $urandom % 4;
       if (n == 6) begin
@@ -735,20 +670,113 @@ module mrm_fp_tb;
       j.gen = int'(fp_gen_committed);
       run_job(j);
     end
-    $display("%0d jobs gave a fraction strictly inside (-63, 63) and not 0", fractions);
-    if (fractions < 3) begin
-      errors++;
-      $display("  too few fractional fits");
+
+    // Shipped parabola templates: the peak term, edges near the window ends
+    // and leading edges in a later block than the search-back start
+    write_templates(tpl_ship);
+    commit_templates();
+    fill_noise(final_i, final_q, 200);
+    add_path(final_i, final_q, 600, 120000);
+    add_path(final_i, final_q, 560, 30000);
+    j = default_job("peak_term");
+    j.pk_log2 = 3;
+    j.sb_span = 200;
+    j.gen = int'(fp_gen_committed);
+    run_job(j);
+    j = default_job("peak_term_off");
+    j.sb_span = 200;
+    j.gen = int'(fp_gen_committed);
+    run_job(j);
+
+    // A strong path just below the search-back start, in the start's block
+    fill_noise(final_i, final_q, 150);
+    add_path(final_i, final_q, 290, 90000);
+    add_path(final_i, final_q, 400, 150000);
+    j = default_job("edge_below_start");
+    j.sb_span = 107;
+    j.thr_min = 2000000;
+    j.gen = int'(fp_gen_committed);
+    run_job(j);
+
+    // A weak path several blocks ahead of the peak
+    fill_noise(final_i, final_q, 150);
+    add_path(final_i, final_q, 700, 200000);
+    add_path(final_i, final_q, 450, 40000);
+    add_path(final_i, final_q, 300, 8000);
+    j = default_job("edge_blocks_ahead");
+    j.sb_span = 900;
+    j.pk_log2 = 6;
+    j.gen = int'(fp_gen_committed);
+    run_job(j);
+
+    // Leading edge at lag 0 and at the last lag, with every tap in use
+    for (int i = 0; i < 16; i++) tpl_edge[i] = (i < 8) ? 20 + 3 * i : 50 - 11 * (i - 8);
+    write_templates(tpl_edge);
+    commit_templates();
+    fill_noise(final_i, final_q, 50);
+    add_path(final_i, final_q, 0, 80000);
+    j = default_job("edge_first_lag");
+    j.window = 256;
+    j.nf_log2 = 3;
+    j.thr_min = 300000;
+    j.gen = int'(fp_gen_committed);
+    run_job(j);
+    fill_noise(final_i, final_q, 50);
+    final_i[511] = 60000;
+    final_q[511] = -45000;
+    j = default_job("edge_last_lag");
+    j.window = 512;
+    j.sb_span = 0;
+    j.gen = int'(fp_gen_committed);
+    run_job(j);
+
+    // Large energies: a 36-bit threshold and floor above 2^32
+    fill_noise(final_i, final_q, 80000);
+    add_path(final_i, final_q, 800, 2000000);
+    j = default_job("wide_energy");
+    j.fp_shift = 0;
+    j.nf_log2 = 8;
+    j.thr_factor = 20;
+    j.pk_log2 = 1;
+    j.gen = int'(fp_gen_committed);
+    run_job(j);
+
+    // Random crossings over FP_SHIFT, PK_LOG2 and placement
+    write_templates(tpl_ship);
+    commit_templates();
+    for (int n = 0; n < 16; n++) begin
+      fill_noise(final_i, final_q, 20 + $urandom % 2000);
+      for (int p = 0; p < 1 + $urandom % 3; p++)
+      add_shaped(final_i, final_q, 10 + $urandom % 1000, 2000 + $urandom % 400000);
+      fill_noise(seg1_i, seg1_q, 20 + $urandom % 2000);
+      add_shaped(seg1_i, seg1_q, 10 + $urandom % 1000, 2000 + $urandom % 400000);
+      j = default_job($sformatf("crossing_%0d", n));
+      j.place = 1'($urandom % 2);
+      j.fp_shift = $urandom % 11;
+      j.nf_log2 = 3 + $urandom % 6;
+      j.thr_factor = 16 + $urandom % 240;
+      j.sb_span = $urandom % 1024;
+      j.pk_log2 = $urandom % 16;
+      j.thr_min = longint'($urandom % 2000);
+      j.gen = int'(fp_gen_committed);
+      j.rd_latency = 1 + $urandom % 4;
+      run_job(j);
     end
 
+    $display("fp placement: worst %0d cycles from the last row to fp_place_valid", worst_place);
     $display("fp final pass at W = 1,024: worst %0d cycles from cor_done to fp_done (target %0d)",
              worst_budget, BudgetCycles);
     if (worst_budget > BudgetCycles) begin
       errors++;
       $display("  budget missed");
     end
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
+    // Compare the job file with the model, which prints the verdict
+    $fwrite(jobs_file, "end %0d\n", errors);
+    $fclose(jobs_file);
+    $display("fp unit: %0d testbench errors, comparing %s with the model", errors, jobs_path);
+    $fflush();
+    check_status = $system($sformatf("python3 dv/units/fp/check_jobs.py %s", jobs_path));
+    if (check_status != 0) $display("TEST FAILED: model check exit status %0d", check_status);
     $finish;
   end
 
