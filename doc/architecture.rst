@@ -44,7 +44,8 @@ Units
    * - ``mrm_corr``
      - Row-task CIR accumulator with 128 sign-add lanes over 128 banks
    * - ``mrm_fp``
-     - Lag energy, noise floor, threshold, peak, search-back, template fit
+     - Lag energy, noise floor, threshold with its peak term, peak,
+       search-back, fit anchor, template fit
    * - ``mrm_chk``
      - Delay line, 16-lane checker over 64 lags, block sums, metrics and
        verdict
@@ -476,11 +477,112 @@ mrm_fp
    * - ``fp_no_path``, ``fp_lag``, ``fp_q6``, ``fp_peak_lag``, ``fp_floor``, ``fp_thr``
      - out
      - 1, 11, 18, 11, 32, 32
-     - Results, stable from ``fp_done`` to the next arm
+     - Results, stable from ``fp_done`` to the next arm. F and THR are 36
+       bits inside the unit and saturate at 2^32 - 1 here, as the record
+       fields do
    * - ``fp_busy``
      - out
      - 1
      - fp still reads the CIR
+
+The unit makes one pass over a CIR for the placement (segment 1's
+write-back rows, PLACE = 1) and one for the final first path (rows read
+after ``cor_done``). A row is shifted out four lags a cycle, so a pass
+streams W / 4 energy words, which are written to the energy RAM and feed
+the floor and the peak tracker. Every 36-bit compare is split into 18-bit
+halves whose flags are registered before they are combined, and every wider
+sum is split with a registered carry, so no stage holds an add of more than
+26 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Energy lanes (four lags a cycle)
+   * - s1
+     - Shift I and Q right by FP_SHIFT, keeping the last bit shifted out
+   * - s2
+     - Add that bit, which rounds half up, and clamp to 18 bits
+   * - s3
+     - Square I and Q (18 x 18)
+   * - s4
+     - Add the low 18 bits of the squares and register the carry
+   * - s5
+     - Add the high halves and the carry, giving the 36-bit energy
+
+The floor sums the four lanes per 18-bit half in two stages and keeps one
+26-bit accumulator per half, enough for 256 lags. After the last word of
+the noise-floor region the halves are joined once into the 44-bit sum, and
+seven steps follow: the shift by NF_LOG2, two 18 x 8 partial products of F
+and THR_FACTOR, their sum and the shift by four, the saturation at
+2^36 - 1, and the split compare with THR_MIN.
+
+The peak tracker takes the largest of each word's four energies in two
+split compares, the earlier lag on a tie. It keeps one running maximum for
+even words and one for odd words: words arrive in order, so each maximum
+sees a new word at most every other cycle and its split compare has a
+registered cycle before the update. The two are merged after the last word.
+The same scheme keeps the maximum of every block of 32 lags (eight words),
+32 registers of 36 bits at WMAX = 1,024.
+
+THR has a term in the peak energy, so it is complete only after the pass.
+Five steps then form THR_P, THR and the no-path compare. When there is a
+path, the edge search (``mrm_fp_edge``) compares every block maximum with
+THR and picks the first block after the block of the search-back start, up
+to the peak's block, whose maximum is above THR. The leading edge lies in
+the start's block or in that block, so only these two are read back from
+the energy RAM, at most 16 words, and compared with THR into the 1,024-bit
+lag bitmap. A full read-back of the window would take up to 256 cycles,
+which previous-segment placement cannot afford. The search masks the bitmap to the
+search-back span and finds L with a two-level priority encoder in four
+cycles. The start's block is always read, because its maximum can come from
+lags below the start.
+
+While the pass streams, a second bitmap marks every lag whose energy is at
+least that of the next lag, from split compares of neighbouring lanes. The
+last lane of a word is compared with the first lane of the next word when
+that word arrives, and the window's last lag is always marked. A second
+priority encoder, masked to L up to the peak, gives the fit anchor A in
+four more cycles. The peak's own bit is always set, so A always exists.
+
+The fit reads the three words around A, subtracts THR from the eight
+energies in two 18-bit slices and takes their magnitudes in two more. The
+normalizing shift comes from the OR of the magnitudes of the taps that the
+active templates use. That mask is taken from the shadow templates in the
+cycle after PENDING falls, when the shadow set still holds the set that was
+swapped in. NUM and DEN are then formed in RAM-based distributed arithmetic
+(S. A. White, "Applications of Distributed Arithmetic to Digital Signal
+Processing: A Tutorial Review", section "Technical Overview of Distributed
+Arithmetic").
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Inputs
+     - Eight 16-bit two's complement values v_k, one bit plane a cycle, LSB
+       first
+   * - Tables
+     - One NUM and one DEN table of 128 words of 12 bits, offset-binary,
+       halved to 2^(K-1) words with tap 0 choosing the sign. Word a is
+       TPL[0] plus the sum over k = 1 to 7 of TPL[k] when bit k - 1 of a is
+       set and -TPL[k] otherwise. An active and a shadow bank share one
+       256 x 24-bit RAM.
+   * - Initial term
+     - Q(0) = -(sum of TPL[k]), the all-ones word negated
+   * - Accumulator
+     - 14 bits, starting at Q(0). Planes 0 to 14 are added and the sign
+       plane is subtracted, each sum shifted right by one with the bit that
+       leaves kept, so NUM and DEN come out exact as 28-bit values
+   * - Fraction
+     - Restoring divider on 14-bit slices, seven quotient bits of
+       128 abs(NUM) / DEN, rounded to f in -64 to 64
+
+The fp unit test measures the worst final pass at W = 1,024 as 395 cycles
+from ``cor_done`` to ``fp_done``, and the worst placement as 80 cycles from
+the last write-back row to ``fp_place_valid`` (test ``fp_unit``). The
+placement skips the anchor search, because only L places the checker.
 
 mrm_chk
 ~~~~~~~
@@ -631,7 +733,7 @@ Memories
      - 256 x 640 bits
      - Single-port RAM wrapper, three 256 x 256 macros
    * - fp energy RAM
-     - 256 x 128 bits (four energies a word)
+     - 256 x 144 bits (four 36-bit energies a word)
      - RAM wrapper, macros
    * - Job queue
      - 4 descriptors
