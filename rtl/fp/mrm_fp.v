@@ -381,7 +381,6 @@ module mrm_fp (
 
   assign low_diff = {1'b0, peak_lag} - {{(LAG_W + 1 - MRM_D_SB_SPAN_W) {1'b0}}, desc_sb_span};
 
-
   // Take rows from the write-back stream or from the read port. A row is
   // shifted out four lags a cycle, so the next read is requested only as the
   // last group of the current row leaves the buffer.
