@@ -12,6 +12,7 @@
 #   make rates     check rates on 2,000 frames of each kind, outside CI
 #   make rates-full  check rates at up to 16,384 pulses, outside CI
 #   make ts-full   timestamp accuracy at up to 16,384 pulses, outside CI
+#   make fp-error  first-path error against the true delay, outside CI
 
 SHELL := /bin/bash
 .SHELLFLAGS := -eo pipefail -c
@@ -57,7 +58,7 @@ need_flow = test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
 
 .PHONY: help ci lint elab test coverage formal mutants synth pnr clean
 help:
-	@sed -n '3,13p' Makefile
+	@sed -n '3,15p' Makefile
 
 ci: test
 
@@ -152,7 +153,7 @@ FULL_PULSES ?= 16384
 FULL_FRAMES ?= 2000
 FULL_JOBS ?= $(shell nproc)
 
-.PHONY: rates rates-full ts-full
+.PHONY: rates rates-full ts-full fp-error
 rates:
 	@$(call need,$(PYTHON))
 	@mkdir -p build/rates
@@ -170,6 +171,12 @@ ts-full:
 	@mkdir -p build/rates
 	$(PYTHON) -m dv.model.ts_accuracy --frames $(FULL_FRAMES) --max-pulses $(FULL_PULSES) \
 	  --jobs $(FULL_JOBS) 2>&1 | tee build/rates/ts_full.log
+
+fp-error:
+	@$(call need,$(PYTHON))
+	@mkdir -p build/rates
+	$(PYTHON) -m dv.model.fp_error --frames $(FULL_FRAMES) --max-pulses $(FULL_PULSES) \
+	  --jobs $(FULL_JOBS) 2>&1 | tee build/rates/fp_error.log
 
 clean:
 	rm -rf build/sim build/test build/elab build/coverage build/formal build/mutants \

@@ -75,9 +75,8 @@ GROUPED = False
 POLICY = dict(COMMON, COH_THR=0, EARLY_SPAN=4, EARLY_THR=0xC0, OVR_FACTOR=10, OVR_RATE=128,
               PHA_TOL=1, PHA_MIN=12, DISP_HI=0x40, DISP_LO=0, DISP_MAX=4)
 
-# First-path fields. SB_SPAN is SB_PERIODS pulse periods plus SB_EXTRA lags.
-FP_POLICY = {"THR_FACTOR": 0xC0, "THR_MIN": 1024, "PK_LOG2": 4, "SB_PERIODS": 1,
-             "SB_EXTRA": -1}
+# First-path fields, the same for every spacing
+FP_POLICY = {"THR_FACTOR": 0xC0, "THR_MIN": 1024, "PK_LOG2": 4, "SB_SPAN": 31}
 
 SNR_BINS = (-15, -10, -5, 0, 5)
 PULSE_BINS = (64, 256, 1024, 4096, 16385)
@@ -129,15 +128,14 @@ def policy_for(spacing, count):
 
 
 def first_path_policy(desc, policy=None):
-    """FP_SHIFT, threshold and search-back fields for the job's spacing and CIR pulses."""
+    """FP_SHIFT, threshold and search-back fields for the job's CIR pulses."""
     policy = dict(FP_POLICY if policy is None else policy)
-    chips = 4 << desc["SPACING"]
     return {
         "FP_SHIFT": auto_fp_shift(checked_count(desc)),
         "THR_FACTOR": policy["THR_FACTOR"],
         "THR_MIN": policy["THR_MIN"],
         "PK_LOG2": policy["PK_LOG2"],
-        "SB_SPAN": min(policy["SB_PERIODS"] * 2 * chips + policy["SB_EXTRA"], 1023),
+        "SB_SPAN": policy["SB_SPAN"],
     }
 
 
