@@ -258,3 +258,55 @@ that the specification states can overflow.
      - minor
      - OUTSIDE is reported alone.
      - ``chk_outside`` (i = -1, -3, 64, 70 and EARLY_SPAN - 1)
+
+First-path precision change
+---------------------------
+
+The change that widens the lag energy, adds PK_LOG2 and fits around a
+local maximum was checked against its plan with the bit-exact model, the
+floating-point model and the true path delay. Each row is a fault of the
+plan shown by a failing case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A fit that interpolates the threshold crossing between L - 1 and L
+       moves FP_Q6 by 64 times the error of THR over e[L] - e[L - 1]. The
+       rounded DC estimate makes the two models' THR differ by a few
+       percent at small N (frame 49 of seed 7, N = 126: THR 11.29e6
+       against 10.56e6 at the same gain, FP_Q6 2.8/64 sample apart), and
+       only 379 of the 399 frames with a path among the first 400 of
+       seed 7 were within 1/64 sample.
+     - serious
+     - The fit is anchored on the first local maximum at or after L, and
+       the shipped templates fit a parabola there. Their words sum to
+       zero, so THR cancels, and a leading edge decided one lag apart
+       gives the same anchor.
+     - ``model_ts_accuracy`` (99.14% with the misses by cause) and
+       ``model_selftest`` (anchor and fit against plain loops)
+   * - P2
+     - At spacing 4 chips the search-back span of one lag short of the
+       pulse period is 7 lags, while the strongest path can come 12
+       samples after the first. 21.2% of spacing-4 frames reported a
+       later path.
+     - serious
+     - The host sets SB_SPAN to 31 at every spacing, which PK_LOG2 makes
+       safe. No rule changes.
+     - ``make fp-error`` (late reports by spacing for each SB_SPAN)
+   * - P3
+     - With THR from the noise floor alone, the MF precursor of a strong
+       path (18.5 dB below it three samples ahead, 35 to 52 dB below it
+       further out) stands above THR at long N. 45.4% of frames of 4,096
+       pulses or more reported a first path more than a sample early.
+     - serious
+     - PK_LOG2 = 4 sets THR at least 12 dB below the peak. A first path
+       more than about 12 dB below the strongest is then not reported.
+     - ``make fp-error`` (early reports by N, and the weak-first-path
+       table for PK_LOG2 of 0 to 6)

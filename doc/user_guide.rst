@@ -1,6 +1,361 @@
 Marmande-UWB user guide
 =======================
 
+Setting the first-path fields
+-----------------------------
+
+The first path is found on the CIR of every job with the descriptor fields
+below and the fit templates FP_TPL0 and FP_TPL1, which you commit once.
+``first_path_policy`` in ``dv/model/rates.py`` writes the fields, and
+``fit_templates`` in ``dv/model/channel.py`` gives the templates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - How you set it
+     - Shipped policy
+   * - FP_SHIFT
+     - max(0, ceil(log2 N) - 8), with N the pulses of the final CIR
+     - As the rule
+   * - THR_FACTOR
+     - Constant
+     - 0xC0 (12.0)
+   * - THR_MIN
+     - Constant
+     - 1,024
+   * - PK_LOG2
+     - Constant
+     - 4, so THR is never lower than 12 dB below the peak energy
+   * - SB_SPAN
+     - Constant, at least the delay from the first path to the strongest
+       path plus two lags
+     - 31 at every spacing
+   * - FP_TPL0
+     - Constant
+     - 0, 0, 0, -62, 124, -62, 0, 0
+   * - FP_TPL1
+     - Constant
+     - 0, 0, 0, -31, 0, 31, 0, 0
+
+FP_SHIFT
+~~~~~~~~
+
+The shift keeps the largest lag amplitude within the 18-bit clamp and
+keeps the lag energy fine enough near THR. At N = 2^k pulses a path at
++11 dB per-pulse SNR, the strongest path of the test channel, peaks at
+about 88,000 of 131,071, so there is room for about 3 dB more. At the
+noise of the test channel (12 LSB per ADC component, MF_SHIFT 5) the
+noise floor F stays above 19,000 for every N up to 16,384, so THR is above
+229,000 and one LSB of amplitude moves e near THR by at most 0.3% of THR.
+A larger shift coarsens e near THR and a smaller one clamps strong paths.
+
+Fit templates
+~~~~~~~~~~~~~
+
+The shipped templates fit a parabola through the energies of the fit
+anchor A and its two neighbours, and the fraction is the vertex. A is the
+first local maximum at or after the leading edge, so a leading edge
+decided one lag earlier or later in a noisier copy of the CIR gives the
+same A and the same FP_Q6. Where A itself moves by a lag, at a flat top
+where e[A] and e[A + 1] are nearly equal, the vertex moves to the common
+edge of the two lags from both sides, so FP_Q6 stays close. Both templates
+sum to zero, so THR cancels from the fit.
+
+An interpolated threshold crossing between L - 1 and L was tried first
+(TPL0 = 0, 0, 0, -127, 127, 0, 0, 0 and TPL1 = 0, 0, 0, 0, -127, 0, 0, 0
+with the fit anchored at L). It puts THR into the fraction, and the
+rounded DC estimate of the ingress alone makes THR of the fixed-point and
+floating-point models differ by a few percent at small N. On the first
+400 frames of seed 7 it gave 379 of 399 frames within 1/64 sample of the
+floating-point model (94.99%), against 395 of 399 for the parabola. The
+energy centroid over L to L + 2 of the earlier templates gave 987 of 995
+on the first 1,000 frames against 988 of 995 for the parabola, but 3 of
+its 8 misses were leading-edge lags that differ between the models, which
+the parabola absorbs. These comparisons were made with a variant of the
+timestamp script that is not kept, at PK_LOG2 = 4 and the earlier
+SB_SPAN.
+
+Search-back span and peak-relative threshold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The search back from the peak must reach the first path when a later path
+is the strongest. In the test channel the strongest path is up to 12
+samples after the first, so SB_SPAN must be at least 14. The earlier
+policy, one lag short of the pulse period, gave 7 lags at spacing 4, and
+there 21.2% of frames reported a later path (``make fp-error``, below).
+
+A span longer than the pulse period is safe only with PK_LOG2 set. With
+a threshold from the noise floor alone, a strong path at long N raises
+lags before it above THR in two ways. Its pulse through the matched
+filter has a precursor 18.5 dB below the peak three samples ahead and
+further ones 35 to 52 dB below it five to nine samples ahead. The
+multipath of neighbouring pulses also lands one pulse period away and
+leaves energy about N times below the peak there. With PK_LOG2 = 0 and
+the earlier span, 45.4% of frames of 4,096 pulses or more reported a
+first path more than a sample early. PK_LOG2 = 4 keeps THR no lower than
+12 dB below the peak, and with SB_SPAN 31 only 0.3% of all frames and
+none of 1,024 pulses or more were reported early.
+
+The cost is that a first path more than about 12 dB weaker than the
+strongest path is not reported, and FP_Q6 then falls on a later path. The
+table gives the share of frames that report a weak first path six
+samples ahead of a path at +5 dB per-pulse SNR (N = 1,024, spacing 8
+chips, 100 frames per row, ``make fp-error``). With PK_LOG2 = 0 even an
+equal first path is often reported early on its own precursor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - First path below the strong path
+     - PK_LOG2 0
+     - PK_LOG2 3
+     - PK_LOG2 4
+     - PK_LOG2 5
+     - PK_LOG2 6
+   * - 0 dB
+     - 43%
+     - 100%
+     - 100%
+     - 100%
+     - 76%
+   * - 3 dB
+     - 66%
+     - 100%
+     - 100%
+     - 100%
+     - 99%
+   * - 6 dB
+     - 77%
+     - 100%
+     - 100%
+     - 100%
+     - 100%
+   * - 9 dB
+     - 96%
+     - 51%
+     - 100%
+     - 100%
+     - 100%
+   * - 12 dB
+     - 93%
+     - 0%
+     - 58%
+     - 100%
+     - 100%
+   * - 15 dB
+     - 96%
+     - 0%
+     - 0%
+     - 54%
+     - 100%
+   * - 18 dB
+     - 98%
+     - 0%
+     - 0%
+     - 0%
+     - 50%
+   * - 21 dB
+     - 77%
+     - 0%
+     - 0%
+     - 0%
+     - 0%
+   * - 24 dB
+     - 29%
+     - 0%
+     - 0%
+     - 0%
+     - 0%
+
+If your channels have first paths more than 12 dB below the strongest,
+use PK_LOG2 = 5 or 6 and accept more early reports at long N (0.8% and
+6.2% of the frames of ``make fp-error`` at SB_SPAN 31, against 0.3%).
+
+Timestamp accuracy
+~~~~~~~~~~~~~~~~~~
+
+The test ``model_ts_accuracy`` compares TS_Q6 with the floating-point
+model over 2,000 frames of seed 7 at -10 to +5 dB per-pulse SNR, drawn
+across spacing, segments, W, placement and drift with at most 1,024
+pulses, with every first-path field at the shipped policy. A frame counts
+when either model finds a path, and a path in one model only is a miss.
+Frames with no path in either model are counted apart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Result
+     - Target
+   * - Within 1/64 sample of the floating-point TS
+     - 1,971 of 1,988 frames (99.14%)
+     - at least 99%
+   * - No path in either model, apart
+     - 12 of 2,000
+     -
+   * - Misses with a path in one model only
+     - 1
+     -
+   * - Misses with a different leading-edge lag
+     - 0 (5 frames have one, and all 5 are within)
+     -
+   * - Misses with the same L and a different fit anchor
+     - 1
+     -
+   * - Misses with the same anchor, more than 1/64 sample apart
+     - 15
+     -
+
+At the same anchor the difference has a mean of +0.008/64 and an RMS of
+0.428/64 sample, and the largest was 1.47/64. Two roundings to 1/64
+sample, of f and of RESID_Q6, give 0.408/64 on their own and together can
+reach 1/64, so any other error can push a frame out. The other errors of
+the fixed-point path are small, about 0.1/64 RMS, and they are largest
+against the path at few pulses and low SNR. The misses are therefore
+frames of few pulses: 98.23% are within for N of 64 to 255, 99.62% for N
+of 256 to 1,023, and 100% at 0 to +5 dB. The rounded DC estimate is not
+the cause here. A floating-point model that rounds the DC estimate as the
+fixed-point model does gave an RMS of 0.416/64 against 0.415/64 on the
+first 600 frames (a variant of the script that is not kept).
+
+``make ts-full FULL_JOBS=2`` runs the same measurement with up to 16,384
+pulses. It gave 1,986 of the 1,992 frames where either model finds a path
+within 1/64 sample (99.70%), 8 frames with no path in either model, and
+all 6 misses at the same anchor and at N below 1,024.
+
+Error against the true path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make fp-error`` measures FP_Q6 - RESID_Q6 against the true delay of the
+first path, the path delay plus the 7.5 samples of the MF, on 2,000
+legitimate multipath frames of seed 21 at -10 to +5 dB with up to 16,384
+pulses, and in the same run the weak-first-path table above. The errors
+are in samples. A frame with no path (4 of 2,000) is left out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frames
+     - Count
+     - Bias
+     - Median
+     - Standard deviation
+     - Beyond 1/2 sample
+     - Beyond 1 sample
+   * - All, shipped policy
+     - 2,000
+     - +0.051
+     - +0.002
+     - 0.815
+     - 2.9%
+     - 2.3% (0.3% early, 2.0% late)
+   * - -10 to -5 dB
+     - 684
+     - +0.125
+     - +0.005
+     - 1.054
+     - 3.7%
+     - 3.1% (0.3% early, 2.8% late)
+   * - -5 to +0 dB
+     - 639
+     - +0.009
+     - -0.013
+     - 0.277
+     - 2.2%
+     - 1.6% (0.3% early, 1.3% late)
+   * - +0 to +5 dB
+     - 677
+     - +0.018
+     - +0.010
+     - 0.872
+     - 2.8%
+     - 2.1% (0.1% early, 1.9% late)
+   * - N of 64 to 255
+     - 354
+     - +0.182
+     - +0.010
+     - 1.783
+     - 5.1%
+     - 4.3% (0.3% early, 4.0% late)
+   * - N of 256 to 1,023
+     - 653
+     - +0.006
+     - -0.006
+     - 0.452
+     - 3.2%
+     - 2.1% (0.6% early, 1.5% late)
+   * - N of 1,024 to 4,095
+     - 689
+     - +0.037
+     - +0.004
+     - 0.272
+     - 2.0%
+     - 1.7% (0.0% early, 1.7% late)
+   * - N of 4,096 to 16,384
+     - 304
+     - +0.033
+     - -0.003
+     - 0.257
+     - 1.6%
+     - 1.3% (0.0% early, 1.3% late)
+   * - Spacing 4 chips
+     - 662
+     - +0.042
+     - +0.001
+     - 0.666
+     - 2.7%
+     - 2.4% (0.5% early, 2.0% late)
+   * - Spacing 8 chips
+     - 656
+     - -0.017
+     - -0.001
+     - 0.855
+     - 1.7%
+     - 0.9% (0.2% early, 0.8% late)
+   * - Spacing 16 chips
+     - 682
+     - +0.126
+     - +0.004
+     - 0.895
+     - 4.3%
+     - 3.4% (0.1% early, 3.2% late)
+   * - All, PK_LOG2 0 and SB_SPAN one lag short of the period
+     - 2,000
+     - -0.024
+     - -0.023
+     - 2.609
+     - 27.3%
+     - 26.5% (18.2% early, 8.3% late)
+   * - All, PK_LOG2 0 and SB_SPAN 31
+     - 2,000
+     - -0.673
+     - -0.037
+     - 2.058
+     - 23.5%
+     - 22.9% (21.0% early, 1.9% late)
+   * - All, PK_LOG2 4 and SB_SPAN one lag short of the period
+     - 2,000
+     - +0.665
+     - +0.011
+     - 2.472
+     - 9.4%
+     - 8.6% (0.2% early, 8.4% late)
+   * - All, PK_LOG2 4 and SB_SPAN 63
+     - 2,000
+     - +0.017
+     - +0.002
+     - 1.361
+     - 3.0%
+     - 2.4% (0.4% early, 2.0% late)
+
+The median error is within 0.02 sample in every group, and the spread
+comes from the few frames that report another path. A late report is a first
+path below THR while a later, stronger path is above it, or a first path
+whose main lobe merges with a stronger path two or three samples later,
+so the local maximum is the merged one. Late reports are most frequent at
+few pulses and low SNR and at spacing 16 chips.
+
 Setting the checker thresholds
 ------------------------------
 
