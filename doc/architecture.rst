@@ -519,7 +519,7 @@ and THR_FACTOR, their sum and the shift by four, the saturation at
 
 The peak tracker takes the largest of each word's four energies in two
 split compares, the earlier lag on a tie. It keeps one running maximum for
-even words and one for odd words: words arrive in order, so each maximum
+even words and one for odd words. Words arrive in order, so each maximum
 sees a new word at most every other cycle and its split compare has a
 registered cycle before the update. The two are merged after the last word.
 The same scheme keeps the maximum of every block of 32 lags (eight words),
