@@ -730,6 +730,30 @@ module mrm_fp_tb;
     j.gen = int'(fp_gen_committed);
     run_job(j);
 
+    // Saturated fractions at both ends of the FP_Q6 range
+    for (int i = 0; i < 16; i++) tpl_edge[i] = 0;
+    tpl_edge[4]  = 1;
+    tpl_edge[12] = -127;
+    write_templates(tpl_edge);
+    commit_templates();
+    fill_noise(final_i, final_q, 40);
+    final_i[0] = 70000;
+    final_q[0] = 20000;
+    j = default_job("fraction_low_end");
+    j.sb_span = 0;
+    j.gen = int'(fp_gen_committed);
+    run_job(j);
+    tpl_edge[12] = 127;
+    write_templates(tpl_edge);
+    commit_templates();
+    fill_noise(final_i, final_q, 40);
+    final_i[1023] = -70000;
+    final_q[1023] = 20000;
+    j = default_job("fraction_high_end");
+    j.sb_span = 0;
+    j.gen = int'(fp_gen_committed);
+    run_job(j);
+
     // Large energies: a 36-bit threshold and floor above 2^32
     fill_noise(final_i, final_q, 80000);
     add_path(final_i, final_q, 800, 2000000);
