@@ -579,6 +579,34 @@ Arithmetic").
      - Restoring divider on 14-bit slices, seven quotient bits of
        128 abs(NUM) / DEN, rounded to f in -64 to 64
 
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Width
+     - Split
+   * - Lag energy
+     - 18 x 18 squares, 36-bit sum
+     - Squares in one stage, the sum in 18-bit halves with a registered carry
+   * - Floor sum
+     - 44 bits
+     - Two 26-bit accumulators of 18-bit halves, joined once
+   * - F x THR_FACTOR
+     - 36 x 8 bits
+     - Two 18 x 8 partial products, then one 26-bit add
+   * - Compares with THR, the peak, THR_MIN and neighbours
+     - 36 bits
+     - 18-bit halves, flags registered, then combined
+   * - e - THR and its magnitude
+     - 37 bits, eight taps
+     - 19-bit slices over two cycles each
+   * - Largest used magnitude
+     - 36 bits
+     - OR of the magnitudes, whose bit length equals that of the largest
+   * - Energy RAM word
+     - 144 bits
+     - Four 36-bit energies
+
 The fp unit test measures the worst final pass at W = 1,024 as 395 cycles
 from ``cor_done`` to ``fp_done``, and the worst placement as 80 cycles from
 the last write-back row to ``fp_place_valid`` (test ``fp_unit``). The
