@@ -350,11 +350,14 @@ are in samples. A frame with no path (4 of 2,000) is left out.
      - 2.4% (0.4% early, 2.0% late)
 
 The median error is within 0.02 sample in every group, and the spread
-comes from the few frames that report another path. A late report is a first
-path below THR while a later, stronger path is above it, or a first path
-whose main lobe merges with a stronger path two or three samples later,
-so the local maximum is the merged one. Late reports are most frequent at
-few pulses and low SNR and at spacing 16 chips.
+comes from the few frames that report another path. Of the 40 late
+reports of the shipped policy, 30 have a stronger second path 2.0 to 2.9
+samples after the first. Its main lobe swallows the first path's local
+maximum, so the fit anchor and FP_Q6 fall on the second path, about two
+samples late. The other 10 have a first path below THR, all at 157 pulses
+or fewer and -5.9 dB or less. This was read from the late frames of the
+same population with a diagnostic script that is not kept. A late report
+lengthens the measured distance and never shortens it.
 
 Setting the checker thresholds
 ------------------------------

@@ -509,6 +509,14 @@ CI test ``model_rates`` counts 500 frames of each kind (0.42% false alarms,
 16,384 pulses. The two missed detection targets are listed in
 ``dv/known_issues.txt``.
 
+The rate figures above were measured with the first-path rule before
+PK_LOG2, the fit anchor and the wider search-back span. PK_LOG2 keeps L
+within 12 dB of the peak, where the checker sees more of an attack. With the current rule and policy the CI form of
+``model_rates`` (``python3 -m dv.model.rates --frames 500 --seed 12``) gave
+0 false alarms in 478 frames with a path, 86.0% Cicada detection (430 of
+500) and 37.0% early-detect/late-commit detection (185 of 500). The
+2,000-frame run of ``make rates`` has not been repeated.
+
 The timestamp script compares TS_Q6 with the floating-point twin, in which
 nothing after the ADC is quantized and every first-path rule is the same,
 with THR_FACTOR, THR_MIN, PK_LOG2, SB_SPAN and the templates at the
