@@ -729,7 +729,8 @@ First path
 #. Lag amplitude: a[l] = clamp((CIR[l] + R) >>> FP_SHIFT, -131072, 131071)
    for I and Q, with R = 2^(FP_SHIFT - 1) when FP_SHIFT is above 0 and
    R = 0 otherwise. The amplitude is rounded to nearest with halves rounded
-   up and kept as an 18-bit signed value. The lag energy
+   toward plus infinity (-1.5 becomes -1) and kept as an 18-bit signed
+   value. The lag energy
    e[l] = a_i[l]^2 + a_q[l]^2 is 36 bits unsigned.
 #. Noise floor: F = (sum of e[l] for l < 2^NF_LOG2) >> NF_LOG2. The sum
    needs 44 bits and F 36 bits.
@@ -762,8 +763,9 @@ First path
    -64 to 64.
 #. FP_Q6 = 64 * A + f, the first path in 1/64 lag.
 
-L is not in the record, but the checker and previous-segment placement use
-L, not A, as the first-path lag.
+Previous-segment placement applies the same steps, with the same fields,
+to the CIR of segment 1. L is not in the record, but the checker and the
+placement use L, not A, as the first-path lag.
 
 Rounding the amplitude moves e by at most abs(a_i) + abs(a_q) + 1/2, which
 is at most sqrt(2 e) + 1/2. Near THR that is a fraction of about
@@ -780,12 +782,22 @@ The sums can be formed in RAM-based distributed arithmetic over the
 signed inputs v_k, with offset-binary tables halved to 2^(K-1) words and
 the Q(0) initial term (S. A. White, "Applications of Distributed
 Arithmetic to Digital Signal Processing: A Tutorial Review", section
-"Technical Overview of Distributed Arithmetic"). A table word for a group
-of K taps, stored at twice its offset-binary value so that it is an
-integer, needs 9 + log2(K) bits. No bit may be lost at the accumulator
-shift (section "Increasing the Speed of DA Multiplication"), because the
-sums must be exact. The accumulator of one group over the 16 input bits
-therefore grows to 24 + log2(K) bits before the final halving.
+"Technical Overview of Distributed Arithmetic"). With b_kn the bits of
+v_k (n = 15 is the sign) and c_kn = 2 b_kn - 1, every v_k satisfies
+2 v_k = (sum over n < 15 of c_kn 2^n) - c_k15 2^15 - 1, so
+
+``2 NUM = (sum over n < 15 of W_n 2^n) - W_15 2^15 - (sum of TPL1)``
+
+with W_n = sum over k of TPL1[k + 4] c_kn, and likewise for DEN with TPL0.
+W_n is the table word addressed by bit n of every input, stored at twice
+its offset-binary value so that it is an integer, and W for the negated
+address is -W_n, which halves the table. The initial term subtracts the
+sum of the template words. A table word for a group of K taps needs
+9 + log2(K) bits. No bit may be lost at the accumulator shift (section
+"Increasing the Speed of DA Multiplication"), because the sums must be
+exact, so the accumulator of one group over the 16 input bits grows to
+24 + log2(K) bits before the final halving. The shipped templates sum to
+zero, so only other templates exercise the initial term.
 
 Timestamp
 ~~~~~~~~~
