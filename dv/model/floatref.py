@@ -6,6 +6,10 @@ import numpy as np
 
 from . import core
 
+# The twin rotates with unit gain and the bit-exact table with 255/256, so the
+# absolute THR_MIN is scaled to the twin's energies
+ROTATOR_GAIN = (255.0 / 256.0) ** 2
+
 
 def front_end(x_i, x_q, desc, taps):
     x = np.asarray(x_i, dtype=np.float64) + 1j * np.asarray(x_q, dtype=np.float64)
@@ -31,7 +35,7 @@ def first_path(cir, desc, tpl0, tpl1):
     peak = int(np.argmax(energy))
     pk_log2 = desc.get("PK_LOG2", 0)
     thr_peak = energy[peak] / 2.0 ** pk_log2 if pk_log2 else 0.0
-    thr = max(floor * desc["THR_FACTOR"] / 16.0, float(desc["THR_MIN"]), thr_peak)
+    thr = max(floor * desc["THR_FACTOR"] / 16.0, desc["THR_MIN"] / ROTATOR_GAIN, thr_peak)
     if energy[peak] <= thr:
         return None
 
