@@ -262,10 +262,11 @@ that the specification states can overflow.
 First-path precision change
 ---------------------------
 
-The change that widens the lag energy, adds PK_LOG2 and fits around a
-local maximum was checked against its plan with the bit-exact model, the
-floating-point model and the true path delay. Each row is a fault of the
-plan shown by a failing case.
+The plan of the change that widens the lag energy, adds PK_LOG2 and fits
+around a local maximum was reviewed the same way (D4 and D5), and the
+change was then checked against its plan with the bit-exact model, the
+floating-point model and the true path delay (P1 to P5). Each row is a
+fault shown by a failing case.
 
 .. list-table::
    :header-rows: 1
@@ -276,6 +277,28 @@ plan shown by a failing case.
      - Severity
      - Fix
      - Covered by
+   * - D4
+     - A rule that FP_Q6 moves only a few 1/64 sample per LSB cannot hold.
+       A weak first path at THR decides a jump of several samples between
+       the two models, and a flat top moves a local-maximum anchor by a
+       lag.
+     - serious
+     - The decisions are made on energies whose rounding step at THR is a
+       stated fraction of THR, the parabola gives the same FP_Q6 from
+       adjacent anchors at a flat top, and the remaining flips are
+       measured: 1 miss with a different anchor and none with a different
+       leading-edge lag in 1,988 frames, and 5 frames whose leading-edge
+       lag differs between the models, all within 1/64 sample.
+     - ``model_ts_accuracy`` (misses by cause)
+   * - D5
+     - Counting only frames where the floating-point model finds a path
+       lets THR_FACTOR 0xFF reach 99.49% with no change to the estimator,
+       while 1.45% of frames get no timestamp.
+     - serious
+     - The thresholds stay at the shipped policy. The denominator is every
+       frame where either model finds a path, a path in one model only is
+       a miss, and frames with no path in either are reported apart.
+     - ``model_ts_accuracy``
    * - P1
      - A fit that interpolates the threshold crossing between L - 1 and L
        moves FP_Q6 by 64 times the error of THR over e[L] - e[L - 1]. The
@@ -310,3 +333,26 @@ plan shown by a failing case.
        more than about 12 dB below the strongest is then not reported.
      - ``make fp-error`` (early reports by N, and the weak-first-path
        table for PK_LOG2 of 0 to 6)
+   * - P4
+     - TS_Q6 takes a rounded RESID_Q6 from a rounded FP_Q6, and each is up
+       to 1/2 of 1/64 sample from the floating-point value, so any other
+       difference can take a frame past 1/64. The 15 misses at the same
+       anchor differ by 1.04/64 to 1.47/64, and of their RMS of 0.428/64
+       the two roundings make 0.408/64.
+     - minor
+     - None. The target is met at 99.14%. Rounding TS_Q6 once from a finer
+       fraction and residual would remove most of these misses, but it
+       changes the timestamp rule and the record, not the first path.
+     - ``model_ts_accuracy``
+   * - P5
+     - The plan left open how the distributed-arithmetic fit handles the
+       offset-binary initial term. With its sign reversed, templates
+       TPL1 = (0, 0, 0, 0, -127, 0, 0, 0) and TPL0 = (0, 0, 0, -127, 127,
+       0, 0, 0), e[A] = THR + 1, e[A - 1] = THR - 1 and e[A + 1] at most
+       e[A] give f = -64 instead of -32. The shipped templates sum to zero
+       and hide it.
+     - minor
+     - The specification gives the identity for 2 NUM and 2 DEN, with the
+       initial term subtracting the sum of the template words.
+     - Not yet covered. The model forms the sums directly, so only an RTL
+       test with templates whose words do not sum to zero covers it.
