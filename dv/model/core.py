@@ -140,14 +140,14 @@ def bit_length(value):
 
 def first_path(cir_i, cir_q, desc, tpl0, tpl1):
     """Noise floor, threshold, peak, leading edge and template fit."""
-    # Round the lag amplitude and form the 36-bit energy
+    # Round amplitude, form energy
     shift = desc["FP_SHIFT"]
     rnd = (1 << (shift - 1)) if shift else 0
     a_i = np.clip((cir_i + rnd) >> shift, -AMP_LIMIT, AMP_LIMIT - 1)
     a_q = np.clip((cir_q + rnd) >> shift, -AMP_LIMIT, AMP_LIMIT - 1)
     energy = a_i * a_i + a_q * a_q
 
-    # Floor, peak and threshold
+    # Find floor, peak and threshold
     nf_log2 = desc["NF_LOG2"]
     floor = int(energy[:1 << nf_log2].sum()) >> nf_log2
     peak = int(np.argmax(energy))
@@ -168,7 +168,7 @@ def first_path(cir_i, cir_q, desc, tpl0, tpl1):
     above = np.nonzero(energy[low:peak + 1] > thr)[0]
     lead = low + int(above[0])
 
-    # Anchor the fit on the first local maximum from the leading edge
+    # Fit around the first local maximum
     anchor = fit_anchor(energy, lead, peak)
     num, den = fit_sums(energy, anchor, thr, tpl0, tpl1)
     frac = fit_fraction(num, den)

@@ -30,7 +30,7 @@ def first_path(cir, desc, tpl0, tpl1):
     window = len(cir)
     energy = np.abs(cir / 2.0 ** desc["FP_SHIFT"]) ** 2
 
-    # Threshold from the floor, the minimum and the peak
+    # Set the threshold
     floor = energy[:1 << desc["NF_LOG2"]].mean()
     peak = int(np.argmax(energy))
     pk_log2 = desc.get("PK_LOG2", 0)
@@ -39,7 +39,7 @@ def first_path(cir, desc, tpl0, tpl1):
     if energy[peak] <= thr:
         return None
 
-    # Leading edge, anchor and fit
+    # Find the edge, anchor and fit
     low = max(0, peak - desc["SB_SPAN"])
     lead = low + int(np.nonzero(energy[low:peak + 1] > thr)[0][0])
     anchor = core.fit_anchor(energy, lead, peak)

@@ -175,12 +175,12 @@ def main(argv=None):
     print("%d frames, seed %d, at most %d pulses, %d processes" % (
         args.frames, args.seed, args.max_pulses, args.jobs), flush=True)
 
-    # Legitimate multipath population
+    # Measure the legitimate population
     work = [(k, args.seed, args.max_pulses) for k in range(args.frames)]
     results = run(population_frame, work, args.jobs, "population")
     report_population(sorted(results, key=lambda r: r["index"]))
 
-    # Weak first path ahead of a strong one
+    # Sweep a weak first path
     work = [(k, args.seed, d) for d in WEAK_DEFICITS for k in range(args.weak_frames)]
     if work:
         report_weak(run(weak_frame, work, args.jobs, "weak first path"))

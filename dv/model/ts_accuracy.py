@@ -85,7 +85,7 @@ def summarise(results):
     print("fixed TS within 1/64 sample of the floating-point TS: %d of %d (%.2f%%, target %.0f%%)"
           % (len(good), len(counted), 100.0 * share, 100 * TARGET))
 
-    # Misses by cause, and leading-edge flips that the anchor absorbed
+    # Count misses by cause
     print("misses by cause:")
     for name in (ONE_SIDED, OTHER_LEAD, OTHER_ANCHOR, SAME_ANCHOR):
         print("  %-42s %d" % (name, sum(1 for r in misses if miss_class(r) == name)))
@@ -98,7 +98,7 @@ def summarise(results):
         print("same anchor: %d frames, mean difference %+.3f, RMS %.3f, largest %.2f (1/64 sample)"
               % (len(diff), diff.mean(), np.sqrt(np.mean(diff ** 2)), np.abs(diff).max()))
 
-    # Breakdown by SNR, pulses and configuration
+    # Break down by SNR, N and configuration
     print("by per-pulse SNR:")
     for low, high in zip(SNR_BANDS[:-1], SNR_BANDS[1:]):
         print(band_line("%+d to %+d dB" % (low, high),
