@@ -6,6 +6,10 @@ import numpy as np
 
 from . import core
 
+# The twin rotates with unit gain and the bit-exact table with 255/256, so the
+# absolute THR_MIN is scaled to the twin's energies
+ROTATOR_GAIN = (255.0 / 256.0) ** 2
+
 
 def front_end(x_i, x_q, desc, taps):
     x = np.asarray(x_i, dtype=np.float64) + 1j * np.asarray(x_q, dtype=np.float64)
@@ -26,16 +30,16 @@ def first_path(cir, desc, tpl0, tpl1):
     window = len(cir)
     energy = np.abs(cir / 2.0 ** desc["FP_SHIFT"]) ** 2
 
-    # Threshold from the floor, the minimum and the peak
+    # Set the threshold
     floor = energy[:1 << desc["NF_LOG2"]].mean()
     peak = int(np.argmax(energy))
     pk_log2 = desc.get("PK_LOG2", 0)
     thr_peak = energy[peak] / 2.0 ** pk_log2 if pk_log2 else 0.0
-    thr = max(floor * desc["THR_FACTOR"] / 16.0, float(desc["THR_MIN"]), thr_peak)
+    thr = max(floor * desc["THR_FACTOR"] / 16.0, desc["THR_MIN"] / ROTATOR_GAIN, thr_peak)
     if energy[peak] <= thr:
         return None
 
-    # Leading edge, anchor and fit
+    # Find the edge, anchor and fit
     low = max(0, peak - desc["SB_SPAN"])
     lead = low + int(np.nonzero(energy[low:peak + 1] > thr)[0][0])
     anchor = core.fit_anchor(energy, lead, peak)
