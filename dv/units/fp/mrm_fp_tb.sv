@@ -730,6 +730,25 @@ module mrm_fp_tb;
     j.gen = int'(fp_gen_committed);
     run_job(j);
 
+    // Templates that do not sum to zero, where the sign of Q(0) shows: with
+    // e[A] = THR + 1 and e[A - 1] = THR - 1 the fraction is -32, not -64
+    for (int i = 0; i < 16; i++) tpl_edge[i] = 0;
+    tpl_edge[3]  = -127;
+    tpl_edge[4]  = 127;
+    tpl_edge[12] = -127;
+    write_templates(tpl_edge);
+    commit_templates();
+    fill_noise(final_i, final_q, 0);
+    final_i[499] = 2;
+    final_q[499] = 2;
+    final_i[500] = 3;
+    final_q[500] = 1;
+    j = default_job("initial_term");
+    j.fp_shift = 0;
+    j.thr_min = 9;
+    j.gen = int'(fp_gen_committed);
+    run_job(j);
+
     // Saturated fractions at both ends of the FP_Q6 range
     for (int i = 0; i < 16; i++) tpl_edge[i] = 0;
     tpl_edge[4]  = 1;
