@@ -432,9 +432,6 @@ Fields
    * - PRE_OFFSET
      - Constant
      - 32
-   * - SB_SPAN
-     - 2 * spacing in chips - 1, one lag short of the pulse period
-     - 7, 15 or 31
 
 With the noise correction on, set E_NOISE to N * pe_noise and take
 sqrt(N) * pe_noise as the standard deviation of the noise in E at one lag
