@@ -233,8 +233,8 @@ module mrm_fp (
   assign last_word = window_words[WORD_W-1:0] - 1'b1;
   assign window_rows = desc_window[MRM_D_WINDOW_W-1:7];
 
-  // Split compare flags: a above b in the high half, equal in the high half,
-  // above in the low half
+  // Compare a with b in 18-bit halves, giving above and equal for the high
+  // half and above for the low half
   function automatic [2:0] split_flags;
     input [ENERGY_W-1:0] a;
     input [ENERGY_W-1:0] b;

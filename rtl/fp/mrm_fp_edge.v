@@ -102,8 +102,8 @@ module mrm_fp_edge (
   wire anchor_found;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Split compare flags: a above b in the high half, equal in the high half,
-  // above in the low half
+  // Compare a with b in 18-bit halves, giving above and equal for the high
+  // half and above for the low half
   function automatic [2:0] split_flags;
     input [ENERGY_W-1:0] a;
     input [ENERGY_W-1:0] b;
@@ -314,7 +314,7 @@ module mrm_fp_edge (
     end
   endgenerate
 
-  // Bitmaps of lags above THR and of descents
+  // Record lags above THR and descents
   genvar word;
   generate
     for (word = 0; word < WORDS; word = word + 1) begin : g_word

@@ -39,8 +39,8 @@ module mrm_fp_peak (
   output wire [ENERGY_W-1:0] peak_energy;
   output wire [BLOCKS*ENERGY_W-1:0] block_max;
 
-  // Split compare flags: a above b in the low half, above and equal in the
-  // high half
+  // Compare a with b in 18-bit halves, giving above and equal for the high
+  // half and above for the low half
   function automatic [2:0] split_flags;
     input [ENERGY_W-1:0] a;
     input [ENERGY_W-1:0] b;
