@@ -511,11 +511,15 @@ CI test ``model_rates`` counts 500 frames of each kind (0.42% false alarms,
 
 The rate figures above were measured with the first-path rule before
 PK_LOG2, the fit anchor and the wider search-back span. PK_LOG2 keeps L
-within 12 dB of the peak, where the checker sees more of an attack. With the current rule and policy the CI form of
-``model_rates`` (``python3 -m dv.model.rates --frames 500 --seed 12``) gave
-0 false alarms in 478 frames with a path, 86.0% Cicada detection (430 of
-500) and 37.0% early-detect/late-commit detection (185 of 500). The
-2,000-frame run of ``make rates`` has not been repeated.
+within 12 dB of the peak, where the checker sees more of an attack. With
+the current rule and policy the CI form of ``model_rates``
+(``python3 -m dv.model.rates --frames 500 --seed 12``) gave 0 false alarms
+in 478 frames with a path, 86.0% Cicada detection (430 of 500) and 37.0%
+early-detect/late-commit detection (185 of 500). ``make rates
+FULL_JOBS=2`` gave 13 false alarms in 1,902 frames with a path (0.68%),
+86.65% Cicada detection (1,733 of 2,000, 37,195 drawn) and 38.50%
+early-detect/late-commit detection (770 of 2,000, 2,630 drawn). The user
+guide still gives the figures from before the change.
 
 The timestamp script compares TS_Q6 with the floating-point twin, in which
 nothing after the ADC is quantized and every first-path rule is the same,
