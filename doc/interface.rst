@@ -450,8 +450,7 @@ The descriptor is 32 words (DESC0 to DESC31). Reserved bits are ignored.
    * - 15
      - 21:18
      - PK_LOG2
-     - Peak-relative threshold e[peak] >> PK_LOG2 for PK_LOG2 of 1 to 15;
-       0 turns it off
+     - Peak-relative threshold e[peak] >> PK_LOG2 for 1 to 15, none for 0
    * - 16
      - 31:0
      - THR_MIN
