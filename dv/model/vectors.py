@@ -1087,6 +1087,251 @@ def _attack_seg1(sc):
         sc.run_job(desc, frame_kwargs)
 
 
+def pinned_frame(sc, desc, frame_kwargs):
+    """Model record and details of the frame that the next run_job draws."""
+    rec, info = replayed_frame(sc, desc, frame_kwargs)
+    if rec["STATUS"] != fd.ST_OK:
+        raise ValueError("tag %04x: model status %d, not OK" % (desc["TAG"], rec["STATUS"]))
+    return rec, info
+
+
+# Run the widest search-back at W = 1,024 with segment 1 placing the checker at 0
+for _pk_log2 in (4, 1):
+    def _make_worst_place(sc, pk_log2=_pk_log2):
+        sc.setup()
+        sc.memory_mode(aw_ready=40, w_ready=50, b_delay=16)
+        for k, spacing in enumerate((1, 2)):
+            ppm = (-40.0, 40.0)[k]
+            desc = offset_desc(sc, ppm, SPACING=spacing, NSEG=3, WINDOW=1024, PLACE=1,
+                               SEG_LEN0=512, SEG_LEN1=256, SEG_LEN2=128, SEG_LEN3=512,
+                               GAP0=0, GAP1=40, GAP2=0, SB_SPAN=1023, PK_LOG2=pk_log2,
+                               NF_LOG2=3, PLACE_LAG=500, PRE_OFFSET=40, EARLY_SPAN=8,
+                               SEED=0x40000 * (k + 1), TAG=0x5000 + 16 * pk_log2 + k)
+
+            # Put the first path early and a stronger path 980 samples later, so
+            # both searches start near lag 1,000 and run back over the window
+            profile = (np.array([0.0, 980.0]), np.array([1.0 + 0j, 1.2j]))
+            frame_kwargs = {"snr_db": 10.0, "ppm": ppm, "path_lag": 14.0, "profile": profile}
+            rec, info = pinned_frame(sc, desc, frame_kwargs)
+            fpr = info["fp"]
+            if info["base"] != 0 or fpr["PEAK_LAG"] - fpr["L"] < 900:
+                raise ValueError("base %d, first path %d, peak %d" % (
+                    info["base"], fpr["L"], fpr["PEAK_LAG"]))
+            sc.note("spacing %d chips, PK_LOG2 %d: base 0, first path %d, peak %d" % (
+                4 << spacing, pk_log2, fpr["L"], fpr["PEAK_LAG"]))
+            sc.run_job(desc, frame_kwargs)
+    SCENARIOS["worst_place_pk%d" % _pk_log2] = _make_worst_place
+
+
+@scenario("latency_sweep_fp")
+def _latency_sweep_fp(sc):
+    """The latency sweep with PK_LOG2 = 1 and the widest search-back on every job."""
+    sc.setup()
+    sc.memory_mode(aw_ready=35, w_ready=45, b_delay=24)
+    pending = []
+
+    def sweep_job(ppm, path_lag=100.0, profile=None, **fields):
+        count = len(pending)
+        desc = offset_desc(sc, ppm, SEG_LEN0=256, SEG_LEN1=128, SEG_LEN2=64, SEG_LEN3=256,
+                           GAP0=0, GAP1=int(sc.rng.integers(0, 300)),
+                           GAP2=int(sc.rng.integers(0, 300)), PK_LOG2=1, SB_SPAN=1023,
+                           SNAP_ADDR=0x200000 + 0x4000 * count,
+                           MET_ADDR=0x800000 + 0x1000 * count,
+                           SEED=0x100000 * (count + 1), TAG=0x5100 + count, **fields)
+        job = sc.push(desc)
+        if not sc.block.start(job):
+            raise ValueError("sweep job does not arm")
+        frame = sc.frame_samples(job.desc, snr_db=3.0, ppm=ppm, path_lag=path_lag,
+                                 profile=profile)
+        sc.block.run(job, frame.x_i, frame.x_q)
+        if job.record["STATUS"] != fd.ST_OK:
+            raise ValueError("sweep job %d: model status %d" % (count, job.record["STATUS"]))
+        sc.poll(fd.A_STATUS, fd.STATUS_ARMED, fd.STATUS_ARMED)
+        index = sc.start_frame(frame.x_i, frame.x_q, "R", 16)
+        sc.label(index, job.desc, job.info)
+        sc.latency(index, int(job.info["pos"][-1]))
+
+        # Push the next job as soon as this record is written
+        ring = sc.next_slot()
+        sc.poll(fd.A_CNT_RECORDS, 0xFFFFFFFF, sc.records)
+        sc.write(fd.A_IRQ_STATUS, 0x1F)
+        pending.append((job, ring, index))
+
+    for spacing in range(3):
+        chips = 4 << spacing
+        for window in (256, 512, 1024):
+            if window > 128 * chips:
+                continue
+            for nseg, place in ((0, 0), (3, 0), (3, 1)):
+                for blocks in (1, 0):
+                    sweep_job(float(sc.rng.uniform(-40, 40)), SPACING=spacing, NSEG=nseg,
+                              WINDOW=window, PLACE=place, SNAP_EN=blocks, MET_EN=blocks)
+
+    # Add the checker base at W - 64, and a peak at the end of the window with
+    # the first path near the start, so the search-back runs over the whole window
+    for spacing, window in ((0, 512), (1, 1024), (2, 1024)):
+        for place in (0, 1):
+            sweep_job(float(sc.rng.uniform(-40, 40)), path_lag=window - 30.0,
+                      SPACING=spacing, NSEG=3, WINDOW=window, PLACE=place, NF_LOG2=8,
+                      PRE_OFFSET=40, EARLY_SPAN=8, PLACE_LAG=window - 24, DC_LOG2=10,
+                      STS_OFFSET=1100)
+            late = (np.array([0.0, window - 44.0]), np.array([1.0 + 0j, 1.2j]))
+            sweep_job(float(sc.rng.uniform(-40, 40)), path_lag=14.0, profile=late,
+                      SPACING=spacing, NSEG=3, WINDOW=window, PLACE=place, NF_LOG2=3,
+                      PRE_OFFSET=40, EARLY_SPAN=8, PLACE_LAG=40)
+
+    # Compare every frame once the last blocks are written
+    for job, ring, index in pending:
+        words = sc.record_words(job, ring)
+        for enable, addr, data in (("SNAP_EN", "SNAP_ADDR", job.snapshot),
+                                   ("MET_EN", "MET_ADDR", job.metrics)):
+            if job.desc[enable]:
+                sc.wait_write(job.desc[addr] + 8 * len(data))
+                words += sc.block_words(job.desc[addr], data, job.seq)
+        sc.expect(words, index)
+
+
+@scenario("record_saturation")
+def _record_saturation(sc):
+    """FLOOR and THR above 2^32 - 1, from the noise floor and from the peak."""
+    sc.setup()
+    tilted = np.array([1.0 + 1.0j]) / np.sqrt(2)
+    cases = (
+        ("THR from the floor", {"THR_FACTOR": 0xC0, "PK_LOG2": 4, "PLACE_LAG": 110},
+         (np.array([0.0, 100.0]), np.array([0.4 + 0j, tilted[0]])), (0, 1)),
+        ("FLOOR and THR at THR_FACTOR 1.0", {"THR_FACTOR": 0x10, "PK_LOG2": 4, "PLACE_LAG": 24},
+         (np.array([0.0]), tilted), (1, 1)),
+        ("THR from the peak at PK_LOG2 1", {"THR_FACTOR": 0xC0, "PK_LOG2": 1, "PLACE_LAG": 130},
+         (np.array([0.0]), tilted), (0, 1)),
+    )
+    for k, (text, fields, profile, saturated) in enumerate(cases):
+        desc = default_desc(WINDOW=256, SEG_LEN0=512, FP_SHIFT=0, MF_SHIFT=5, NF_LOG2=3,
+                            SB_SPAN=31, THR_MIN=1024, PRE_OFFSET=24, EARLY_SPAN=2, MET_EN=1,
+                            MET_ADDR=MET_BASE + 0x1000 * k, SEED=0x50000 * (k + 1),
+                            TAG=0x5200 + k, **fields)
+
+        # Place the floor path in lags 0 to 7, or the only path at lag 111
+        lag = -4.0 if k < 2 else 104.0
+        frame_kwargs = {"amplitude": 48.0, "noise_sigma": 4.0, "profile": profile,
+                        "path_lag": lag}
+        rec, info = pinned_frame(sc, desc, frame_kwargs)
+        fpr = info["fp"]
+        full = (fpr["FLOOR_FULL"] > 0xFFFFFFFF, fpr["THR_FULL"] > 0xFFFFFFFF)
+        if full != saturated or rec["REASON"] & (1 << fd.RSN_OUTSIDE):
+            raise ValueError("%s: FLOOR %d, THR %d, reason %02x" % (
+                text, fpr["FLOOR_FULL"], fpr["THR_FULL"], rec["REASON"]))
+        sc.note("%s: FLOOR %d, THR %d, FP_Q6 %d" % (text, fpr["FLOOR_FULL"], fpr["THR_FULL"],
+                                                    rec["FP_Q6"]))
+        sc.run_job(desc, frame_kwargs)
+
+
+@scenario("fp_lag0")
+def _fp_lag0(sc):
+    """First path and fit anchor at lag 0 with the shipped templates and host fields."""
+    sc.setup()
+    for k, lag in enumerate((-7.5, -7.25)):
+        desc = default_desc(WINDOW=256, SEG_LEN0=256, FP_SHIFT=auto_fp_shift(256), NF_LOG2=8,
+                            THR_MIN=1024, PK_LOG2=4, SB_SPAN=31, PLACE_LAG=0, PRE_OFFSET=0,
+                            EARLY_SPAN=0, MET_EN=1, MET_ADDR=MET_BASE + 0x1000 * k,
+                            SEED=0x60000 * (k + 1), TAG=0x5300 + k)
+
+        # Centre the matched-filter peak on lag 0, so e[-1] enters the fit as zero
+        frame_kwargs = {"snr_db": 10.0, "path_lag": lag,
+                        "profile": (np.array([0.0]), np.array([1.0 + 0j]))}
+        rec, info = pinned_frame(sc, desc, frame_kwargs)
+        fpr = info["fp"]
+        if fpr["L"] != 0 or fpr["ANCHOR"] != 0 or rec["REASON"] & (1 << fd.RSN_OUTSIDE):
+            raise ValueError("first path %d, anchor %d" % (fpr["L"], fpr["ANCHOR"]))
+        sc.note("first path at lag 0, FP_Q6 %d" % rec["FP_Q6"])
+        sc.run_job(desc, frame_kwargs)
+
+
+def flipped_fraction(fpr, tpl0, tpl1):
+    """Fraction with the initial term added instead of subtracted."""
+    return core.fit_fraction(fpr["NUM"] + sum(tpl1), fpr["DEN"] + sum(tpl0))
+
+
+@scenario("fp_tpl_offset")
+def _fp_tpl_offset(sc):
+    """Templates whose words do not sum to zero: FP_Q6 of -64 and the initial term."""
+    sc.tpl0 = [0, 0, 0, -127, 127, 0, 0, 0]
+    sc.tpl1 = [0, 0, 0, 0, -127, 0, 0, 0]
+    sc.block = Block(sc.taps, sc.tpl0, sc.tpl1)
+    sc.setup()
+
+    # Saturate the fraction at -64 with the anchor at lag 0
+    desc = default_desc(WINDOW=256, SEG_LEN0=256, FP_SHIFT=auto_fp_shift(256), NF_LOG2=8,
+                        THR_FACTOR=0, THR_MIN=1024, PK_LOG2=0, SB_SPAN=31, PLACE_LAG=0,
+                        PRE_OFFSET=0, EARLY_SPAN=0, MET_EN=1, MET_ADDR=MET_BASE,
+                        SEED=0x70000, TAG=0x5400)
+    frame_kwargs = {"snr_db": 10.0, "path_lag": -7.5,
+                    "profile": (np.array([0.0]), np.array([1.0 + 0j]))}
+    rec, info = pinned_frame(sc, desc, frame_kwargs)
+    if rec["FP_Q6"] != -64:
+        raise ValueError("FP_Q6 %d, not -64" % rec["FP_Q6"])
+    sc.note("anchor 0, FP_Q6 -64")
+    sc.run_job(desc, frame_kwargs)
+
+    # Search THR_MIN for a fraction that changes with the sign of the initial term
+    desc = dict(desc, FP_SHIFT=8, PLACE_LAG=124, PRE_OFFSET=24, EARLY_SPAN=4,
+                MET_ADDR=MET_BASE + 0x1000, SEED=0x78000, TAG=0x5401)
+    frame_kwargs = {"snr_db": 10.0, "path_lag": 100.0}
+    rec, info = pinned_frame(sc, desc, frame_kwargs)
+    used = info["used"]
+    cir_i = core.correlate(info["y_i"], info["pos"][used], info["pol"][used], desc["WINDOW"])
+    cir_q = core.correlate(info["y_q"], info["pos"][used], info["pol"][used], desc["WINDOW"])
+    top = int(info["fp"]["energy"][info["fp"]["PEAK_LAG"]])
+    for thr in np.linspace(top // 2, top - 1, 4000).astype(np.int64):
+        trial = dict(desc, THR_MIN=int(thr))
+        fpr = core.first_path(cir_i, cir_q, trial, sc.tpl0, sc.tpl1)
+        if not fpr["NO_PATH"] and fpr["FRAC"] != flipped_fraction(fpr, sc.tpl0, sc.tpl1):
+            break
+    else:
+        raise ValueError("no THR_MIN makes the initial term change the fraction")
+    sc.note("THR_MIN %d: NUM %d, DEN %d, fraction %d, %d with the initial term reversed" % (
+        thr, fpr["NUM"], fpr["DEN"], fpr["FRAC"], flipped_fraction(fpr, sc.tpl0, sc.tpl1)))
+    sc.run_job(dict(desc, THR_MIN=int(thr)), frame_kwargs)
+
+
+@scenario("thr_zero")
+def _thr_zero(sc):
+    """THR_MIN of zero over an all-zero noise floor, with and without the peak term."""
+    sc.setup()
+    single = (np.array([0.0]), np.array([1.0 + 0j]))
+    for k, pk_log2 in enumerate((0, 4)):
+        desc = default_desc(SPACING=2, WINDOW=256, SEG_LEN0=128, FP_SHIFT=2, DC_EN=0, NF_LOG2=3,
+                            MF_SHIFT=2, STS_OFFSET=64, THR_MIN=0, PK_LOG2=pk_log2, SB_SPAN=31,
+                            PLACE_LAG=120, MET_EN=1, MET_ADDR=MET_BASE + 0x1000 * k,
+                            SEED=0x80000 * (k + 1), TAG=0x5500 + k)
+
+        # Find a path lag whose floor lags hold exactly zero
+        for lag in range(100, 132):
+            frame_kwargs = {"noise_sigma": 0.0, "dc": (0.0, 0.0), "amplitude": 20.0,
+                            "profile": single, "path_lag": float(lag)}
+            rec, info = replayed_frame(sc, desc, frame_kwargs)
+            if rec["STATUS"] == fd.ST_OK and info["fp"]["FLOOR_FULL"] == 0:
+                break
+        else:
+            raise ValueError("no path lag gives an all-zero floor")
+
+        # Put the first path inside the checked lags
+        desc["PLACE_LAG"] = info["fp"]["L"]
+        rec, info = pinned_frame(sc, desc, frame_kwargs)
+        if (info["fp"]["THR_FULL"] == 0) != (pk_log2 == 0):
+            raise ValueError("THR %d at PK_LOG2 %d" % (info["fp"]["THR_FULL"], pk_log2))
+
+        # Confirm that the peak term moves the first path of this frame
+        if pk_log2:
+            _, bare = replayed_frame(sc, dict(desc, PK_LOG2=0), frame_kwargs)
+            if bare["fp"]["L"] >= info["fp"]["L"]:
+                raise ValueError("PK_LOG2 %d does not move the first path" % pk_log2)
+            sc.note("first path %d at PK_LOG2 0" % bare["fp"]["L"])
+        sc.note("PK_LOG2 %d: FLOOR 0, THR %d, first path %d, peak %d, FP_Q6 %d" % (
+            pk_log2, info["fp"]["THR_FULL"], info["fp"]["L"], info["fp"]["PEAK_LAG"],
+            rec["FP_Q6"]))
+        sc.run_job(desc, frame_kwargs)
+
+
 def build(name, seed, outdir):
     sc = Scenario(name, seed, outdir)
     SCENARIOS[name](sc)
