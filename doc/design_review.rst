@@ -332,7 +332,10 @@ fault shown by a failing case.
      - PK_LOG2 = 4 sets THR at least 12 dB below the peak. A first path
        more than about 12 dB below the strongest is then not reported.
      - ``make fp-error`` (early reports by N, and the weak-first-path
-       table for PK_LOG2 of 0 to 6)
+       table for PK_LOG2 of 0 to 6), and at the top level ``top_thr_zero``
+       (PK_LOG2 = 4 keeps weak lags ahead of the peak from being reported.
+       On a noise-free frame the first path moves from lag 82, 31 lags
+       ahead of the peak, to lag 112, next to it, bit-exact)
    * - P4
      - TS_Q6 takes a rounded RESID_Q6 from a rounded FP_Q6, and each is up
        to 1/2 of 1/64 sample from the floating-point value, so any other
@@ -357,5 +360,7 @@ fault shown by a failing case.
      - minor
      - The specification gives the identity for 2 NUM and 2 DEN, with the
        initial term subtracting the sum of the template words.
-     - Not yet covered. The model forms the sums directly, so only an RTL
+     - ``top_fp_tpl_offset`` runs these templates with THR_MIN chosen so
+       that the fraction is -52 and would be -53 with the initial term
+       added, bit-exact. The model forms the sums directly, so only an RTL
        test with templates whose words do not sum to zero covers it.

@@ -347,6 +347,85 @@ design is missing, whose build fails or whose run times out fails.
      - 500 frames of each kind across configurations
      - False-alarm and detection targets
 
+First-path tests
+~~~~~~~~~~~~~~~~
+
+The tests below run the first path at the top level in the cases that the
+other tests do not reach. Apart from the sweep, each scenario stops at
+generation unless the model confirms the case it is built for (the
+checker base, the saturated field, the anchor at lag 0, the fraction that
+the initial term moves), so a change to the model cannot turn one of them
+into an ordinary frame unnoticed. Fields not named are those of the host policy (THR_FACTOR
+0xC0, THR_MIN 1,024, PK_LOG2 4 and SB_SPAN 31).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checked
+   * - ``top_worst_place_pk4``, ``top_worst_place_pk1``
+     - W = 1,024, four segments with GAP0 = 0, PLACE = 1, SB_SPAN = 1,023
+       and PK_LOG2 4 or 1, at spacing 8 (-40 ppm) and 16 (+40 ppm). The
+       first path is near lag 21 and a path 1.6 dB stronger 980 samples
+       later puts the peak near lag 1,001, so both searches run back over
+       almost the whole window, and segment 1 places the checker base at 0
+     - Record, snapshot and metrics bit-exact (status OK, so no OVERRUN),
+       verdict latency against 2,048 cycles
+   * - ``top_latency_sweep_fp``
+     - The grid of ``top_latency_sweep`` with PK_LOG2 = 1 and
+       SB_SPAN = 1,023 on every job, the checker base at W - 64, and a
+       first path near lag 21 with the peak at W - 22
+     - Verdict latency of each of the 60 jobs, records and blocks
+       bit-exact
+   * - ``top_record_saturation``
+     - Strong frames at FP_SHIFT = 0: THR from the floor above 2^32 - 1
+       with FLOOR below it, FLOOR and THR both above it at THR_FACTOR 0x10,
+       and THR from the peak above it at PK_LOG2 = 1
+     - FLOOR and THR read 0xFFFFFFFF where they exceed 2^32 - 1, FP_Q6,
+       verdict and metrics bit-exact
+   * - ``top_fp_lag0``
+     - Matched-filter peak centred on lag 0, NF_LOG2 = 8,
+       PLACE_LAG = PRE_OFFSET = EARLY_SPAN = 0
+     - Leading edge and fit anchor at lag 0 with e[-1] taken as zero, the
+       checker at lag 0, record and metrics bit-exact
+   * - ``top_fp_tpl_offset``
+     - Templates TPL1 = (0, 0, 0, 0, -127, 0, 0, 0) and TPL0 = (0, 0, 0,
+       -127, 127, 0, 0, 0), whose words do not sum to zero. A frame with
+       the anchor at lag 0 and THR_FACTOR = 0, then a frame with THR_MIN
+       chosen so that the fraction (-52) would change (to -53) if the
+       initial term were added instead of subtracted
+     - FP_Q6 of -64 (0xFFFFFFC0) and its TS_Q6, then the second record,
+       both bit-exact
+   * - ``top_thr_zero``
+     - Noise-free frame whose floor lags hold exactly zero, THR_MIN = 0,
+       with PK_LOG2 = 0 (THR = 0) and PK_LOG2 = 4
+     - Records and metrics bit-exact. With THR = 0 every lag of the
+       search-back range has some energy, so the first path is the start
+       of the range, 31 lags ahead of the peak. With PK_LOG2 = 4 the first
+       path of the same frame moves from lag 82 to lag 112, next to the
+       peak
+
+Note that the shipped templates never give a negative FP_Q6. At A = 0
+the fit takes u_-1 = -THR, which is at most u_1, so NUM is not negative,
+and a negative FP_Q6 needs templates of your own. Note also that lag 0 is
+a floor lag, so F is at least e[0] / 2^NF_LOG2. With THR_FACTOR 0xC0 a
+first path at lag 0 therefore needs NF_LOG2 of 4 or more, and
+``top_fp_lag0`` uses 8.
+
+All seven tests pass, with ``top_random40`` and ``top_latency_sweep``
+also passing in the same run
+(``python3 scripts/run_tests.py -j 3 top_build top_worst_place_pk4
+top_worst_place_pk1 top_latency_sweep_fp top_record_saturation
+top_fp_lag0 top_fp_tpl_offset top_thr_zero top_random40
+top_latency_sweep``). The worst placement gives 1,094 cycles at spacing 8
+and 1,093 cycles at spacing 16 with either PK_LOG2. The worst latency of
+``top_latency_sweep_fp`` is 1,356 cycles at spacing 16, W = 1,024, four
+segments, PLACE = 0 and a checker base of 960, the same as
+``top_latency_sweep``. The first 48 jobs of the two sweeps replay the
+same frames, and on them PK_LOG2 = 1 and SB_SPAN = 1,023 add at most
+8 cycles.
+
 Verify build testbench
 ----------------------
 
