@@ -10,13 +10,16 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/mrm_ram_1r1w.v" -match "*'rst_n'*
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'MRM_*"
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'STS_*"
 
-// Unit outputs that the inline build does not consume: the bound job level,
-// the span-done level, the scheduler's checked count (the checker reports N)
-// and the checker base; they are observed by the bound checkers
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_inline.v" -match "*'seq_bound'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_inline.v" -match "*'ing_span_done'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_inline.v" -match "*'sch_n_checked'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_inline.v" -match "*'chk_base'*"
+// Unit outputs that neither build consumes: the bound job level, the
+// scheduler's checked count (the checker reports N) and the checker base; they
+// are observed by the bound checkers
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_core.v" -match "*'seq_bound'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_core_frame.v" -match "*'sch_n_checked'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_core_frame.v" -match "*'chk_base'*"
+
+// Only the verify build holds the checker's done for the span, so the inline
+// build leaves the span-done level unread
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_core_frame.v" -match "*'ing_span_done'*"
 
 // The inline build has no sample stream, so the ingress stream port is tied
 // off and its ready is left unread
@@ -26,12 +29,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_inline.v" -match "*'ing_stream_r
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/mrm_ingress.v" -match "*'adc_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/mrm_ingress.v" -match "*'s_axis_t*'*"
 
-// Unit outputs that the verify build does not consume: the bound job level,
-// the scheduler's checked count, the checker base, the correlator's event stream (no correlator), and the DMA's
-// CIR read request, which never fires because no snapshot is requested
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_verify.v" -match "*'seq_bound'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_verify.v" -match "*'sch_n_checked'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_verify.v" -match "*'chk_base'*"
+// Core outputs that the verify build does not consume, because it has no
+// correlator: the filtered samples, the correlator's event stream and the
+// DMA's CIR read request, which never fires because no snapshot is requested
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_verify.v" -match "*'mf_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_verify.v" -match "*'sch_c_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_verify.v" -match "*'dma_rd_*'*"
 // Verify build: the fit templates are stored for the register map but never

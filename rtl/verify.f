@@ -10,4 +10,5 @@ rtl/fp/mrm_fp_tpl.v
 -f rtl/seq/seq.f
 -f rtl/regs/regs.f
 -f rtl/dma/dma.f
+-f rtl/top/core.f
 rtl/top/mrm_verify.v

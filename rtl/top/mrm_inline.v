@@ -58,22 +58,10 @@ module mrm_inline #(
   localparam ROWS = WMAX / LANES;
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam ROW_BITS = LANES * MRM_CIR_W;
-  localparam integer QUEUE_W = 3;
-  localparam integer SLOT_W = 3;
-  localparam integer TAP_IDX_W = 4;
   localparam integer TPL_IDX_W = 4;
   localparam integer TABLE_SET_W = 128;
-  localparam integer KEY_IDX_W = 2;
-  localparam integer KEY_WORD_W = 32;
-  localparam integer KEY_CMD_W = 11;
-  localparam integer KEY_BLOCK_W = 128;
-  localparam integer RING_W = 16;
   localparam integer COUNT16_W = 16;
   localparam integer SAT_INC_W = 2;
-  localparam integer CHK_REASON_W = 6;
-  localparam integer CHK_TALLY_W = 7;
-  localparam integer MET_IDX_W = 7;
-  localparam integer ERR_KIND_W = 2;
 
   input wire clk;
   input wire rst_n;
@@ -131,337 +119,186 @@ module mrm_inline #(
   // Interrupt
   output wire irq;
 
-  wire                      rst_sync_n;
+  wire                    rst_sync_n;
 
-  // Registers
-  wire [    MRM_DESC_W-1:0] reg_desc;
-  wire                      reg_push;
-  wire                      reg_abort;
-  wire                      reg_mf_tap_we;
-  wire [     TAP_IDX_W-1:0] reg_mf_tap_idx;
-  wire [     MRM_TAP_W-1:0] reg_mf_tap_wdata;
-  wire                      reg_mf_commit;
-  wire                      reg_fp_tpl_we;
-  wire [     TPL_IDX_W-1:0] reg_fp_tpl_idx;
-  wire [     MRM_TAP_W-1:0] reg_fp_tpl_wdata;
-  wire                      reg_fp_commit;
-  wire                      reg_key_stage_we;
-  wire [     KEY_IDX_W-1:0] reg_key_stage_idx;
-  wire [    KEY_WORD_W-1:0] reg_key_stage_wdata;
-  wire                      reg_key_cmd_we;
-  wire [     KEY_CMD_W-1:0] reg_key_cmd;
-  wire [MRM_AXI_ADDR_W-1:0] reg_ring_base;
-  wire [        RING_W-1:0] reg_ring_size;
-  wire [        RING_W-1:0] reg_ring_rd;
-  wire                      reg_ring_clear;
+  // Job signals and span
+  wire [  MRM_DESC_W-1:0] seq_desc;
+  wire                    seq_arm;
+  wire                    seq_end;
+  wire [   MRM_GEN_W-1:0] seq_fp_gen;
+  wire                    sch_span_valid;
+  wire [   MRM_IDX_W-1:0] sch_span_end;
 
-  // Sequencer
-  wire [       QUEUE_W-1:0] seq_queue_count;
-  wire [     MRM_SEQ_W-1:0] seq_next_seq;
-  wire                      seq_armed;
-  wire                      seq_running;
-  wire                      seq_slot_busy;
-  wire [        SLOT_W-1:0] seq_slot;
-  wire                      seq_cnt_frames;
-  wire                      seq_cnt_ignored;
-  wire                      seq_cnt_in_job;
-  wire                      seq_cnt_missed;
-  wire                      seq_irq_verdict;
-  wire                      seq_irq_missed;
-  wire [    MRM_DESC_W-1:0] seq_desc;
-  wire                      seq_arm;
-  wire                      seq_bound;
-  wire                      seq_end;
-  wire [     MRM_GEN_W-1:0] seq_mf_gen;
-  wire [     MRM_GEN_W-1:0] seq_fp_gen;
-  wire                      seq_key_req;
-  wire                      seq_rec_valid;
-  wire [     MRM_REC_W-1:0] seq_rec_data;
-  wire                      seq_rec_snap;
-  wire                      seq_rec_met;
-  wire [     MRM_LAG_W-1:0] seq_rec_window;
-  wire [MRM_AXI_ADDR_W-1:0] seq_rec_snap_addr;
-  wire [MRM_AXI_ADDR_W-1:0] seq_rec_met_addr;
+  // Ingress
+  wire                    ing_edge;
+  wire                    ing_bind;
+  wire [    MRM_TS_W-1:0] ing_frame_ts;
+  wire                    ing_gap;
+  wire                    ing_span_done;
+  wire                    ing_stream_ready;
+  wire [   COUNT16_W-1:0] ing_sat_count;
+  wire [   SAT_INC_W-1:0] ing_sat_inc;
+  wire                    ing_valid;
+  wire                    ing_sof;
+  wire [   MRM_IDX_W-1:0] ing_idx;
+  wire [   MRM_ING_W-1:0] ing_i0;
+  wire [   MRM_ING_W-1:0] ing_q0;
+  wire [   MRM_ING_W-1:0] ing_i1;
+  wire [   MRM_ING_W-1:0] ing_q1;
 
-  // Ingress, derotation and matched filter
-  wire                      ing_edge;
-  wire                      ing_bind;
-  wire [      MRM_TS_W-1:0] ing_frame_ts;
-  wire                      ing_gap;
-  wire                      ing_span_done;
-  wire                      ing_stream_ready;
-  wire [     COUNT16_W-1:0] ing_sat_count;
-  wire [     SAT_INC_W-1:0] ing_sat_inc;
-  wire                      ing_valid;
-  wire                      ing_sof;
-  wire [     MRM_IDX_W-1:0] ing_idx;
-  wire [     MRM_ING_W-1:0] ing_i0;
-  wire [     MRM_ING_W-1:0] ing_q0;
-  wire [     MRM_ING_W-1:0] ing_i1;
-  wire [     MRM_ING_W-1:0] ing_q1;
-  wire                      rot_valid;
-  wire                      rot_sof;
-  wire [     MRM_IDX_W-1:0] rot_idx;
-  wire [     MRM_ROT_W-1:0] rot_i0;
-  wire [     MRM_ROT_W-1:0] rot_q0;
-  wire [     MRM_ROT_W-1:0] rot_i1;
-  wire [     MRM_ROT_W-1:0] rot_q1;
-  wire [   TABLE_SET_W-1:0] mf_taps;
-  wire [     MRM_GEN_W-1:0] mf_gen_active;
-  wire [     MRM_GEN_W-1:0] mf_gen_committed;
-  wire                      mf_pending;
-  wire                      mf_building;
-  wire                      mf_valid;
-  wire                      mf_sof;
-  wire [     MRM_IDX_W-1:0] mf_idx;
-  wire [      MRM_MF_W-1:0] mf_i0;
-  wire [      MRM_MF_W-1:0] mf_q0;
-  wire [      MRM_MF_W-1:0] mf_i1;
-  wire [      MRM_MF_W-1:0] mf_q1;
-
-  // Keystream and scheduler
-  wire [ MRM_KEY_SLOTS-1:0] sts_loaded;
-  wire [ MRM_KEY_SLOTS-1:0] sts_exhausted;
-  wire                      sts_busy;
-  wire                      sts_key_ack;
-  wire                      sts_key_ok;
-  wire                      sts_zeroize_job;
-  wire                      sts_blk_valid;
-  wire                      sts_blk_ready;
-  wire [   KEY_BLOCK_W-1:0] sts_blk_data;
-  wire                      sch_c_valid;
-  wire                      sch_c_ready;
-  wire [      MRM_EV_W-1:0] sch_c_event;
-  wire                      sch_k_valid;
-  wire                      sch_k_ready;
-  wire [      MRM_EV_W-1:0] sch_k_event;
-  wire                      sch_span_valid;
-  wire [     MRM_IDX_W-1:0] sch_span_end;
-  wire                      sch_resid_valid;
-  wire [     COUNT16_W-1:0] sch_resid_q6;
-  wire [     COUNT16_W-1:0] sch_n_checked;
+  // Filtered samples and correlator events
+  wire                    mf_valid;
+  wire                    mf_sof;
+  wire [   MRM_IDX_W-1:0] mf_idx;
+  wire [    MRM_MF_W-1:0] mf_i0;
+  wire [    MRM_MF_W-1:0] mf_q0;
+  wire [    MRM_MF_W-1:0] mf_i1;
+  wire [    MRM_MF_W-1:0] mf_q1;
+  wire                    sch_c_valid;
+  wire                    sch_c_ready;
+  wire [    MRM_EV_W-1:0] sch_c_event;
 
   // Correlator and first path
-  wire                      cor_done;
-  wire                      cor_overrun;
-  wire                      cor_wb_valid;
-  wire [         ROW_W-1:0] cor_wb_row;
-  wire [      ROW_BITS-1:0] cor_wb_i;
-  wire [      ROW_BITS-1:0] cor_wb_q;
-  wire                      cor_rd_valid;
-  wire                      cor_rd_tag;
-  wire [         ROW_W-1:0] cor_rd_row;
-  wire [      ROW_BITS-1:0] cor_rd_i;
-  wire [      ROW_BITS-1:0] cor_rd_q;
-  wire                      fp_rd_req;
-  wire [         ROW_W-1:0] fp_rd_row;
-  wire [   TABLE_SET_W-1:0] fp_tpl;
-  wire [     MRM_GEN_W-1:0] fp_gen_active;
-  wire [     MRM_GEN_W-1:0] fp_gen_committed;
-  wire                      fp_pending;
-  wire                      fp_building;
-  wire                      fp_place_valid;
-  wire                      fp_place_found;
-  wire [     MRM_LAG_W-1:0] fp_place_lag;
-  wire                      fp_done;
-  wire                      fp_no_path;
-  wire [     MRM_LAG_W-1:0] fp_lag;
-  wire [      MRM_Q6_W-1:0] fp_q6;
-  wire [     MRM_LAG_W-1:0] fp_peak_lag;
-  wire [  MRM_ENERGY_W-1:0] fp_floor;
-  wire [  MRM_ENERGY_W-1:0] fp_thr;
-  wire                      fp_busy;
+  wire                    cor_done;
+  wire                    cor_overrun;
+  wire                    cor_wb_valid;
+  wire [       ROW_W-1:0] cor_wb_row;
+  wire [    ROW_BITS-1:0] cor_wb_i;
+  wire [    ROW_BITS-1:0] cor_wb_q;
+  wire                    cor_rd_valid;
+  wire                    cor_rd_tag;
+  wire [       ROW_W-1:0] cor_rd_row;
+  wire [    ROW_BITS-1:0] cor_rd_i;
+  wire [    ROW_BITS-1:0] cor_rd_q;
+  wire                    dma_rd_req;
+  wire [       ROW_W-1:0] dma_rd_row;
+  wire                    fp_rd_req;
+  wire [       ROW_W-1:0] fp_rd_row;
+  wire                    reg_fp_tpl_we;
+  wire [   TPL_IDX_W-1:0] reg_fp_tpl_idx;
+  wire [   MRM_TAP_W-1:0] reg_fp_tpl_wdata;
+  wire                    reg_fp_commit;
+  wire [ TABLE_SET_W-1:0] fp_tpl;
+  wire [   MRM_GEN_W-1:0] fp_gen_active;
+  wire [   MRM_GEN_W-1:0] fp_gen_committed;
+  wire                    fp_pending;
+  wire                    fp_building;
+  wire                    fp_place_valid;
+  wire                    fp_place_found;
+  wire [   MRM_LAG_W-1:0] fp_place_lag;
+  wire                    fp_done;
+  wire                    fp_no_path;
+  wire [   MRM_LAG_W-1:0] fp_lag;
+  wire [    MRM_Q6_W-1:0] fp_q6;
+  wire [   MRM_LAG_W-1:0] fp_peak_lag;
+  wire [MRM_ENERGY_W-1:0] fp_floor;
+  wire [MRM_ENERGY_W-1:0] fp_thr;
+  wire                    fp_busy;
 
-  // Checker
-  wire                      chk_done;
-  wire                      chk_overrun;
-  wire [  CHK_REASON_W-1:0] chk_reason;
-  wire [     MRM_LAG_W-1:0] chk_base;
-  wire [     COUNT16_W-1:0] chk_n;
-  wire [  MRM_ENERGY_W-1:0] chk_e_fp;
-  wire [  MRM_ENERGY_W-1:0] chk_early;
-  wire [   CHK_TALLY_W-1:0] chk_agree;
-  wire [   CHK_TALLY_W-1:0] chk_disp;
-  wire [     COUNT16_W-1:0] chk_cnt;
-  wire [     MRM_CIR_W-1:0] chk_t_i;
-  wire [     MRM_CIR_W-1:0] chk_t_q;
-  wire                      chk_met_valid;
-  wire [MRM_AXI_DATA_W-1:0] chk_met_data;
-
-  // DMA
-  wire                      dma_rec_ready;
-  wire [        RING_W-1:0] dma_ring_wr;
-  wire                      dma_ring_free;
-  wire                      dma_rd_req;
-  wire [         ROW_W-1:0] dma_rd_row;
-  wire                      dma_met_req;
-  wire [     MET_IDX_W-1:0] dma_met_idx;
-  wire                      dma_irq_rec_written;
-  wire                      dma_irq_block_done;
-  wire                      dma_irq_err;
-  wire [     MRM_SEQ_W-1:0] dma_err_seq;
-  wire [    ERR_KIND_W-1:0] dma_err_kind;
-  wire                      dma_busy;
-  wire                      dma_src_busy;
-
-  mrm_rst_sync reset_sync (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rst_sync_n(rst_sync_n)
-  );
-
-  mrm_regs #(
+  mrm_core #(
       .VERIFY(0),
       .LANES (LANES),
       .WMAX  (WMAX)
-  ) regs (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .s_axil_awvalid     (s_axil_awvalid),
-      .s_axil_awready     (s_axil_awready),
-      .s_axil_awaddr      (s_axil_awaddr),
-      .s_axil_awprot      (s_axil_awprot),
-      .s_axil_wvalid      (s_axil_wvalid),
-      .s_axil_wready      (s_axil_wready),
-      .s_axil_wdata       (s_axil_wdata),
-      .s_axil_wstrb       (s_axil_wstrb),
-      .s_axil_bvalid      (s_axil_bvalid),
-      .s_axil_bready      (s_axil_bready),
-      .s_axil_bresp       (s_axil_bresp),
-      .s_axil_arvalid     (s_axil_arvalid),
-      .s_axil_arready     (s_axil_arready),
-      .s_axil_araddr      (s_axil_araddr),
-      .s_axil_arprot      (s_axil_arprot),
-      .s_axil_rvalid      (s_axil_rvalid),
-      .s_axil_rready      (s_axil_rready),
-      .s_axil_rdata       (s_axil_rdata),
-      .s_axil_rresp       (s_axil_rresp),
-      .irq                (irq),
-      .reg_desc           (reg_desc),
-      .reg_push           (reg_push),
-      .reg_abort          (reg_abort),
-      .seq_queue_count    (seq_queue_count),
-      .seq_next_seq       (seq_next_seq),
-      .seq_armed          (seq_armed),
-      .seq_running        (seq_running),
-      .seq_slot_busy      (seq_slot_busy),
-      .seq_slot           (seq_slot),
-      .seq_cnt_frames     (seq_cnt_frames),
-      .seq_cnt_ignored    (seq_cnt_ignored),
-      .seq_cnt_in_job     (seq_cnt_in_job),
-      .seq_cnt_missed     (seq_cnt_missed),
-      .seq_irq_verdict    (seq_irq_verdict),
-      .seq_irq_missed     (seq_irq_missed),
-      .reg_mf_tap_we      (reg_mf_tap_we),
-      .reg_mf_tap_idx     (reg_mf_tap_idx),
-      .reg_mf_tap_wdata   (reg_mf_tap_wdata),
-      .reg_mf_commit      (reg_mf_commit),
-      .mf_taps            (mf_taps),
-      .mf_gen_active      (mf_gen_active),
-      .mf_gen_committed   (mf_gen_committed),
-      .mf_pending         (mf_pending),
-      .mf_building        (mf_building),
-      .reg_fp_tpl_we      (reg_fp_tpl_we),
-      .reg_fp_tpl_idx     (reg_fp_tpl_idx),
-      .reg_fp_tpl_wdata   (reg_fp_tpl_wdata),
-      .reg_fp_commit      (reg_fp_commit),
-      .fp_tpl             (fp_tpl),
-      .fp_gen_active      (fp_gen_active),
-      .fp_gen_committed   (fp_gen_committed),
-      .fp_pending         (fp_pending),
-      .fp_building        (fp_building),
-      .reg_key_stage_we   (reg_key_stage_we),
-      .reg_key_stage_idx  (reg_key_stage_idx),
-      .reg_key_stage_wdata(reg_key_stage_wdata),
-      .reg_key_cmd_we     (reg_key_cmd_we),
-      .reg_key_cmd        (reg_key_cmd),
-      .sts_loaded         (sts_loaded),
-      .sts_exhausted      (sts_exhausted),
-      .sts_busy           (sts_busy),
-      .reg_ring_base      (reg_ring_base),
-      .reg_ring_size      (reg_ring_size),
-      .reg_ring_rd        (reg_ring_rd),
-      .reg_ring_clear     (reg_ring_clear),
-      .dma_ring_wr        (dma_ring_wr),
-      .dma_busy           (dma_busy),
-      .dma_irq_rec_written(dma_irq_rec_written),
-      .dma_irq_block_done (dma_irq_block_done),
-      .dma_irq_err        (dma_irq_err),
-      .dma_err_seq        (dma_err_seq),
-      .dma_err_kind       (dma_err_kind),
-      .ing_sat_inc        (ing_sat_inc)
-  );
-
-  mrm_seq #(
-      .VERIFY(0)
-  ) seq (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .reg_desc         (reg_desc),
-      .reg_push         (reg_push),
-      .reg_abort        (reg_abort),
-      .seq_queue_count  (seq_queue_count),
-      .seq_next_seq     (seq_next_seq),
-      .seq_armed        (seq_armed),
-      .seq_running      (seq_running),
-      .seq_slot_busy    (seq_slot_busy),
-      .seq_slot         (seq_slot),
-      .seq_cnt_frames   (seq_cnt_frames),
-      .seq_cnt_ignored  (seq_cnt_ignored),
-      .seq_cnt_in_job   (seq_cnt_in_job),
-      .seq_cnt_missed   (seq_cnt_missed),
-      .seq_irq_verdict  (seq_irq_verdict),
-      .seq_irq_missed   (seq_irq_missed),
-      .seq_desc         (seq_desc),
-      .seq_arm          (seq_arm),
-      .seq_bound        (seq_bound),
-      .seq_end          (seq_end),
-      .seq_mf_gen       (seq_mf_gen),
-      .seq_fp_gen       (seq_fp_gen),
-      .mf_gen_committed (mf_gen_committed),
-      .mf_building      (mf_building),
-      .fp_gen_committed (fp_gen_committed),
-      .fp_building      (fp_building),
-      .seq_key_req      (seq_key_req),
-      .sts_key_ack      (sts_key_ack),
-      .sts_key_ok       (sts_key_ok),
-      .sts_zeroize_job  (sts_zeroize_job),
-      .ing_edge         (ing_edge),
-      .ing_bind         (ing_bind),
-      .ing_frame_ts     (ing_frame_ts),
-      .ing_gap          (ing_gap),
-      .ing_sat_count    (ing_sat_count),
-      .cor_overrun      (cor_overrun),
-      .fp_done          (fp_done),
-      .fp_no_path       (fp_no_path),
-      .fp_q6            (fp_q6),
-      .fp_peak_lag      (fp_peak_lag),
-      .fp_floor         (fp_floor),
-      .fp_thr           (fp_thr),
-      .fp_busy          (fp_busy),
-      .chk_done         (chk_done),
-      .chk_overrun      (chk_overrun),
-      .chk_reason       (chk_reason),
-      .chk_n            (chk_n),
-      .chk_e_fp         (chk_e_fp),
-      .chk_early        (chk_early),
-      .chk_agree        (chk_agree),
-      .chk_disp         (chk_disp),
-      .chk_cnt          (chk_cnt),
-      .chk_t_i          (chk_t_i),
-      .chk_t_q          (chk_t_q),
-      .sch_resid_valid  (sch_resid_valid),
-      .sch_resid_q6     (sch_resid_q6),
-      .seq_rec_valid    (seq_rec_valid),
-      .dma_rec_ready    (dma_rec_ready),
-      .seq_rec_data     (seq_rec_data),
-      .seq_rec_snap     (seq_rec_snap),
-      .seq_rec_met      (seq_rec_met),
-      .seq_rec_window   (seq_rec_window),
-      .seq_rec_snap_addr(seq_rec_snap_addr),
-      .seq_rec_met_addr (seq_rec_met_addr),
-      .dma_src_busy     (dma_src_busy),
-      .dma_ring_free    (dma_ring_free)
+  ) core (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rst_sync_n      (rst_sync_n),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awprot   (s_axil_awprot),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arprot   (s_axil_arprot),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .m_axi_awvalid   (m_axi_awvalid),
+      .m_axi_awready   (m_axi_awready),
+      .m_axi_awid      (m_axi_awid),
+      .m_axi_awaddr    (m_axi_awaddr),
+      .m_axi_awlen     (m_axi_awlen),
+      .m_axi_awsize    (m_axi_awsize),
+      .m_axi_awburst   (m_axi_awburst),
+      .m_axi_awlock    (m_axi_awlock),
+      .m_axi_awcache   (m_axi_awcache),
+      .m_axi_awprot    (m_axi_awprot),
+      .m_axi_wvalid    (m_axi_wvalid),
+      .m_axi_wready    (m_axi_wready),
+      .m_axi_wdata     (m_axi_wdata),
+      .m_axi_wstrb     (m_axi_wstrb),
+      .m_axi_wlast     (m_axi_wlast),
+      .m_axi_bvalid    (m_axi_bvalid),
+      .m_axi_bready    (m_axi_bready),
+      .m_axi_bid       (m_axi_bid),
+      .m_axi_bresp     (m_axi_bresp),
+      .irq             (irq),
+      .seq_desc        (seq_desc),
+      .seq_arm         (seq_arm),
+      .seq_end         (seq_end),
+      .seq_fp_gen      (seq_fp_gen),
+      .sch_span_valid  (sch_span_valid),
+      .sch_span_end    (sch_span_end),
+      .ing_edge        (ing_edge),
+      .ing_bind        (ing_bind),
+      .ing_frame_ts    (ing_frame_ts),
+      .ing_gap         (ing_gap),
+      .ing_span_done   (ing_span_done),
+      .ing_sat_count   (ing_sat_count),
+      .ing_sat_inc     (ing_sat_inc),
+      .ing_valid       (ing_valid),
+      .ing_sof         (ing_sof),
+      .ing_idx         (ing_idx),
+      .ing_i0          (ing_i0),
+      .ing_q0          (ing_q0),
+      .ing_i1          (ing_i1),
+      .ing_q1          (ing_q1),
+      .mf_valid        (mf_valid),
+      .mf_sof          (mf_sof),
+      .mf_idx          (mf_idx),
+      .mf_i0           (mf_i0),
+      .mf_q0           (mf_q0),
+      .mf_i1           (mf_i1),
+      .mf_q1           (mf_q1),
+      .sch_c_valid     (sch_c_valid),
+      .sch_c_ready     (sch_c_ready),
+      .sch_c_event     (sch_c_event),
+      .cor_overrun     (cor_overrun),
+      .dma_rd_req      (dma_rd_req),
+      .dma_rd_row      (dma_rd_row),
+      .cor_rd_valid    (cor_rd_valid),
+      .cor_rd_tag      (cor_rd_tag),
+      .cor_rd_i        (cor_rd_i),
+      .cor_rd_q        (cor_rd_q),
+      .reg_fp_tpl_we   (reg_fp_tpl_we),
+      .reg_fp_tpl_idx  (reg_fp_tpl_idx),
+      .reg_fp_tpl_wdata(reg_fp_tpl_wdata),
+      .reg_fp_commit   (reg_fp_commit),
+      .fp_tpl          (fp_tpl),
+      .fp_gen_active   (fp_gen_active),
+      .fp_gen_committed(fp_gen_committed),
+      .fp_pending      (fp_pending),
+      .fp_building     (fp_building),
+      .fp_place_valid  (fp_place_valid),
+      .fp_place_found  (fp_place_found),
+      .fp_place_lag    (fp_place_lag),
+      .fp_done         (fp_done),
+      .fp_no_path      (fp_no_path),
+      .fp_lag          (fp_lag),
+      .fp_q6           (fp_q6),
+      .fp_peak_lag     (fp_peak_lag),
+      .fp_floor        (fp_floor),
+      .fp_thr          (fp_thr),
+      .fp_busy         (fp_busy)
   );
 
   mrm_ingress ingress (
@@ -497,102 +334,6 @@ module mrm_inline #(
       .ing_q0         (ing_q0),
       .ing_i1         (ing_i1),
       .ing_q1         (ing_q1)
-  );
-
-  mrm_derot derot (
-      .clk      (clk),
-      .rst_n    (rst_sync_n),
-      .seq_desc (seq_desc),
-      .ing_valid(ing_valid),
-      .ing_sof  (ing_sof),
-      .ing_idx  (ing_idx),
-      .ing_i0   (ing_i0),
-      .ing_q0   (ing_q0),
-      .ing_i1   (ing_i1),
-      .ing_q1   (ing_q1),
-      .rot_valid(rot_valid),
-      .rot_sof  (rot_sof),
-      .rot_idx  (rot_idx),
-      .rot_i0   (rot_i0),
-      .rot_q0   (rot_q0),
-      .rot_i1   (rot_i1),
-      .rot_q1   (rot_q1)
-  );
-
-  mrm_mf mf (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .seq_desc        (seq_desc),
-      .seq_mf_gen      (seq_mf_gen),
-      .ing_bind        (ing_bind),
-      .rot_valid       (rot_valid),
-      .rot_sof         (rot_sof),
-      .rot_idx         (rot_idx),
-      .rot_i0          (rot_i0),
-      .rot_q0          (rot_q0),
-      .rot_i1          (rot_i1),
-      .rot_q1          (rot_q1),
-      .reg_mf_tap_we   (reg_mf_tap_we),
-      .reg_mf_tap_idx  (reg_mf_tap_idx),
-      .reg_mf_tap_wdata(reg_mf_tap_wdata),
-      .reg_mf_commit   (reg_mf_commit),
-      .mf_taps         (mf_taps),
-      .mf_gen_active   (mf_gen_active),
-      .mf_gen_committed(mf_gen_committed),
-      .mf_pending      (mf_pending),
-      .mf_building     (mf_building),
-      .mf_valid        (mf_valid),
-      .mf_sof          (mf_sof),
-      .mf_idx          (mf_idx),
-      .mf_i0           (mf_i0),
-      .mf_q0           (mf_q0),
-      .mf_i1           (mf_i1),
-      .mf_q1           (mf_q1)
-  );
-
-  mrm_stsgen stsgen (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .reg_key_stage_we   (reg_key_stage_we),
-      .reg_key_stage_idx  (reg_key_stage_idx),
-      .reg_key_stage_wdata(reg_key_stage_wdata),
-      .reg_key_cmd_we     (reg_key_cmd_we),
-      .reg_key_cmd        (reg_key_cmd),
-      .sts_loaded         (sts_loaded),
-      .sts_exhausted      (sts_exhausted),
-      .sts_busy           (sts_busy),
-      .seq_desc           (seq_desc),
-      .seq_key_req        (seq_key_req),
-      .sts_key_ack        (sts_key_ack),
-      .sts_key_ok         (sts_key_ok),
-      .seq_arm            (seq_arm),
-      .seq_end            (seq_end),
-      .sts_zeroize_job    (sts_zeroize_job),
-      .sts_blk_valid      (sts_blk_valid),
-      .sts_blk_ready      (sts_blk_ready),
-      .sts_blk_data       (sts_blk_data)
-  );
-
-  mrm_sched sched (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .seq_desc       (seq_desc),
-      .seq_arm        (seq_arm),
-      .seq_end        (seq_end),
-      .sts_blk_valid  (sts_blk_valid),
-      .sts_blk_ready  (sts_blk_ready),
-      .sts_blk_data   (sts_blk_data),
-      .sch_c_valid    (sch_c_valid),
-      .sch_c_ready    (sch_c_ready),
-      .sch_c_event    (sch_c_event),
-      .sch_k_valid    (sch_k_valid),
-      .sch_k_ready    (sch_k_ready),
-      .sch_k_event    (sch_k_event),
-      .sch_span_valid (sch_span_valid),
-      .sch_span_end   (sch_span_end),
-      .sch_resid_valid(sch_resid_valid),
-      .sch_resid_q6   (sch_resid_q6),
-      .sch_n_checked  (sch_n_checked)
   );
 
   mrm_corr #(
@@ -674,106 +415,6 @@ module mrm_inline #(
       .fp_floor        (fp_floor),
       .fp_thr          (fp_thr),
       .fp_busy         (fp_busy)
-  );
-
-  mrm_chk #(
-      .DELAY_EN(1)
-  ) chk (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .seq_desc      (seq_desc),
-      .seq_arm       (seq_arm),
-      .seq_end       (seq_end),
-      .mf_valid      (mf_valid),
-      .mf_sof        (mf_sof),
-      .mf_idx        (mf_idx),
-      .mf_i0         (mf_i0),
-      .mf_q0         (mf_q0),
-      .mf_i1         (mf_i1),
-      .mf_q1         (mf_q1),
-      .sch_k_valid   (sch_k_valid),
-      .sch_k_ready   (sch_k_ready),
-      .sch_k_event   (sch_k_event),
-      .fp_place_valid(fp_place_valid),
-      .fp_place_found(fp_place_found),
-      .fp_place_lag  (fp_place_lag),
-      .fp_done       (fp_done),
-      .fp_no_path    (fp_no_path),
-      .fp_lag        (fp_lag),
-      .chk_done      (chk_done),
-      .chk_overrun   (chk_overrun),
-      .chk_reason    (chk_reason),
-      .chk_base      (chk_base),
-      .chk_n         (chk_n),
-      .chk_e_fp      (chk_e_fp),
-      .chk_early     (chk_early),
-      .chk_agree     (chk_agree),
-      .chk_disp      (chk_disp),
-      .chk_cnt       (chk_cnt),
-      .chk_t_i       (chk_t_i),
-      .chk_t_q       (chk_t_q),
-      .dma_met_req   (dma_met_req),
-      .dma_met_idx   (dma_met_idx),
-      .chk_met_valid (chk_met_valid),
-      .chk_met_data  (chk_met_data)
-  );
-
-  mrm_dma #(
-      .LANES(LANES),
-      .WMAX (WMAX)
-  ) dma (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .seq_rec_valid      (seq_rec_valid),
-      .dma_rec_ready      (dma_rec_ready),
-      .seq_rec_data       (seq_rec_data),
-      .seq_rec_snap       (seq_rec_snap),
-      .seq_rec_met        (seq_rec_met),
-      .seq_rec_window     (seq_rec_window),
-      .seq_rec_snap_addr  (seq_rec_snap_addr),
-      .seq_rec_met_addr   (seq_rec_met_addr),
-      .reg_ring_base      (reg_ring_base),
-      .reg_ring_size      (reg_ring_size),
-      .reg_ring_rd        (reg_ring_rd),
-      .reg_ring_clear     (reg_ring_clear),
-      .dma_ring_wr        (dma_ring_wr),
-      .dma_ring_free      (dma_ring_free),
-      .dma_rd_req         (dma_rd_req),
-      .dma_rd_row         (dma_rd_row),
-      .cor_rd_valid       (cor_rd_valid),
-      .cor_rd_tag         (cor_rd_tag),
-      .cor_rd_i           (cor_rd_i),
-      .cor_rd_q           (cor_rd_q),
-      .dma_met_req        (dma_met_req),
-      .dma_met_idx        (dma_met_idx),
-      .chk_met_valid      (chk_met_valid),
-      .chk_met_data       (chk_met_data),
-      .dma_irq_rec_written(dma_irq_rec_written),
-      .dma_irq_block_done (dma_irq_block_done),
-      .dma_irq_err        (dma_irq_err),
-      .dma_err_seq        (dma_err_seq),
-      .dma_err_kind       (dma_err_kind),
-      .dma_busy           (dma_busy),
-      .dma_src_busy       (dma_src_busy),
-      .m_axi_awvalid      (m_axi_awvalid),
-      .m_axi_awready      (m_axi_awready),
-      .m_axi_awid         (m_axi_awid),
-      .m_axi_awaddr       (m_axi_awaddr),
-      .m_axi_awlen        (m_axi_awlen),
-      .m_axi_awsize       (m_axi_awsize),
-      .m_axi_awburst      (m_axi_awburst),
-      .m_axi_awlock       (m_axi_awlock),
-      .m_axi_awcache      (m_axi_awcache),
-      .m_axi_awprot       (m_axi_awprot),
-      .m_axi_wvalid       (m_axi_wvalid),
-      .m_axi_wready       (m_axi_wready),
-      .m_axi_wdata        (m_axi_wdata),
-      .m_axi_wstrb        (m_axi_wstrb),
-      .m_axi_wlast        (m_axi_wlast),
-      .m_axi_bvalid       (m_axi_bvalid),
-      .m_axi_bready       (m_axi_bready),
-      .m_axi_bid          (m_axi_bid),
-      .m_axi_bresp        (m_axi_bresp)
   );
 
 endmodule

@@ -1,1 +1,2 @@
+-f rtl/top/core.f
 rtl/top/mrm_inline.v

@@ -1,0 +1,2 @@
+rtl/top/mrm_core_frame.v
+rtl/top/mrm_core.v
