@@ -6,21 +6,43 @@ set paths_per_unit 5
 set groups_per_unit 12
 set clock_period 2003.0
 
-# Name the units after the top's hierarchical instances
+# Name the units after the hierarchical instances of the top and of the
+# shared core, whose own instances hold the units of both builds
+set wrappers {core core/frame}
 set units {}
-foreach cell [get_cells *] {
-  if {[get_property $cell is_hierarchical]} {
-    lappend units [get_full_name $cell]
+foreach parent [concat [list {}] $wrappers] {
+  if {$parent eq ""} {
+    set cells [get_cells *]
+  } else {
+    set cells [get_cells $parent/*]
+  }
+  foreach cell $cells {
+    set name [get_full_name $cell]
+    if {[get_property $cell is_hierarchical] && [lsearch -exact $wrappers $name] < 0} {
+      lappend units $name
+    }
   }
 }
 set units [lsort $units]
 puts "units: [llength $units] instances of $design: [join $units {, }]"
 
-proc unit_of {name units} {
-  set first [lindex [split $name /] 0]
-  set first [lindex [split $first .] 0]
-  if {[string first / $name] >= 0 && [lsearch -exact $units $first] >= 0} {
-    return $first
+# Walk down through the core wrappers until the path names a unit. Logic of
+# the tops and of the wrappers themselves counts as top.
+proc unit_of {name units wrappers} {
+  set prefix ""
+  foreach part [lrange [split $name /] 0 end-1] {
+    set part [lindex [split $part .] 0]
+    if {$prefix eq ""} {
+      set prefix $part
+    } else {
+      set prefix $prefix/$part
+    }
+    if {[lsearch -exact $units $prefix] >= 0} {
+      return $prefix
+    }
+    if {[lsearch -exact $wrappers $prefix] < 0} {
+      break
+    }
   }
   return top
 }
@@ -39,7 +61,7 @@ foreach pin [sta::endpoints] {
     continue
   }
   set name [get_full_name $pin]
-  set unit [unit_of $name $units]
+  set unit [unit_of $name $units $wrappers]
   incr count($unit)
   if {$worst($unit) eq "inf" || $slack < $worst($unit)} {
     set worst($unit) $slack
@@ -65,14 +87,14 @@ foreach pin [sta::endpoints] {
 
 # Summary table
 puts ""
-puts [format "%-12s %10s %10s %12s %14s" unit endpoints failing "worst (ps)" "total neg (ps)"]
+puts [format "%-16s %10s %10s %12s %14s" unit endpoints failing "worst (ps)" "total neg (ps)"]
 set all_pass 1
 foreach unit [concat $units top] {
   if {$count($unit) == 0} {
-    puts [format "%-12s %10d %10s %12s %14s" $unit 0 - - -]
+    puts [format "%-16s %10d %10s %12s %14s" $unit 0 - - -]
     continue
   }
-  puts [format "%-12s %10d %10d %12.1f %14.1f" $unit $count($unit) $failing($unit) \
+  puts [format "%-16s %10d %10d %12.1f %14.1f" $unit $count($unit) $failing($unit) \
     $worst($unit) $tns($unit)]
   if {$worst($unit) < 0} {
     set all_pass 0
@@ -113,7 +135,7 @@ foreach unit [concat $units top] {
 puts ""
 foreach unit [concat $units top] {
   if {$count($unit) > 0} {
-    puts [format "unit: %-10s worst setup slack %9.1f ps, %d of %d endpoints failing" $unit \
+    puts [format "unit: %-16s worst setup slack %9.1f ps, %d of %d endpoints failing" $unit \
       $worst($unit) $failing($unit) $count($unit)]
   }
 }
