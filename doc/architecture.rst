@@ -64,9 +64,129 @@ checker runs without its delay line (``DELAY_EN = 0``) and takes PLACE_LAG
 as the first path, and the sequencer and register slave run their verify
 variants (``VERIFY = 1``). There is no correlator and no first-path search.
 The fp template registers and their commit stay, so FP_TPL and FP_COMMIT
-read back as the register map says. The top holds the checker's done pulse
+read back as the register map says. The core holds the checker's done pulse
 until ingress reports the whole span received, so SAT_CNT and a late
 SAMPLE_GAP cover every sample of the span when the checked lags end early.
+
+Hierarchy
+---------
+
+Both tops instance one shared core, ``mrm_core``, which contains every unit
+that the two builds have in common. A top keeps only its sample port, its
+front end and the units of its own build, and it connects them to the core
+by named ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Build
+   * - ``core``
+     - ``mrm_core``
+     - both
+   * - ``core.reset_sync``, ``core.regs``, ``core.seq``, ``core.dma``
+     - ``mrm_rst_sync``, ``mrm_regs``, ``mrm_seq``, ``mrm_dma``
+     - both
+   * - ``core.frame``
+     - ``mrm_core_frame``
+     - both
+   * - ``core.frame.derot``, ``core.frame.mf``, ``core.frame.stsgen``,
+       ``core.frame.sched``, ``core.frame.chk``
+     - ``mrm_derot``, ``mrm_mf``, ``mrm_stsgen``, ``mrm_sched``, ``mrm_chk``
+     - both
+   * - ``ingress``
+     - ``mrm_ingress`` (``STREAM = 0`` inline, 1 verify)
+     - both
+   * - ``corr``, ``fp``
+     - ``mrm_corr``, ``mrm_fp``
+     - inline
+   * - ``templates``
+     - ``mrm_fp_tpl``
+     - verify
+
+The core is split into two modules to keep each file short.
+``mrm_core_frame`` holds the units that run a frame and, in the verify
+build, the hold of the checker's done. The core's build parameters are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Inline
+     - Verify
+     - Use
+   * - ``VERIFY``
+     - 0
+     - 1
+     - Verify variants of regs and seq, checker without its delay line, done
+       hold
+   * - ``LANES``
+     - ``LANES``
+     - 128
+     - Row width of the DMA's CIR read port. CONFIG reports 0 lanes when
+       ``VERIFY`` is 1.
+   * - ``WMAX``
+     - ``WMAX``
+     - ``WMAX``
+     - Largest window
+
+The core's ports carry the unit signal names of the tables below, grouped
+by the unit at the far end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Dir
+     - Signals
+     - Verify top
+   * - Host
+     - in, out
+     - ``s_axil_*``, ``m_axi_*``, ``irq``
+     - Top ports
+   * - Reset
+     - out
+     - ``rst_sync_n``, the synchronized reset of the top's own units
+     - Used
+   * - Job and span
+     - out
+     - ``seq_desc``, ``seq_arm``, ``seq_end``, ``seq_fp_gen``,
+       ``sch_span_valid``, ``sch_span_end``
+     - Used
+   * - Front end
+     - in
+     - ``ing_edge``, ``ing_bind``, ``ing_frame_ts``, ``ing_gap``,
+       ``ing_span_done``, ``ing_sat_count``, ``ing_sat_inc``, ``ing_``
+       sample bus
+     - Used
+   * - Correlator
+     - out
+     - ``mf_`` sample bus, ``sch_c_valid``, ``sch_c_event``, ``dma_rd_req``,
+       ``dma_rd_row``
+     - Unread
+   * - Correlator
+     - in
+     - ``sch_c_ready``, ``cor_overrun``, ``cor_rd_valid``, ``cor_rd_tag``,
+       ``cor_rd_i``, ``cor_rd_q``
+     - ``sch_c_ready`` tied to 1, the rest to 0
+   * - First path
+     - out
+     - ``reg_fp_tpl_we``, ``reg_fp_tpl_idx``, ``reg_fp_tpl_wdata``,
+       ``reg_fp_commit``
+     - To ``templates``
+   * - First path
+     - in
+     - ``fp_tpl``, ``fp_gen_active``, ``fp_gen_committed``, ``fp_pending``,
+       ``fp_building``, ``fp_place_*``, ``fp_done``, ``fp_no_path``,
+       ``fp_lag``, ``fp_q6``, ``fp_peak_lag``, ``fp_floor``, ``fp_thr``,
+       ``fp_busy``
+     - Table status from ``templates``, the rest tied to 0
+
+When a unit inside the core gains a port whose far end is in a top, you
+add it to the core's port list in that unit's group, to ``mrm_core_frame``
+if the unit sits there, and to both tops. The bound checkers bind by
+module, so they need no change when the hierarchy changes.
 
 Conventions
 -----------
