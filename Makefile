@@ -29,7 +29,13 @@ TESTS ?=
 COVERAGE_GOAL ?= 90
 # Test build folders that hold coverage files. Mutants and proofs are left
 # out of the coverage run, because a mutant is a changed copy of the RTL.
-COVERAGE_DIRS := build/sim build/model build/verify build/chk
+COVERAGE_DIRS := build/sim build/model build/verify build/chk build/stsgen
+# Tests that simulate no RTL, left out of the coverage run
+COVERAGE_EXCLUDE := lint elab mutants formal model_* regs_header
+# Per-test limit of the coverage run only. The instrumented top-level tests
+# run several times slower than in CI, so TEST_TIMEOUT is too short for them.
+COVERAGE_TIMEOUT ?= 5400
+COVERAGE_JOBS ?= $(JOBS)
 
 # Shipped builds as <file list>:<top>, each only once its list exists
 BUILD_LISTS ?= $(strip $(if $(wildcard rtl/inline.f),rtl/inline.f:mrm_inline) \
@@ -90,18 +96,23 @@ test:
 
 coverage:
 	@$(call need,$(PYTHON) verilator_coverage)
-	@rm -rf build/coverage && mkdir -p build/coverage
-	@find $(COVERAGE_DIRS) -name coverage.dat -delete 2>/dev/null || true
-	COVERAGE=1 $(PYTHON) scripts/run_tests.py -j $(JOBS) --timeout $(TEST_TIMEOUT) \
-	  --exclude lint --exclude elab --exclude mutants --exclude formal \
-	  --log-dir build/coverage/logs $(TESTS)
+	@mkdir -p build/coverage
+	@# A run of named tests keeps the coverage files of the other tests
+	@if [ -z "$(TESTS)" ]; then \
+	  rm -rf build/coverage/* && mkdir -p build/coverage; \
+	  find $(COVERAGE_DIRS) -name coverage.dat -delete 2>/dev/null || true; \
+	fi
+	@# Keep going after a failed test, so its name reaches the report
+	COVERAGE=1 $(PYTHON) scripts/run_tests.py -j $(COVERAGE_JOBS) --timeout $(COVERAGE_TIMEOUT) \
+	  $(foreach test,$(COVERAGE_EXCLUDE),--exclude '$(test)') \
+	  --log-dir build/coverage/logs $(TESTS) 2>&1 | tee build/coverage/tests.log || true
 	@files=$$(find $(COVERAGE_DIRS) -name coverage.dat 2>/dev/null | sort); \
 	test -n "$$files" || { echo "coverage: FAIL, no coverage.dat written"; exit 1; }; \
 	echo "coverage: merging $$(echo $$files | wc -w) files"; \
 	verilator_coverage --write build/coverage/merged.dat $$files
 	verilator_coverage --annotate build/coverage/annotated build/coverage/merged.dat
 	$(PYTHON) scripts/coverage.py build/coverage/merged.dat --goal $(COVERAGE_GOAL) \
-	  --misses build/coverage/misses.txt
+	  --tests-log build/coverage/tests.log --misses build/coverage/misses.txt
 
 formal:
 	@$(MAKE) --no-print-directory -C dv/formal
