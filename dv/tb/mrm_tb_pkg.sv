@@ -4,6 +4,51 @@ package mrm_tb_pkg;
 
   localparam int LATENCY_LIMIT = 2048;
 
+  // Register offsets, descriptor and record fields
+  localparam bit [11:0] A_DESC_PUSH = 12'h040;
+  localparam bit [11:0] A_DESC0 = 12'h080;
+  localparam bit [11:0] A_RING_BASE_LO = 12'h100;
+  localparam bit [11:0] A_RING_BASE_HI = 12'h104;
+  localparam bit [11:0] A_RING_SIZE = 12'h108;
+  localparam int DESC_WORDS = 32;
+  localparam int RING_SIZE_RESET = 2;
+  localparam bit [63:0] RECORD_KEY_MASK = 64'h0000_007F_00FF_FFFF;
+  localparam int DRIFT_LIMIT = 42950;
+
+  // Status codes
+  localparam bit [7:0] ST_OK = 8'd0;
+  localparam bit [7:0] ST_INVALID = 8'd1;
+  localparam bit [7:0] ST_KEY = 8'd2;
+  localparam bit [7:0] ST_ZEROIZED = 8'd3;
+  localparam bit [7:0] ST_SAMPLE_GAP = 8'd4;
+  localparam bit [7:0] ST_OVERRUN = 8'd5;
+  localparam bit [7:0] ST_NO_PATH = 8'd6;
+  localparam bit [7:0] ST_ABORTED = 8'd7;
+
+  // Gap classes. A long gap lasts at least the largest window of 1,024 lags
+  // (512 chips), so the previous segment's correlator work can drain in it.
+  localparam int GAP_NONE = 0;
+  localparam int GAP_ZERO = 1;
+  localparam int GAP_SHORT = 2;
+  localparam int GAP_LONG = 3;
+  localparam int GAP_LONG_CHIPS = 512;
+
+  typedef bit [31:0] JobDesc[DESC_WORDS];
+
+  // Class of the longest gap between used segments
+  function automatic int gap_class(JobDesc desc);
+    int gaps[3];
+    int longest;
+    gaps[0] = int'(desc[4][15:0]);
+    gaps[1] = int'(desc[4][31:16]);
+    gaps[2] = int'(desc[5][15:0]);
+    if (desc[0][3:2] == 2'd0) return GAP_NONE;
+    longest = 0;
+    for (int k = 0; k < int'(desc[0][3:2]); k++) if (gaps[k] > longest) longest = gaps[k];
+    if (longest == 0) return GAP_ZERO;
+    return longest >= GAP_LONG_CHIPS ? GAP_LONG : GAP_SHORT;
+  endfunction
+
   // Shared error count and reporting
   class Log;
     static int errors = 0;

@@ -6,10 +6,8 @@ module mrm_tbv_top;
   import mrm_tb_pkg::*;
   import mrm_tbv_pkg::*;
 
-  logic clk = 1'b0;
-  always #1.0015 clk = ~clk;
+  `include "mrm_tb_common.svh"
 
-  mrm_tb_if tb (.clk(clk));
   mrm_tbv_stream_if st (.clk(clk));
 
   mrm_verify dut (
@@ -61,29 +59,8 @@ module mrm_tbv_top;
       .s_axis_tlast  (st.s_axis_tlast)
   );
 
-  // Time base: cycle 0 follows the second rising edge after rst_n rises
-  logic [1:0] release_count;
-  always @(posedge clk or negedge tb.rst_n) begin
-    if (!tb.rst_n) begin
-      release_count <= 2'd0;
-      tb.run <= 1'b0;
-      tb.cycle <= 0;
-    end else if (!tb.run) begin
-      release_count <= release_count + 2'd1;
-      if (release_count == 2'd1) tb.run <= 1'b1;
-    end else begin
-      tb.cycle <= tb.cycle + 1;
-    end
-  end
-
   AdcDriver unused_adc;
   StreamDriver stream;
-  LiteHost host;
-  MemSlave memory;
-  Scoreboard board;
-  string dir;
-  longint max_cycles;
-  longint total_cycles = 0;
   int latency_armed = 0;
   int latency_limit;
   longint latency_worst = -1;
@@ -142,69 +119,73 @@ module mrm_tbv_top;
     if (memory != null) memory.drive();
   end
 
-  // Watchdog
-  always @(posedge clk) begin
-    if (total_cycles > max_cycles) begin
-      $display("ERROR: watchdog expired after %0d cycles", total_cycles);
-      $display("TEST FAILED");
-      $finish;
-    end
-  end
-
-  task automatic apply_reset(int cycles);
-    @(negedge clk);
-    tb.rst_n = 1'b0;
+  function automatic void abandon_samples();
     stream.abandon();
-    host.idle();
-    memory.mem.delete();
-    memory.done.delete();
-    repeat (cycles) @(negedge clk);
-    tb.rst_n = 1'b1;
-    repeat (2) @(posedge clk);
-    @(negedge clk);
-    if (!tb.run || tb.cycle != 0) Log::error("testbench time base out of step after reset");
-    $display("[%0d] reset released", tb.cycle);
-  endtask
+  endfunction
 
-  task automatic poll(bit [11:0] addr, bit [31:0] mask, bit [31:0] value, longint timeout);
-    bit [31:0] data;
-    bit [1:0] resp;
-    longint start;
-    start = tb.cycle;
-    forever begin
-      host.read(addr, data, resp);
-      if ((data & mask) == value) break;
-      if (tb.cycle - start > timeout) begin
-        Log::error($sformatf(
-                   "poll of %h for %h under mask %h timed out (last %h)", addr, value, mask, data));
-        break;
-      end
-      repeat (8) @(negedge clk);
-    end
-  endtask
+  // Job coverage, over the configurations that reached a verdict. PLACE is
+  // invalid in this build, and NO_PATH is never produced.
+  covergroup verify_job_cg with function sample (
+      bit [1:0] spacing,
+      bit [1:0] segments,
+      int window,
+      int drift,
+      int gap,
+      bit [7:0] status,
+      bit [6:0] reason
+  );
+    cp_spacing: coverpoint spacing iff (status == ST_OK) {
+      bins chips4 = {0}; bins chips8 = {1}; bins chips16 = {2};
+    }
+    cp_segments: coverpoint segments iff (status == ST_OK) {bins count[] = {[0 : 3]};}
+    cp_window: coverpoint window iff (status == ST_OK) {
+      bins lags[] = {256, 384, 512, 640, 768, 896, 1024};
+    }
+    cp_drift: coverpoint drift iff (status == ST_OK) {
+      bins negative_limit = {-DRIFT_LIMIT};
+      bins negative = {[-DRIFT_LIMIT + 1 : -1]};
+      bins zero = {0};
+      bins positive = {[1 : DRIFT_LIMIT - 1]};
+      bins positive_limit = {DRIFT_LIMIT};
+    }
+    cp_gap: coverpoint gap iff (status == ST_OK) {
+      bins zero = {GAP_ZERO}; bins short = {GAP_SHORT}; bins long = {GAP_LONG};
+    }
+    cp_status: coverpoint status {
+      bins ok = {ST_OK};
+      bins invalid = {ST_INVALID};
+      bins key = {ST_KEY};
+      bins zeroized = {ST_ZEROIZED};
+      bins sample_gap = {ST_SAMPLE_GAP};
+      bins overrun = {ST_OVERRUN};
+      bins aborted = {ST_ABORTED};
+    }
+    cp_coherence: coverpoint reason[0] {bins set = {1};}
+    cp_phase: coverpoint reason[1] {bins set = {1};}
+    cp_dispersion: coverpoint reason[2] {bins set = {1};}
+    cp_early: coverpoint reason[3] {bins set = {1};}
+    cp_over_energy: coverpoint reason[4] {bins set = {1};}
+    cp_outside: coverpoint reason[5] {bins set = {1};}
+    x_spacing_window: cross cp_spacing, cp_window;
+    x_drift_gap: cross cp_drift, cp_gap;
+  endgroup
 
-  task automatic wait_written(longint unsigned addr, longint timeout);
-    longint start;
-    start = tb.cycle;
-    while (!memory.done.exists(
-        addr
-    )) begin
-      @(negedge clk);
-      if (tb.cycle - start > timeout) begin
-        Log::error($sformatf("no write response for %h", addr));
-        break;
-      end
-    end
-  endtask
+  verify_job_cg job_cover = new();
+
+  function automatic void cover_job(JobDesc desc, bit [7:0] status, bit [6:0] reason);
+    job_cover.sample(desc[0][1:0], desc[0][3:2], int'(desc[1][10:0]), int'(signed'(desc[6])),
+                     gap_class(desc), status, reason);
+  endfunction
 
   // Program interpreter
   initial begin
     int fd, n, lines;
     string line, op, name;
-    bit [31:0] a, b, c;
+    bit [31:0] a, b;
     longint d;
     bit [31:0] data;
     bit [1:0] resp;
+    bit known;
 
     if (!$value$plusargs("vec=%s", dir)) dir = ".";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 4000000;
@@ -245,38 +226,6 @@ module mrm_tbv_top;
       end
       op = line.substr(0, 0);
       case (op)
-        "W": begin
-          bit [31:0] strobe;
-          n = $sscanf(line, "W %h %h %d %h", a, b, c, strobe);
-          if (n < 4) strobe = 32'hF;
-          host.write(a[11:0], b, strobe[3:0], resp);
-          if (resp != c[1:0])
-            Log::error($sformatf("line %0d: write %h resp %0d, expected %0d", lines, a, resp, c));
-        end
-        "R": begin
-          bit [31:0] mask;
-          bit [31:0] want_resp;
-          n = $sscanf(line, "R %h %h %h %d", a, b, mask, want_resp);
-          host.read(a[11:0], data, resp);
-          if ((data & mask) != b || resp != want_resp[1:0])
-            Log::error($sformatf(
-                       "line %0d: read %h gave %h resp %0d, expected %h resp %0d",
-                       lines,
-                       a,
-                       data & mask,
-                       resp,
-                       b,
-                       want_resp
-                       ));
-        end
-        "P": begin
-          n = $sscanf(line, "P %h %h %h %d", a, b, c, d);
-          poll(a[11:0], b, c, d);
-        end
-        "D": begin
-          n = $sscanf(line, "D %d", d);
-          repeat (int'(d)) @(negedge clk);
-        end
         "G": begin
           longint start;
           n = $sscanf(line, "G %h %h %d", a, b, d);
@@ -326,41 +275,11 @@ module mrm_tbv_top;
           if (memory.mem.exists(addr + 8 * k))
             Log::error($sformatf("line %0d: %h written, expected untouched", lines, addr + 8 * k));
         end
-        "B": begin
-          bit [63:0] lo, hi;
-          n = $sscanf(
-              line,
-              "B %d %d %d %h %h",
-              memory.aw_ready_pct,
-              memory.w_ready_pct,
-              memory.b_delay_max,
-              lo,
-              hi
-          );
-          memory.err_lo = lo;
-          memory.err_hi = hi;
-        end
-        "K": begin
-          longint target;
-          n = $sscanf(line, "K %d", d);
-          target = memory.w_beats + d;
-          while (memory.w_beats < target) @(negedge clk);
-        end
-        "T": begin
-          bit [63:0] addr;
-          n = $sscanf(line, "T %h %d", addr, d);
-          wait_written(addr, d);
-        end
-        "X": begin
-          n = $sscanf(line, "X %d", d);
-          apply_reset(int'(d));
-        end
-        "C": begin
-          n = $sscanf(line, "C %s", name);
-          board.check(name);
-        end
         "Z": break;
-        default: Log::error($sformatf("line %0d: unknown command %s", lines, line));
+        default: begin
+          run_common(line, lines, known);
+          if (!known) Log::error($sformatf("line %0d: unknown command %s", lines, line));
+        end
       endcase
     end
     $fclose(fd);

@@ -1,0 +1,228 @@
+// Top-level testbench common body
+
+  logic clk = 1'b0;
+  always #1.0015 clk = ~clk;
+
+  mrm_tb_if tb (.clk(clk));
+
+  // Time base: the block leaves reset on the second rising edge after
+  // rst_n rises, and cycle 0 is the cycle that follows that edge.
+  logic [1:0] release_count;
+  always @(posedge clk or negedge tb.rst_n) begin
+    if (!tb.rst_n) begin
+      release_count <= 2'd0;
+      tb.run <= 1'b0;
+      tb.cycle <= 0;
+    end else if (!tb.run) begin
+      release_count <= release_count + 2'd1;
+      if (release_count == 2'd1) tb.run <= 1'b1;
+    end else begin
+      tb.cycle <= tb.cycle + 1;
+    end
+  end
+
+  LiteHost host;
+  MemSlave memory;
+  Scoreboard board;
+  string dir;
+  longint max_cycles;
+  longint total_cycles = 0;
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (total_cycles > max_cycles) begin
+      $display("ERROR: watchdog expired after %0d cycles", total_cycles);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // Jobs seen by the register program, for functional coverage
+  JobDesc desc_stage;
+  JobDesc pushed[int];
+  bit covered[int];
+  int next_seq = 0;
+  longint unsigned ring_base = 0;
+  int ring_size = RING_SIZE_RESET;
+
+  function automatic void forget_jobs();
+    foreach (desc_stage[k]) desc_stage[k] = 32'd0;
+    pushed.delete();
+    covered.delete();
+    next_seq  = 0;
+    ring_base = 0;
+    ring_size = RING_SIZE_RESET;
+  endfunction
+
+  // Follow the descriptor staging, pushes and ring registers
+  function automatic void note_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strobe,
+                                     bit [1:0] resp);
+    int word;
+    if (resp != 2'b00) return;
+    word = (int'(addr) - int'(A_DESC0)) >>> 2;
+    if (int'(addr) >= int'(A_DESC0) && word < DESC_WORDS) begin
+      for (int k = 0; k < 4; k++) if (strobe[k]) desc_stage[word][8*k+:8] = data[8*k+:8];
+    end else if (addr == A_DESC_PUSH) begin
+      foreach (desc_stage[k]) pushed[next_seq][k] = desc_stage[k];
+      next_seq = (next_seq + 1) % 65536;
+    end else if (addr == A_RING_BASE_LO) begin
+      ring_base[31:0] = {data[31:6], 6'd0};
+    end else if (addr == A_RING_BASE_HI) begin
+      ring_base[63:32] = data;
+    end else if (addr == A_RING_SIZE) begin
+      ring_size = int'(data[15:0]);
+    end
+  endfunction
+
+  // Sample every checked record once, with the descriptor of its job
+  function automatic void cover_records(string name);
+    int fd, n, kind, frame;
+    longint unsigned addr, offset;
+    bit [63:0] data, mask, beat;
+    int seq;
+    fd = $fopen({dir, "/", name}, "r");
+    if (fd == 0) return;
+    while (!$feof(
+        fd
+    )) begin
+      n = $fscanf(fd, "%h %h %h %d %d\n", addr, data, mask, kind, frame);
+      if (n != 5) break;
+      offset = addr - ring_base;
+      if (addr < ring_base || offset >= 64 * longint'(ring_size) || offset % 64 != 0) continue;
+      if ((mask & RECORD_KEY_MASK) != RECORD_KEY_MASK || !memory.mem.exists(addr)) continue;
+      beat = memory.mem[addr];
+      seq  = int'(beat[15:0]);
+      if (!pushed.exists(seq) || covered.exists(seq)) continue;
+      cover_job(pushed[seq], beat[23:16], beat[38:32]);
+      covered[seq] = 1;
+    end
+    $fclose(fd);
+  endfunction
+
+  task automatic apply_reset(int cycles);
+    @(negedge clk);
+    tb.rst_n = 1'b0;
+    abandon_samples();
+    host.idle();
+    memory.mem.delete();
+    memory.done.delete();
+    forget_jobs();
+    repeat (cycles) @(negedge clk);
+    tb.rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    if (!tb.run || tb.cycle != 0) Log::error("testbench time base out of step after reset");
+    $display("[%0d] reset released", tb.cycle);
+  endtask
+
+  task automatic poll(bit [11:0] addr, bit [31:0] mask, bit [31:0] value, longint timeout);
+    bit [31:0] data;
+    bit [1:0] resp;
+    longint start;
+    start = tb.cycle;
+    forever begin
+      host.read(addr, data, resp);
+      if ((data & mask) == value) break;
+      if (tb.cycle - start > timeout) begin
+        Log::error($sformatf(
+                   "poll of %h for %h under mask %h timed out (last %h)", addr, value, mask, data));
+        break;
+      end
+      repeat (8) @(negedge clk);
+    end
+  endtask
+
+  task automatic wait_written(longint unsigned addr, longint timeout);
+    longint start;
+    start = tb.cycle;
+    while (!memory.done.exists(
+        addr
+    )) begin
+      @(negedge clk);
+      if (tb.cycle - start > timeout) begin
+        Log::error($sformatf("no write response for %h", addr));
+        break;
+      end
+    end
+  endtask
+
+  // Run a program command that both builds share; known is 0 for any other
+  task automatic run_common(string line, int lines, output bit known);
+    int n;
+    string name;
+    bit [31:0] a, b, c;
+    longint d;
+    bit [31:0] data;
+    bit [1:0] resp;
+    known = 1;
+    case (line.substr(0, 0))
+      "W": begin
+        bit [31:0] strobe;
+        n = $sscanf(line, "W %h %h %d %h", a, b, c, strobe);
+        if (n < 4) strobe = 32'hF;
+        host.write(a[11:0], b, strobe[3:0], resp);
+        if (resp != c[1:0])
+          Log::error($sformatf("line %0d: write %h resp %0d, expected %0d", lines, a, resp, c));
+        note_write(a[11:0], b, strobe[3:0], resp);
+      end
+      "R": begin
+        bit [31:0] mask;
+        bit [31:0] want_resp;
+        n = $sscanf(line, "R %h %h %h %d", a, b, mask, want_resp);
+        host.read(a[11:0], data, resp);
+        if ((data & mask) != b || resp != want_resp[1:0])
+          Log::error($sformatf(
+                     "line %0d: read %h gave %h resp %0d, expected %h resp %0d",
+                     lines,
+                     a,
+                     data & mask,
+                     resp,
+                     b,
+                     want_resp
+                     ));
+      end
+      "P": begin
+        n = $sscanf(line, "P %h %h %h %d", a, b, c, d);
+        poll(a[11:0], b, c, d);
+      end
+      "D": begin
+        n = $sscanf(line, "D %d", d);
+        repeat (int'(d)) @(negedge clk);
+      end
+      "B": begin
+        bit [63:0] lo, hi;
+        n = $sscanf(
+            line,
+            "B %d %d %d %h %h",
+            memory.aw_ready_pct,
+            memory.w_ready_pct,
+            memory.b_delay_max,
+            lo,
+            hi
+        );
+        memory.err_lo = lo;
+        memory.err_hi = hi;
+      end
+      "K": begin
+        longint target;
+        n = $sscanf(line, "K %d", d);
+        target = memory.w_beats + d;
+        while (memory.w_beats < target) @(negedge clk);
+      end
+      "T": begin
+        bit [63:0] addr;
+        n = $sscanf(line, "T %h %d", addr, d);
+        wait_written(addr, d);
+      end
+      "X": begin
+        n = $sscanf(line, "X %d", d);
+        apply_reset(int'(d));
+      end
+      "C": begin
+        n = $sscanf(line, "C %s", name);
+        board.check(name);
+        cover_records(name);
+      end
+      default: known = 0;
+    endcase
+  endtask
