@@ -112,7 +112,8 @@ coverage:
 	verilator_coverage --write build/coverage/merged.dat $$files
 	verilator_coverage --annotate build/coverage/annotated build/coverage/merged.dat
 	$(PYTHON) scripts/coverage.py build/coverage/merged.dat --goal $(COVERAGE_GOAL) \
-	  --tests-log build/coverage/tests.log --misses build/coverage/misses.txt
+	  --tests-log build/coverage/tests.log --misses build/coverage/misses.txt \
+	  --missed-bins build/coverage/missed_bins.txt
 
 formal:
 	@$(MAKE) --no-print-directory -C dv/formal

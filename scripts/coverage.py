@@ -1,32 +1,155 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL from a merged Verilator coverage file."""
+"""Line, branch and functional coverage from a merged Verilator coverage file."""
 
 import argparse
 import collections
 import glob
+import os
 import re
 import sys
 
 FIELD = re.compile("\x01([^\x02]*)\x02([^\x01]*)")
+RESULT = re.compile(r"^(PASS|FAIL|KNOWN)\s+(\S+) \(([\d.]+) s\)(?::\s*(.*))?")
+STARTED = re.compile(r"^running (\d+) tests")
+
+# Cross bins that no legal job can reach, each with its reason. Verilator
+# ignores binsof, so the covergroups cannot leave them out themselves.
+EXCLUDED_BINS = {
+    ("x_spacing_window", "chips4_x_lags[%d]" % k):
+        "W above 512 lags is invalid at a spacing of 4 chips (W at most 128 times the spacing)"
+    for k in range(3, 7)
+}
+EXCLUDED_BINS.update({
+    ("x_segments_place", "count[0]_x_segment1"):
+        "previous-segment placement with one segment is invalid",
+})
+
+
+def unit_of(source):
+    """rtl/<unit>/<file> belongs to <unit>."""
+    parts = source.split("/")
+    return parts[1] if len(parts) > 2 else parts[0]
 
 
 def read_points(path):
-    """Sum hit counts per coverage point of RTL files, over all instances."""
+    """Sum hit counts per code coverage point of RTL files over all instances,
+    and per covergroup bin over the whole run."""
     points = collections.Counter()
+    bins = collections.Counter()
     with open(path, encoding="utf-8", errors="replace") as handle:
         for line in handle:
             if not line.startswith("C '"):
                 continue
             key, count = line[3:].rsplit("' ", 1)
             fields = dict(FIELD.findall(key))
+            kind = fields.get("t", "")
+            if kind == "covergroup":
+                group, point, name = fields.get("h", "").split(".", 2)
+                bins[(group, point, name)] += int(count)
+                continue
             source = fields.get("f", "")
             # Measure shipped RTL only, not macro models or testbenches
             if not source.startswith("rtl/") or source.startswith("rtl/common/macros_sim/"):
                 continue
-            point = (fields.get("t", ""), source, fields.get("l"), fields.get("n"),
-                     fields.get("o", ""))
+            point = (kind, source, fields.get("l"), fields.get("n"), fields.get("o", ""))
             points[point] += int(count)
-    return points
+    return points, bins
+
+
+def read_results(path):
+    """Test results of the coverage run from the runner's output."""
+    results = {}
+    expected = None
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for line in handle:
+            match = RESULT.match(line.strip())
+            if match:
+                results[match.group(2)] = (match.group(1), match.group(4) or "")
+            match = STARTED.match(line)
+            if match:
+                expected = int(match.group(1))
+    return results, expected
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def code_coverage(points, goal, misses_path):
+    """Print line and branch figures per unit and in total; return 0 when every unit meets the goal."""
+    status = 0
+    per_unit = collections.defaultdict(collections.Counter)
+    misses = []
+    for (kind, source, line, column, comment), count in sorted(points.items()):
+        counts = per_unit[unit_of(source)]
+        counts[kind + "_total"] += 1
+        if count > 0:
+            counts[kind + "_hit"] += 1
+        else:
+            misses.append(f"{source}:{line}:{column} {kind} {comment}")
+
+    print(f"{'unit':10} {'lines':>18} {'branches':>18}")
+    totals = collections.Counter()
+    for unit, counts in sorted(per_unit.items()):
+        totals.update(counts)
+        cells = []
+        below = False
+        for kind in ("line", "branch"):
+            hit, total = counts[kind + "_hit"], counts[kind + "_total"]
+            value = percent(hit, total)
+            cells.append(f"{value:5.1f}% {hit:>5}/{total:<5}" if total else "-")
+            below |= total > 0 and value < goal
+        print(f"{unit:10} {cells[0]:>18} {cells[1]:>18}{'  below the goal' if below else ''}")
+        if below:
+            status = 1
+    cells = []
+    for kind in ("line", "branch"):
+        hit, total = totals[kind + "_hit"], totals[kind + "_total"]
+        cells.append(f"{percent(hit, total):5.1f}% {hit:>5}/{total:<5}")
+    print(f"{'total':10} {cells[0]:>18} {cells[1]:>18}")
+
+    # RTL that no test ran has no points at all, so it cannot meet the goal
+    measured = {point[1] for point in points}
+    for source in sorted(glob.glob("rtl/*/*.v")):
+        if source.startswith("rtl/common/macros_sim/"):
+            continue
+        if source not in measured:
+            print(f"coverage: {source} has no coverage data, no test simulates it")
+            status = 1
+    if misses_path:
+        with open(misses_path, "w", encoding="utf-8") as handle:
+            handle.write("\n".join(misses) + "\n")
+        print(f"coverage: {len(misses)} uncovered points listed in {misses_path}")
+    print(f"coverage: every unit {'meets' if status == 0 else 'does not meet'} the {goal:g}% goal")
+    return status
+
+
+def functional_coverage(bins, missed_path):
+    """Print bins hit and missed per covergroup and list the missed bins."""
+    if not bins:
+        print("functional: FAIL, no covergroup bins in the coverage file")
+        return 1
+    groups = collections.defaultdict(lambda: [0, 0, 0])
+    missed = []
+    for (group, point, name), count in sorted(bins.items()):
+        reason = EXCLUDED_BINS.get((point, name))
+        if reason is not None:
+            groups[group][2] += 1
+            if count:
+                missed.append(f"{group}.{point}.{name} hit {count} times but listed as excluded")
+            continue
+        groups[group][0 if count else 1] += 1
+        if not count:
+            missed.append(f"{group}.{point}.{name}")
+    print(f"{'covergroup':16} {'hit':>5} {'missed':>7} {'excluded':>9}")
+    for group, (hit, lost, excluded) in sorted(groups.items()):
+        print(f"{group:16} {hit:>5} {lost:>7} {excluded:>9}")
+    for line in missed:
+        print(f"functional: missed {line}")
+    if missed_path:
+        with open(missed_path, "w", encoding="utf-8") as handle:
+            handle.write("\n".join(missed) + "\n")
+    return 1 if missed else 0
 
 
 def main():
@@ -34,47 +157,41 @@ def main():
     parser.add_argument("merged", help="coverage file written by verilator_coverage --write")
     parser.add_argument("--goal", type=float, default=90.0, help="percent for lines and branches")
     parser.add_argument("--misses", default=None, help="file to list uncovered points in")
+    parser.add_argument("--missed-bins", default=None, help="file to list missed bins in")
+    parser.add_argument("--tests-log", default=None, help="output of the test runner")
     args = parser.parse_args()
 
-    points = read_points(args.merged)
+    if not os.path.exists(args.merged):
+        print(f"coverage: FAIL, {args.merged} does not exist")
+        return 1
+    points, bins = read_points(args.merged)
     if not points:
         print("coverage: FAIL, no RTL coverage points found")
         return 1
-    status = 0
-    per_file = collections.defaultdict(lambda: collections.Counter())
-    misses = []
-    for (kind, source, line, column, comment), count in sorted(points.items()):
-        per_file[source][kind + "_total"] += 1
-        if count > 0:
-            per_file[source][kind + "_hit"] += 1
-        else:
-            misses.append(f"{source}:{line}:{column} {kind} {comment}")
 
-    print(f"{'file':48} {'lines':>14} {'branches':>14}")
-    totals = collections.Counter()
-    for source, counts in sorted(per_file.items()):
-        totals.update(counts)
-        cells = []
-        for kind in ("line", "branch"):
-            hit, total = counts[kind + "_hit"], counts[kind + "_total"]
-            cells.append(f"{hit}/{total}" if total else "-")
-        print(f"{source:48} {cells[0]:>14} {cells[1]:>14}")
-    for kind in ("line", "branch"):
-        hit, total = totals[kind + "_hit"], totals[kind + "_total"]
-        percent = 100.0 * hit / total if total else 0.0
-        verdict = "meets" if percent >= args.goal else "below"
-        print(f"coverage: {kind} {percent:.1f}% ({hit}/{total}), {verdict} the {args.goal:g}% goal")
-        if percent < args.goal:
+    # Tests that failed leave partial or no data, so they fail the run
+    status = 0
+    if args.tests_log:
+        print(f"coverage: reading test results from {args.tests_log}")
+        results, expected = read_results(args.tests_log)
+        if not results or expected is None:
+            print("coverage: FAIL, no test results in the runner's output")
             status = 1
-    # RTL that no test ran has no points at all, so it cannot meet the goal
-    for source in sorted(glob.glob("rtl/*/*.v")):
-        if source not in per_file and not source.startswith("rtl/common/macros_sim/"):
-            print(f"coverage: {source} has no coverage data, no test simulates it")
+        elif len(results) != expected:
+            print(f"coverage: {expected - len(results)} of {expected} tests have no result")
             status = 1
-    if args.misses:
-        with open(args.misses, "w", encoding="utf-8") as handle:
-            handle.write("\n".join(misses) + "\n")
-        print(f"coverage: {len(misses)} uncovered points listed in {args.misses}")
+        for name, (verdict, reason) in sorted(results.items()):
+            if verdict != "PASS":
+                print(f"coverage: test {name} {verdict} under coverage: {reason}")
+                if verdict == "FAIL":
+                    status = 1
+        print(f"coverage: {sum(v == 'PASS' for v, _ in results.values())} of {len(results)} "
+              "tests passed under coverage")
+
+    print("coverage: line and branch coverage of the RTL per unit")
+    status |= code_coverage(points, args.goal, args.misses)
+    print("functional: covergroup bins of the top-level testbenches")
+    status |= functional_coverage(bins, args.missed_bins)
     print("coverage: PASS" if status == 0 else "coverage: FAIL")
     return status
 
