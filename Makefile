@@ -36,6 +36,10 @@ COVERAGE_EXCLUDE := lint elab mutants formal model_* regs_header
 # run several times slower than in CI, so TEST_TIMEOUT is too short for them.
 COVERAGE_TIMEOUT ?= 5400
 COVERAGE_JOBS ?= $(JOBS)
+# COVERAGE_MODE=functional runs the top-level tests with covergroups only,
+# at nearly the plain speed, and reports their bins alone
+COVERAGE_MODE ?= full
+COVERAGE_TESTS := $(if $(TESTS),$(TESTS),$(if $(filter functional,$(COVERAGE_MODE)),top_*))
 
 # Shipped builds as <file list>:<top>, each only once its list exists
 BUILD_LISTS ?= $(strip $(if $(wildcard rtl/inline.f),rtl/inline.f:mrm_inline) \
@@ -98,20 +102,23 @@ coverage:
 	@$(call need,$(PYTHON) verilator_coverage)
 	@mkdir -p build/coverage
 	@# A run of named tests keeps the coverage files of the other tests
-	@if [ -z "$(TESTS)" ]; then \
+	@if [ -z "$(COVERAGE_TESTS)" ]; then \
 	  rm -rf build/coverage/* && mkdir -p build/coverage; \
 	  find $(COVERAGE_DIRS) -name coverage.dat -delete 2>/dev/null || true; \
 	fi
 	@# Keep going after a failed test, so its name reaches the report
-	COVERAGE=1 $(PYTHON) scripts/run_tests.py -j $(COVERAGE_JOBS) --timeout $(COVERAGE_TIMEOUT) \
+	COVERAGE=$(if $(filter functional,$(COVERAGE_MODE)),functional,1) \
+	  $(PYTHON) scripts/run_tests.py -j $(COVERAGE_JOBS) --timeout $(COVERAGE_TIMEOUT) \
 	  $(foreach test,$(COVERAGE_EXCLUDE),--exclude '$(test)') \
-	  --log-dir build/coverage/logs $(TESTS) 2>&1 | tee build/coverage/tests.log || true
-	@files=$$(find $(COVERAGE_DIRS) -name coverage.dat 2>/dev/null | sort); \
+	  --log-dir build/coverage/logs $(foreach test,$(COVERAGE_TESTS),'$(test)') 2>&1 \
+	  | tee build/coverage/tests.log || true
+	@files=$$(find $(wildcard $(COVERAGE_DIRS)) -name coverage.dat | sort); \
 	test -n "$$files" || { echo "coverage: FAIL, no coverage.dat written"; exit 1; }; \
 	echo "coverage: merging $$(echo $$files | wc -w) files"; \
 	verilator_coverage --write build/coverage/merged.dat $$files
 	verilator_coverage --annotate build/coverage/annotated build/coverage/merged.dat
 	$(PYTHON) scripts/coverage.py build/coverage/merged.dat --goal $(COVERAGE_GOAL) \
+	  $(if $(filter functional,$(COVERAGE_MODE)),--functional-only) \
 	  --tests-log build/coverage/tests.log --misses build/coverage/misses.txt \
 	  --missed-bins build/coverage/missed_bins.txt
 

@@ -12,16 +12,24 @@ FIELD = re.compile("\x01([^\x02]*)\x02([^\x01]*)")
 RESULT = re.compile(r"^(PASS|FAIL|KNOWN)\s+(\S+) \(([\d.]+) s\)(?::\s*(.*))?")
 STARTED = re.compile(r"^running (\d+) tests")
 
-# Cross bins that no legal job can reach, each with its reason. Verilator
-# ignores binsof, so the covergroups cannot leave them out themselves.
+# Bins that no legal job can reach, as (covergroup or None for both, point,
+# bin), each with its reason. Verilator ignores binsof and ignore_bins in
+# crosses, so the covergroups cannot leave them out themselves.
+OVERRUN_REASON = ("no descriptor that passes validation can cause OVERRUN, and the top-level "
+                  "tests force no internal signal (the unit tests corr_sweep, corr_full and "
+                  "chk_overrun raise it)")
 EXCLUDED_BINS = {
-    ("x_spacing_window", "chips4_x_lags[%d]" % k):
-        "W above 512 lags is invalid at a spacing of 4 chips (W at most 128 times the spacing)"
+    (None, "x_spacing_window", "chips4_x_lags[%d]" % k):
+        "W above 512 lags is invalid at a spacing of 4 chips"
     for k in range(3, 7)
 }
 EXCLUDED_BINS.update({
-    ("x_segments_place", "count[0]_x_segment1"):
+    ("inline_job_cg", "x_segments_place", "count[0]_x_segment1"):
         "previous-segment placement with one segment is invalid",
+    (None, "cp_status", "overrun"): OVERRUN_REASON,
+    ("verify_job_cg", "cp_outside", "set"):
+        "the verify build checks at F = PLACE_LAG, so i = PRE_OFFSET, which validation keeps "
+        "at or above EARLY_SPAN and the 6-bit field keeps at or below 63",
 })
 
 
@@ -120,7 +128,7 @@ def code_coverage(points, goal, misses_path):
         with open(misses_path, "w", encoding="utf-8") as handle:
             handle.write("\n".join(misses) + "\n")
         print(f"coverage: {len(misses)} uncovered points listed in {misses_path}")
-    print(f"coverage: every unit {'meets' if status == 0 else 'does not meet'} the {goal:g}% goal")
+    print(f"coverage: {'every unit meets' if status == 0 else 'a unit is below'} the {goal:g}% goal")
     return status
 
 
@@ -132,7 +140,7 @@ def functional_coverage(bins, missed_path):
     groups = collections.defaultdict(lambda: [0, 0, 0])
     missed = []
     for (group, point, name), count in sorted(bins.items()):
-        reason = EXCLUDED_BINS.get((point, name))
+        reason = EXCLUDED_BINS.get((group, point, name), EXCLUDED_BINS.get((None, point, name)))
         if reason is not None:
             groups[group][2] += 1
             if count:
@@ -146,6 +154,8 @@ def functional_coverage(bins, missed_path):
         print(f"{group:16} {hit:>5} {lost:>7} {excluded:>9}")
     for line in missed:
         print(f"functional: missed {line}")
+    for (group, point, name), reason in sorted(EXCLUDED_BINS.items(), key=str):
+        print(f"functional: excluded {group or 'both groups'} {point}.{name}: {reason}")
     if missed_path:
         with open(missed_path, "w", encoding="utf-8") as handle:
             handle.write("\n".join(missed) + "\n")
@@ -159,13 +169,15 @@ def main():
     parser.add_argument("--misses", default=None, help="file to list uncovered points in")
     parser.add_argument("--missed-bins", default=None, help="file to list missed bins in")
     parser.add_argument("--tests-log", default=None, help="output of the test runner")
+    parser.add_argument("--functional-only", action="store_true",
+                        help="report covergroup bins alone, for a run without code coverage")
     args = parser.parse_args()
 
     if not os.path.exists(args.merged):
         print(f"coverage: FAIL, {args.merged} does not exist")
         return 1
     points, bins = read_points(args.merged)
-    if not points:
+    if not points and not args.functional_only:
         print("coverage: FAIL, no RTL coverage points found")
         return 1
 
@@ -188,8 +200,9 @@ def main():
         print(f"coverage: {sum(v == 'PASS' for v, _ in results.values())} of {len(results)} "
               "tests passed under coverage")
 
-    print("coverage: line and branch coverage of the RTL per unit")
-    status |= code_coverage(points, args.goal, args.misses)
+    if not args.functional_only:
+        print("coverage: line and branch coverage of the RTL per unit")
+        status |= code_coverage(points, args.goal, args.misses)
     print("functional: covergroup bins of the top-level testbenches")
     status |= functional_coverage(bins, args.missed_bins)
     print("coverage: PASS" if status == 0 else "coverage: FAIL")

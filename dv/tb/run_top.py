@@ -14,26 +14,36 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 sys.path.insert(0, ROOT)
 
 from dv.model import vectors  # noqa: E402
+from dv.tb import cover_scenarios  # noqa: E402,F401
 
 BUILD = os.path.join(ROOT, "build", "model")
 SIM_NAME = "model_top"
 FILE_LIST = os.path.join("rtl", "inline.f")
+# COVERAGE=1 measures lines, branches and covergroups, COVERAGE=functional
+# covergroups alone, which runs at nearly the plain speed
+COVERAGE = os.environ.get("COVERAGE") in ("1", "functional")
+FUNCTIONAL = os.environ.get("COVERAGE") == "functional"
 LATENCY_LINE = re.compile(r"verdict latency (\d+) cycles from the last pulse of frame (\d+)")
 
 
 def build_testbench(binary):
     """Build the shared testbench under its lock and copy it to binary."""
     os.makedirs(BUILD, exist_ok=True)
+    # A build with covergroups only keeps its own folder
+    name = SIM_NAME + "_functional" if FUNCTIONAL else SIM_NAME
+    files = "-f %s -f dv/tb/tb.f" % FILE_LIST
+    if FUNCTIONAL:
+        files = "--coverage-user " + files
     with open(os.path.join(BUILD, ".build.lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         print("building the testbench against %s" % FILE_LIST, flush=True)
-        make = ["make", "-s", "-f", "scripts/vsim.mk", "NAME=" + SIM_NAME, "TOP=mrm_tb_top",
-                "FILES=-f %s -f dv/tb/tb.f" % FILE_LIST, "build"]
+        make = ["make", "-s", "-f", "scripts/vsim.mk", "NAME=" + name, "TOP=mrm_tb_top",
+                "FILES=" + files, "build"]
         if subprocess.call(make) != 0:
             return False
         if binary is not None:
             os.makedirs(os.path.dirname(binary), exist_ok=True)
-            shutil.copy2(os.path.join("build", "sim", SIM_NAME, "obj", "mrm_tb_top"), binary)
+            shutil.copy2(os.path.join("build", "sim", name, "obj", "mrm_tb_top"), binary)
     return True
 
 
@@ -73,14 +83,14 @@ def main():
         return fail("%s does not exist, so the design cannot be built" % FILE_LIST)
 
     # Shared build, copied out so a rebuild never replaces a running binary
-    binary = os.path.join(BUILD, "bin", run_name, "mrm_tb_top")
+    binary = os.path.join(BUILD, "bin_functional" if FUNCTIONAL else "bin", run_name, "mrm_tb_top")
     if not build_testbench(binary):
         return fail("testbench build failed")
 
     # Run from random initial state, as the vsim recipe does
     command = [binary, "+verilator+rand+reset+2", "+verilator+seed+%d" % args.seed,
                "+vec=" + outdir, "+max_cycles=%d" % args.max_cycles]
-    if os.environ.get("COVERAGE") == "1":
+    if COVERAGE:
         command.append("+verilator+coverage+file+" + os.path.join(outdir, "coverage.dat"))
     print("running %s" % " ".join(command), flush=True)
     start = time.time()

@@ -12,6 +12,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 sys.path.insert(0, ROOT)
 
 from dv.model import verify_vectors  # noqa: E402
+from dv.tb_verify import cover_scenarios  # noqa: E402,F401
 
 SIM_NAME = "verify_top"
 TOP = "mrm_tbv_top"
@@ -51,17 +52,22 @@ def main():
         return fail("%s does not exist, so the design cannot be built" % FILE_LIST)
 
     # Shared build, copied out under the lock so a rebuild never replaces a running binary
-    # A coverage build gets its own folder, so it never replaces the plain one
-    coverage = os.environ.get("COVERAGE") == "1"
-    binary = os.path.join(build, "bin_cov" if coverage else "bin", run_name, TOP)
+    # A coverage build gets its own folder, so it never replaces the plain one.
+    # COVERAGE=functional builds with covergroups only.
+    mode = os.environ.get("COVERAGE", "0")
+    coverage = mode in ("1", "functional")
+    suffix = {"1": "_cov", "functional": "_functional"}.get(mode, "")
+    binary = os.path.join(build, "bin" + suffix, run_name, TOP)
     os.makedirs(os.path.dirname(binary), exist_ok=True)
-    sim_dir = os.path.join(build, "sim_cov" if coverage else "sim")
+    sim_dir = os.path.join(build, "sim" + suffix)
+    files = "-f %s -f dv/tb_verify/tb.f" % FILE_LIST
+    if mode == "functional":
+        files = "--coverage-user " + files
     with open(os.path.join(build, ".build.lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         print("building the testbench against %s" % FILE_LIST, flush=True)
         make = ["make", "-s", "-f", "scripts/vsim.mk", "NAME=" + SIM_NAME, "SIM_DIR=" + sim_dir,
-                "TOP=" + TOP, "FILES=-f %s -f dv/tb_verify/tb.f" % FILE_LIST,
-                "COVERAGE=%d" % coverage, "build"]
+                "TOP=" + TOP, "FILES=" + files, "COVERAGE=%d" % (mode == "1"), "build"]
         if subprocess.call(make) != 0:
             return fail("testbench build failed")
         shutil.copy2(os.path.join(sim_dir, "obj", TOP), binary)
