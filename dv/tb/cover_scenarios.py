@@ -47,3 +47,14 @@ def _cover_mix(sc):
         inc, phase = channel.nco_fields(probe)
         desc.update({"NCO_INC": inc, "NCO_PHASE0": phase})
         checked_job(sc, desc, {"snr_db": 5.0, "ppm": ppm})
+
+
+@scenario("sat_count_limit")
+def _sat_count_limit(sc):
+    """A frame clipped almost everywhere, so SAT_CNT stops at its 16-bit limit."""
+    sc.setup()
+    desc = default_desc(WINDOW=512, NSEG=1, SEG_LEN0=4096, SEG_LEN1=4096,
+                        FP_SHIFT=auto_fp_shift(8192), TAG=0x7120)
+    job, _ = sc.run_job(desc, {"noise_sigma": 2000.0})
+    if job.record["SAT_CNT"] < 0xFFFF:
+        raise ValueError("%d saturated samples, below the limit" % job.record["SAT_CNT"])
