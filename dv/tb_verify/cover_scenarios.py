@@ -1,8 +1,8 @@
 """Verify scenarios that reach the job cover points no other test reaches."""
 
-from dv.model import channel
+from dv.model import channel, verify
 from dv.model import fields as fd
-from dv.model.verify_vectors import MET_BASE, scenario, verify_desc
+from dv.model.verify_vectors import MASK64, MET_BASE, scenario, verify_desc
 
 # Drift and the gap after segment 1, in chips, for the drift and gap cross
 DRIFT_GAPS = ((-20.0, 0), (0.0, 0), (0.0, 100), (0.0, 600), (25.0, 0), (40.0, 0))
@@ -40,3 +40,33 @@ def _cover_mix(sc):
                            DRIFT=drift, FP_SHIFT=2, EARLIEST=0x800000 + 0x100000 * k,
                            TAG=0x7210 + k, SEED=0x300 + 0x10 * k)
         checked_job(sc, desc, {"snr_db": 5.0, "ppm": ppm, "path_lag": 100.0})
+
+
+@scenario("abort_sweep")
+def _abort_sweep(sc):
+    """Aborts of a bound job at four cycle offsets in a full-rate capture, so one
+    lands while a data beat is still in the stream front end."""
+    sc.setup()
+    sc.set_gaps("full")
+    for k in range(4):
+        sc.note("abort %d cycles after the job runs" % (1000 + k))
+        desc = verify_desc(WINDOW=256, SEG_LEN0=1024, FP_SHIFT=4, EARLIEST=0x200000 + 0x10000 * k,
+                           TAG=0x7300 + k, SEED=0x1000 * (k + 1))
+        job = sc.push_job(desc)
+        x_i, x_q, _ = sc.frame(job.desc, 8, 0, snr_db=5.0)
+        sc.add(verify.capture(desc["EARLIEST"] - 8, x_i, x_q))
+        sc.model.index = len(sc.beats)
+        sc.flush()
+        sc.poll(fd.A_STATUS, fd.STATUS_RUNNING, fd.STATUS_RUNNING)
+        sc.idle(1000 + k)
+        sc.write(fd.A_CTRL, 1)
+        job.record = {"SEQ": job.seq, "STATUS": fd.ST_ABORTED, "TAG": desc["TAG"],
+                      "FRAME_TS": desc["EARLIEST"]}
+        # SAT_CNT depends on how far the stream got before the abort, so it is not compared
+        sc.expect_record(job, masks={6: 0xFFFF << 48 ^ MASK64})
+        sc.write(fd.A_IRQ_STATUS, 0x1F)
+
+    sc.note("the next job runs on a fresh capture")
+    after = verify_desc(WINDOW=256, SEG_LEN0=256, FP_SHIFT=2, EARLIEST=0x300000, TAG=0x7310,
+                        SEED=0x8000, MET_EN=1, MET_ADDR=MET_BASE)
+    sc.simple_job(after, {"snr_db": 5.0})

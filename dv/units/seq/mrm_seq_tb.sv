@@ -861,6 +861,15 @@ module mrm_seq_tb;
     while (!ring_free) tick();
     push_job(new_job(SC_OK));
     wait_drained();
+
+    // Abort while the key check is in flight
+    push_job(new_job(SC_OK));
+    while (!key_req) tick();
+    tick();
+    main_abort = 1'b1;
+    tick();
+    push_job(new_job(SC_OK));
+    wait_drained();
   endtask
 
   // Sweep an abort across the cycles after a natural end, so that one lands
