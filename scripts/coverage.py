@@ -109,27 +109,33 @@ def code_coverage(points, goal, misses_path):
             below |= total > 0 and value < goal
         print(f"{unit:10} {cells[0]:>18} {cells[1]:>18}{'  below the goal' if below else ''}")
         if below:
-            status = 1
+            status = 2
     cells = []
     for kind in ("line", "branch"):
         hit, total = totals[kind + "_hit"], totals[kind + "_total"]
         cells.append(f"{percent(hit, total):5.1f}% {hit:>5}/{total:<5}")
     print(f"{'total':10} {cells[0]:>18} {cells[1]:>18}")
 
-    # RTL that no test ran has no points at all, so it cannot meet the goal
+    # RTL that no test ran has no points at all, so it cannot meet the goal.
+    # A file of instances and assigns alone has no points either.
     measured = {point[1] for point in points}
     for source in sorted(glob.glob("rtl/*/*.v")):
-        if source.startswith("rtl/common/macros_sim/"):
+        if source.startswith("rtl/common/macros_sim/") or source in measured:
             continue
-        if source not in measured:
+        with open(source, encoding="utf-8") as handle:
+            procedural = re.search(r"\b(always|initial)\b", handle.read())
+        if procedural:
             print(f"coverage: {source} has no coverage data, no test simulates it")
             status = 1
+        else:
+            print(f"coverage: {source} has no always or initial block, so no points")
     if misses_path:
         with open(misses_path, "w", encoding="utf-8") as handle:
             handle.write("\n".join(misses) + "\n")
         print(f"coverage: {len(misses)} uncovered points listed in {misses_path}")
-    print(f"coverage: {'every unit meets' if status == 0 else 'a unit is below'} the {goal:g}% goal")
-    return status
+    print(f"coverage: {'a unit is below' if status & 2 else 'every measured unit meets'} "
+          f"the {goal:g}% goal")
+    return 1 if status else 0
 
 
 def functional_coverage(bins, missed_path):
