@@ -33,6 +33,35 @@ EXCLUDED_BINS.update({
 })
 
 
+# Code points that no test can reach, as (file, kind, source line), each with
+# its reason. They stay in the figures and are reported apart from the misses.
+UNREACHABLE = "the register only ever holds the named values, and no test forces another"
+CODE_EXCLUSIONS = {
+    ("rtl/chk/mrm_chk_eval.v", "branch", "if (coherence_done_q && early_done) begin"):
+        "the coherence test and the early-lag sum start at ST_FETCH and end within about "
+        "80 cycles, while the two block passes before ST_WAIT take over 128, so ST_WAIT "
+        "never waits",
+    ("rtl/stsgen/mrm_stsgen_check.v", "branch", "if (step_q < STEP_DECIDE) begin"):
+        UNREACHABLE,
+    ("rtl/fp/mrm_fp_divider.v", "line", "default: begin"): UNREACHABLE,
+    ("rtl/derot/mrm_derot_cos_table.v", "line", "default: value = 8'd0;"):
+        "the table index never exceeds 256",
+    ("rtl/stsgen/mrm_stsgen_aes.v", "line", "default: rcon = 8'h00;"):
+        "the round constant is only looked up for rounds 1 to 10",
+}
+
+
+def source_line(source, line):
+    """Text of one line of an RTL file, stripped, or an empty string."""
+    try:
+        with open(source, encoding="utf-8") as handle:
+            lines = handle.read().splitlines()
+    except OSError:
+        return ""
+    index = int(line) - 1
+    return lines[index].strip() if 0 <= index < len(lines) else ""
+
+
 def unit_of(source):
     """rtl/<unit>/<file> belongs to <unit>."""
     parts = source.split("/")
@@ -88,13 +117,19 @@ def code_coverage(points, goal, misses_path):
     status = 0
     per_unit = collections.defaultdict(collections.Counter)
     misses = []
+    excluded = []
     for (kind, source, line, column, comment), count in sorted(points.items()):
         counts = per_unit[unit_of(source)]
         counts[kind + "_total"] += 1
         if count > 0:
             counts[kind + "_hit"] += 1
+            continue
+        text = f"{source}:{line}:{column} {kind} {comment}"
+        reason = CODE_EXCLUSIONS.get((source, kind, source_line(source, line)))
+        if reason is None:
+            misses.append(text)
         else:
-            misses.append(f"{source}:{line}:{column} {kind} {comment}")
+            excluded.append(f"{text}: {reason}")
 
     print(f"{'unit':10} {'lines':>18} {'branches':>18}")
     totals = collections.Counter()
@@ -129,10 +164,14 @@ def code_coverage(points, goal, misses_path):
             status = 1
         else:
             print(f"coverage: {source} has no always or initial block, so no points")
+    for text in excluded:
+        print(f"coverage: excluded {text}")
+    for text in misses:
+        print(f"coverage: uncovered {text}")
+    print(f"coverage: {len(misses)} uncovered points, {len(excluded)} more excluded with reasons")
     if misses_path:
         with open(misses_path, "w", encoding="utf-8") as handle:
-            handle.write("\n".join(misses) + "\n")
-        print(f"coverage: {len(misses)} uncovered points listed in {misses_path}")
+            handle.write("\n".join(misses + excluded) + "\n")
     print(f"coverage: {'a unit is below' if status & 2 else 'every measured unit meets'} "
           f"the {goal:g}% goal")
     return 1 if status else 0
