@@ -4,7 +4,7 @@
 #   make lint      Verilator -Wall and slang on each build
 #   make elab      Yosys elaboration of each build, no latch, loop or bad net
 #   make test      every test of dv/tests.txt (lint and elab are the first two)
-#   make coverage  tests with coverage, line and branch percentages of rtl/
+#   make coverage  tests with coverage, line and branch per unit, covergroup bins
 #   make formal    every proof in dv/formal
 #   make mutants   every row of dv/mutants/mutants.tsv against its test
 #   make synth     full-size synthesis and slow-corner timing of mrm_inline

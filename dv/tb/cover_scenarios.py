@@ -1,4 +1,4 @@
-"""Inline scenarios that reach the job cover points no other test reaches."""
+"""Inline scenarios for the job cover points."""
 
 from dv.model import channel
 from dv.model import fields as fd

@@ -1,4 +1,4 @@
-"""Verify scenarios that reach the job cover points no other test reaches."""
+"""Verify scenarios for the job cover points."""
 
 from dv.model import channel, verify
 from dv.model import fields as fd
