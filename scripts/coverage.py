@@ -42,7 +42,7 @@ CODE_EXCLUSIONS = {
         "80 cycles, while the two block passes before ST_WAIT take over 128, so ST_WAIT "
         "never waits",
     ("rtl/stsgen/mrm_stsgen_check.v", "branch", "if (step_q < STEP_DECIDE) begin"):
-        UNREACHABLE,
+        "the step register counts up to STEP_DECIDE and never past it",
     ("rtl/fp/mrm_fp_divider.v", "line", "default: begin"): UNREACHABLE,
     ("rtl/derot/mrm_derot_cos_table.v", "line", "default: value = 8'd0;"):
         "the table index never exceeds 256",
