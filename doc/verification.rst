@@ -446,22 +446,290 @@ the test when the port takes beats in two cycles in a row.
      - Reset values, the capture held until a job is armed, next job
        bit-exact
 
-Cover points
-------------
+Functional coverage
+-------------------
 
-The scenarios are built to reach these conditions. They are not yet
-collected as functional coverage.
+Both top-level testbenches take their clock, time base, watchdog, reset
+task and the program commands they share from ``dv/tb/mrm_tb_common.svh``.
+The include also follows the register program. It keeps its own copy of
+the descriptor staging words, gives every accepted DESC_PUSH the next
+sequence number and tracks RING_BASE and RING_SIZE. When a ``C`` command
+compares beat 0 of a ring slot, the job with that record's SEQ is sampled
+once, with its descriptor and the STATUS and REASON of the record that was
+just checked. A reset in the program clears this state, as it clears the
+block's. The covergroups are ``inline_job_cg`` in ``mrm_tb_top`` and
+``verify_job_cg`` in ``mrm_tbv_top``.
 
-* Spacing 4, 8 and 16 chips, one and four segments, W = 256, 512 and 1,024.
-* Drift at +40 ppm and -40 ppm, a slip at a segment gap, an NCO phase
-  that wraps several times in a frame.
-* PLACE = 0 and PLACE = 1.
-* Status OK with pass and with reject, NO_PATH, INVALID, KEY, ZEROIZED,
-  SAMPLE_GAP and ABORTED.
-* Saturated ADC samples, an all-zero noise floor.
-* Snapshot and metrics blocks with backpressure and with error responses.
-* Reset in mid-frame and in mid-burst, and a register access and a frame
-  edge in the first cycle after reset.
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+     - Jobs counted
+   * - ``cp_spacing``
+     - 4, 8 and 16 chips
+     - With a verdict
+   * - ``cp_segments``
+     - 1, 2, 3 and 4 segments
+     - With a verdict
+   * - ``cp_window``
+     - W from 256 to 1,024 lags in steps of 128
+     - With a verdict
+   * - ``cp_place`` (inline only)
+     - PLACE = 0 and PLACE = 1
+     - With a verdict
+   * - ``cp_drift``
+     - DRIFT = -42,950, negative, zero, positive and +42,950 (the 40 ppm
+       limit)
+     - With a verdict
+   * - ``cp_gap``
+     - Longest gap between used segments: zero, short (1 to 511 chips) and
+       long (512 chips or more)
+     - With a verdict and two or more segments
+   * - ``cp_status``
+     - Every status code (NO_PATH only in the inline build)
+     - All
+   * - ``cp_coherence`` to ``cp_no_path``
+     - Each reason bit set (NO_PATH only in the inline build)
+     - All
+   * - ``x_spacing_window``
+     - Spacing crossed with W
+     - With a verdict
+   * - ``x_segments_place`` (inline only)
+     - Segments crossed with PLACE
+     - With a verdict
+   * - ``x_drift_gap``
+     - Drift crossed with the longest gap
+     - With a verdict and two or more segments
+
+A job has a verdict when its status is OK or NO_PATH, so a configuration bin
+is only hit by a job that ran to its end. A long gap lasts at least as long
+as the largest window (1,024 lags, 512 chips), so the correlator work of
+the previous segment can drain inside it.
+
+Verilator returns 0 from ``get_coverage()``, so ``scripts/coverage.py``
+reads the bins from the coverage database. It prints the bins hit, missed
+and excluded per covergroup and lists every missed bin in
+``build/coverage/missed_bins.txt``. A missed bin fails the run. Verilator
+ignores ``binsof``, so the bins that no legal job can reach stay in the
+covergroups and the script excludes them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bins
+     - Reason
+   * - ``x_spacing_window``, spacing 4 with W from 640 to 1,024
+     - W above 128 times the spacing in chips is invalid
+   * - ``x_segments_place``, one segment with PLACE = 1
+     - Previous-segment placement needs two or more segments
+   * - ``cp_status.overrun``
+     - No descriptor that passes validation can cause OVERRUN, and the
+       top-level tests force no internal signal. The correlator and checker
+       unit tests raise it.
+   * - ``verify_job_cg.cp_outside``
+     - The verify build checks at F = PLACE_LAG, so i = PRE_OFFSET, which
+       validation keeps at or above EARLY_SPAN and the 6-bit field keeps at
+       or below 63
+
+The covergroups are collected by ``make coverage`` together with the code
+coverage below. To collect them alone, run
+
+.. code-block:: sh
+
+   make coverage COVERAGE_MODE=functional
+
+which runs only the top-level tests, built with ``--coverage-user`` and no
+line or branch coverage, at nearly the plain speed.
+
+With the 63 top-level tests, all passing, ``make coverage
+COVERAGE_MODE=functional`` hits every bin that is not excluded:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins hit
+     - Bins missed
+     - Bins excluded
+   * - ``inline_job_cg``
+     - 77
+     - 0
+     - 6
+   * - ``verify_job_cg``
+     - 65
+     - 0
+     - 6
+
+Two tests reach bins that no other test reached. ``top_cover_mix`` runs
+an inline job that fails block phase agreement (PHA_MIN = 64 at -8 dB), one
+that fails dispersion (DISP_MAX = 0) and seven two-segment jobs over drift
+(-20, 0, +25 and +40 ppm) and the gap after segment 1 (0, 100 and 600
+chips). ``top_verify_cover_mix`` does the same in the verify build with a
+dispersion reject and six two-segment jobs. Their scenarios are in
+``dv/tb/cover_scenarios.py`` and ``dv/tb_verify/cover_scenarios.py``, and the
+generator stops with an error when the model gives a job another status or
+no reason bit that the job is meant to reach.
+
+Code coverage
+-------------
+
+``make coverage`` runs every test of ``dv/tests.txt`` with Verilator line
+and branch coverage, except the tests that simulate no RTL (``lint``,
+``elab``, ``formal``, ``regs_header`` and the model tests ``model_*``) and
+``mutants``, whose runs simulate changed copies of the RTL. Each test gets
+``COVERAGE_TIMEOUT`` seconds (5,400 by default) instead of
+``TEST_TIMEOUT``, because the instrumented inline build takes far longer to
+compile and run than the plain one. ``COVERAGE_JOBS`` sets the number
+of tests run at once. A test that fails or times out under coverage is
+named in the report and fails the run, because its coverage file is
+missing or partial. ``make coverage TESTS=<glob>`` runs only the named
+tests and merges their files with those left by the last full run.
+
+``scripts/coverage.py`` sums every point over instances and reports each
+unit (one folder of ``rtl/``, with ``common`` for the shared wrappers and
+``top`` for the two build tops) and the total. The goal is 90% of lines and
+90% of branches in every unit. Verilator counts a line point per statement
+block and a branch point per ``if``, ``else`` and ``case`` arm, so the totals
+are smaller than the line counts of the files. The annotated sources are
+written to ``build/coverage/annotated`` and the uncovered points to
+``build/coverage/misses.txt``.
+
+The figures below were measured with ``make coverage JOBS=3`` on the RTL of
+main at commit 9cb179a. All 103 tests passed under coverage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Line points hit
+     - Lines
+     - Branch points hit
+     - Branches
+   * - chk
+     - 130 of 130
+     - 100.0%
+     - 129 of 130
+     - 99.2%
+   * - common
+     - 19 of 19
+     - 100.0%
+     - 38 of 38
+     - 100.0%
+   * - corr
+     - 35 of 35
+     - 100.0%
+     - 70 of 70
+     - 100.0%
+   * - derot
+     - 280 of 281
+     - 99.6%
+     - 10 of 10
+     - 100.0%
+   * - dma
+     - 53 of 54
+     - 98.1%
+     - 66 of 66
+     - 100.0%
+   * - fp
+     - 128 of 128
+     - 100.0%
+     - 200 of 200
+     - 100.0%
+   * - ingress
+     - 95 of 95
+     - 100.0%
+     - 122 of 122
+     - 100.0%
+   * - mf
+     - 42 of 42
+     - 100.0%
+     - 44 of 44
+     - 100.0%
+   * - regs
+     - 68 of 68
+     - 100.0%
+     - 58 of 58
+     - 100.0%
+   * - sched
+     - 66 of 66
+     - 100.0%
+     - 84 of 84
+     - 100.0%
+   * - seq
+     - 62 of 63
+     - 98.4%
+     - 96 of 96
+     - 100.0%
+   * - stsgen
+     - 326 of 327
+     - 99.7%
+     - 52 of 52
+     - 100.0%
+   * - top
+     - 3 of 3
+     - 100.0%
+     - 2 of 2
+     - 100.0%
+   * - Total
+     - 1,307 of 1,311
+     - 99.7%
+     - 971 of 972
+     - 99.9%
+
+Every unit meets the goal. Three tests were added for the points that the
+other tests missed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Point
+     - Stimulus
+   * - ``top_sat_count_limit``
+     - ``mrm_ingress_core``, SAT_CNT held at its 16-bit limit
+     - Inline frame of 8,192 pulses clipped almost everywhere, record
+       compared with the model
+   * - ``top_verify_abort_sweep``
+     - ``mrm_ingress_stream``, a data beat of an open capture after its job
+       has ended
+     - Aborts of a bound verify job at four cycle offsets in a full-rate
+       capture, then a normal job
+   * - ``seq_unit`` (new case)
+     - ``mrm_seq``, an abort while the key check is in flight
+     - Abort one cycle after the key request, checked against the unit
+       test's own record model
+
+The remaining points cannot be reached after reset. They stay in the
+figures, and ``scripts/coverage.py`` reports them apart from the misses.
+Every test starts from random initial state, so a default arm of a state
+register can run once before the first reset when the register starts at
+an unused value. Whether it does depends on the build, so such an arm can
+be hit in one run and missed in the next. The run above missed these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Reason
+   * - ``mrm_chk_eval``, ST_WAIT, the branch that waits
+     - The coherence test and the early-lag sum start at ST_FETCH and end
+       within about 80 cycles, while the two block passes before ST_WAIT
+       take over 128, so ST_WAIT never waits
+   * - ``mrm_dma`` and ``mrm_seq``, the default state
+     - After reset the state register only holds the named states
+   * - ``mrm_derot_cos_table``, the default entry
+     - The table index never exceeds 256
+   * - ``mrm_stsgen_aes``, the default round constant
+     - After reset the round constant is only looked up for rounds 1 to 10
+
+For the same reason the script also excludes the default state of
+``mrm_fp_divider`` and the step branch of ``mrm_stsgen_check`` past
+STEP_DECIDE. The run above hit both, but other builds of the same RTL miss
+them.
+
+The files ``mrm_inline.v`` and ``mrm_ingress.v`` hold instances and
+assigns alone, so they have no line or branch points.
 
 Measured targets
 ----------------

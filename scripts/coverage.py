@@ -35,19 +35,22 @@ EXCLUDED_BINS.update({
 
 # Code points that no test can reach, as (file, kind, source line), each with
 # its reason. They stay in the figures and are reported apart from the misses.
-UNREACHABLE = "the register only ever holds the named values, and no test forces another"
+UNREACHABLE = ("after reset the state register only holds the named states, so the arm is "
+               "reached only from random initial state before the first reset, in some builds")
 CODE_EXCLUSIONS = {
     ("rtl/chk/mrm_chk_eval.v", "branch", "if (coherence_done_q && early_done) begin"):
         "the coherence test and the early-lag sum start at ST_FETCH and end within about "
         "80 cycles, while the two block passes before ST_WAIT take over 128, so ST_WAIT "
         "never waits",
     ("rtl/stsgen/mrm_stsgen_check.v", "branch", "if (step_q < STEP_DECIDE) begin"):
-        "the step register counts up to STEP_DECIDE and never past it",
+        "after reset the step register counts up to STEP_DECIDE and never past it",
     ("rtl/fp/mrm_fp_divider.v", "line", "default: begin"): UNREACHABLE,
+    ("rtl/dma/mrm_dma.v", "line", "default: state_q <= ST_IDLE;"): UNREACHABLE,
+    ("rtl/seq/mrm_seq.v", "line", "default: state_q <= ST_IDLE;"): UNREACHABLE,
     ("rtl/derot/mrm_derot_cos_table.v", "line", "default: value = 8'd0;"):
         "the table index never exceeds 256",
     ("rtl/stsgen/mrm_stsgen_aes.v", "line", "default: rcon = 8'h00;"):
-        "the round constant is only looked up for rounds 1 to 10",
+        "after reset the round constant is only looked up for rounds 1 to 10",
 }
 
 
