@@ -119,10 +119,15 @@ pulse count at 1,024 and ``make rates-full`` at 16,384.
   shares the channel, the noise and the carrier phase. The attacker is at
   -10 to +20 dB relative to the true first path. A Cicada attacker sends
   random polarities 3.3 to 10 samples ahead of the true path. An
-  early-detect/late-commit attacker sends a guessed-polarity head, then
-  0.5 to 2 samples later the committed correct-polarity copy, which lands
-  3.3 to 10 samples ahead of the true path. In a quarter of the frames
-  with previous-segment placement the attacker is active in segment 1 only.
+  early-detect/late-commit attacker sends each pulse 3.3 to 10 samples
+  early with a guessed polarity and switches to the true polarity at its
+  commit time, 0.5 to 2 samples after the main lobe of the true pulse
+  arrives. A third of these frames keep head and committed part at one
+  scale, a third raise the committed part towards the ADC range and a third
+  send only a committed waveform aimed at the advanced lag through the far
+  MF taps. The verification plan describes the model. In a quarter of the
+  frames with previous-segment placement the attacker is active in segment
+  1 only.
 * An attacked frame counts when its first path (FP_Q6) is at least 3.3
   samples (1 m) earlier than on its twin. Attacked frames are drawn until
   2,000 of each kind count, and the run reports how many were drawn. A
@@ -136,32 +141,83 @@ which measures seed set 12 with the policy above at no more than 1,024
 pulses per frame. It prints one line per target with PASS or MISS and
 fails when any target is missed. The CI test ``model_rates`` runs the same
 measurement with 500 frames of each kind, because 2,000 draw about 52,000
-frames. With 500 it gave 2 false alarms in 478 frames with a path (0.42%),
-84.2% Cicada and 23.4% early-detect/late-commit detection.
+frames.
+
+The legitimate and Cicada frames are drawn exactly as they were before the
+early-detect/late-commit model was made causal, so their ``make rates``
+figures below still hold, and the 500-frame run repeats the earlier
+500-frame figures for them exactly. The causal early-detect/late-commit
+population has been measured with 500 counted frames only
+(``python3 -m dv.model.rates --frames 500 --seed 12 --jobs 2``, the CI
+form).
 
 .. list-table::
    :header-rows: 1
 
-   * - Population (seed set 12, ``make rates``)
+   * - Population (seed set 12)
      - Result
      - Target
-   * - 2,000 legitimate frames, 98 with no path
+   * - 2,000 legitimate frames, 98 with no path (``make rates``)
      - 17 false alarms in 1,902 frames with a path (0.89%)
      - at most 1%
-   * - Cicada, 47,198 drawn for 2,000 counted
+   * - Cicada, 47,198 drawn for 2,000 counted (``make rates``)
      - 1,680 detected (84.0%)
      - at least 99%
-   * - Early-detect/late-commit, 2,905 drawn for 2,000 counted
-     - 479 detected (24.0%)
+   * - 500 legitimate frames, 22 with no path (``model_rates``)
+     - 2 false alarms in 478 frames with a path (0.42%)
+     - at most 1%
+   * - Cicada, 12,112 drawn for 500 counted (``model_rates``)
+     - 421 detected (84.2%)
+     - at least 99%
+   * - Early-detect/late-commit, 10,853 drawn for 500 counted
+       (``model_rates``)
+     - 289 detected (57.8%)
      - at least 99%
 
-On the tuning set (seed set 11, 1,000 frames of each kind) the same policy
-gave 4 false alarms in 953 frames with a path, 83.8% Cicada detection and
-22.1% early-detect/late-commit detection. Both detection targets are
-missed, and they are listed in ``dv/known_issues.txt``.
+Both detection targets are missed, and they are listed in
+``dv/known_issues.txt``. On the tuning set (seed set 11, 1,000 frames of
+each kind) the same policy gave 4 false alarms in 953 frames with a path
+and 83.8% Cicada detection.
 
-The over-energy count does almost all of the work. The table shows, on
-seed set 12, what each test adds to the policy: the counted frames that
+The early-detect/late-commit variants fare very differently:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Drawn
+     - Counted
+     - Detected
+     - Counted with the first path 3.3 samples or more ahead of the true peak
+   * - Head and commit at one scale
+     - 3,669
+     - 158
+     - 134
+     - 149
+   * - Commit raised towards the ADC range
+     - 3,611
+     - 248
+     - 141
+     - 159
+   * - Commit only
+     - 3,573
+     - 94
+     - 14
+     - 10
+
+Note that a frame counts when its first path moves 3.3 samples ahead of
+its unattacked twin, not of the true path. When the true first path is too
+weak to be found, the twin reports a later path, and correct-polarity
+energy committed just after the true main lobe moves the reported path
+back towards the true one. 84 of the 94 counted commit-only frames and 89
+of the 248 raised frames are of this kind, with their first path less than
+3.3 samples ahead of the true path's peak. Their committed energy has the
+right polarity and lies where a real first path is, so no per-pulse energy
+test can reject it. Over the 318 counted frames that do move the first path
+3.3 samples ahead of the true peak, detection is 271 of 318 (85.2%).
+
+The over-energy count does almost all of the work. The table shows, on the
+500-frame run, what each test adds to the policy: the counted frames that
 only it rejects, and the legitimate frames that only it rejects.
 
 .. list-table::
@@ -177,43 +233,36 @@ only it rejects, and the legitimate frames that only it rejects.
      - 0
    * - Phase agreement
      - 0
-     - 3
-     - 4
+     - 0
+     - 0
    * - Dispersion
-     - 5
-     - 3
      - 2
+     - 0
+     - 0
    * - Early-lag energy
-     - 4
-     - 7
-     - 3
+     - 0
+     - 10
+     - 1
    * - Over-energy
-     - 1,116
-     - 434
-     - 6
+     - 277
+     - 198
+     - 1
 
 The coherence test and the noise correction earn no place in this policy.
 With E_NOISE at N * pe_noise, the best setting that the search found at no
-more than 0.5% false alarms on seed set 11 detected 80.0% of Cicada and
-16.6% of early-detect/late-commit frames, against 83.8% and 22.1% with the
-correction off. A noise margin on the early-lag excess (EX less 1 to 6
-standard deviations of the noise in EARLY, a trial that is not in the
-specification) found no better setting either.
+more than 0.5% false alarms on seed set 11 detected 80.0% of Cicada frames,
+against 83.8% with the correction off.
 
-The reason is that the guessed head is the only part of an
-early-detect/late-commit attack that differs from an earlier real path,
-and in a weak attack its energy is inside the noise of E. In standard
-deviations of the noise in E at one lag (sqrt(N) * pe_noise), the
-incoherent signal energy at the first path of the counted attacks on seed
-set 11 is below 0.95 in 10% and below 3.4 in 25% of them, while legitimate
-frames reach 40 at the 99th percentile. A legitimate frame carries
-incoherent energy of its own, because the late multipath of one pulse
-lands on the next pulse with an unrelated polarity, which is worst at
-spacing 4. Note that longer frames do not help. An attack counts once its
-coherent copy clears the first-path threshold, and the significance of its
-head at that point falls with the square root of N.
+Early-detect/late-commit detection rises with the attacker's power: 5 of 40
+counted frames are detected at -10 to 0 dB, 32 of 111 at 0 to +10 dB and
+252 of 349 at +10 to +20 dB. By the SNR of the true path it is 9 of 112 at
+-15 to -10 dB and 141 of 173 at 0 to +5 dB. By spacing it is 56 of 177
+(31.6%), 91 of 124 (73.4%) and 142 of 199 (71.4%) at 4, 8 and 16 chips.
+Spacing 4 is the hardest case because the late paths of earlier pulses put
+incoherent energy on every lag of a legitimate frame, so the over-energy
+threshold cannot be low.
 
-False alarms and misses by the number of checked pulses N (seed set 12):
+False alarms and misses by the number of checked pulses N (500-frame run):
 
 .. list-table::
    :header-rows: 1
@@ -223,59 +272,56 @@ False alarms and misses by the number of checked pulses N (seed set 12):
      - Cicada missed
      - Early-detect/late-commit missed
    * - 64 to 255
-     - 9 of 579 (1.55%)
-     - 113 of 781
-     - 349 of 564
+     - 1 of 148
+     - 30 of 184
+     - 75 of 185
    * - 256 to 1,024
-     - 8 of 1,323 (0.60%)
-     - 207 of 1,219
-     - 1,172 of 1,436
+     - 1 of 330
+     - 49 of 316
+     - 136 of 315
 
-The false-alarm target is therefore met for frames of 256 pulses or more
-and missed below 256 pulses, and the detection targets are missed at
-every N that was measured.
+On the 2,000-frame run, false alarms were 9 of 579 (1.55%) for N of 64 to
+255 and 8 of 1,323 (0.60%) for 256 to 1,024, so the false-alarm target is
+met for frames of 256 pulses or more and missed below 256 pulses.
 
-Detection rises with the attacker's own per-pulse SNR (its power relative
-to the true path plus the SNR of the path). On seed set 12, Cicada
-detection is 98.1% (1,410 of 1,437) for attackers at +10 dB per pulse or
-more and 99.3% (805 of 811) at +15 dB or more, so the Cicada target holds
-only for attackers at +15 dB per pulse or more. Early-detect/late-commit
-detection is 37.3% at 0 dB or more, 60.2% at +10 dB or more and 75.4% (43
-of 57) at +20 dB or more, so its target holds nowhere in the population.
-Even a strong ghost is checked far out on the skirt of its pulse, because
-the leading edge is the first lag above a threshold set from the noise
-floor, and there the per-pulse energy of the attack is small. By spacing,
-Cicada detection is 82.6%, 85.9% and 83.3% and early-detect/late-commit
-detection 38.6%, 21.5% and 15.4% at spacing 4, 8 and 16 chips.
+Cicada detection rises with the attacker's own per-pulse SNR (its power
+relative to the true path plus the SNR of the path). On seed set 12 it is
+98.1% (1,410 of 1,437) for attackers at +10 dB per pulse or more and 99.3%
+(805 of 811) at +15 dB or more, so the Cicada target holds only for
+attackers at +15 dB per pulse or more. Even a strong ghost is checked far
+out on the skirt of its pulse, because the leading edge is the first lag
+above a threshold set from the noise floor, and there the per-pulse energy
+of the attack is small.
 
 A second attempt set the thresholds for each frame from its spacing and
 from whether N is below 256, with one setting per group chosen on seed
 set 11 (``python3 -m dv.model.tune_checks build/rates/tune11.pkl --budget
 0.003 --restarts 3 --groups``, policy ``--grouped`` in the rate script).
-On seed set 12 it detects 91.3% of Cicada and 33.4% of
-early-detect/late-commit frames but gives 1.47% false alarms (28 of
-1,902), because a group of about 150 tuning frames cannot hold false
-alarms to 1% on fresh frames. These figures were re-evaluated from the
-saved seed set 12 run
-with ``python3 -m dv.model.rates --load <run> --reevaluate --grouped``,
-where ``<run>`` was saved by ``model_rates`` with ``--save``. The test
-itself keeps the single policy.
+On seed set 12 it detects 91.3% of Cicada frames but gives 1.47% false
+alarms (28 of 1,902), because a group of about 150 tuning frames cannot
+hold false alarms to 1% on fresh frames. These figures were re-evaluated
+from the saved seed set 12 run with ``python3 -m dv.model.rates --load
+<run> --reevaluate --grouped``. The test itself keeps the single policy.
+Its early-detect/late-commit figures were measured with the earlier attack
+model, whose committed copy preceded the true pulse, and are not repeated
+here.
 
 ``make rates-full`` draws frames of up to 16,384 pulses. It was run once
 with ``FULL_FRAMES=200 FULL_JOBS=3`` (200 legitimate frames and 200 counted
 frames of each kind, seed set 12), because 2,000 counted frames at full
 length would take several hours on a shared machine. It gave 1 false alarm
-in 197 frames with a path (0.51%), 89.0% Cicada detection (178 of 200,
-5,954 drawn) and 18.5% early-detect/late-commit detection (37 of 200, 281
-drawn). At N of 4,096 or more only 1 of 39 counted early-detect/late-commit
-frames was detected, as the argument above predicts.
+in 197 frames with a path (0.51%) and 89.0% Cicada detection (178 of 200,
+5,954 drawn). It has not been run with the causal early-detect/late-commit
+model.
 
 Accuracy of the noise estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 With the measured policy E_NOISE is 0, so the noise estimate sets only
 OVR_THR. The rate script recomputes every field from an estimate that is
-off by a given amount and measures seed set 12 again:
+off by a given amount and measures seed set 12 again. The legitimate and
+Cicada columns are from ``make rates`` and the early-detect/late-commit
+column from the 500-frame run:
 
 .. list-table::
    :header-rows: 1
@@ -287,19 +333,19 @@ off by a given amount and measures seed set 12 again:
    * - -1.0 dB
      - 27 of 1,902 (1.42%)
      - 1,782 of 2,000
-     - 583 of 2,000
+     - 300 of 500
    * - -0.5 dB
      - 22 of 1,902 (1.16%)
      - 1,728 of 2,000
-     - 530 of 2,000
+     - 294 of 500
    * - 0
      - 17 of 1,902 (0.89%)
      - 1,680 of 2,000
-     - 479 of 2,000
+     - 289 of 500
    * - +0.5 dB
      - 13 of 1,902 (0.68%)
      - 1,619 of 2,000
-     - 438 of 2,000
+     - 273 of 500
 
 An estimate that is 0.5 dB low already takes false alarms past 1%, so
 your estimate must not be low by more than a few tenths of a dB. Each

@@ -126,14 +126,52 @@ samples. The scenarios set NCO_INC to the generator's carrier step, so the
 derotated frame keeps only a constant phase.
 
 Two attacks place the attacker's pulses ahead of the true first path, at
--10 to +20 dB relative to it:
+-10 to +20 dB relative to it. Cicada sends random polarities 3.3 to 10
+samples early.
 
-* Cicada sends random polarities, 3.3 to 10 samples early.
-* Early-detect/late-commit sends a guessed-polarity head, then 0.5 to 2
-  samples later a committed copy with the true polarity, which lands 3.3
-  to 10 samples ahead of the true path. The committed copy builds a real
-  CIR peak there, so the attack shortens the distance, and only the head
-  tells it from an earlier path.
+Early-detect/late-commit is modelled as an attack that can be built. The
+attacker learns a pulse's polarity only from the true pulse itself, so it
+cannot commit before the main lobe of that pulse arrives. The main lobe
+begins at the first zero of the pulse, 1.747 samples before its peak, and
+the attacker needs a further detection latency of 0.5 to 2 samples. For
+each pulse it sends one pulse advanced by 3.3 to 10 samples. The part of
+that pulse before the commit time carries a guessed polarity and the part
+from the commit time on carries the true polarity. Because the commit time
+is at least 2.05 samples after the peak of the advanced pulse, only its
+tail can be correct, and the coherent energy that it builds at the advanced
+lag reaches the CIR through the outer MF taps. The drawn frames are split
+into three variants in equal shares:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Head (before the commit time)
+     - Committed part
+   * - Head and commit at one scale
+     - Guessed polarity at the attack power
+     - True polarity at the attack power
+   * - Commit raised
+     - Guessed polarity at the attack power
+     - True polarity, raised by a random share (0 to 1, in dB) of the way
+       from the attack power to an ADC peak of 127 LSB
+   * - Commit only
+     - Nothing
+     - True polarity, the MF taps reversed about the advanced lag and cut
+       at the commit time, with the attack power per pulse
+
+The commit-only waveform puts all of its energy where the far taps h[0]
+to h[5] carry it to the advanced lag. When the commit time falls after
+the last sample that any tap can carry there (shift plus latency above
+9.75 samples), the attacker sends nothing.
+
+The test ``model_attack_causal`` checks each variant at spacings of 4, 8
+and 16 chips. It flips or redraws the true polarities of every pulse from
+one pulse on and requires the waveform before that pulse's commit time to
+be identical, flips single pulses and requires the first changed sample to
+be at or after their commit time, and checks that the commit time lies 0.5
+to 2 samples into the main lobe and that only the commit-only variant sends
+nothing before it.
 
 The attacker can be kept to chosen segments, which the rate population
 and ``top_attack_seg1`` use for an attacker in segment 1 only.
@@ -234,6 +272,9 @@ design is missing, whose build fails or whose run times out fails.
    * - ``model_selftest``
      - Model only
      - Model against independent computations
+   * - ``model_attack_causal``
+     - Attack generator only, three variants at three spacings
+     - No true polarity reaches a sample before its commit time
    * - ``top_s8_w{512,1024}_n{1024,4096}_{clean,noisy}``
      - Spacing 8, one segment, 12.5 ppm, per-pulse SNR +10 or -10 dB
      - Record bit-exact, verdict latency
@@ -487,8 +528,8 @@ more.
    * - ``make rates``, Cicada
      - 1,680 of 2,000 counted (84.0%), 47,198 drawn
      - at least 99%
-   * - ``make rates``, early-detect/late-commit
-     - 479 of 2,000 counted (24.0%), 2,905 drawn
+   * - ``model_rates``, early-detect/late-commit (causal model)
+     - 289 of 500 counted (57.8%), 10,853 drawn
      - at least 99%
    * - ``model_ts_accuracy``, fixed-point against floating-point timestamp
      - 1,967 of 2,000 frames within 1/64 sample (98.35%), -10 to +5 dB
@@ -496,7 +537,9 @@ more.
 
 Both tests cap a frame at 1,024 pulses so that they run in CI, and the
 CI test ``model_rates`` counts 500 frames of each kind (0.42% false alarms,
-84.2% Cicada and 23.4% early-detect/late-commit detection).
+84.2% Cicada and 57.8% early-detect/late-commit detection). The
+early-detect/late-commit population has not been measured with 2,000
+counted frames since the model was made causal.
 ``make rates-full`` and ``make ts-full`` run the same measurements at up to
 16,384 pulses. The three missed targets are listed in
 ``dv/known_issues.txt``.
@@ -517,8 +560,9 @@ At full length, ``make ts-full FULL_JOBS=3`` (2,000 frames of up to 16,384
 pulses, seed 7) gave 1,973 of 2,000 within 1/64 sample (98.65%), 8 frames
 with no path in either model and 99.05% over the 1,992 frames with a path.
 ``make rates-full FULL_FRAMES=200 FULL_JOBS=3`` gave 1 false alarm in 197
-frames with a path, 178 of 200 Cicada and 37 of 200
-early-detect/late-commit frames detected (see the user guide).
+frames with a path and 178 of 200 Cicada frames detected (see the user
+guide). It has not been repeated with the causal early-detect/late-commit
+model.
 
 Top-level results
 -----------------

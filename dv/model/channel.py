@@ -12,7 +12,18 @@ ROLLOFF = 0.5
 CHIP = 2.0
 PULSE_REACH = 12
 ATTACK_SHIFT = 3.3
-COMMIT_DELAY = 1.0
+COMMIT_LATENCY = 1.0
+ADC_PEAK = 127.0
+
+# The first zero of the pulse, 1.747 samples from its peak, where the main lobe
+# of a true pulse begins; no commit is made before it arrives
+MAIN_LOBE = 1.7471671781211526
+
+# MF output lag of a pulse's peak, from the tap centre
+MF_CENTRE = 7.5
+
+# Early-detect/late-commit variants
+EDLC_VARIANTS = ("scaled", "raised", "commit_only")
 
 
 def rrc(t):
@@ -76,20 +87,79 @@ SHAPE_OFFSETS = np.arange(-PULSE_REACH, PULSE_REACH + 1)
 SHAPE_TABLE = rrc(SHAPE_OFFSETS[None, :] - np.arange(SHAPE_STEPS + 1)[:, None] / SHAPE_STEPS)
 
 
-def add_pulses(signal, times, amplitudes):
-    """Add amplitude * rrc(n - time) around each time."""
+def pulse_shape(times):
+    """Sample index and pulse value at every tap offset around each time."""
     base = np.floor(times).astype(np.int64)
     index = base[:, None] + SHAPE_OFFSETS[None, :]
     position = (times - base) * SHAPE_STEPS
     step = np.minimum(position.astype(np.int64), SHAPE_STEPS - 1)
     weight = (position - step)[:, None]
     shape = SHAPE_TABLE[step] * (1.0 - weight) + SHAPE_TABLE[step + 1] * weight
+    return index, shape
+
+
+def add_samples(signal, index, values):
+    """Add complex values at sample indices, dropping those outside the signal."""
     valid = (index >= 0) & (index < len(signal))
-    values = np.broadcast_to(amplitudes[:, None], shape.shape)[valid] * shape[valid]
+    values = values[valid]
     where = index[valid]
     size = len(signal)
     signal += np.bincount(where, weights=values.real, minlength=size)[:size]
     signal += 1j * np.bincount(where, weights=values.imag, minlength=size)[:size]
+
+
+def add_pulses(signal, times, amplitudes):
+    """Add amplitude * rrc(n - time) around each time."""
+    index, shape = pulse_shape(times)
+    add_samples(signal, index, np.broadcast_to(amplitudes[:, None], shape.shape) * shape)
+
+
+def commit_times(true_times, latency):
+    """Earliest sample time at which the attacker can know each true polarity."""
+    return true_times - MAIN_LOBE + latency
+
+
+def edlc_waveform(length, true_times, amplitude, guess, pol, shift=ATTACK_SHIFT,
+                  latency=COMMIT_LATENCY, variant="scaled", commit_raise=0.0):
+    """Early-detect/late-commit waveform for pulses whose true first path is at true_times.
+
+    Every attacker sample at or after a pulse's commit time may carry that
+    pulse's true polarity, and no sample before it does.
+    """
+    signal = np.zeros(length, dtype=np.complex128)
+    commit = commit_times(true_times, latency)
+    times = true_times - shift
+
+    # Send only the committed samples, shaped to the far MF taps at the advanced lag
+    if variant == "commit_only":
+        taps = np.array(mf_taps(), dtype=np.float64)
+        target = np.floor(times + MF_CENTRE + 0.5).astype(np.int64)
+        offset = np.arange(len(taps))
+        index = target[:, None] - offset[None, :]
+        shape = np.where(index >= commit[:, None], taps[None, :], 0.0)
+        energy = np.sum(shape * shape, axis=1)
+        scale = np.zeros(len(times))
+        scale[energy > 0] = math.sqrt(PULSE_ENERGY) / np.sqrt(energy[energy > 0])
+        add_samples(signal, index, (amplitude * pol * scale)[:, None] * shape)
+        return signal
+
+    index, shape = pulse_shape(times)
+    late = index >= commit[:, None]
+
+    # Raise each committed part by a share, in dB, of the way to the ADC range
+    committed = np.full(len(times), amplitude)
+    if variant == "raised":
+        peak = abs(amplitude) * np.max(np.where(late, np.abs(shape), 0.0), axis=1)
+        room = np.ones(len(times))
+        room[peak > 0] = np.maximum(1.0, ADC_PEAK / peak[peak > 0])
+        committed = amplitude * room ** commit_raise
+    elif variant != "scaled":
+        raise ValueError(variant)
+
+    # Switch each pulse from its guess to its true polarity at the commit time
+    values = np.where(late, (committed * pol)[:, None], (amplitude * guess)[:, None]) * shape
+    add_samples(signal, index, values)
+    return signal
 
 
 class Frame:
@@ -98,7 +168,8 @@ class Frame:
     def __init__(self, desc, key, rng, snr_db=0.0, ppm=0.0, path_lag=100.0, profile=None,
                  noise_sigma=12.0, dc=(3.0, -2.0), attack=None, attack_db=0.0, tail=64,
                  amplitude=None, attack_rng=None, attack_shift=ATTACK_SHIFT,
-                 commit_delay=COMMIT_DELAY, attack_segments=None):
+                 commit_latency=COMMIT_LATENCY, attack_segments=None, edlc_variant="scaled",
+                 commit_raise=0.0):
         self.desc = desc
         pos, resid, segment = core.pulse_positions(desc)
         self.exact = pos + resid / float(1 << 30)
@@ -131,8 +202,9 @@ class Frame:
             if attack == "cicada":
                 add_pulses(signal, times[active], attack_amp * guess[active])
             elif attack == "edlc":
-                self._edlc(signal, times[active], attack_amp, guess[active], pol[active],
-                           commit_delay)
+                signal += edlc_waveform(length, (self.exact + path_lag)[active], attack_amp,
+                                        guess[active], pol[active], attack_shift,
+                                        commit_latency, edlc_variant, commit_raise)
             else:
                 raise ValueError(attack)
 
@@ -149,19 +221,6 @@ class Frame:
         self.phase0 = phase0
         self.ppm = ppm
         self.true_phase_turns = turns
-
-    @staticmethod
-    def _edlc(signal, times, amplitude, guess, pol, commit_delay):
-        """Guessed head commit_delay ahead of the committed, correct-polarity part.
-
-        The committed part lands at times, attack_shift samples ahead of the true
-        first path, so the attacker must learn each polarity commit_delay after
-        its head goes out and before the true pulse arrives.
-        """
-        if commit_delay <= 0.0:
-            raise ValueError("commit delay must be positive")
-        add_pulses(signal, times - commit_delay, amplitude * guess)
-        add_pulses(signal, times, amplitude * pol)
 
 
 def nco_fields(frame):

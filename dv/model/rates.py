@@ -29,10 +29,17 @@ TEST_NAMES = {fd.RSN_COHERENCE: "coherence", fd.RSN_PHASE: "phase agreement",
 # A frame is attacked when the attack moves the first path 1 m (3.3 samples) earlier
 MOVE_LEAST = 3.3
 
-# Attack geometry in samples: where the committed (or Cicada) pulses land ahead of
-# the true first path, and how long before them the guessed head goes out
+# Attack geometry in samples: how far ahead of the true first path the attacker's
+# pulses are sent, and how long after the true main lobe arrives the
+# early-detect/late-commit attacker can commit to its polarity
 ATTACK_SHIFT_RANGE = (3.3, 10.0)
-COMMIT_DELAY_RANGE = (0.5, 2.0)
+COMMIT_LATENCY_RANGE = (0.5, 2.0)
+
+# Shares of the early-detect/late-commit variants among drawn frames
+EDLC_SHARES = {"scaled": 1.0 / 3, "raised": 1.0 / 3, "commit_only": 1.0 / 3}
+VARIANT_NAMES = {"scaled": "head and commit at one scale",
+                 "raised": "commit raised towards the ADC range",
+                 "commit_only": "commit only, far MF taps"}
 
 # Share of previous-segment frames whose attacker is active in segment 1 only
 SEGMENT1_SHARE = 0.25
@@ -257,10 +264,12 @@ def one_frame(args):
     noise_seed = int(rng.integers(0, 1 << 62))
     attack_db = float(rng.uniform(*ATTACK_RANGE))
     shift = float(rng.uniform(*ATTACK_SHIFT_RANGE))
-    delay = float(rng.uniform(*COMMIT_DELAY_RANGE))
+    latency = float(rng.uniform(*COMMIT_LATENCY_RANGE))
     segments = None
     if desc["PLACE"] and rng.random() < SEGMENT1_SHARE:
         segments = (0,)
+    variant = str(rng.choice(list(EDLC_SHARES), p=list(EDLC_SHARES.values())))
+    commit_raise = float(rng.random())
     common = dict(snr_db=snr, ppm=ppm, path_lag=lag, profile=profile)
     frame = channel.Frame(desc, KEY, np.random.default_rng(noise_seed), **common)
     inc, phase = channel.nco_fields(frame)
@@ -271,10 +280,12 @@ def one_frame(args):
         result["data"] = analyse(desc, frame)
         return result
     attacked = channel.Frame(desc, KEY, np.random.default_rng(noise_seed), attack=kind,
-                             attack_db=attack_db, attack_shift=shift, commit_delay=delay,
-                             attack_segments=segments,
+                             attack_db=attack_db, attack_shift=shift, commit_latency=latency,
+                             attack_segments=segments, edlc_variant=variant,
+                             commit_raise=commit_raise,
                              attack_rng=np.random.default_rng([seed, 9, index]), **common)
-    result.update({"attack_db": attack_db, "shift": shift, "delay": delay,
+    result.update({"attack_db": attack_db, "shift": shift, "latency": latency,
+                   "variant": variant if kind == "edlc" else None,
                    "segment1": segments is not None, "twin_fp": first_path_only(desc, frame),
                    "fp": first_path_only(desc, attacked)})
     if moved(result):
@@ -387,6 +398,24 @@ def print_spread(title, rows, bad):
     print("  %s by configuration:" % title)
     for key in sorted(groups):
         print("    %-36s %d of %d" % (key, groups[key][1], groups[key][0]))
+
+
+def print_variants(rows, drawn):
+    """Drawn, counted and detected frames of each early-detect/late-commit variant."""
+    print("  by variant:")
+    for variant in EDLC_SHARES:
+        chosen = [r for r in rows if r.get("variant") == variant]
+        caught = sum(1 for r in chosen if r["reason"])
+        early = sum(1 for r in chosen if ahead(r) >= MOVE_LEAST)
+        print("    %-36s %s drawn, %d counted, %d detected, %d with the first path %.1f "
+              "samples or more ahead of the true peak" % (
+                  VARIANT_NAMES[variant], drawn.get(variant, "?"), len(chosen), caught, early,
+                  MOVE_LEAST))
+
+
+def ahead(result):
+    """How far the attacked first path lies ahead of the true first path's peak, in samples."""
+    return result["path_lag"] + channel.MF_CENTRE - result["fp"] / 64.0
 
 
 def target_line(name, count, total, target, at_most):
@@ -503,6 +532,8 @@ def summarise(legit, drawn, attacks, reevaluate=False):
                 min(shifts), max(shifts), float(np.median(shifts))))
         print_grid(ATTACK_NAMES[kind], rows)
         print_spread("missed", rows, lambda r: r["reason"] == 0)
+        if kind == "edlc":
+            print_variants(rows, drawn.get("variants", {}))
         misses = [r for r in rows if r["reason"] == 0]
         for r in misses[:20]:
             d = r["desc"]
@@ -521,18 +552,23 @@ def summarise(legit, drawn, attacks, reevaluate=False):
     return passed
 
 
-def run(seed, frames, max_pulses, jobs, log):
+def run(seed, frames, max_pulses, jobs, log, kinds=KINDS):
     """Legitimate frames and attacked frames of each kind, for one seed set."""
     with multiprocessing.Pool(jobs) as pool:
-        log("seed set %d: %d legitimate frames" % (seed, frames))
-        legit, _ = collect(seed, "legit", frames, max_pulses, pool, log)
-        drawn = {}
-        attacks = {}
-        for kind in KINDS[1:]:
+        legit = []
+        if "legit" in kinds:
+            log("seed set %d: %d legitimate frames" % (seed, frames))
+            legit, _ = collect(seed, "legit", frames, max_pulses, pool, log)
+        drawn = {kind: 0 for kind in KINDS[1:]}
+        attacks = {kind: [] for kind in KINDS[1:]}
+        for kind in [k for k in KINDS[1:] if k in kinds]:
             log("seed set %d: drawing %s frames until %d moved the first path" % (
                 seed, ATTACK_NAMES[kind], frames))
             results, hits = collect(seed, kind, frames, max_pulses, pool, log, moved)
             drawn[kind] = len(results)
+            if kind == "edlc":
+                drawn["variants"] = {v: sum(1 for r in results if r["variant"] == v)
+                                     for v in EDLC_SHARES}
             attacks[kind] = hits
     return legit, drawn, attacks
 
@@ -555,6 +591,8 @@ def main(argv=None):
                         help="use the per-group policy of the second attempt")
     parser.add_argument("--reevaluate", action="store_true",
                         help="with --load, apply the current policy to the saved values")
+    parser.add_argument("--kinds", default=",".join(KINDS),
+                        help="kinds of frame to draw, of %s" % ", ".join(KINDS))
     args = parser.parse_args(argv)
 
     def log(text):
@@ -570,7 +608,8 @@ def main(argv=None):
         use = "measurement" if args.seed != TUNE_SEED else "tuning"
         log("%s run: seed set %d, at most %d pulses, %d processes" % (
             use, args.seed, args.max_pulses, args.jobs))
-        legit, drawn, attacks = run(args.seed, args.frames, args.max_pulses, args.jobs, log)
+        legit, drawn, attacks = run(args.seed, args.frames, args.max_pulses, args.jobs, log,
+                                    args.kinds.split(","))
         if args.save:
             with open(args.save, "wb") as out:
                 pickle.dump((legit, drawn, attacks), out)
