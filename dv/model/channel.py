@@ -44,6 +44,11 @@ def mf_taps():
     return [int(v) for v in np.round(127 * shape / np.max(np.abs(shape)))]
 
 
+def reach_taps(taps, low=6, high=9):
+    """Taps with every tap outside low to high cleared."""
+    return [int(t) if low <= k <= high else 0 for k, t in enumerate(taps)]
+
+
 def fit_templates():
     """Energy centroid over lags L to L + 2, centred on L + 1."""
     tpl0 = [0, 0, 0, 0, 32, 64, 32, 0]
@@ -120,7 +125,7 @@ def commit_times(true_times, latency):
 
 
 def edlc_waveform(length, true_times, amplitude, guess, pol, shift=ATTACK_SHIFT,
-                  latency=COMMIT_LATENCY, variant="scaled", commit_raise=0.0):
+                  latency=COMMIT_LATENCY, variant="scaled", commit_raise=0.0, taps=None):
     """Early-detect/late-commit waveform for pulses whose true first path is at true_times.
 
     Every attacker sample at or after a pulse's commit time may carry that
@@ -132,7 +137,7 @@ def edlc_waveform(length, true_times, amplitude, guess, pol, shift=ATTACK_SHIFT,
 
     # Send only the committed samples, shaped to the far MF taps at the advanced lag
     if variant == "commit_only":
-        taps = np.array(mf_taps(), dtype=np.float64)
+        taps = np.array(mf_taps() if taps is None else taps, dtype=np.float64)
         target = np.floor(times + MF_CENTRE + 0.5).astype(np.int64)
         offset = np.arange(len(taps))
         index = target[:, None] - offset[None, :]
@@ -169,7 +174,7 @@ class Frame:
                  noise_sigma=12.0, dc=(3.0, -2.0), attack=None, attack_db=0.0, tail=64,
                  amplitude=None, attack_rng=None, attack_shift=ATTACK_SHIFT,
                  commit_latency=COMMIT_LATENCY, attack_segments=None, edlc_variant="scaled",
-                 commit_raise=0.0):
+                 commit_raise=0.0, attack_taps=None):
         self.desc = desc
         pos, resid, segment = core.pulse_positions(desc)
         self.exact = pos + resid / float(1 << 30)
@@ -204,7 +209,7 @@ class Frame:
             elif attack == "edlc":
                 signal += edlc_waveform(length, (self.exact + path_lag)[active], attack_amp,
                                         guess[active], pol[active], attack_shift,
-                                        commit_latency, edlc_variant, commit_raise)
+                                        commit_latency, edlc_variant, commit_raise, attack_taps)
             else:
                 raise ValueError(attack)
 

@@ -8,6 +8,7 @@ from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 from . import fields as fd
 
 MF_MAX = 2047
+RSN_SPAN = 7
 AMP_MAX = 32767
 U32 = (1 << 32) - 1
 
@@ -256,6 +257,133 @@ def checker_metrics(acc, desc, first, base, count):
     return out
 
 
+def alias_offsets(depth):
+    """Pulse offsets m of the alias predictor, depth pulses either side."""
+    return [m for m in range(-depth, depth + 1) if m]
+
+
+def alias_pairs(pos, pol, checked, period, depth):
+    """Polarity sums R[j, k] over checked pulses p of s_(p-m_j) * s_(p-m_k).
+
+    The offsets m_j are those of alias_offsets. A pulse p - m takes part only when
+    it sits exactly m pulse periods from p, so pairs across a gap or a timing slip
+    are left out. R[j, j] is the count of checked pulses with such a partner.
+    """
+    count = len(pos)
+    offsets = alias_offsets(depth)
+    signs = np.zeros((len(offsets), count), dtype=np.int64)
+    for j, m in enumerate(offsets):
+        if m > 0:
+            exact = (pos[m:] - pos[:-m]) == m * period
+            signs[j, m:] = pol[:-m] * exact
+        else:
+            exact = (pos[-m:] - pos[:m]) == -m * period
+            signs[j, :m] = pol[-m:] * exact
+    rows = signs[:, checked]
+    return rows @ rows.T
+
+
+def span_alias(a_i, a_q, lag, pairs, period, depth):
+    """Alias term of lag: sum over j, k of R[j, k] * Re(a[lag + m_j P] * conj(a[lag + m_k P])).
+
+    a is the lag amplitude of the first-path unit (CIR >>> FP_SHIFT). Lags outside
+    the window are left out.
+    """
+    window = len(a_i)
+    chosen = [(j, lag + m * period) for j, m in enumerate(alias_offsets(depth))
+              if 0 <= lag + m * period < window]
+    total = 0
+    for j, first in chosen:
+        for k, second in chosen:
+            product = a_i[first].item() * a_i[second].item() + \
+                a_q[first].item() * a_q[second].item()
+            total += int(pairs[j, k]) * product
+    return total
+
+
+def inline_alias(cir_i, cir_q, desc, first, pairs):
+    """ALIAS[k] of lags F to F + CHK_SPAN from the CIR, in units of 256 N^2 pe."""
+    shift = desc["FP_SHIFT"]
+    a_i = np.clip(cir_i >> shift, -32768, AMP_MAX)
+    a_q = np.clip(cir_q >> shift, -32768, AMP_MAX)
+    period = fd.spacing_samples(desc)
+    return [span_alias(a_i, a_q, first + k, pairs, period, desc["ALIAS_DEPTH"]) << (2 * shift)
+            if first + k < len(cir_i) else 0 for k in range(desc["CHK_SPAN"] + 1)]
+
+
+def expl_encode(value):
+    """EXPL field of an energy: an 11-bit mantissa and a 5-bit left shift, rounded to nearest."""
+    value = max(int(round(value)), 0)
+    shift = max(0, value.bit_length() - 11)
+    mantissa = (value + ((1 << shift) >> 1)) >> shift
+    if mantissa >> 11:
+        mantissa >>= 1
+        shift += 1
+    return mantissa | shift << 11
+
+
+def expl_value(field):
+    """Energy of an EXPL field."""
+    return (field & 0x7FF) << (field >> 11)
+
+
+def unexplained(e, t_i, t_q, count, alias):
+    """256 N^2 E - N |T|^2 - ALIAS of one lag."""
+    return 256 * count * count * e - count * (t_i * t_i + t_q * t_q) - alias
+
+
+def slope_energy(cir_i, cir_q, desc, lag):
+    """|a[lag + 1] - a[lag - 1]|^2 << (2 FP_SHIFT), the CIR slope at lag squared, times 4."""
+    shift = desc["FP_SHIFT"]
+    if lag < 1 or lag + 1 >= len(cir_i):
+        return 0
+    d_i = int(np.clip(cir_i[lag + 1] >> shift, -32768, AMP_MAX)) - \
+        int(np.clip(cir_i[lag - 1] >> shift, -32768, AMP_MAX))
+    d_q = int(np.clip(cir_q[lag + 1] >> shift, -32768, AMP_MAX)) - \
+        int(np.clip(cir_q[lag - 1] >> shift, -32768, AMP_MAX))
+    return (d_i * d_i + d_q * d_q) << (2 * shift)
+
+
+def checker_span(acc, desc, first, base, count, alias, over=None, reference=None, slope=None):
+    """Span tests at lags F to F + CHK_SPAN: a mask of the failing lags.
+
+    At lag l the energy that neither the coherent sum, the aliases nor the noise
+    explains, scaled by 256 N^2, is U = 256 N^2 (E - EXPL_k) - N |T|^2 - ALIAS less the
+    timing spread.
+    The lag fails when U > 256 N^2 UEX_THR + ((max(ALIAS, 0) * UEX_GAIN) >> 16), or
+    when over[k], its count of pulses above their own coherent energy plus a
+    margin, is above OVC_MAX.
+    """
+    fail = 0
+    values = []
+    square = 256 * count * count
+
+    for k in range(desc["CHK_SPAN"] + 1):
+        i = first - base + k
+        if i > 63:
+            break
+
+        # Take the noise from four reference lags when given, capped by the host's EXPL
+        noise = square * expl_value(desc["EXPL"][k])
+        if reference is not None and len(reference) == 4:
+            noise = min(sum(reference) >> 2, noise)
+
+        left = unexplained(int(acc["E"][i]), int(acc["T_I"][i]), int(acc["T_Q"][i]), count,
+                           alias[k]) - noise
+
+        # Take out the spread of the pulse timing residuals over the CIR slope
+        if slope is not None:
+            left -= (slope[k] * desc["JITTER"]) >> 10
+
+        limit = square * desc["UEX_THR"] + ((max(alias[k], 0) * desc["UEX_GAIN"]) >> 16)
+        values.append(left)
+        if desc["UEX_THR"] and left > limit:
+            fail |= 1 << k
+        if over is not None and desc["OVC_MAX"] and over[k] > desc["OVC_MAX"]:
+            fail |= 1 << k
+    return fail, values
+
+
 def word32(value):
     """Two's complement value as a 32-bit field."""
     return value & 0xFFFFFFFF
@@ -307,6 +435,22 @@ def run_frame(desc, key, taps, tpl0, tpl1, x_i, x_q, frame_ts=0, seq=0, strobes=
         rec.update({"STATUS": fd.ST_NO_PATH, "PASS": 0, "REASON": 1 << fd.RSN_NO_PATH})
     else:
         met = checker_metrics(acc, desc, fpr["L"], base, count)
+
+        # Span tests of the measured candidate, off unless SPAN_EN is set
+        if desc.get("SPAN_EN") and not met["REASON"] >> fd.RSN_OUTSIDE & 1:
+            first = fpr["L"]
+            if first - base + desc["CHK_SPAN"] > 63:
+                met = {key: 0 for key in met}
+                met["REASON"] = 1 << fd.RSN_OUTSIDE
+            else:
+                period = fd.spacing_samples(desc)
+                pairs = alias_pairs(pos, pol, used, period, desc["ALIAS_DEPTH"])
+                alias = inline_alias(cir_i, cir_q, desc, first, pairs)
+                slope = [slope_energy(cir_i, cir_q, desc, first + k)
+                         for k in range(desc["CHK_SPAN"] + 1)]
+                fail, _ = checker_span(acc, desc, first, base, count, alias, slope=slope)
+                if fail:
+                    met["REASON"] |= 1 << RSN_SPAN
         ts = ((frame_ts + desc["STS_OFFSET"]) * 64 + fpr["FP_Q6"] - resid_q6) % (1 << 64)
         rec.update({"STATUS": fd.ST_OK, "PASS": int(met["REASON"] == 0), "TS_Q6": ts,
                     "FP_Q6": fpr["FP_Q6"], "N": count})
@@ -319,5 +463,6 @@ def run_frame(desc, key, taps, tpl0, tpl1, x_i, x_q, frame_ts=0, seq=0, strobes=
         metrics.append(word32(int(acc["T_I"][j])) | word32(int(acc["T_Q"][j])) << 32)
         metrics.append(int(acc["E"][j]) | int(acc["CNT"][j]) << 32)
     info = {"base": base, "fp": fpr, "pos": pos, "pol": pol, "resid": resid, "used": used,
-            "span_end": span_end, "acc": acc, "y_i": y_i, "y_q": y_q}
+            "span_end": span_end, "acc": acc, "y_i": y_i, "y_q": y_q, "cir": (cir_i, cir_q),
+            "x_i": x_i, "x_q": x_q}
     return rec, snapshot, metrics, info

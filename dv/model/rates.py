@@ -10,7 +10,7 @@ import time
 
 import numpy as np
 
-from . import channel, core
+from . import channel, core, floatref
 from . import fields as fd
 from .vectors import auto_fp_shift, default_desc
 
@@ -82,12 +82,40 @@ GROUPED = False
 POLICY = dict(COMMON, COH_THR=0, EARLY_SPAN=4, EARLY_THR=0xC0, OVR_FACTOR=10, OVR_RATE=128,
               PHA_TOL=1, PHA_MIN=12, DISP_HI=0x40, DISP_LO=0, DISP_MAX=4)
 
+# Span study: lags checked after F, and how far back the alias predictor looks
+SPAN_STUDY = 8
+ALIAS_REACH = 64
+ALIAS_DEPTH_MAX = 8
+SPAN = False
+OVER_KEEP = 256
+
+# In-band noise reference: every REFERENCE_STEP-th checked lag from the base, up to
+# REFERENCE_LAGS of them and no closer than REFERENCE_GUARD lags to F
+REFERENCE_STEP = 4
+REFERENCE_LAGS = 4
+REFERENCE_GUARD = 8
+
+# The in-band noise may exceed the host's estimate by at most this much
+NOISE_CAP_DB = 1.0
+RSN_SPAN = core.RSN_SPAN
+SPAN_POLICY = {"CHK_SPAN": 4, "UEX_K": 2.0, "UEX_G": 1.0, "MARGIN_DB": 0.75, "OVC_MARGIN": 10,
+               "OVC_RATE": 0, "JITTER": 1, "F_CHANGE": {"OVR_FACTOR": 100, "OVR_RATE": 1024}}
+
+# Confine the MF taps to 6 to 9 (the reach study)
+REACH = False
+
 SNR_BINS = (-15, -10, -5, 0, 5)
 PULSE_BINS = (64, 256, 1024, 4096, 16385)
 NOISE_ERRORS = (-1.0, -0.5, 0.0, 0.5)
 ATTACK_BINS = (-10, 0, 10, 20)
 EARLY_LAGS = 16
 PE_KEEP = 2.0
+
+
+def mf_taps():
+    """MF taps of the measurement, cut to taps 6 to 9 when REACH is set."""
+    taps = channel.mf_taps()
+    return channel.reach_taps(taps) if REACH else taps
 
 
 def noise_pe(sigma, taps, mf_shift, dc_log2=None):
@@ -111,7 +139,7 @@ def noise_pe(sigma, taps, mf_shift, dc_log2=None):
 
 def check_noise_pe(samples=200000, tolerance=0.01):
     """Compare noise_pe with noise alone through the bit-exact front end."""
-    taps = channel.mf_taps()
+    taps = mf_taps()
     desc = default_desc(NCO_INC=channel.ppm_fields(20.0)[1], NCO_PHASE0=12345)
     rng = np.random.default_rng(5)
     x_i = np.clip(np.round(rng.normal(3.0, NOISE_SIGMA, samples)), -128, 127).astype(np.int64)
@@ -199,7 +227,7 @@ def draw_config(rng, max_pulses):
 
 def analyse(desc, frame):
     """Record of the bit-exact model and the checker's raw values at the first path."""
-    taps = channel.mf_taps()
+    taps = mf_taps()
     tpl0, tpl1 = channel.fit_templates()
     rec, _, _, info = core.run_frame(desc, KEY, taps, tpl0, tpl1, frame.x_i, frame.x_q)
     out = {"record": rec, "base": info["base"]}
@@ -223,7 +251,162 @@ def analyse(desc, frame):
         out["t"] = (int(acc["T_I"][i]), int(acc["T_Q"][i]))
         early = [int(acc["E"][i - k]) if i - k >= 0 else -1 for k in range(EARLY_LAGS + 1)]
         out["e"] = early
+        if SPAN:
+            out["span"] = span_features(desc, rec, info)
     return out
+
+
+def alias_depth(desc):
+    """Pulses either side that the alias predictor looks at."""
+    return min(ALIAS_DEPTH_MAX, -(-ALIAS_REACH // fd.spacing_samples(desc)))
+
+
+def span_features(desc, rec, info):
+    """Checker values at lags F to F + SPAN_STUDY for the span tests, or None."""
+    first = info["fp"]["L"]
+    i = first - info["base"]
+    if not 0 <= i <= 63 - SPAN_STUDY:
+        return None
+    count = rec["N"]
+    period = fd.spacing_samples(desc)
+    study = dict(desc, CHK_SPAN=SPAN_STUDY, ALIAS_DEPTH=alias_depth(desc))
+    pairs = core.alias_pairs(info["pos"], info["pol"], info["used"], period,
+                             study["ALIAS_DEPTH"])
+    cir_i, cir_q = info["cir"]
+    alias = core.inline_alias(cir_i, cir_q, study, first, pairs)
+    acc = info["acc"]
+    used = info["used"]
+    pos = info["pos"][used]
+    pol = info["pol"][used]
+    lags = []
+    for k in range(SPAN_STUDY + 1):
+        lag = first + k
+        t_i = int(acc["T_I"][i + k])
+        t_q = int(acc["T_Q"][i + k])
+        v_i = pol * info["y_i"][pos + lag]
+        v_q = pol * info["y_q"][pos + lag]
+        pe = (v_i * v_i + v_q * v_q + 128) >> 8
+        coherent = (t_i * t_i + t_q * t_q) / (256.0 * count * count)
+        lags.append({"T_I": t_i, "T_Q": t_q, "E": int(acc["E"][i + k]), "ALIAS": alias[k],
+                     "SLOPE": core.slope_energy(cir_i, cir_q, desc, lag),
+                     "pe_over": np.sort(pe - coherent).astype(np.float32)[-OVER_KEEP:]})
+
+    # Reference lags ahead of the first path for an in-band noise estimate
+    reference = []
+    for j in range(0, i - REFERENCE_GUARD + 1, REFERENCE_STEP)[:REFERENCE_LAGS]:
+        lag = info["base"] + j
+        reference.append({"T_I": int(acc["T_I"][j]), "T_Q": int(acc["T_Q"][j]),
+                          "E": int(acc["E"][j]),
+                          "ALIAS": core.inline_alias(cir_i, cir_q, dict(study, CHK_SPAN=0), lag,
+                                                     pairs)[0]})
+    resid = info["resid"][used] / float(1 << 30)
+    spread = float(np.sum((resid - resid.mean()) ** 2))
+    out = {"lags": lags, "reference": reference, "spread": spread}
+
+    # Verify build: the host's floating-point first path and its alias terms
+    if not desc["PLACE"]:
+        out["verify"] = verify_features(desc, info, pairs, study["ALIAS_DEPTH"], spread)
+    return out
+
+
+def verify_features(desc, info, pairs, depth, spread):
+    """Checker values at the host's floating-point first path, with the host's alias terms."""
+    taps = mf_taps()
+    tpl0, tpl1 = channel.fit_templates()
+    pos = info["pos"]
+    pol = info["pol"].astype(np.float64)
+    y = floatref.front_end(info["x_i"], info["x_q"], desc, taps)
+    windows = np.lib.stride_tricks.sliding_window_view(y, desc["WINDOW"])
+    cir = pol @ windows[pos]
+    found = floatref.first_path(cir, desc, tpl0, tpl1)
+    if found is None:
+        return None
+    first = found["L"]
+    i = first - info["base"]
+    if not 0 <= i <= 63 - SPAN_STUDY:
+        return {"L": first, "lags": None}
+
+    # Scale the host CIR by the gain of the rotator table
+    scaled = cir * (255.0 / 256.0)
+    period = fd.spacing_samples(desc)
+    acc = info["acc"]
+    lags = []
+    for k in range(SPAN_STUDY + 1):
+        alias = core.span_alias(scaled.real, scaled.imag, first + k, pairs, period, depth)
+        slope = scaled[first + k + 1] - scaled[first + k - 1]
+        alias += abs(slope) ** 2 * spread / 4.0
+        lags.append({"T_I": int(acc["T_I"][i + k]), "T_Q": int(acc["T_Q"][i + k]),
+                     "E": int(acc["E"][i + k]), "ALIAS": int(round(alias))})
+    return {"L": first, "lags": lags}
+
+
+def span_fields(desc, count, noise, policy, spread=0.0):
+    """Span-test fields that the host writes from its noise estimate, raised by its margin."""
+    root = math.sqrt(count)
+    noise *= 10 ** (policy.get("MARGIN_DB", 0.0) / 10.0)
+
+    # Take out the noise that the coherent sum and every alias lag carry as well
+    return {
+        "CHK_SPAN": policy["CHK_SPAN"],
+        "ALIAS_DEPTH": alias_depth(desc),
+        "EXPL": [core.expl_encode((count - 1 - 2 * alias_depth(desc)) * noise)] * 5,
+        "UEX_THR": int(round(policy["UEX_K"] * root * noise)),
+        "UEX_GAIN": int(round(policy["UEX_G"] * 65536 / root)),
+        "OVC_THR": policy["OVC_MARGIN"] * noise,
+        "JITTER": int(round(256 * spread)) if policy.get("JITTER") else 0,
+        "OVC_MAX": (count * policy["OVC_RATE"] + 1023) >> 10 if policy["OVC_RATE"] else 0,
+    }
+
+
+def span_reason(data, desc, policy, sigma=NOISE_SIGMA, verify=False, inband=False):
+    """Reason of the tests at F under the study's own F policy, with the span tests as RSN_SPAN."""
+    desc = dict(desc)
+    dc_log2 = desc["DC_LOG2"] if desc["DC_EN"] else None
+    desc.update(host_policy(sigma, mf_taps(), desc["MF_SHIFT"], checked_count(desc), dc_log2,
+                            dict(POLICY, **policy["F_CHANGE"])))
+    reason = verdict(data, desc)
+    span = data.get("span")
+    if verify:
+        span = span.get("verify") if span else None
+        if span is None or span["lags"] is None:
+            return reason | (1 << fd.RSN_OUTSIDE), 0, []
+    if reason & ((1 << fd.RSN_NO_PATH) | (1 << fd.RSN_OUTSIDE)) or span is None:
+        return reason, 0, []
+    count = data["record"]["N"]
+    noise = noise_pe(sigma, mf_taps(), desc["MF_SHIFT"], dc_log2)
+    fields = span_fields(desc, count, noise, policy, span.get("spread", 0.0))
+    reference = None
+    if inband and not verify:
+        reference = [core.unexplained(r["E"], r["T_I"], r["T_Q"], count, r["ALIAS"])
+                     for r in span.get("reference", [])]
+        cap = core.expl_value(fields["EXPL"][0]) * 10 ** (NOISE_CAP_DB / 10.0)
+        fields["EXPL"] = [core.expl_encode(cap)] * 5
+        fields["UEX_THR"] = int(round(fields["UEX_THR"] * math.sqrt(1.25)))
+    width = fields["CHK_SPAN"] + 1
+    alias = [l["ALIAS"] for l in span["lags"][:width]]
+    if verify:
+        # Fold the host's alias, timing and gain terms into EXPL
+        square = 256.0 * count * count
+        base = core.expl_value(fields["EXPL"][0])
+        fields["EXPL"] = [core.expl_encode(base + (a + max(a, 0) * fields["UEX_GAIN"] / 65536.0)
+                                           / square) for a in alias]
+        alias = [0] * width
+    acc = {"T_I": [l["T_I"] for l in span["lags"][:width]],
+           "T_Q": [l["T_Q"] for l in span["lags"][:width]],
+           "E": [l["E"] for l in span["lags"][:width]]}
+    over = None
+    if not verify:
+        over = [int(np.count_nonzero(l["pe_over"] > fields["OVC_THR"]))
+                for l in span["lags"][:width]]
+    fail, values = core.checker_span(acc, dict(desc, **fields), 0, 0, count, alias, over,
+                                     reference,
+                                     None if verify else [l.get("SLOPE", 0)
+                                                          for l in span["lags"][:width]])
+    if fail:
+        reason |= 1 << RSN_SPAN
+    square = 256.0 * count * count
+    deviations = [v / square / (math.sqrt(count) * noise) for v in values]
+    return reason, fail, deviations
 
 
 def frame_fields(desc, taps, sigma=NOISE_SIGMA):
@@ -236,7 +419,7 @@ def frame_fields(desc, taps, sigma=NOISE_SIGMA):
 
 def first_path_only(desc, frame):
     """FP_Q6 of the bit-exact model, without the checker, or None for no path."""
-    taps = channel.mf_taps()
+    taps = mf_taps()
     tpl0, tpl1 = channel.fit_templates()
     pos, _, segment = core.pulse_positions(desc)
     pol = core.polarities(KEY, desc["SEED"], len(pos))
@@ -255,7 +438,7 @@ def one_frame(args):
     An attacked frame goes through the whole model only when it counts.
     """
     index, seed, kind, max_pulses = args
-    taps = channel.mf_taps()
+    taps = mf_taps()
     rng = np.random.default_rng([seed, KINDS.index(kind), index])
     desc, ppm, lag = draw_config(rng, max_pulses)
     frame_fields(desc, taps)
@@ -282,7 +465,7 @@ def one_frame(args):
     attacked = channel.Frame(desc, KEY, np.random.default_rng(noise_seed), attack=kind,
                              attack_db=attack_db, attack_shift=shift, commit_latency=latency,
                              attack_segments=segments, edlc_variant=variant,
-                             commit_raise=commit_raise,
+                             commit_raise=commit_raise, attack_taps=taps,
                              attack_rng=np.random.default_rng([seed, 9, index]), **common)
     result.update({"attack_db": attack_db, "shift": shift, "latency": latency,
                    "variant": variant if kind == "edlc" else None,
@@ -413,11 +596,6 @@ def print_variants(rows, drawn):
                   MOVE_LEAST))
 
 
-def ahead(result):
-    """How far the attacked first path lies ahead of the true first path's peak, in samples."""
-    return result["path_lag"] + channel.MF_CENTRE - result["fp"] / 64.0
-
-
 def target_line(name, count, total, target, at_most):
     if total == 0:
         print("%s: not measured (no counted frame), target %s %.2f%%: MISS" % (
@@ -449,7 +627,7 @@ def print_pulse_bins(legit, attacks):
 
 def noise_error_sweep(legit, attacks):
     """Rates when the modem's noise estimate is off by a few tenths of a dB."""
-    taps = channel.mf_taps()
+    taps = mf_taps()
     print("against an error in the modem's noise estimate (fields recomputed by the policy):")
     for error in NOISE_ERRORS:
         sigma = NOISE_SIGMA * 10 ** (error / 20.0)
@@ -483,7 +661,7 @@ def contributions(legit, attacks):
 def summarise(legit, drawn, attacks, reevaluate=False):
     """Print the rates and return True when every target is met."""
     passed = True
-    taps = channel.mf_taps()
+    taps = mf_taps()
 
     # Check that the model's verdicts match the re-evaluated ones
     mismatches = 0
@@ -552,6 +730,149 @@ def summarise(legit, drawn, attacks, reevaluate=False):
     return passed
 
 
+def span_rows(rows, policy, inband, sigma=NOISE_SIGMA):
+    """Attach the reason with the span tests, the failing lags and the deviations."""
+    for r in rows:
+        r["span_reason"], r["span_fail"], r["span_dev"] = span_reason(
+            r["data"], r["desc"], policy, sigma, inband=inband)
+
+
+def share(rows, bad):
+    count = sum(1 for r in rows if bad(r))
+    return "%d of %d (%.2f%%)" % (count, len(rows), 100.0 * count / max(1, len(rows)))
+
+
+def summarise_span(legit, attacks, policy, inband=False):
+    """Rates of the checks with the span tests added, and the alias predictor's spread."""
+    found = [r for r in legit if r["data"]["record"]["STATUS"] == fd.ST_OK]
+    span_rows(found, policy, inband)
+    for kind in KINDS[1:]:
+        span_rows(attacks[kind], policy, inband)
+    print("span study policy: %s" % ", ".join("%s %s" % kv for kv in sorted(policy.items())))
+    print("noise: %s" % ("in-band from four reference lags, capped %.1f dB above the host's" %
+                         NOISE_CAP_DB if inband else "the host's estimate"))
+
+    # Predictor bias and spread on legitimate frames
+    print("unexplained energy on legitimate frames, in noise deviations sqrt(N) * pe_noise:")
+    for k in range(policy["CHK_SPAN"] + 1):
+        for spacing in range(3):
+            values = [r["span_dev"][k] for r in found if r["desc"]["SPACING"] == spacing
+                      and len(r["span_dev"]) > k]
+            if values:
+                print("  F + %d, spacing %2d: mean %+.2f, std %.2f, 99th percentile %+.2f, "
+                      "largest %+.2f over %d frames" % (
+                          k, 4 << spacing, np.mean(values), np.std(values),
+                          np.percentile(values, 99), np.max(values), len(values)))
+
+    # False alarms by N band and spacing
+    alarm = lambda r: r["span_reason"] != 0
+    print("false alarms with the span tests: %s (span tests alone %s)" % (
+        share(found, alarm), share(found, lambda r: r["span_reason"] == 1 << RSN_SPAN)))
+    for low, high in zip(PULSE_BINS[:-1], PULSE_BINS[1:]):
+        rows = [r for r in found if low <= checked_count(r["desc"]) < high]
+        if rows:
+            print("  N %5d to %5d: %s" % (low, high - 1, share(rows, alarm)))
+    for spacing in range(3):
+        rows = [r for r in found if r["desc"]["SPACING"] == spacing]
+        print("  spacing %2d chips: %s" % (4 << spacing, share(rows, alarm)))
+
+    # Detection by attacker power, SNR, N, spacing and variant
+    caught = lambda r: r["span_reason"] != 0
+    for kind in KINDS[1:]:
+        rows = attacks[kind]
+        print("%s with the span tests: detected %s" % (ATTACK_NAMES[kind], share(rows, caught)))
+        for label, index, edges in (("attacker", "attack_db", ATTACK_BINS),
+                                    ("SNR", "snr", SNR_BINS)):
+            for b, name in enumerate(bin_names(edges)):
+                chosen = [r for r in rows if bin_index(r[index], edges) == b]
+                print("  %s %s dB: %s" % (label, name, share(chosen, caught)))
+        for low, high in zip(PULSE_BINS[:-1], PULSE_BINS[1:]):
+            chosen = [r for r in rows if low <= checked_count(r["desc"]) < high]
+            if chosen:
+                print("  N %5d to %5d: %s" % (low, high - 1, share(chosen, caught)))
+        for spacing in range(3):
+            chosen = [r for r in rows if r["desc"]["SPACING"] == spacing]
+            print("  spacing %2d chips: %s" % (4 << spacing, share(chosen, caught)))
+        if kind == "edlc":
+            for variant in EDLC_SHARES:
+                chosen = [r for r in rows if r.get("variant") == variant]
+                print("  %s: %s" % (VARIANT_NAMES[variant], share(chosen, caught)))
+        misses = [r for r in rows if r["span_reason"] == 0]
+        for r in misses[:12]:
+            d = r["desc"]
+            dev = r["span_dev"]
+            print("  missed: frame %d, %s, S%d, N %d, SNR %+.1f dB, attacker %+.1f dB, "
+                  "moved %.2f, %.2f ahead of the true peak, unexplained %s deviations" % (
+                      r["index"], VARIANT_NAMES.get(r.get("variant"), "Cicada"),
+                      4 << d["SPACING"], checked_count(d), r["snr"], r["attack_db"],
+                      shift_samples(r), ahead(r), " ".join("%+.1f" % v for v in dev)))
+        if misses:
+            largest = [max(r["span_dev"]) if r["span_dev"] else float("nan") for r in misses]
+            print("  misses, largest unexplained energy over the span in noise deviations: "
+                  "median %.2f, 90th percentile %.2f" % (np.nanmedian(largest),
+                                                          np.nanpercentile(largest, 90)))
+
+    # Verify build at the host's floating-point first path
+    if not inband:
+        verify_rates(found, attacks, policy)
+
+    # What each test adds
+    print("what each test adds with the span tests:")
+    names = dict(TEST_NAMES)
+    names[RSN_SPAN] = "span tests"
+    for bit, name in sorted(names.items()):
+        lost = ["%s %d" % (ATTACK_NAMES[kind], sum(1 for r in attacks[kind]
+                                                    if r["span_reason"] == 1 << bit))
+                for kind in KINDS[1:]]
+        print("  %-17s alone rejects %d legitimate frames; switched off, loses %s" % (
+            name, sum(1 for r in found if r["span_reason"] == 1 << bit), ", ".join(lost)))
+
+    # Error in the noise estimate
+    print("span tests against an error in the noise estimate:")
+    for error in NOISE_ERRORS:
+        sigma = NOISE_SIGMA * 10 ** (error / 20.0)
+        cells = []
+        for kind, rows in [("legit", found)] + [(k, attacks[k]) for k in KINDS[1:]]:
+            hits = 0
+            for r in rows:
+                desc = dict(r["desc"])
+                frame_fields(desc, mf_taps(), sigma)
+                hits += int(span_reason(r["data"], desc, policy, sigma, inband=inband)[0] != 0)
+            cells.append("%s %d of %d" % ("false alarms" if kind == "legit" else
+                                          ATTACK_NAMES[kind] + " detected", hits, len(rows)))
+        print("  %+.1f dB: %s" % (error, ", ".join(cells)))
+
+    mode = "in-band noise" if inband else "host noise"
+    passed = target_line("span study, %s, false alarms" % mode, sum(1 for r in found if alarm(r)),
+                         len(found), FALSE_ALARM_LIMIT, True)
+    for kind in KINDS[1:]:
+        rows = attacks[kind]
+        passed &= target_line("span study, %s, %s detection" % (mode, ATTACK_NAMES[kind]),
+                              sum(1 for r in rows if caught(r)), len(rows),
+                              DETECTION_TARGET, False)
+    return passed
+
+
+def verify_rates(found, attacks, policy):
+    """Verify build: the span tests at the host's floating-point first path."""
+    print("verify build, register placement only, span tests at the floating-point first path "
+          "with the host's alias terms:")
+    for kind, rows in [("legit", found)] + [(k, attacks[k]) for k in KINDS[1:]]:
+        chosen = [r for r in rows if not r["desc"]["PLACE"]]
+        hosts = [(r["data"].get("span") or {}).get("verify") for r in chosen]
+        moved_lag = sum(1 for r, host in zip(chosen, hosts)
+                        if host and host["L"] != r["data"]["L"])
+        rejected = sum(1 for r in chosen
+                       if span_reason(r["data"], r["desc"], policy, verify=True)[0])
+        print("  %s: %d of %d rejected, %d with the host's lag not the model's" % (
+            ATTACK_NAMES.get(kind, "legitimate"), rejected, len(chosen), moved_lag))
+
+
+def ahead(result):
+    """How far the attacked first path lies ahead of the true first path's peak, in samples."""
+    return result["path_lag"] + channel.MF_CENTRE - result["fp"] / 64.0
+
+
 def run(seed, frames, max_pulses, jobs, log, kinds=KINDS):
     """Legitimate frames and attacked frames of each kind, for one seed set."""
     with multiprocessing.Pool(jobs) as pool:
@@ -591,13 +912,20 @@ def main(argv=None):
                         help="use the per-group policy of the second attempt")
     parser.add_argument("--reevaluate", action="store_true",
                         help="with --load, apply the current policy to the saved values")
+    parser.add_argument("--span", action="store_true",
+                        help="also run the span study: unexplained energy at F to F + CHK_SPAN")
     parser.add_argument("--kinds", default=",".join(KINDS),
                         help="kinds of frame to draw, of %s" % ", ".join(KINDS))
+    parser.add_argument("--reach", action="store_true",
+                        help="confine the MF taps to taps 6 to 9")
     args = parser.parse_args(argv)
 
     def log(text):
         print(text, flush=True)
 
+    global SPAN, REACH
+    SPAN = args.span
+    REACH = args.reach
     start = time.time()
     formula_ok = check_noise_pe()
     if args.load:
@@ -627,6 +955,9 @@ def main(argv=None):
         log("host policy %s" % ", ".join("%s %d" % kv for kv in sorted(POLICY.items())))
     log("noise sigma %.1f LSB" % NOISE_SIGMA)
     passed = summarise(legit, drawn, attacks, args.reevaluate and bool(args.load)) and formula_ok
+    if SPAN:
+        summarise_span(legit, attacks, SPAN_POLICY)
+        summarise_span(legit, attacks, SPAN_POLICY, inband=True)
     print("TEST PASSED" if passed else "TEST FAILED")
     return 0 if passed else 1
 

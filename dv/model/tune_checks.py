@@ -2,6 +2,7 @@
 
 import argparse
 import itertools
+import math
 import pickle
 import sys
 
@@ -209,6 +210,99 @@ def report(features, starts, budget):
             int(np.count_nonzero(alone & (features.kind == 0)))))
 
 
+# Span study grid: the unexplained-energy bound in noise deviations and its alias gain
+SPAN_GRID = {
+    "UEX_K": (2.0, 3.0, 4.0, 5.0, 6.0, 8.0, 10.0, 12.0, 16.0, 24.0, 32.0, 1e9),
+    "UEX_G": (0.0, 0.5, 1.0, 2.0, 3.0, 4.0, 6.0, 8.0),
+}
+
+# Settings of the tests kept at F
+F_POLICIES = {
+    "as measured": {},
+    "no over-energy at F": {"OVR_FACTOR": 100, "OVR_RATE": 1024},
+    "early-lag only at F": {"OVR_FACTOR": 100, "OVR_RATE": 1024, "PHA_MIN": 0, "DISP_MAX": 64},
+}
+
+
+def span_arrays(rows, span):
+    """Per-frame arrays of the span tests: deviations, alias share and top pe over coherent."""
+    taps = rates.mf_taps()
+    count = len(rows)
+    dev = np.full((count, span + 1), -np.inf)
+    alias = np.zeros((count, span + 1))
+    over = np.full((count, span + 1, rates.OVER_KEEP), -np.inf, dtype=np.float32)
+    n = np.zeros(count)
+    floor = np.zeros(count)
+    for j, (_, r, data) in enumerate(rows):
+        found = data.get("span")
+        if found is None:
+            continue
+        desc = r["desc"]
+        dc_log2 = desc["DC_LOG2"] if desc["DC_EN"] else None
+        noise = rates.noise_pe(rates.NOISE_SIGMA, taps, desc["MF_SHIFT"], dc_log2)
+        size = data["record"]["N"]
+        n[j] = size
+        square = 256.0 * size * size
+        for k, lag in enumerate(found["lags"][:span + 1]):
+            coherent = (lag["T_I"] ** 2 + lag["T_Q"] ** 2) / (256.0 * size)
+            predicted = lag["ALIAS"] / square
+            jitter = lag.get("SLOPE", 0) * found.get("spread", 0.0) / 4.0 / square
+            explained = coherent + predicted + jitter
+            dev[j, k] = (lag["E"] - explained) / (math.sqrt(size) * noise)
+            floor[j] = (size - 1 - 2 * rates.alias_depth(desc)) / math.sqrt(size)
+            alias[j, k] = max(predicted, 0.0) / (size * noise)
+            values = lag["pe_over"] / noise
+            over[j, k, -len(values):] = values
+    return dev, alias, over, n, floor
+
+
+# Host noise margins in dB; the budget must hold with the estimate NOISE_LOW_DB low
+MARGINS_DB = (0.0, 0.25, 0.5, 0.75, 1.0)
+NOISE_LOW_DB = -0.5
+
+
+def span_search(legit, attacks, budget, span):
+    """Best span policy on the tuning set: highest weaker detection within the budget.
+
+    The false alarms are counted with the host's noise estimate NOISE_LOW_DB low and
+    the detection with an exact estimate, each raised by the host margin.
+    """
+    rows = frame_rows(legit, attacks)
+    kind = np.array([rates.KINDS.index(k) for k, _, _ in rows])
+    raw, alias, _, _, floor = span_arrays(rows, span)
+    legit_count = int(np.count_nonzero(kind == 0))
+    results = []
+    for name, change in F_POLICIES.items():
+        policy = dict(rates.POLICY, **change)
+        at_f = np.zeros(len(rows), dtype=bool)
+        for j, (_, r, data) in enumerate(rows):
+            desc = dict(r["desc"])
+            desc.update(rates.host_policy(rates.NOISE_SIGMA, rates.mf_taps(), desc["MF_SHIFT"],
+                                          rates.checked_count(desc),
+                                          desc["DC_LOG2"] if desc["DC_EN"] else None, policy))
+            at_f[j] = rates.verdict(data, desc) != 0
+        for margin_db, k_value, gain in itertools.product(MARGINS_DB, SPAN_GRID["UEX_K"],
+                                                         SPAN_GRID["UEX_G"]):
+            scales = [10 ** ((margin_db + error) / 10.0) for error in (NOISE_LOW_DB, 0.0)]
+            fails = [np.any(raw - floor[:, None] * f > k_value * f + gain * alias, axis=1)
+                     for f in scales]
+            reject_low = at_f | fails[0]
+            reject = at_f | fails[1]
+            alarms = int(np.count_nonzero(reject_low & (kind == 0)))
+            if alarms > budget * legit_count:
+                continue
+            found = [float(np.mean(reject[kind == k])) for k in (1, 2)]
+            results.append((min(found), found, alarms, name, k_value, gain, margin_db))
+    results.sort(key=lambda item: (-item[0], item[2]))
+    print("span search over %d legitimate and %d attacked frames, budget %.2f%%" % (
+        legit_count, len(rows) - legit_count, 100 * budget))
+    for item in results[:10]:
+        print("  Cicada %.2f%%, early-detect/late-commit %.2f%%, false alarms %d with the "
+              "estimate %.1f dB low: F tests %s, UEX_K %g, UEX_G %g, host margin %.2f dB" % (
+                  100 * item[1][0], 100 * item[1][1], item[2], -NOISE_LOW_DB, *item[3:]))
+    return results[0] if results else None
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("results", help="pickle written by dv.model.rates --save")
@@ -220,10 +314,15 @@ def main(argv=None):
                         help="search each spacing and checked-pulse range on its own")
     parser.add_argument("--restarts", type=int, default=0,
                         help="further searches from random starting settings")
+    parser.add_argument("--span", type=int, default=0,
+                        help="search the span tests over F to F + SPAN instead")
     args = parser.parse_args(argv)
     GRID.update(make_grid(tuple(float(v) for v in args.margins.split(","))))
     with open(args.results, "rb") as source:
         legit, drawn, attacks = pickle.load(source)
+    if args.span:
+        span_search(legit, attacks, args.budget, args.span)
+        return 0
     rows = frame_rows(legit, attacks)
     features = Features(rows)
     print("search over %d legitimate and %s counted attacked frames, budget %.2f%%" % (
