@@ -258,3 +258,72 @@ that the specification states can overflow.
      - minor
      - OUTSIDE is reported alone.
      - ``chk_outside`` (i = -1, -3, 64, 70 and EARLY_SPAN - 1)
+
+Checker span review
+-------------------
+
+The redesign of the checks, which tests every lag from F to F + CHK_SPAN
+and predicts the incoherent energy of a legitimate path, was reviewed the
+same way. The redesign is a measured candidate in the model and is not yet
+in the specification or the RTL, so the rows below say what the model
+covers and what is not yet covered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - With every test at every lag from F to F + 4, N = 1,024 and a
+       -15 dB first path, the blocks at F + 4 are noise and phase agreement
+       (PHA_TOL 1, PHA_MIN 12) fails about two frames in three. A +5 dB
+       first path with a path 6 dB stronger 2 samples later fails the
+       over-energy count inside the span.
+     - serious
+     - Across the span only the unexplained-energy test runs. Coherence,
+       phase agreement, dispersion and early-lag energy stay at F, and the
+       over-energy count at F is turned off. An over-energy count against
+       each lag's own coherent energy is left out, because it needs a
+       second pass over the pulses. The false alarms of the span are
+       budgeted by a threshold search on seed set 11 (2 in 478 on seed
+       set 12).
+     - ``python3 -m dv.model.rates --span`` (false alarms by N band and
+       spacing, legitimate frames with a stronger path inside the span);
+       not yet in the specification, the RTL or a top-level test
+   * - D2
+     - Alias energy as a plain residue-class sum of CIR energies, at
+       spacing 4, W = 512, N = 1,024, a +5 dB path and a +11 dB path 8
+       samples later, also counts the sequence's own correlation terms and
+       the noise of every class lag, so it over-subtracts by about 140
+       noise deviations and a guessed head of that size passes.
+     - serious
+     - The predictor sums over neighbour pulses m = -D to D only, D from
+       the delay spread over P, weights each pair of CIR lags with the
+       exact polarity sum of those neighbours (pairs across a gap or slip
+       left out), and the host takes out the noise that the coherent sum
+       and the alias lags carry. The verify build takes these terms from
+       the host. Not yet sufficient: in the case above the predictor still
+       over-subtracts by 17 to 26 deviations at F, because the CIR at the
+       alias lags carries the sequence sidelobes of the strong path.
+     - ``model_span_alias`` (the case above, fails and is a known issue:
+       the residue-class sum over-subtracts by up to 35 deviations, the
+       predictor by up to 26, and a guessed head at -5 dB passes),
+       ``python3 -m dv.model.rates --span`` (bias and spread on legitimate
+       frames, verify-build rates); not yet in the RTL
+   * - D3
+     - A commit-only attacker at N = 4,096, a -5 dB true path and +20 dB
+       reaches a lag 5 samples earlier through the far MF taps at about
+       -14 dB of the true path, 6 dB above THR, with every polarity right,
+       so every energy test passes.
+     - serious
+     - The taps' reach is confined instead of checked: with SPAN_EN set,
+       taps 0 to 5 and 10 to 15 must be zero, so committed energy cannot
+       reach a lag more than 2.75 samples ahead of the true pulse's peak.
+     - ``model_attack_causal`` and ``model_rates`` (commit-only variant in
+       the population), ``python3 -m dv.model.rates --reach`` (no
+       commit-only frame moves the first path with taps 6 to 9); no
+       top-level scenario yet

@@ -353,3 +353,427 @@ your estimate must not be low by more than a few tenths of a dB. Each
 turn the noise correction on, the accuracy needed is much tighter, because
 E_NOISE is then subtracted from an energy in which the signal of a
 -15 dB path is only 3% of the noise.
+
+Checking the span after the first path
+--------------------------------------
+
+Today's checks look at one lag, the leading edge F. F lies on the skirt of
+a ghost, where the per-pulse energy of a guessed head is small. The
+redesign below tests every lag from F to F + CHK_SPAN, which covers the
+main lobe of a pulse, and the frame fails when any of them fails.
+Coherence, phase agreement, dispersion and early-lag energy stay at F.
+
+The redesign has been measured in the bit-exact model but is not in the
+specification or the RTL. The model keeps it apart from the specified
+checker: the rate script evaluates it with ``--span``, ``run_frame``
+applies it only when SPAN_EN is set, and its fields are zero in every
+existing test.
+
+Unexplained energy
+~~~~~~~~~~~~~~~~~~
+
+At lag l the checker already holds the coherent sum T[l] and the summed
+pulse energy E[l] over the N checked pulses. For a legitimate path E[l] is
+``|T[l]|^2 / (256 N)``, plus the noise, plus the energy that the paths of
+neighbouring pulses put on lag l with an unrelated polarity (the aliases),
+plus a small spread caused by the drift of the pulse timing. A guessed
+head adds energy that none of these explain. Scaled by 256 N^2, so that no
+signal is divided, the test forms for k = 0 to CHK_SPAN and l = F + k:
+
+``U[k] = 256 N^2 (E[l] - EXPL_k) - N |T[l]|^2 - ALIAS[l] - ((SLOPE[l] * JITTER) >> 10)``
+
+The lag fails when
+
+``U[k] > 256 N^2 UEX_THR + ((max(ALIAS[l], 0) * UEX_GAIN) >> 16)``
+
+and every failing lag sets the new reason bit 7 (SPAN).
+
+The alias term is formed from the CIR at the lags l + m P, with P the pulse
+period in samples and m from -D to D without 0, D = ALIAS_DEPTH. With
+a[l] = CIR[l] >>> FP_SHIFT, clamped to 16 bits as in the first-path unit,
+and R[j, k] the sum over the checked pulses p of s(p - m_j) * s(p - m_k):
+
+``ALIAS[l] = (sum over j and k of R[j, k] * (a_i[l + m_j P] * a_i[l + m_k P] + a_q[l + m_j P] * a_q[l + m_k P])) << (2 * FP_SHIFT)``
+
+A pulse p - m takes part only when it sits exactly m P samples from p, so
+pairs across a segment gap or a timing slip are left out, and lags outside
+0 to W - 1 are left out. The off-diagonal R[j, k] carry the sequence's own
+correlation between neighbours, which a plain residue-class sum of CIR
+energies gets wrong. The neighbours on both sides are needed, because at
+spacing 4 the next pulse's paths land on the span.
+
+The timing term is
+
+``SLOPE[l] = ((a_i[l + 1] - a_i[l - 1])^2 + (a_q[l + 1] - a_q[l - 1])^2) << (2 * FP_SHIFT)``
+
+with JITTER = 256 times the sum over the checked pulses of (r_p - mean
+r)^2, r_p the residual of pulse p in samples. The host computes JITTER from
+the descriptor, because the pulse positions follow from DRIFT, the spacing
+and the gaps alone.
+
+Noise
+~~~~~
+
+EXPL_k is the energy at lag F + k that the block does not predict itself.
+In the inline build it is the noise, (N - 1 - 2 D) * pe_noise, because the
+coherent sum and each of the 2 D alias lags carry one pe_noise of noise
+each. In the verify build it is the noise plus the host's own alias and
+timing terms at that lag.
+
+The test needs an accurate noise estimate, because the noise is N *
+pe_noise and the test resolves a few times sqrt(N) * pe_noise. An in-band
+estimate from four checked lags ahead of F, capped 1 dB above the host's
+estimate, was measured too (``--span`` prints both). It was worse, because
+the predictor's own error at those lags enters the estimate, so the
+candidate keeps the host's estimate.
+
+Proposed fields
+~~~~~~~~~~~~~~~
+
+The new fields use the free words 27 to 31, and all of them are zero in
+today's jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 27
+     - 15:0, 31:16
+     - EXPL_0, EXPL_1
+     - Energy expected at F and F + 1 that the block does not compute, in
+       pe units over the N pulses, as a mantissa (bits 10:0) shifted left
+       by an exponent (bits 15:11, at most 21)
+   * - 28
+     - 15:0, 31:16
+     - EXPL_2, EXPL_3
+     - As EXPL_0, at F + 2 and F + 3
+   * - 29
+     - 15:0
+     - EXPL_4
+     - As EXPL_0, at F + 4
+   * - 29
+     - 31:16
+     - UEX_GAIN
+     - Share of the alias term added to the limit, unsigned Q0.16
+   * - 30
+     - 0
+     - SPAN_EN
+     - Run the span test
+   * - 30
+     - 3:1
+     - CHK_SPAN
+     - Last tested lag after F, 0 to 4
+   * - 30
+     - 7:4
+     - ALIAS_DEPTH
+     - Neighbour pulses D on each side, 0 to 8 (inline build only)
+   * - 30
+     - 27:8
+     - JITTER
+     - Timing spread, unsigned Q12.8 (inline build only)
+   * - 31
+     - 31:0
+     - UEX_THR
+     - Limit on the unexplained energy, in pe units
+
+U and the limit are exact in 76-bit signed arithmetic. A descriptor with
+SPAN_EN set would be INVALID when CHK_SPAN is above 4, ALIAS_DEPTH is above
+8, an EXPL exponent is above 21, or, in the verify build, ALIAS_DEPTH or
+JITTER is not zero. When F + CHK_SPAN is past B + 63 the record reports
+OUTSIDE. The record's REASON field would grow to bits 39:32.
+
+The host policy of the measurement raises its noise estimate by a margin
+of 0.75 dB, so pe_noise below is that raised value. It sets EXPL_k =
+(N - 1 - 2 D) * pe_noise, UEX_THR = 2 * sqrt(N) * pe_noise, UEX_GAIN =
+2^16 / sqrt(N) and ALIAS_DEPTH = min(8, ceil(64 / P)), which is 8, 4 and 2
+at spacing 4, 8 and 16 chips and covers the delay spread of the test
+channel. At F it keeps the measured policy with the over-energy count
+turned off (OVR_THR at 100 * pe_noise and OVR_MAX at N), because the span
+test covers F. ``span_fields`` in ``dv/model/rates.py`` writes the fields.
+
+Matched filter reach
+~~~~~~~~~~~~~~~~~~~~
+
+A commit-only attacker sends correct-polarity energy only after the true
+main lobe has arrived, and the far MF taps carry it to a lag several
+samples earlier, where every energy test passes. No energy test can tell
+that energy from a real path, so the candidate confines the taps' reach
+instead: with SPAN_EN set, MF taps 0 to 5 and 10 to 15 must be zero and a
+job whose committed taps break the rule would be INVALID. Committed energy
+starts no earlier than 1.25 samples before the true peak (the first zero of
+the pulse at 1.747 samples plus the shortest latency of 0.5 samples), and
+taps 6 to 9 carry it at most 1.5 samples earlier, so it reaches no lag more
+than 2.75 samples ahead of the true peak. For the test channel the four
+taps 20, 127, 127, 20 keep 97.5% of the MF energy, a loss of 0.11 dB.
+
+What the RTL would compute
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the inline build the checker (mrm_chk) would keep the pair sums R[j, k]
+while the pulses stream. They need the polarity of every checked pulse and
+of up to 8 pulses on each side, with a flag for each neighbour that says
+whether it sits exactly m P samples away, so the sums run 8 pulses behind
+the checker's own reader of the event buffer. With D = 8 there are 136
+distinct sums (R is symmetric), each a 16-bit signed counter that moves by
+-1, 0 or +1 per checked pulse. A pulse arrives at most every 4 cycles, so
+34 counter updates a cycle suffice.
+
+Once F is known, the first-path unit (mrm_fp) reads the lag amplitudes
+that the test needs from the final CIR: a[l + m P] for the 2 D neighbours
+of each of the five span lags and a[F - 1] to a[F + 5] for the slopes, at
+most 87 reads. For each span lag the checker then forms the quadratic form
+of ALIAS, 136 products of lag amplitudes (two 16 x 16 multiplies each)
+each times one R (a 16 x 32 multiply), about 2,040 multiplies for five
+lags, and the five compares in 76 bits. With eight multipliers this takes
+about 260 cycles after the reads, and the 76-bit sums take four stages of
+at most 26-bit adds. The worst inline verdict latency measured today is
+1,356 cycles (``top_latency_sweep``), so the span test would fit in the
+2,048-cycle limit, with roughly 400 cycles to spare.
+
+The verify build has no CIR and no pair sums. For each span lag it forms
+``256 N^2 (E - EXPL_k) - N |T|^2`` from values the checker already holds, a
+few wide multiplies in about 20 cycles. Its checked lags reach F + 31, so
+CHK_SPAN of 4 always fits.
+
+Measured rates of the candidate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The thresholds were chosen on seed set 11 and measured on seed set 12,
+each with 500 frames of each kind at no more than 1,024 pulses and the
+causal attack model. The search keeps the setting with the highest
+detection of the weaker attack whose false alarms on seed set 11 stay
+within 0.5% with the noise estimate 0.5 dB low, and it found the margin of
+0.75 dB, K = 2 and G = 1 (ties at other G).
+
+.. code-block:: sh
+
+   python3 -m dv.model.rates --frames 500 --seed 11 --jobs 1 --span --save build/rates/jspan11.pkl
+   python3 -m dv.model.tune_checks build/rates/jspan11.pkl --span 4 --budget 0.005
+   python3 -m dv.model.rates --frames 500 --seed 12 --jobs 1 --span --save build/rates/jspan12.pkl
+   python3 -m dv.model.rates --load build/rates/jspan12.pkl --span
+
+On seed set 11 the setting gave 99.0% Cicada and 67.2%
+early-detect/late-commit detection, with 2 false alarms in 475 frames with
+the noise estimate 0.5 dB low. On seed set 12:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Population (seed set 12)
+     - Candidate
+     - Today's checks
+     - Target
+   * - 478 legitimate frames with a path
+     - 2 false alarms (0.42%)
+     - 2 (0.42%)
+     - at most 1%
+   * - Cicada, 500 counted
+     - 496 detected (99.2%)
+     - 421 (84.2%)
+     - at least 99%
+   * - Early-detect/late-commit, 500 counted
+     - 350 detected (70.0%)
+     - 289 (57.8%)
+     - at least 99%
+
+The Cicada target is met on this run and the early-detect/late-commit
+target is not, so the candidate stays out of the specification. 500 frames
+of each kind are a quarter of the population that the requirement names,
+and the 2,000-frame run has not been made.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Breakdown (seed set 12)
+     - False alarms
+     - Cicada detected
+     - Early-detect/late-commit detected
+   * - N 64 to 255
+     - 0 of 148
+     - 182 of 184
+     - 126 of 185
+   * - N 256 to 1,024
+     - 2 of 330
+     - 314 of 316
+     - 224 of 315
+   * - Spacing 4 chips
+     - 1 of 145
+     - 79 of 82
+     - 83 of 177
+   * - Spacing 8 chips
+     - 1 of 162
+     - 171 of 172
+     - 100 of 124
+   * - Spacing 16 chips
+     - 0 of 171
+     - 246 of 246
+     - 167 of 199
+   * - Attacker -10 to 0 dB
+     -
+     - 1 of 3
+     - 9 of 40
+   * - Attacker 0 to +10 dB
+     -
+     - 59 of 60
+     - 55 of 111
+   * - Attacker +10 to +20 dB
+     -
+     - 436 of 437
+     - 286 of 349
+   * - SNR -15 to -10 dB
+     -
+     - 41 of 43
+     - 29 of 112
+   * - SNR -10 to -5 dB
+     -
+     - 76 of 77
+     - 51 of 76
+   * - SNR -5 to 0 dB
+     -
+     - 155 of 156
+     - 116 of 139
+   * - SNR 0 to +5 dB
+     -
+     - 224 of 224
+     - 154 of 173
+
+By variant, the candidate detects 154 of 158 frames with head and commit
+at one scale, 184 of 248 with the commit raised and 12 of 94 commit-only
+frames. Over the 318 counted frames whose first path lies 3.3 samples or
+more ahead of the true path's peak it detects 306 (96.2%): 149 of 149, 155
+of 159 and 2 of 10 by variant. Most misses are the frames, described
+above, in which committed energy moves a late first path back towards the
+true one, and no energy test can reject those. At the lag where a miss
+comes closest to failing, the unexplained energy with the exact noise is
+at most 0.57 noise deviations in half of the Cicada misses and 1.91 in
+nine in ten, and 0.68 and 2.10 for the early-detect/late-commit misses.
+
+What each test adds on seed set 12, as before:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cicada frames lost when it is off
+     - Early-detect/late-commit frames lost when it is off
+     - False alarms it alone causes
+   * - Coherence, phase agreement, dispersion at F
+     - 0
+     - 0
+     - 0
+   * - Early-lag energy at F
+     - 0
+     - 7
+     - 1
+   * - Span test, F to F + 4
+     - 352
+     - 259
+     - 1
+
+Error in the noise estimate (fields recomputed from an estimate that is off
+by the given amount, before the margin is added):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Estimate error
+     - False alarms
+     - Cicada detected
+     - Early-detect/late-commit detected
+   * - -1.0 dB
+     - 230 of 478
+     - 497 of 500
+     - 407 of 500
+   * - -0.5 dB
+     - 5 of 478
+     - 496 of 500
+     - 354 of 500
+   * - 0
+     - 2 of 478
+     - 496 of 500
+     - 350 of 500
+   * - +0.5 dB
+     - 1 of 478
+     - 495 of 500
+     - 346 of 500
+
+Note that the margin does not scale with N. The noise is N * pe_noise and
+the test resolves about 2 * sqrt(N) * pe_noise, so a margin of 0.75 dB is
+0.19 * sqrt(N) noise deviations of slack for the attacker, 6 deviations at
+1,024 pulses and 24 at 16,384. An estimate more than about 0.6 dB low gives
+false alarms on most frames. The in-band estimate from four checked lags
+ahead of F (``--span`` prints it as well) gave 37 false alarms in 478
+frames on seed set 12, because the predictor's own error at those lags
+enters the estimate.
+
+The predictor's bias and spread on the legitimate frames of seed set 12,
+with the exact noise and in noise deviations sqrt(N) * pe_noise:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Spacing
+     - Mean, F to F + 4
+     - Standard deviation
+     - 99th percentile
+     - Largest
+   * - 4 chips
+     - -1.47 to -0.56
+     - 1.38 to 3.60
+     - +1.59 to +2.23
+     - +2.80
+   * - 8 chips
+     - -0.28 to -0.03
+     - 1.05 to 1.22
+     - +2.15 to +2.68
+     - +8.47
+   * - 16 chips
+     - -0.10 to +0.04
+     - 0.99 to 1.25
+     - +2.37 to +3.26
+     - +5.23
+
+The predictor over-subtracts slightly at spacing 4, where the CIR at the
+alias lags still carries the sequence's correlation sidelobes of strong
+paths. In the heavy-alias case of the design review (spacing 4, W = 512,
+1,024 pulses, a +5 dB path and a +11 dB path 8 samples later) that error
+reaches 17 to 26 deviations at F in 5 of 6 frames, and a guessed head at
+-5 dB relative to the path is not rejected (test ``model_span_alias``,
+listed in ``dv/known_issues.txt``). Removing those sidelobes from the alias
+lags, for example with one step of deconvolution by the known pair sums
+and a host-supplied 1/N, has not been tried in the model. The largest values at spacing 8 and 16 come from
+frames with a strong path and a large drift, where the first-order timing
+term leaves part of the spread.
+
+The verify build was measured on the same frames with register placement
+(the verify build has no previous-segment placement), with F taken from the
+floating-point model's first path and the host's alias and timing terms
+taken from its floating-point CIR. It rejected 2 of 292 legitimate frames,
+334 of 339 Cicada and 231 of 328 early-detect/late-commit frames. In 1
+legitimate and 8 attacked frames the host's lag differs from the model's,
+and for those the tests at F are evaluated at the model's lag.
+
+With the MF taps confined to 6 to 9 and today's checks (``python3 -m
+dv.model.rates --frames 200 --seed 12 --jobs 2 --reach --kinds
+legit,edlc``), none of 1,702 drawn commit-only frames moved the first path,
+against 94 of 3,573 with the full taps. 121 of 1,729 raised and 79 of 1,800
+one-scale frames still counted, and 145 of those 200 had their first path
+3.3 samples or more ahead of the true peak.
+Legitimate frames gave 2 false alarms in 191. The candidate's rates with
+the confined taps have not been measured, and neither has the timestamp
+accuracy with them.
+
+What is not done
+~~~~~~~~~~~~~~~~
+
+* The early-detect/late-commit target is missed by the candidate, and the
+  heavy-alias case of the review still defeats the predictor.
+* The runs have 500 frames of each kind at up to 1,024 pulses. Neither the
+  2,000-frame run nor frames of up to 16,384 pulses have been measured, and
+  the timing term is only first order.
+* The fields above are a proposal. The specification, the RTL and the
+  top-level tests are unchanged, and the record's REASON field has no bit 7
+  yet.

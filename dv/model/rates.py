@@ -732,9 +732,13 @@ def summarise(legit, drawn, attacks, reevaluate=False):
 
 def span_rows(rows, policy, inband, sigma=NOISE_SIGMA):
     """Attach the reason with the span tests, the failing lags and the deviations."""
+    exact = dict(policy, MARGIN_DB=0.0)
     for r in rows:
-        r["span_reason"], r["span_fail"], r["span_dev"] = span_reason(
-            r["data"], r["desc"], policy, sigma, inband=inband)
+        r["span_reason"], r["span_fail"], _ = span_reason(r["data"], r["desc"], policy, sigma,
+                                                          inband=inband)
+
+        # Keep the unexplained energy with the exact noise, without the host's margin
+        r["span_dev"] = span_reason(r["data"], r["desc"], exact, sigma, inband=inband)[2]
 
 
 def share(rows, bad):
@@ -753,7 +757,8 @@ def summarise_span(legit, attacks, policy, inband=False):
                          NOISE_CAP_DB if inband else "the host's estimate"))
 
     # Predictor bias and spread on legitimate frames
-    print("unexplained energy on legitimate frames, in noise deviations sqrt(N) * pe_noise:")
+    print("unexplained energy on legitimate frames with the exact noise, in noise deviations "
+          "sqrt(N) * pe_noise:")
     for k in range(policy["CHK_SPAN"] + 1):
         for spacing in range(3):
             values = [r["span_dev"][k] for r in found if r["desc"]["SPACING"] == spacing
@@ -808,7 +813,8 @@ def summarise_span(legit, attacks, policy, inband=False):
                       shift_samples(r), ahead(r), " ".join("%+.1f" % v for v in dev)))
         if misses:
             largest = [max(r["span_dev"]) if r["span_dev"] else float("nan") for r in misses]
-            print("  misses, largest unexplained energy over the span in noise deviations: "
+            print("  misses, largest unexplained energy over the span with the exact noise, in "
+                  "noise deviations: "
                   "median %.2f, 90th percentile %.2f" % (np.nanmedian(largest),
                                                           np.nanpercentile(largest, 90)))
 
