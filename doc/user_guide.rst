@@ -742,9 +742,8 @@ paths. In the heavy-alias case of the design review (spacing 4, W = 512,
 1,024 pulses, a +5 dB path and a +11 dB path 8 samples later) that error
 reaches 17 to 26 deviations at F in 5 of 6 frames, and a guessed head at
 -5 dB relative to the path is not rejected (test ``model_span_alias``,
-listed in ``dv/known_issues.txt``). Removing those sidelobes from the alias
-lags, for example with one step of deconvolution by the known pair sums
-and a host-supplied 1/N, has not been tried in the model. The largest values at spacing 8 and 16 come from
+listed in ``dv/known_issues.txt``). The model does not yet remove those
+sidelobes from the alias lags. The largest values at spacing 8 and 16 come from
 frames with a strong path and a large drift, where the first-order timing
 term leaves part of the spread.
 
