@@ -140,16 +140,16 @@ Measured rates
 which measures seed set 12 with the policy above at no more than 1,024
 pulses per frame. It prints one line per target with PASS or MISS and
 fails when any target is missed. The CI test ``model_rates`` runs the same
-measurement with 500 frames of each kind, because 2,000 draw about 52,000
+measurement with 500 frames of each kind, because 2,000 draw about 93,000
 frames.
 
 The legitimate and Cicada frames are drawn exactly as they were before the
 early-detect/late-commit model was made causal, so their ``make rates``
 figures below still hold, and the 500-frame run repeats the earlier
 500-frame figures for them exactly. The causal early-detect/late-commit
-population has been measured with 500 counted frames only
-(``python3 -m dv.model.rates --frames 500 --seed 12 --jobs 2``, the CI
-form).
+population was measured on its own with 2,000 counted frames
+(``python3 -m dv.model.rates --frames 2000 --seed 12 --jobs 2 --kinds
+edlc``), which draws the same frames as ``make rates``.
 
 .. list-table::
    :header-rows: 1
@@ -157,24 +157,20 @@ form).
    * - Population (seed set 12)
      - Result
      - Target
-   * - 2,000 legitimate frames, 98 with no path (``make rates``)
+   * - 2,000 legitimate frames, 98 with no path
      - 17 false alarms in 1,902 frames with a path (0.89%)
      - at most 1%
-   * - Cicada, 47,198 drawn for 2,000 counted (``make rates``)
+   * - Cicada, 47,198 drawn for 2,000 counted
      - 1,680 detected (84.0%)
      - at least 99%
-   * - 500 legitimate frames, 22 with no path (``model_rates``)
-     - 2 false alarms in 478 frames with a path (0.42%)
-     - at most 1%
-   * - Cicada, 12,112 drawn for 500 counted (``model_rates``)
-     - 421 detected (84.2%)
-     - at least 99%
-   * - Early-detect/late-commit, 10,853 drawn for 500 counted
-       (``model_rates``)
-     - 289 detected (57.8%)
+   * - Early-detect/late-commit, 43,386 drawn for 2,000 counted
+     - 1,116 detected (55.8%)
      - at least 99%
 
-Both detection targets are missed, and they are listed in
+With 500 frames of each kind (``model_rates``) the figures are 2 false
+alarms in 478 frames with a path (0.42%), 84.2% Cicada and 57.8%
+early-detect/late-commit detection (289 of 500, 10,853 drawn). Both
+detection targets are missed, and they are listed in
 ``dv/known_issues.txt``. On the tuning set (seed set 11, 1,000 frames of
 each kind) the same policy gave 4 false alarms in 953 frames with a path
 and 83.8% Cicada detection.
@@ -190,34 +186,35 @@ The early-detect/late-commit variants fare very differently:
      - Detected
      - Counted with the first path 3.3 samples or more ahead of the true peak
    * - Head and commit at one scale
-     - 3,669
-     - 158
-     - 134
-     - 149
+     - 14,535
+     - 583
+     - 485
+     - 551
    * - Commit raised towards the ADC range
-     - 3,611
-     - 248
-     - 141
-     - 159
+     - 14,486
+     - 1,038
+     - 572
+     - 612
    * - Commit only
-     - 3,573
-     - 94
-     - 14
-     - 10
+     - 14,365
+     - 379
+     - 59
+     - 48
 
 Note that a frame counts when its first path moves 3.3 samples ahead of
 its unattacked twin, not of the true path. When the true first path is too
 weak to be found, the twin reports a later path, and correct-polarity
 energy committed just after the true main lobe moves the reported path
-back towards the true one. 84 of the 94 counted commit-only frames and 89
-of the 248 raised frames are of this kind, with their first path less than
-3.3 samples ahead of the true path's peak. Their committed energy has the
-right polarity and lies where a real first path is, so no per-pulse energy
-test can reject it. Over the 318 counted frames that do move the first path
-3.3 samples ahead of the true peak, detection is 271 of 318 (85.2%).
+back towards the true one. 331 of the 379 counted commit-only frames and
+426 of the 1,038 raised frames are of this kind, with their first path
+less than 3.3 samples ahead of the true path's peak. Their committed
+energy has the right polarity and lies where a real first path is, so no
+per-pulse energy test can reject it. Over the 1,211 counted frames that do
+move the first path 3.3 samples ahead of the true peak, detection is 1,016
+(83.9%).
 
-The over-energy count does almost all of the work. The table shows, on the
-500-frame run, what each test adds to the policy: the counted frames that
+The over-energy count does almost all of the work. The table shows, on
+seed set 12, what each test adds to the policy: the counted frames that
 only it rejects, and the legitimate frames that only it rejects.
 
 .. list-table::
@@ -233,36 +230,35 @@ only it rejects, and the legitimate frames that only it rejects.
      - 0
    * - Phase agreement
      - 0
-     - 0
-     - 0
+     - 3
+     - 4
    * - Dispersion
+     - 5
+     - 3
      - 2
-     - 0
-     - 0
    * - Early-lag energy
-     - 0
-     - 10
-     - 1
+     - 4
+     - 28
+     - 3
    * - Over-energy
-     - 277
-     - 198
-     - 1
+     - 1,116
+     - 774
+     - 6
 
 The coherence test and the noise correction earn no place in this policy.
 With E_NOISE at N * pe_noise, the best setting that the search found at no
 more than 0.5% false alarms on seed set 11 detected 80.0% of Cicada frames,
 against 83.8% with the correction off.
 
-Early-detect/late-commit detection rises with the attacker's power: 5 of 40
-counted frames are detected at -10 to 0 dB, 32 of 111 at 0 to +10 dB and
-252 of 349 at +10 to +20 dB. By the SNR of the true path it is 9 of 112 at
--15 to -10 dB and 141 of 173 at 0 to +5 dB. By spacing it is 56 of 177
-(31.6%), 91 of 124 (73.4%) and 142 of 199 (71.4%) at 4, 8 and 16 chips.
-Spacing 4 is the hardest case because the late paths of earlier pulses put
+Early-detect/late-commit detection rises with the attacker's power: 23 of
+212 counted frames are detected at -10 to 0 dB, 131 of 421 at 0 to +10 dB
+and 962 of 1,367 at +10 to +20 dB. By spacing it is 263 of 757 (34.7%),
+317 of 492 (64.4%) and 536 of 751 (71.4%) at 4, 8 and 16 chips. Spacing 4
+is the hardest case because the late paths of earlier pulses put
 incoherent energy on every lag of a legitimate frame, so the over-energy
 threshold cannot be low.
 
-False alarms and misses by the number of checked pulses N (500-frame run):
+False alarms and misses by the number of checked pulses N (seed set 12):
 
 .. list-table::
    :header-rows: 1
@@ -272,17 +268,17 @@ False alarms and misses by the number of checked pulses N (500-frame run):
      - Cicada missed
      - Early-detect/late-commit missed
    * - 64 to 255
-     - 1 of 148
-     - 30 of 184
-     - 75 of 185
+     - 9 of 579 (1.55%)
+     - 113 of 781
+     - 350 of 780
    * - 256 to 1,024
-     - 1 of 330
-     - 49 of 316
-     - 136 of 315
+     - 8 of 1,323 (0.60%)
+     - 207 of 1,219
+     - 534 of 1,220
 
-On the 2,000-frame run, false alarms were 9 of 579 (1.55%) for N of 64 to
-255 and 8 of 1,323 (0.60%) for 256 to 1,024, so the false-alarm target is
-met for frames of 256 pulses or more and missed below 256 pulses.
+The false-alarm target is therefore met for frames of 256 pulses or more
+and missed below 256 pulses, and the detection targets are missed at
+every N that was measured.
 
 Cicada detection rises with the attacker's own per-pulse SNR (its power
 relative to the true path plus the SNR of the path). On seed set 12 it is
@@ -319,9 +315,8 @@ Accuracy of the noise estimate
 
 With the measured policy E_NOISE is 0, so the noise estimate sets only
 OVR_THR. The rate script recomputes every field from an estimate that is
-off by a given amount and measures seed set 12 again. The legitimate and
-Cicada columns are from ``make rates`` and the early-detect/late-commit
-column from the 500-frame run:
+off by a given amount and measures seed set 12 again (2,000 frames of each
+kind):
 
 .. list-table::
    :header-rows: 1
@@ -333,19 +328,19 @@ column from the 500-frame run:
    * - -1.0 dB
      - 27 of 1,902 (1.42%)
      - 1,782 of 2,000
-     - 300 of 500
+     - 1,183 of 2,000
    * - -0.5 dB
      - 22 of 1,902 (1.16%)
      - 1,728 of 2,000
-     - 294 of 500
+     - 1,142 of 2,000
    * - 0
      - 17 of 1,902 (0.89%)
      - 1,680 of 2,000
-     - 289 of 500
+     - 1,116 of 2,000
    * - +0.5 dB
      - 13 of 1,902 (0.68%)
      - 1,619 of 2,000
-     - 273 of 500
+     - 1,073 of 2,000
 
 An estimate that is 0.5 dB low already takes false alarms past 1%, so
 your estimate must not be low by more than a few tenths of a dB. Each

@@ -533,8 +533,8 @@ more.
    * - ``make rates``, Cicada
      - 1,680 of 2,000 counted (84.0%), 47,198 drawn
      - at least 99%
-   * - ``model_rates``, early-detect/late-commit (causal model)
-     - 289 of 500 counted (57.8%), 10,853 drawn
+   * - ``make rates``, early-detect/late-commit
+     - 1,116 of 2,000 counted (55.8%), 43,386 drawn
      - at least 99%
    * - ``model_ts_accuracy``, fixed-point against floating-point timestamp
      - 1,967 of 2,000 frames within 1/64 sample (98.35%), -10 to +5 dB
@@ -543,8 +543,10 @@ more.
 Both tests cap a frame at 1,024 pulses so that they run in CI, and the
 CI test ``model_rates`` counts 500 frames of each kind (0.42% false alarms,
 84.2% Cicada and 57.8% early-detect/late-commit detection). The
-early-detect/late-commit population has not been measured with 2,000
-counted frames since the model was made causal.
+early-detect/late-commit figure at 2,000 was measured on its own with
+``python3 -m dv.model.rates --frames 2000 --seed 12 --jobs 2 --kinds edlc``
+after the model was made causal. The legitimate and Cicada populations did
+not change.
 ``make rates-full`` and ``make ts-full`` run the same measurements at up to
 16,384 pulses. The three missed targets are listed in
 ``dv/known_issues.txt``.
