@@ -133,6 +133,22 @@ def mutations(text):
     return found
 
 
+def changed_lines(commit):
+    """Return the (file, line) pairs of the RTL that differ from a commit."""
+    diff = subprocess.run(["git", "diff", "-U0", commit, "--", "rtl"], cwd=ROOT, check=True,
+                          capture_output=True, text=True).stdout
+    changed = set()
+    current = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            current = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and current:
+            match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+            start, count = int(match.group(1)), int(match.group(2) or 1)
+            changed.update((current, number) for number in range(start, start + count))
+    return changed
+
+
 def random_source(seed, path):
     """Write a fixed byte stream for shuf --random-source."""
     with open(path, "wb") as handle:
@@ -146,7 +162,15 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="marmande")
     parser.add_argument("--table", default=os.path.join(ROOT, "dv", "mutants", "mutants.tsv"))
+    parser.add_argument("--changed-since", metavar="COMMIT",
+                        help="draw only over RTL lines changed since this commit")
+    parser.add_argument("--exclude", action="append", default=[], metavar="FOLDER",
+                        help="leave out a folder such as rtl/fp (repeatable)")
+    parser.add_argument("--list", action="store_true",
+                        help="print the lines that can be drawn and append nothing")
     args = parser.parse_args()
+    changed = changed_lines(args.changed_since) if args.changed_since else None
+    excluded = [os.path.normpath(folder) + os.sep for folder in args.exclude]
 
     rows = []
     if os.path.exists(args.table):
@@ -164,6 +188,8 @@ def main():
         relative = os.path.relpath(path, ROOT)
         if relative.split(os.sep)[1] in ("common", "include"):
             continue
+        if any(relative.startswith(folder) for folder in excluded):
+            continue
         with open(path, encoding="utf-8") as handle:
             lines = handle.readlines()
         # Skip generated constant tables, which are not hand-written logic
@@ -176,6 +202,8 @@ def main():
                 continue
             if SKIP.match(code) or (relative, number) in taken or not mutations(code):
                 continue
+            if changed is not None and (relative, number) not in changed:
+                continue
             kind = "control" if CONTROL.search(code) else "data"
             classes[kind].append(f"{relative}:{number}")
     print(f"mutants_draw: {len(classes['control'])} control and {len(classes['data'])} "
@@ -183,6 +211,11 @@ def main():
     if not classes["control"] and not classes["data"]:
         print("mutants_draw: no unit RTL found under rtl/<unit>/")
         return 1
+    if args.list:
+        for kind in ("control", "data"):
+            for item in classes[kind]:
+                print(f"mutants_draw: {kind} {item}")
+        return 0
 
     # Draw half of the lines from each class with a fixed random source
     drawn = []
