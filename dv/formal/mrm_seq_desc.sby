@@ -17,7 +17,7 @@ prove: abc pdr
 reach: smtbmc yices
 
 [script]
-read_slang -Iinclude --top mrm_seq_desc_formal mrm_seq_validate.v mrm_seq_record.v mrm_seq.v mrm_seq_desc_formal.sv
+read_slang -Iinclude -I. --top mrm_seq_desc_formal mrm_seq_validate.v mrm_seq_record.v mrm_seq.v mrm_seq_desc_formal.sv
 prep -top mrm_seq_desc_formal
 memory_map
 opt -fast
@@ -28,3 +28,4 @@ include/mrm_defs.vh ../../rtl/include/mrm_defs.vh
 ../../rtl/seq/mrm_seq_record.v
 ../../rtl/seq/mrm_seq.v
 mrm_seq_desc_formal.sv
+mrm_seq_formal_env.svh

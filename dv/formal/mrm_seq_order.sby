@@ -9,7 +9,7 @@ depth 40
 smtbmc yices
 
 [script]
-read_slang -Iinclude --top mrm_seq_order_formal mrm_seq_validate.v mrm_seq_record.v mrm_seq.v mrm_seq_order_formal.sv
+read_slang -Iinclude -I. --top mrm_seq_order_formal mrm_seq_validate.v mrm_seq_record.v mrm_seq.v mrm_seq_order_formal.sv
 prep -top mrm_seq_order_formal
 memory_map
 opt -fast
@@ -20,3 +20,4 @@ include/mrm_defs.vh ../../rtl/include/mrm_defs.vh
 ../../rtl/seq/mrm_seq_record.v
 ../../rtl/seq/mrm_seq.v
 mrm_seq_order_formal.sv
+mrm_seq_formal_env.svh
