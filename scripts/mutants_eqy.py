@@ -3,6 +3,9 @@
 
 The module that holds the mutated line is read twice, once from the source
 tree and once from a copy with the row's new text, and eqy compares them.
+With --method equiv, Yosys' own equivalence passes compare the two flattened
+modules instead, which is much faster on a large module whose netlist the
+mutant leaves unchanged.
 """
 
 import argparse
@@ -36,9 +39,44 @@ def sources(path):
     return names + [os.path.relpath(name, ROOT) for name in shared]
 
 
+def equiv_proof(ident, row, top, reader, work):
+    """Match the flattened modules by name and prove every pair with Yosys."""
+    script = os.path.join(work, f"{ident}.ys")
+    with open(script, "w", encoding="utf-8") as handle:
+        for name, tree in (("gold", ROOT), ("gate", os.path.join(work, "gate"))):
+            handle.write(reader(tree).replace(f"prep -top {top}", f"prep -flatten -top {top}"))
+            handle.write(f"rename {top} {name}\ndesign -stash {name}\n")
+        handle.write("design -copy-from gold -as gold gold\n"
+                     "design -copy-from gate -as gate gate\n"
+                     "async2sync\n"
+                     "equiv_make gold gate equiv\n"
+                     "hierarchy -top equiv\n"
+                     "equiv_simple -seq 2\n"
+                     "equiv_induct\n"
+                     "equiv_status -assert\n")
+    print(f"mutants_eqy: {ident} ({row['file']}:{row['line']}, module {top}, Yosys equiv)",
+          flush=True)
+    log = os.path.join(work, "equiv.log")
+    with open(log, "w", encoding="utf-8") as handle:
+        code = subprocess.call(["yosys", "-s", script], cwd=work, stdout=handle,
+                               stderr=subprocess.STDOUT)
+    with open(log, encoding="utf-8") as handle:
+        text = handle.read()
+    counts = re.findall(r"Found (\d+) \$equiv cells in equiv", text)
+    proved = (code == 0 and "Equivalence successfully proven!" in text and bool(counts)
+              and int(counts[-1]) > 0)
+    if counts:
+        print(f"mutants_eqy: {ident} {counts[-1]} matched signal pairs", flush=True)
+    print(f"mutants_eqy: {ident} {'equivalent' if proved else 'NOT proved'}"
+          f" (log {os.path.relpath(log, ROOT)})", flush=True)
+    return proved
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("ids", nargs="+")
+    parser.add_argument("-j", "--jobs", type=int, default=6, help="eqy partitions at a time")
+    parser.add_argument("--method", choices=("eqy", "equiv"), default="eqy")
     args = parser.parse_args()
     failed = []
     for ident in args.ids:
@@ -62,6 +100,11 @@ def main():
             return (f"read_slang --std 1364-2005 -I {tree}/rtl/include -I {tree}/rtl/stsgen "
                     f"--top {top} {files}\nprep -top {top}\n")
 
+        if args.method == "equiv":
+            if not equiv_proof(ident, row, top, reader, work):
+                failed.append(ident)
+            continue
+
         config = os.path.join(work, f"{ident}.eqy")
         with open(config, "w", encoding="utf-8") as handle:
             handle.write("[gold]\n" + reader(ROOT) + "\n")
@@ -72,7 +115,7 @@ def main():
         print(f"mutants_eqy: {ident} ({row['file']}:{row['line']}, module {top})", flush=True)
         log = os.path.join(work, "eqy.log")
         with open(log, "w", encoding="utf-8") as handle:
-            code = subprocess.call(["eqy", "-j", "6", "-f", config, "-d", os.path.join(work, "run")],
+            code = subprocess.call(["eqy", "-j", str(args.jobs), "-f", config, "-d", os.path.join(work, "run")],
                                    cwd=work, stdout=handle, stderr=subprocess.STDOUT)
         with open(log, encoding="utf-8") as handle:
             proved = "Successfully proved designs equivalent" in handle.read()
