@@ -536,6 +536,226 @@ in every record and metrics word (2,384 words), and the worst latency is
 ``model_ts_accuracy`` miss their targets and are listed in
 ``dv/known_issues.txt``.
 
+Formal proofs
+-------------
+
+The proofs in ``dv/formal`` run with SymbiYosys at reduced sizes, and
+``make formal`` runs every task of every ``.sby`` file, each in its own
+work folder. A task passes only when its status is PASS. Yosys proves
+immediate assertions, so each proved property is written as a
+one-expression assertion with helper registers in the proof harness, and
+the same property is kept as a concurrent assertion in a bound ``mrm_``
+checker that runs in every simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Size and depth
+   * - ``mrm_corr_accum``
+     - Every sample updates exactly the right CIR accumulator once
+     - LANES = 2, WMAX = 8, BMC depth 20, six cycles past a whole frame
+   * - ``mrm_stsgen_keystream`` (range)
+     - A reserved counter range starts at or above the slot's mark and never
+       wraps
+     - 2 key slots, 2 AES rounds, BMC depth 21
+   * - ``mrm_stsgen_keystream`` (counter)
+     - Block i encrypts SEED + i with i below the block count, in order, so
+       no keystream block is used twice
+     - 2 key slots, 2 AES rounds, BMC depth 28
+   * - ``mrm_stsgen_keystream`` (isolation)
+     - Two copies with different keys show identical non-keystream outputs,
+       so no key or keystream bit reaches the bus
+     - k-induction depth 4, unbounded
+   * - ``mrm_stsgen_zeroize``
+     - Every covered slot, the staging words and the job state are zero
+       from the cycle after the command
+     - 8 slots, BMC depth 24
+   * - ``mrm_mf_swap``
+     - The MF tables swap only at the binding of a job that needs the new
+       generation, taps hold while a set waits, a build ends within 16
+       cycles
+     - k-induction depth 4, unbounded
+   * - ``mrm_fp_swap``
+     - The fp templates change only at a swap at a binding, the shadow
+       templates hold while a set waits, a build ends within 130 cycles
+     - k-induction depth 4, unbounded
+   * - ``mrm_seq_desc``
+     - The job descriptor and table generations that every unit reads hold
+       from the key request until the job's record is taken
+     - PDR, unbounded
+   * - ``mrm_sched_evbuf``
+     - The event buffer gives every event exactly once and in order to each
+       of its two readers and never overwrites one a reader still needs
+     - DEPTH = 8, k-induction depth 4, unbounded
+   * - ``mrm_sched_pos``
+     - Pulse positions follow the specification's Q.30 accumulator, events
+       are written in pulse order inside the frame, and each step is the
+       drifted spacing plus gap within one sample
+     - Segments of one or two pulses, gaps below 16 chips, drift up to
+       2^25, event buffer and gap multiplier cut, BMC depth 13, which holds
+       two whole segments with a slip at the gap between them
+   * - ``mrm_sched_gapmul``
+     - The gap step multiplier gives S * R + 2 * GAP * R of the operands
+       taken at its start whenever it is ready
+     - Gaps below 16 chips, one task per gap lane, k-induction depth 1,
+       unbounded
+   * - ``mrm_seq_order``
+     - Every job yields one record, in push order, within a bound
+     - BMC depth 40
+   * - ``mrm_fifo``
+     - Shared FIFO handshakes
+     - BMC depth 24
+
+The position proof is bounded. It runs the scheduler from reset with a
+descriptor whose segments have one or two pulses and whose gaps are below
+16 chips. Because such a frame is short, the drift is allowed up to 2^25
+(3.1%) instead of the specification's limit, so that a slip can fall
+within it. The event buffer's room is a free input in every cycle, which
+the buffer's own proof covers. The gap step multiplier is also cut from the
+design. Its ready can rise in any cycle, and its steps are assumed equal to
+S * R + 2 * GAP * R while it is ready, which ``mrm_sched_gapmul`` proves
+without a bound. The cut lets a gap be crossed a few cycles after setup
+instead of 32, so within 13 cycles the reach task finds a slip at a gap
+and the end of a second segment after it (step 11, one-pulse segments).
+Step 13 did not finish within two minutes with either yices or abc bmc3,
+and an inductive proof of the same property with helper invariants had
+not finished after 11 minutes, so the bound stops at 13.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Result
+     - CPU time
+   * - ``mrm_sched_pos`` prove
+     - PASS
+     - 23 s
+   * - ``mrm_sched_pos`` reach
+     - PASS, both cover points at step 11
+     - 1 s
+   * - ``mrm_sched_gapmul`` lane0, lane1, lane2
+     - PASS, PASS, PASS
+     - 69 s, 231 s, 48 s
+   * - ``mrm_sched_gapmul`` reach
+     - PASS, a whole multiplication at step 34
+     - 1 s
+
+The figures come from one run of each task with ``sby`` on a machine
+shared with other jobs. The gap multiplier's property has no concurrent
+twin in a bound checker. In simulation its steps are checked through the
+positions that ``mrm_sched_pos_checker`` compares after every gap.
+
+The two sequencer harnesses share their environment, the ``mrm_seq``
+instance with its tied-off data inputs and the reset assumption, through
+``mrm_seq_formal_env.svh``.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds one-line RTL faults as
+old text, new text and the unit test that should catch each one.
+``scripts/mutants_draw.py`` draws the lines with ``shuf`` from a fixed
+random source, half from control logic and half from the data path, and
+picks each fault from its fixed list of operators. Rows are only appended,
+and a row is removed only when it does not build or its line is gone.
+``make mutants`` (``scripts/mutants.py``) applies each row to a copy of the
+repository under ``build/mutants`` and runs its test there. A mutant is
+killed when the test fails. A wall-clock time-out or a build error is no
+kill, and the cycle watchdog of a testbench is one. A survivor needs a new
+test or an equivalence proof with ``scripts/mutants_eqy.py``, and at most
+two rows can be waived.
+
+The first 30 rows were drawn across the units, 8 more over the verify-only
+stream front end, and rows m041 to m050 over the RTL lines changed since
+that draw (``mutants_draw.py --changed-since 4df8a6c``). That last draw
+leaves out ``rtl/fp``, ``rtl/chk`` and ``rtl/top``, whose changes had not
+landed when it was made, so rows for their changed lines are still to be
+drawn. It drew 10 of the 86 lines that could be drawn (63 in control logic
+and 23 in the data path), so the other 76 changed lines have no row. The
+new rows were run with ``scripts/mutants.py -j 1 m041 ... m050``, after
+their tests had passed on an unchanged copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+     - Test
+     - Result
+   * - m041
+     - ``mrm_stsgen_keystore.v`` 77
+     - Key stage word 2 written on select 3
+     - ``stsgen_unit``
+     - Killed
+   * - m042
+     - ``mrm_corr_lanes.v`` 106
+     - ``&&`` to ``||`` in the forward select
+     - ``corr_sweep``
+     - Killed (``a_lag_sum``)
+   * - m043
+     - ``mrm_seq_validate.v`` 179
+     - ``>`` to ``>=`` in the positive drift limit, low half
+     - ``seq_unit``
+     - Killed
+   * - m044
+     - ``mrm_dma.v`` 234
+     - ``+`` to ``-`` in the ring index wrap
+     - ``dma_small``
+     - Killed (``mrm_dma_ring_range``)
+   * - m045
+     - ``mrm_seq_validate.v`` 178
+     - ``!=`` to ``==`` in the positive drift limit, high half
+     - ``seq_unit``
+     - Killed
+   * - m046
+     - ``mrm_seq_record.v`` 134
+     - One bit less of zero padding in TS_Q6
+     - ``seq_unit``
+     - Survived, proved equivalent with eqy
+   * - m047
+     - ``mrm_corr_lanes.v`` 140
+     - ``&`` to ``|`` in the bank read select
+     - ``corr_sweep``
+     - Killed (``a_lag_sum``)
+   * - m048
+     - ``mrm_dma_fetch.v`` 175
+     - Wider sign extension of a CIR word
+     - ``dma_small``
+     - Survived, proved equivalent with eqy
+   * - m049
+     - ``mrm_regs.v`` 238
+     - ``VERIFY[0]`` to ``VERIFY[1]`` in CONFIG
+     - ``regs_unit_verify``
+     - Killed
+   * - m050
+     - ``mrm_dma.v`` 339
+     - Wider zero padding of the block beat count
+     - ``dma_small``
+     - Survived, proved equivalent with Yosys equivalence passes
+
+m048 and m050 widen a replication that is then cut to the target width,
+and m046 shortens a concatenation that its 64-bit target extends with a
+zero again, so none of them changes the netlist. The first run of m046
+timed out in its build on the loaded machine, and a second run survived.
+eqy proved m046 in 2.5 minutes (83 s of CPU time) and m048 in 3.5 minutes
+(85 s of CPU time). For m050 eqy split ``mrm_dma`` into 8,235 partitions
+and was stopped after 15 minutes, so ``mutants_eqy.py --method equiv``
+proved it instead, in about 2 minutes. That method matches the 10,170
+signals of the flattened gold and gate modules by name and proves every
+pair with ``equiv_simple`` and ``equiv_induct``.
+
+Row m022 was proved equivalent with eqy on the RTL before the clean-up. Its
+line is unchanged, but the module around it has changed. A re-run on the
+current RTL with one eqy job was stopped after 46 minutes, when 5,959 of
+the 10,535 partitions of ``mrm_fp`` were proved and none had failed. At
+that rate it needs about two more hours. No test can kill m022, because
+the mutant loads a narrower zero into the same register, which is
+extended to the same reset value, so no directed case was written. The
+row keeps its earlier proof.
+
 Running
 -------
 
