@@ -141,7 +141,9 @@ module mrm_sched_gapmul_formal #(
 
   // Reach the end of a multiplication
   always_comb begin
-    if (rst_n && !first_q) c_ready : cover (started_q && ready && gap_q[Lane] == GapW'(GapLimit - 1));
+    if (rst_n && !first_q) begin
+      c_ready : cover (started_q && ready && gap_q[Lane] == GapW'(GapLimit - 1));
+    end
   end
 
 endmodule
