@@ -646,6 +646,96 @@ in every record and metrics word (2,384 words), and the worst latency is
 204 cycles, with the checker base at W - 64. ``model_rates`` misses its
 detection targets and is listed in ``dv/known_issues.txt``.
 
+Mutants
+-------
+
+Each row of ``dv/mutants/mutants.tsv`` is a one-line RTL fault and the test
+that must catch it. ``make mutants`` first runs every named test on an
+unchanged copy, then applies each row to its own copy under
+``build/mutants`` and runs the row's test there. A row is killed when its
+test fails, and the testbench's cycle watchdog counts as a failure. A build
+error or a wall-clock time-out is never a kill. A surviving row needs a new
+test case or an equivalence proof with ``scripts/mutants_eqy.py``, and at
+most two rows may be waived.
+
+The lines are drawn with ``shuf`` by ``scripts/mutants_draw.py``, half from
+control logic, and each fault is picked from the script's fixed list of
+operators. Rows are only appended. A row is removed only when it does not
+build or its line is gone, and a row whose line moved with its text
+unchanged is re-pointed. You can restrict a later draw to the lines changed
+since a commit with ``--changed-since`` and leave folders out with
+``--exclude``. To run some rows alone, give their ids:
+
+.. code-block:: sh
+
+   python3 scripts/mutants.py -j 2 m051 m052
+   python3 scripts/mutants_eqy.py m051
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Drawn over
+     - Killed
+     - Equivalent
+     - Waived
+     - Open
+     - Run with
+   * - m001 to m040 (38 rows)
+     - Every unit
+     - 30
+     - 6
+     - 2
+     - 0
+     - ``make mutants``
+   * - m041 to m050 (10 rows)
+     - Lines changed outside ``rtl/fp``, ``rtl/chk`` and ``rtl/top``
+     - Not yet run
+     -
+     -
+     -
+     -
+   * - m051 to m057 (7 rows)
+     - ``rtl/fp`` lines changed by the 36-bit revision
+     - 5
+     - 0
+     - 0
+     - 2
+     - ``scripts/mutants.py`` with the ids
+   * - m059 to m061 (3 rows)
+     - New lines of ``rtl/top/mrm_core_frame.v``
+     - 3
+     - 0
+     - 0
+     - 0
+     - ``scripts/mutants.py`` with the ids
+
+The first-path rows of the first draw (m006, m020 to m024 and m031) were
+re-pointed after the 36-bit revision but not run again. m058 was removed
+because its fault puts a part-select on a literal, which does not build.
+The shared core has only three lines that the draw can take, all of them
+control, because its other new lines are instances and declarations. m059
+survived ``top_verify_sample_gap``, whose jobs that finish the checker early
+all end in a late gap, and is killed by ``top_verify_latency_sweep``, where
+the verdict of a job with the checker base at 0 never comes. Note that
+``scripts/mutants_eqy.py`` reads only the folder of the mutated file, so it
+cannot read a row in ``rtl/top``.
+
+Two first-path rows survive ``fp_unit`` and are open:
+
+* m051 widens the ``g_descent`` loop by one lane, so a second process
+  writes the descent flags of lane 3, which the word-boundary compare also
+  writes. Verilator runs the mutated process first and the original write
+  wins, so no stimulus can show the fault in simulation. Slang rejects the
+  out-of-range selects of the mutated module, so eqy cannot read it.
+* m057 drops the reset of ``max_lag_q[0]`` in ``mrm_fp_peak``. Every pass
+  starts with ``pass_clear``, which clears the register before it is read,
+  so the fault cannot be seen at the ports. eqy compares the reset values
+  and fails on the ``max_lag_q`` partition.
+
+Neither row can be waived, because both waivers are used, so ``make
+mutants`` fails until they are resolved.
+
 Running
 -------
 
