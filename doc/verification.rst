@@ -715,8 +715,8 @@ run again after the 36-bit revision. m006, m021, m023, m024 and m031 are
 killed, and ``scripts/mutants_eqy.py m020`` proved m020 equivalent again.
 The proof of m022 on the revised RTL was stopped after 20 minutes, with
 11,145 of 70,720 partitions proved and none failed, so its proof is from
-the RTL before the revision. m058 was removed
-because its fault puts a part-select on a literal, which does not build.
+the RTL before the revision. m058 was removed because its fault puts a
+part-select on a literal, which does not build.
 The shared core has only three lines that the draw can take, all of them
 control, because its other new lines are instances and declarations. m059
 survived ``top_verify_sample_gap``, whose jobs that finish the checker early
