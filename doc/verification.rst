@@ -1099,12 +1099,57 @@ two rows can be waived.
 The first 30 rows were drawn across the units, 8 more over the verify-only
 stream front end, and rows m041 to m050 over the RTL lines changed since
 that draw (``mutants_draw.py --changed-since 4df8a6c``). That last draw
-leaves out ``rtl/fp``, ``rtl/chk`` and ``rtl/top``, whose changes had not
-landed when it was made, so rows for their changed lines are still to be
-drawn. It drew 10 of the 86 lines that could be drawn (63 in control logic
+leaves out ``rtl/fp``, ``rtl/chk`` and ``rtl/top``, which were drawn
+after their changes landed: rows m051 to m058 over ``rtl/fp`` and m059 to
+m061 over the shared core (``--changed-since 9cb179a``). No line of
+``rtl/chk`` has changed since the first draw. The draw over the other units drew 10 of the 86 lines that could be drawn (63 in control logic
 and 23 in the data path), so the other 76 changed lines have no row. The
 new rows were run with ``scripts/mutants.py -j 1 m041 ... m050``, after
 their tests had passed on an unchanged copy.
+
+You can restrict a later draw to the lines changed since a commit with ``--changed-since`` and leave folders out with
+``--exclude``. To run some rows alone, give their ids:
+
+.. code-block:: sh
+
+   python3 scripts/mutants.py -j 2 m052 m053
+   python3 scripts/mutants_eqy.py m020
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Drawn over
+     - Killed
+     - Equivalent
+     - Waived
+     - Removed
+   * - m001 to m040 (38 rows)
+     - Every unit
+     - 30
+     - 6
+     - 2
+     - 2
+   * - m041 to m050
+     - Lines changed outside ``rtl/fp``, ``rtl/chk`` and ``rtl/top``
+     - 7
+     - 3
+     - 0
+     - 0
+   * - m051 to m058
+     - ``rtl/fp`` lines changed by the 36-bit revision
+     - 6
+     - 0
+     - 0
+     - 2
+   * - m059 to m061
+     - New lines of ``rtl/top/mrm_core_frame.v``
+     - 3
+     - 0
+     - 0
+     - 0
+
+The rows of m041 to m050 are these:
 
 .. list-table::
    :header-rows: 1
@@ -1176,14 +1221,34 @@ proved it instead, in about 2 minutes. That method matches the 10,170
 signals of the flattened gold and gate modules by name and proves every
 pair with ``equiv_simple`` and ``equiv_induct``.
 
-Row m022 was proved equivalent with eqy on the RTL before the clean-up. Its
-line is unchanged, but the module around it has changed. A re-run on the
-current RTL with one eqy job was stopped after 46 minutes, when 5,959 of
-the 10,535 partitions of ``mrm_fp`` were proved and none had failed. At
-that rate it needs about two more hours. No test can kill m022, because
-the mutant loads a narrower zero into the same register, which is
-extended to the same reset value, so no directed case was written. The
-row keeps its earlier proof.
+
+The first-path rows of the first draw (m006, m020 to m024 and m031) were run
+again after the 36-bit revision. m006, m021, m023, m024 and m031 are
+killed, and ``scripts/mutants_eqy.py m020`` proved m020 equivalent again.
+Three re-runs of the m022 proof on the revised ``mrm_fp`` were stopped
+before they finished (after 20, 46 and more than 70 minutes, with none of
+the proved partitions failing), so the row keeps its proof from the RTL
+before the revision.
+
+Two rows of the first-path draw were removed. m058 puts a part-select on a
+literal, and m051 widens the ``g_descent`` loop past the last lane, so its
+selects fall outside the energy word and a second process drives the
+descent flags of lane 3. Neither builds in the project's flow: m058 fails
+the Verilator build, and m051 fails ``lint`` (Verilator ``-Wall`` and
+slang) and ``elab``, although the Verilator simulation build alone accepts
+it. m057 moves the reset of ``max_lag_q[0]`` to ``max_lag_q[1]``, which the
+ports cannot show, because every pass clears the running maximum before it
+is read. It is killed in ``fp_unit`` by the assertion ``a_max_cleared`` of
+``mrm_fp_peak_checker``, which checks that the running maxima are zero
+after reset and after every clear.
+
+The shared core has only three lines that the draw can take, all of them
+control, because its other new lines are instances and declarations. m059
+survived ``top_verify_sample_gap``, whose jobs that finish the checker early
+all end in a late gap, and is killed by ``top_verify_latency_sweep``, where
+the verdict of a job with the checker base at 0 never comes. Note that
+``scripts/mutants_eqy.py`` reads only the folder of the mutated file, so it
+cannot read a row in ``rtl/top``.
 
 Running
 -------
