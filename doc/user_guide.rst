@@ -492,43 +492,36 @@ Measured rates
 ~~~~~~~~~~~~~~
 
 ``make rates`` runs ``python3 -m dv.model.rates --frames 2000 --seed 12``,
-which measures seed set 12 with the policy above at no more than 1,024
-pulses per frame. It prints one line per target with PASS or MISS and
-fails when any target is missed. The CI test ``model_rates`` runs the same
-measurement with 500 frames of each kind, because 2,000 draw about 93,000
-frames.
-
-The legitimate and Cicada frames are drawn exactly as they were before the
-early-detect/late-commit model was made causal, so their ``make rates``
-figures below still hold, and the 500-frame run repeats the earlier
-500-frame figures for them exactly. The causal early-detect/late-commit
-population was measured on its own with 2,000 counted frames
-(``python3 -m dv.model.rates --frames 2000 --seed 12 --jobs 2 --kinds
-edlc``), which draws the same frames as ``make rates``.
+which measures seed set 12 with the policy above and the first-path
+fields of `Setting the first-path fields`_ at no more than 1,024 pulses per
+frame. It prints one line per target with PASS or MISS and fails when any
+target is missed. The CI test ``model_rates`` runs the same measurement
+with 500 frames of each kind, because 2,000 counted frames of both attacks
+draw about 85,000 frames.
 
 .. list-table::
    :header-rows: 1
 
-   * - Population (seed set 12)
+   * - Population (seed set 12, ``make rates``)
      - Result
      - Target
    * - 2,000 legitimate frames, 98 with no path
-     - 17 false alarms in 1,902 frames with a path (0.89%)
+     - 13 false alarms in 1,902 frames with a path (0.68%)
      - at most 1%
-   * - Cicada, 47,198 drawn for 2,000 counted
-     - 1,680 detected (84.0%)
+   * - Cicada, 37,195 drawn for 2,000 counted
+     - 1,733 detected (86.65%)
      - at least 99%
-   * - Early-detect/late-commit, 43,386 drawn for 2,000 counted
-     - 1,116 detected (55.8%)
+   * - Early-detect/late-commit, 47,683 drawn for 2,000 counted
+     - 1,455 detected (72.75%)
      - at least 99%
 
-With 500 frames of each kind (``model_rates``) the figures are 2 false
-alarms in 478 frames with a path (0.42%), 84.2% Cicada and 57.8%
-early-detect/late-commit detection (289 of 500, 10,853 drawn). Both
-detection targets are missed, and they are listed in
-``dv/known_issues.txt``. On the tuning set (seed set 11, 1,000 frames of
-each kind) the same policy gave 4 false alarms in 953 frames with a path
-and 83.8% Cicada detection.
+Both detection targets are missed, and they are listed in
+``dv/known_issues.txt``. The first-path fields move these figures: with the
+earlier first-path rule and fields (no peak-relative threshold, SB_SPAN one
+lag short of the pulse period) the same policy gave 0.89% false alarms,
+84.0% Cicada and 55.8% early-detect/late-commit detection, because the
+leading edge then often sat on the far skirt of a ghost or on a
+matched-filter precursor.
 
 The early-detect/late-commit variants fare very differently:
 
@@ -541,32 +534,29 @@ The early-detect/late-commit variants fare very differently:
      - Detected
      - Counted with the first path 3.3 samples or more ahead of the true peak
    * - Head and commit at one scale
-     - 14,535
-     - 583
-     - 485
-     - 551
+     - 15,945
+     - 878
+     - 744
+     - 862
    * - Commit raised towards the ADC range
-     - 14,486
-     - 1,038
-     - 572
-     - 612
+     - 15,953
+     - 975
+     - 707
+     - 769
    * - Commit only
-     - 14,365
-     - 379
-     - 59
-     - 48
+     - 15,785
+     - 147
+     - 4
+     - 10
 
 Note that a frame counts when its first path moves 3.3 samples ahead of
 its unattacked twin, not of the true path. When the true first path is too
 weak to be found, the twin reports a later path, and correct-polarity
 energy committed just after the true main lobe moves the reported path
-back towards the true one. 331 of the 379 counted commit-only frames and
-426 of the 1,038 raised frames are of this kind, with their first path
-less than 3.3 samples ahead of the true path's peak. Their committed
-energy has the right polarity and lies where a real first path is, so no
-per-pulse energy test can reject it. Over the 1,211 counted frames that do
-move the first path 3.3 samples ahead of the true peak, detection is 1,016
-(83.9%).
+back towards the true one. 137 of the 147 counted commit-only frames and
+206 of the 975 raised frames are of this kind. Their committed energy has
+the right polarity and lies where a real first path is, so no per-pulse
+energy test can reject it.
 
 The over-energy count does almost all of the work. The table shows, on
 seed set 12, what each test adds to the policy: the counted frames that
@@ -585,33 +575,43 @@ only it rejects, and the legitimate frames that only it rejects.
      - 0
    * - Phase agreement
      - 0
-     - 3
+     - 0
      - 4
    * - Dispersion
-     - 5
      - 3
+     - 4
      - 2
    * - Early-lag energy
-     - 4
-     - 28
-     - 3
+     - 0
+     - 0
+     - 0
    * - Over-energy
-     - 1,116
-     - 774
-     - 6
+     - 1,185
+     - 1,072
+     - 5
 
-The coherence test and the noise correction earn no place in this policy.
-With E_NOISE at N * pe_noise, the best setting that the search found at no
-more than 0.5% false alarms on seed set 11 detected 80.0% of Cicada frames,
-against 83.8% with the correction off.
+Detection rises with the attacker's power:
 
-Early-detect/late-commit detection rises with the attacker's power: 23 of
-212 counted frames are detected at -10 to 0 dB, 131 of 421 at 0 to +10 dB
-and 962 of 1,367 at +10 to +20 dB. By spacing it is 263 of 757 (34.7%),
-317 of 492 (64.4%) and 536 of 751 (71.4%) at 4, 8 and 16 chips. Spacing 4
-is the hardest case because the late paths of earlier pulses put
-incoherent energy on every lag of a legitimate frame, so the over-energy
-threshold cannot be low.
+.. list-table::
+   :header-rows: 1
+
+   * - Attacker power over the true first path
+     - Cicada detected
+     - Early-detect/late-commit detected
+   * - -10 to 0 dB
+     - 0 of 9
+     - 9 of 90
+   * - 0 to +10 dB
+     - 128 of 204
+     - 117 of 290
+   * - +10 to +20 dB
+     - 1,605 of 1,787
+     - 1,329 of 1,620
+
+By spacing, early-detect/late-commit detection is 536 of 702 (76.4%), 501
+of 694 (72.2%) and 418 of 604 (69.2%) at 4, 8 and 16 chips. A weak attack
+is missed at every spacing because its guessed head leaves less energy than
+the noise of the sums at the leading edge.
 
 False alarms and misses by the number of checked pulses N (seed set 12):
 
@@ -623,47 +623,32 @@ False alarms and misses by the number of checked pulses N (seed set 12):
      - Cicada missed
      - Early-detect/late-commit missed
    * - 64 to 255
-     - 9 of 579 (1.55%)
-     - 113 of 781
-     - 350 of 780
+     - 7 of 579 (1.21%)
+     - 110 of 790
+     - 296 of 880
    * - 256 to 1,024
-     - 8 of 1,323 (0.60%)
-     - 207 of 1,219
-     - 534 of 1,220
+     - 6 of 1,323 (0.45%)
+     - 157 of 1,210
+     - 249 of 1,120
 
 The false-alarm target is therefore met for frames of 256 pulses or more
 and missed below 256 pulses, and the detection targets are missed at
 every N that was measured.
 
-Cicada detection rises with the attacker's own per-pulse SNR (its power
-relative to the true path plus the SNR of the path). On seed set 12 it is
-98.1% (1,410 of 1,437) for attackers at +10 dB per pulse or more and 99.3%
-(805 of 811) at +15 dB or more, so the Cicada target holds only for
-attackers at +15 dB per pulse or more. Even a strong ghost is checked far
-out on the skirt of its pulse, because the leading edge is the first lag
-above a threshold set from the noise floor, and there the per-pulse energy
-of the attack is small.
+A second attempt, made with the earlier first-path rule and attack model,
+set the thresholds for each frame from its spacing and from whether N is
+below 256, with one setting per group chosen on seed set 11
+(``python3 -m dv.model.tune_checks build/rates/tune11.pkl --budget 0.003
+--restarts 3 --groups``, policy ``--grouped`` in the rate script). On seed
+set 12 it detected 91.3% of Cicada frames but gave 1.47% false alarms (28
+of 1,902), because a group of about 150 tuning frames cannot hold false
+alarms to 1% on fresh frames. The test itself keeps the single policy.
 
-A second attempt set the thresholds for each frame from its spacing and
-from whether N is below 256, with one setting per group chosen on seed
-set 11 (``python3 -m dv.model.tune_checks build/rates/tune11.pkl --budget
-0.003 --restarts 3 --groups``, policy ``--grouped`` in the rate script).
-On seed set 12 it detects 91.3% of Cicada frames but gives 1.47% false
-alarms (28 of 1,902), because a group of about 150 tuning frames cannot
-hold false alarms to 1% on fresh frames. These figures were re-evaluated
-from the saved seed set 12 run with ``python3 -m dv.model.rates --load
-<run> --reevaluate --grouped``. The test itself keeps the single policy.
-Its early-detect/late-commit figures were measured with the earlier attack
-model, whose committed copy preceded the true pulse, and are not repeated
-here.
-
-``make rates-full`` draws frames of up to 16,384 pulses. It was run once
-with ``FULL_FRAMES=200 FULL_JOBS=3`` (200 legitimate frames and 200 counted
-frames of each kind, seed set 12), because 2,000 counted frames at full
-length would take several hours on a shared machine. It gave 1 false alarm
-in 197 frames with a path (0.51%) and 89.0% Cicada detection (178 of 200,
-5,954 drawn). It has not been run with the causal early-detect/late-commit
-model.
+``make rates-full`` draws frames of up to 16,384 pulses. It was last run
+with ``FULL_FRAMES=200 FULL_JOBS=3`` before the first-path revision and
+before the early-detect/late-commit model was made causal, and gave 1 false
+alarm in 197 frames with a path (0.51%) and 89.0% Cicada detection (178 of
+200). It has not been run on the current model.
 
 Accuracy of the noise estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -681,28 +666,28 @@ kind):
      - Cicada detected
      - Early-detect/late-commit detected
    * - -1.0 dB
-     - 27 of 1,902 (1.42%)
-     - 1,782 of 2,000
-     - 1,183 of 2,000
+     - 21 of 1,902 (1.10%)
+     - 1,835 of 2,000
+     - 1,542 of 2,000
    * - -0.5 dB
-     - 22 of 1,902 (1.16%)
-     - 1,728 of 2,000
-     - 1,142 of 2,000
+     - 18 of 1,902 (0.95%)
+     - 1,778 of 2,000
+     - 1,494 of 2,000
    * - 0
-     - 17 of 1,902 (0.89%)
-     - 1,680 of 2,000
-     - 1,116 of 2,000
-   * - +0.5 dB
      - 13 of 1,902 (0.68%)
-     - 1,619 of 2,000
-     - 1,073 of 2,000
+     - 1,733 of 2,000
+     - 1,455 of 2,000
+   * - +0.5 dB
+     - 10 of 1,902 (0.53%)
+     - 1,672 of 2,000
+     - 1,401 of 2,000
 
-An estimate that is 0.5 dB low already takes false alarms past 1%, so
-your estimate must not be low by more than a few tenths of a dB. Each
-0.5 dB that it is high costs about 3 points of Cicada detection. If you
-turn the noise correction on, the accuracy needed is much tighter, because
-E_NOISE is then subtracted from an energy in which the signal of a
--15 dB path is only 3% of the noise.
+An estimate that is 1 dB low takes false alarms past 1%, so your estimate
+must not be low by more than about half a dB. Each 0.5 dB that it is high
+costs about 3 points of Cicada detection. If you turn the noise correction
+on, the accuracy needed is much tighter, because E_NOISE is then
+subtracted from an energy in which the signal of a -15 dB path is only 3%
+of the noise.
 
 Checking the span after the first path
 --------------------------------------
@@ -717,7 +702,9 @@ The redesign has been measured in the bit-exact model but is not in the
 specification or the RTL. The model keeps it apart from the specified
 checker: the rate script evaluates it with ``--span``, ``run_frame``
 applies it only when SPAN_EN is set, and its fields are zero in every
-existing test.
+existing test. Its figures below were measured before the first-path
+revision, with the earlier first-path rule and fields, and have not been
+measured again.
 
 Unexplained energy
 ~~~~~~~~~~~~~~~~~~
