@@ -881,14 +881,14 @@ more.
      - Result
      - Target
    * - ``make rates``, false alarms
-     - 17 of 1,902 legitimate frames with a path (0.89%), 98 of 2,000 with
+     - 13 of 1,902 legitimate frames with a path (0.68%), 98 of 2,000 with
        no path counted apart
      - at most 1%
    * - ``make rates``, Cicada
-     - 1,680 of 2,000 counted (84.0%), 47,198 drawn
+     - 1,733 of 2,000 counted (86.65%), 37,195 drawn
      - at least 99%
    * - ``make rates``, early-detect/late-commit
-     - 1,116 of 2,000 counted (55.8%), 43,386 drawn
+     - 1,455 of 2,000 counted (72.75%), 47,683 drawn
      - at least 99%
    * - ``model_ts_accuracy``, fixed-point against floating-point timestamp
      - 1,971 of the 1,988 frames where either model finds a path within
@@ -896,27 +896,12 @@ more.
      - 99%
 
 Both tests cap a frame at 1,024 pulses so that they run in CI, and the
-CI test ``model_rates`` counts 500 frames of each kind (0.42% false alarms,
-84.2% Cicada and 57.8% early-detect/late-commit detection). The
-early-detect/late-commit figure at 2,000 was measured on its own with
-``python3 -m dv.model.rates --frames 2000 --seed 12 --jobs 2 --kinds edlc``
-after the model was made causal. The legitimate and Cicada populations did
-not change.
+CI test ``model_rates`` counts 500 frames of each kind. The rate figures
+come from one ``make rates`` run (``FULL_JOBS=5``) with the current
+first-path fields and the causal early-detect/late-commit model.
 ``make rates-full`` and ``make ts-full`` run the same measurements at up to
 16,384 pulses. The two missed detection targets are listed in
 ``dv/known_issues.txt``.
-
-The rate figures above were measured with the first-path rule before
-PK_LOG2, the fit anchor and the wider search-back span. PK_LOG2 keeps L
-within 12 dB of the peak, where the checker sees more of an attack. With
-the current rule and policy the CI form of ``model_rates``
-(``python3 -m dv.model.rates --frames 500 --seed 12``) gave 0 false alarms
-in 478 frames with a path, 86.0% Cicada detection (430 of 500) and 37.0%
-early-detect/late-commit detection (185 of 500). ``make rates
-FULL_JOBS=2`` gave 13 false alarms in 1,902 frames with a path (0.68%),
-86.65% Cicada detection (1,733 of 2,000, 37,195 drawn) and 38.50%
-early-detect/late-commit detection (770 of 2,000, 2,630 drawn). The user
-guide still gives the figures from before the change.
 
 The timestamp script compares TS_Q6 with the floating-point twin, in which
 nothing after the ADC is quantized and every first-path rule is the same,
