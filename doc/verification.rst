@@ -751,10 +751,11 @@ Row m022 was proved equivalent with eqy on the RTL before the clean-up. Its
 line is unchanged, but the module around it has changed. A re-run on the
 current RTL with one eqy job was stopped after 46 minutes, when 5,959 of
 the 10,535 partitions of ``mrm_fp`` were proved and none had failed. At
-that rate it needs about two more hours. No test can kill m022, because
+that rate it needed about two more hours. No test can kill m022, because
 the mutant loads a narrower zero into the same register, which is
-extended to the same reset value, so no directed case was written. The
-row keeps its earlier proof.
+extended to the same reset value, so no directed case was written.
+``mutants_eqy.py --method equiv m022`` then proved it on the current RTL
+in about 7 minutes, with 30,639 matched signals.
 
 Running
 -------
