@@ -1210,10 +1210,12 @@ pair with ``equiv_simple`` and ``equiv_induct``.
 The first-path rows of the first draw (m006, m020 to m024 and m031) were run
 again after the 36-bit revision. m006, m021, m023, m024 and m031 are
 killed, and ``scripts/mutants_eqy.py m020`` proved m020 equivalent again.
-Three re-runs of the m022 proof on the revised ``mrm_fp`` were stopped
-before they finished (after 20, 46 and more than 70 minutes, with none of
-the proved partitions failing), so the row keeps its proof from the RTL
-before the revision.
+Three eqy re-runs of the m022 proof were stopped before they finished
+(after 20, 46 and more than 70 minutes, with none of the proved partitions
+failing). No test can kill m022, because the mutant loads a narrower zero
+into the same register, which is extended to the same reset value.
+``mutants_eqy.py --method equiv m022`` proved it on the revised RTL instead,
+in @M22@.
 
 Two rows of the first-path draw were removed. m058 puts a part-select on a
 literal, and m051 widens the ``g_descent`` loop past the last lane, so its
