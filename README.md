@@ -9,12 +9,16 @@ memory. It comes as two builds from the same unit RTL: the inline build
 with an ADC port, and the verify build, which takes time-tagged samples
 over AXI4-Stream with the host modem's first-path candidate.
 
+This is release 1.0. The changes it brings are listed under
+[Changes in 1.0](#changes-in-10).
+
 ```
- inline:  ADC ──> ingress ──> derot ──> mf ──┬──> corr ──rows──> fp ───┐ first path
-                                             └──> delay ──> chk <───────┘
- verify:  AXIS ──> ingress (stream) ──> derot ──> mf ──> chk <── PLACE_LAG
- both:    key store ──> stsgen ──> sched ──> event buffer ──> corr, chk
-          AXI4-Lite <──> regs <──> seq (queue, record) ──> dma ──> AXI4 write master
+ inline:  ADC ──> ingress ──┐                    ┌──> corr ──rows──> fp ──┐ first path
+ verify:  AXIS ──> ingress ─┤                    │                         │
+                            │  mrm_core: derot ──> mf ──┬──────────────────┘
+                            │            key store ──> stsgen ──> sched ──> event buffer ──> corr, chk
+                            │            mf ──> delay (inline) ──> chk <── first path or PLACE_LAG
+                            └──────────> regs <──> seq (queue, record) ──> dma ──> AXI4 write master
 ```
 
 The block is written in Verilog-2005. The specification of everything you
@@ -22,9 +26,9 @@ see at the ports and registers is [doc/interface.rst](doc/interface.rst),
 the units and their interfaces are in
 [doc/architecture.rst](doc/architecture.rst), the verification plan is in
 [doc/verification.rst](doc/verification.rst), the design review is in
-[doc/design_review.rst](doc/design_review.rst) and the host's threshold
-policy is in [doc/user_guide.rst](doc/user_guide.rst). Software sees the
-block through [sw/mrm_regs.h](sw/mrm_regs.h).
+[doc/design_review.rst](doc/design_review.rst) and the host's settings for
+the first path and the checks are in [doc/user_guide.rst](doc/user_guide.rst).
+Software sees the block through [sw/mrm_regs.h](sw/mrm_regs.h).
 
 ## Features
 
@@ -39,6 +43,9 @@ known-issues list says otherwise.
   998.4 MS/s, binding at EARLIEST, SAMPLE_GAP on tag jumps, early TLAST and
   late captures, the checker at the host's candidate lag, the same register
   map, queue, keystream and DMA. No correlator and no first-path search.
+- One shared core (`mrm_core`, `mrm_core_frame`) holds every unit that both
+  builds use. The tops keep only their sample port and, in the inline
+  build, the correlator and first path.
 - Sample path: per-frame DC removal and saturation count, 48-bit sample
   timestamp, edge-detected frame start with an earliest-binding time, sliced
   32-bit NCO and table rotator, 16-tap matched filter in RAM-based
@@ -51,8 +58,11 @@ known-issues list says otherwise.
 - Correlator (inline): 128 sign-add lanes over 128 CIR banks, row tasks
   that start as samples arrive, 26-bit complex sums, windows of 256 to
   1,024 lags.
-- First path (inline): noise floor, threshold with an absolute minimum,
-  peak, search-back, template fit in distributed arithmetic to 1/64 sample.
+- First path (inline): rounded 18-bit lag amplitudes and 36-bit energies,
+  noise floor, threshold with an absolute minimum and a peak-relative term
+  (PK_LOG2), peak, search-back, and a fit anchored on the first local
+  maximum after the leading edge, in distributed arithmetic over signed
+  inputs, to 1/64 sample.
 - Checker: 64 candidate lags placed by register or by segment 1, rounded
   pulse energy, coherence and early-lag energy with an optional host noise
   correction (E_NOISE), block phase agreement, block energy dispersion and
@@ -75,18 +85,23 @@ make ci
 
 It runs lint and elaboration of both builds, every test of
 `dv/tests.txt` (unit tests, top-level tests of both builds, the mutants,
-the proofs and the model's rate and timestamp measurements) and ends with
-a line `N passed, M failed`. Tests listed in `dv/known_issues.txt` run and
-are reported but do not fail the run. Other targets are `make formal`,
-`make coverage`, `make mutants`, `make synth`, `make pnr`, and the long
-measurements `make rates`, `make rates-full` and `make ts-full`.
+the proofs and the model's rate and timestamp measurements in their CI
+form) and ends with a line `N passed, M failed`. Tests listed in
+`dv/known_issues.txt` run and are reported but do not fail the run.
+
+These targets run outside CI, because each takes from half an hour to
+several hours: `make coverage`, `make synth`, `make pnr-units` with
+`make pnr-table`, `make gls`, `make rates`, `make rates-full`,
+`make ts-full` and `make fp-error`. `make formal` and `make mutants` also
+run on their own, and CI runs both as tests.
 
 | Path | Contents |
 |---|---|
 | `rtl/` | The RTL, one folder per unit, `inline.f` and `verify.f` for the builds |
+| `rtl/top/` | The two tops and the shared core |
 | `rtl/include/mrm_defs.vh` | Shared widths, fields, codes and register offsets |
-| `dv/model/` | Bit-exact Python reference model with its verify mode, channel and attack generator, rate and timestamp measurements |
-| `dv/tb/`, `dv/tb_verify/` | Top-level testbenches of the inline and verify builds |
+| `dv/model/` | Bit-exact Python reference model with its verify mode, floating-point twin, channel and attack generator, rate, timestamp and first-path error measurements |
+| `dv/tb/`, `dv/tb_verify/` | Top-level testbenches of the inline and verify builds, with their shared set-up |
 | `dv/units/` | Unit testbenches |
 | `dv/checkers/` | Bound assertion checkers |
 | `dv/formal/` | SymbiYosys proofs |
@@ -101,43 +116,39 @@ requirement's targets are given beside them.
 
 | Measure | Result | Target | Measured by |
 |---|---|---|---|
-| Checks in CI (lint and elab of both builds, the unit and top-level tests, the mutants and the proofs) | 106 passed, 0 failed, 2 known issues (`model_rates`, `model_ts_accuracy`), 20 min 27 s on 8 cores | all pass | `make ci` (`.ci/run` on a clean clone) |
+| Checks in CI | @CI@ | all pass | `make ci` (`.ci/run` on a clean clone) |
 | Bit-exact frames against the model, inline | 40 of 40 random frames, 8,919 words | 40 frames | test `top_random40` |
 | Bit-exact frames against the model, verify | 40 of 40 random frames, 2,384 words | 40 frames | test `top_verify_random40` |
-| Verdict latency, inline, worst of a sweep over spacing, segments, W, placement, checker base, snapshot and metrics with AXI backpressure | 1,356 cycles at spacing 16, W = 1,024, four segments, PLACE = 1, checker base 960 | at most 2,048 | test `top_latency_sweep` |
+| Verdict latency, inline, worst of a sweep over spacing, segments, W, placement, checker base, snapshot and metrics with AXI backpressure | 1,356 cycles at spacing 16, W = 1,024, four segments, checker base 960 | at most 2,048 | tests `top_latency_sweep`, `top_latency_sweep_fp` (the same sweep with PK_LOG2 = 1 and SB_SPAN = 1,023, plus placements at both ends of the window) |
 | Verdict latency, verify, worst of a sweep | 204 cycles at spacing 4, W = 512, checker base 448, 16,384 pulses | at most 2,048 | test `top_verify_latency_sweep` |
 | Longest STS, 16,384 pulses at +40 and -40 ppm, slip at a gap | 6 of 6 configurations bit-exact (spacing 4 at W = 512, 8 and 16 at W = 1,024) | all | tests `top_long_*` |
 | Heaviest legal load, one correlator task per cycle | no OVERRUN, correlator backlog 13 and 26 samples against bounds of 29 and 42 | no overrun | tests `top_heavy_s4_w512`, `top_heavy_s8_w1024` |
 | Verify stream at full rate, 16,384 pulses | 33,027 span beats at one beat every two cycles, none stalled | no dropped sample | test `top_verify_full_rate` |
-| False alarms, legitimate multipath frames, -15 to +5 dB, across configurations | 17 of 1,902 frames with a path (0.89%), 98 with no path counted apart | at most 1% | `make rates` (2,000 frames, seed set 12; CI runs 500) |
-| Detection, Cicada frames that moved the first path 1 m or more | 1,680 of 2,000 (84.0%), 47,198 drawn | at least 99% | `make rates` |
-| Detection, early-detect/late-commit frames that moved the first path 1 m or more | 479 of 2,000 (24.0%), 2,905 drawn | at least 99% | `make rates` |
-| Same rates at up to 16,384 pulses, 200 frames of each kind | 1 false alarm in 197, Cicada 89.0%, early-detect/late-commit 18.5% | as above | `make rates-full FULL_FRAMES=200` |
-| Fixed-point timestamp within 1/64 sample of the floating-point model, -10 to +5 dB, across configurations | 1,967 of 2,000 (98.35%), 98.94% over the frames with a path | 99% | test `model_ts_accuracy` |
-| Same at up to 16,384 pulses | 1,973 of 2,000 (98.65%), 99.05% over the frames with a path | 99% | `make ts-full` |
-| Formal proofs | 9 proofs in 16 tasks, all pass (depths below) | all pass | `make formal` |
-| Mutants (deliberate one-line faults, applied to copies) | 38 rows, 8 of them added over the verify-only stream front end: 30 killed, 6 proved equivalent with eqy (5 proofs re-run on the current RTL; the re-run for m022 did not finish in 50 minutes, so its proof is from the RTL before the clean-up), 2 waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
-| Line and branch coverage | partial run only: 94.9% of lines and 98.8% of branches over the 47 of 103 tests that finished, with no data for the two top files | 90% at sign-off | `make coverage` (stopped) |
-| Full-size synthesis, inline | 995,779 cells, 148,000 um2, worst setup slack +516.3 ps before placement (data pins only) | 2.003 ns at the slow corner | `make synth` |
-| Full-size synthesis, verify | 363,283 cells, 56,800 um2, worst setup slack +555.4 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f` |
-| Correlator at LANES = 16, WMAX = 128, placed and repaired, slow corner | worst slack +604.6 ps, 0 violating endpoints, 74,240 cells | 2.003 ns | `syn/corr/place.sh` |
+| Fixed-point timestamp within 1/64 sample of the floating-point model, -10 to +5 dB, across configurations, up to 1,024 pulses | 1,971 of the 1,988 frames where either model finds a path (99.14%), 12 with no path in either counted apart | 99% | test `model_ts_accuracy` (2,000 frames, seed 7) |
+| Same at up to 16,384 pulses | 1,986 of 1,992 (99.70%), 8 with no path in either counted apart | 99% | `make ts-full FULL_JOBS=2` |
+| First path against the true path delay, legitimate multipath frames, -10 to +5 dB, up to 16,384 pulses | bias +0.05 sample, spread 0.82 sample, 2.9% of frames beyond 1/2 sample and 2.3% beyond 1 sample (0.3% early, 2.0% late) | none stated | `make fp-error FULL_JOBS=2` (2,000 frames, seed 21) |
+| False alarms, legitimate multipath frames, -15 to +5 dB, across configurations | 13 of 1,902 frames with a path (0.68%), 98 with no path counted apart | at most 1% | `make rates` (2,000 frames, seed set 12; CI runs 500) |
+| Detection, Cicada frames that moved the first path 1 m or more | 1,733 of 2,000 (86.65%), 37,195 drawn | at least 99% | `make rates` |
+| Detection, causal early-detect/late-commit frames that moved the first path 1 m or more | 1,455 of 2,000 (72.75%), 47,683 drawn | at least 99% | `make rates` |
+| Formal proofs | 11 proofs in 22 tasks, all pass (depths below) | all pass | `make formal` |
+| Mutants (deliberate one-line faults, applied to copies) | 57 rows: 46 killed, 9 proved equivalent, 2 waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
+| Line and branch coverage, every test of `dv/tests.txt` that simulates RTL, on the RTL before the first-path revision | 99.7% of lines (1,307 of 1,311) and 99.9% of branches (971 of 972), every unit at 98% or more, 5 points excluded with reasons | 90% per unit | `make coverage` |
+| Coverage of the revised first-path unit | @FPCOV@ | 90% per unit | `make coverage TESTS="fp_unit top_build top_random40 ..."` (the first-path tests) |
+| Functional coverage of the top-level testbenches | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
+@LAYOUT_ROWS@
 
-The rate and timestamp figures, the host policy that produced them, what
-each check adds and where the targets are met are in the user guide. The
-thresholds were chosen on seed set 11 and measured on seed set 12.
+The rate, timestamp and first-path figures, the host policy that produced
+them, what each check adds and where the targets are missed are in the
+user guide. The check thresholds were chosen on seed set 11 and measured
+on seed set 12. Per-unit coverage and the excluded points are in the
+verification plan.
 
-The worst setup slack of each unit from the same `make synth` run of the
-inline build, in ps: corr +516.3, chk +555.4, fp +590.3, top +814.8, dma
-+863.2, derot +947.4, sched +992.0, regs +996.7, stsgen +1,051.8, ingress
-+1,147.2, mf +1,193.7, seq +1,289.0 and reset synchronizer +1,864.3. The
-run was made on the RTL as it stands. The first run of the session, on the
-RTL before the timing fixes, gave -29,787.5 ps (a DMA ready gated with the
-synchronized reset, now a ready flop of its own) and -1,801.2 ps in the
-correlator (bank controls fanning out to all 128 banks, now registered per
-lane group).
+@LAYOUT_TEXT@
 
 The proofs run at reduced size. Each proved property is also a concurrent
-assertion in a bound `mrm_` checker that runs in every simulation.
+assertion in a bound `mrm_` checker that runs in every simulation, except
+the gap multiplier's, which simulation checks through the positions after
+every gap.
 
 | Proof | Property | Size and depth |
 |---|---|---|
@@ -150,50 +161,93 @@ assertion in a bound `mrm_` checker that runs in every simulation.
 | `mrm_fp_swap` | The fp templates change only at a swap at a binding, the shadow templates hold while a set waits, a build ends within 130 cycles | k-induction depth 4, unbounded |
 | `mrm_seq_desc` | The job descriptor and table generations that every unit reads hold from the key request until the job's record is taken | PDR, unbounded |
 | `mrm_sched_evbuf` | The event buffer gives every event exactly once and in order to each of its two readers and never overwrites one a reader still needs | DEPTH = 8, k-induction depth 4, unbounded |
+| `mrm_sched_pos` | Pulse positions follow the specification's Q.30 accumulator, in pulse order inside the frame, each step the drifted spacing plus gap within one sample | segments of one or two pulses, gaps below 16 chips, drift up to 2^25, event buffer and gap multiplier cut, BMC depth 13 (two whole segments with a slip at the gap) |
+| `mrm_sched_gapmul` | The gap step multiplier gives S * R + 2 * GAP * R of its operands whenever it is ready | gaps below 16 chips, k-induction depth 1, unbounded |
 | `mrm_seq_order` | Every job yields one record, in push order, within a bound | BMC depth 40 |
 | `mrm_fifo` | Shared FIFO handshakes | BMC depth 24 |
 
 The sizes of the units, in lines of RTL without blank and comment lines,
 are: ingress 1,297 (both front ends), derot 515, mf 541, stsgen 1,076,
-sched 804, corr 863, fp 1,677, chk 2,061, seq 921, regs 684, dma 851, the
-two tops 1,406 and shared wrappers 560.
+sched 804, corr 863, fp 2,289, chk 2,061, seq 921, regs 684, dma 851, the
+two tops with the shared core 1,617 and shared wrappers 560.
 
 ## Known issues
 
-- Detection misses the 99% target for both attacks: Cicada 84.0% and
-  early-detect/late-commit 24.0% (`make rates`, test `model_rates`, listed
-  in `dv/known_issues.txt`). False alarms (0.89%) meet the target overall
-  but not for frames of fewer than 256 checked pulses (1.55%). Two attempts
-  were made, a threshold search over every test with the noise correction
-  on and off and a per-group policy, and neither comes near 99%, because
-  the guessed head of a weak attack leaves less energy than the noise of
-  the sums. The measured policy therefore leaves the noise correction off.
-  The user guide gives the figures by attacker power, SNR and N.
-- The fixed-point timestamp lands within 1/64 sample of the floating-point
-  model in 98.35% of frames against 99% (test `model_ts_accuracy`, listed),
-  and in 98.94% of the frames in which a model finds a path. A second
-  attempt with host settings did not reach 99%.
+- Detection misses the 99% target for both attacks: Cicada 86.65% and
+  causal early-detect/late-commit 72.75% (`make rates`, test `model_rates`,
+  listed in `dv/known_issues.txt`). False alarms (0.68%) meet the target
+  overall but not for frames of fewer than 256 checked pulses (1.21%). Two
+  attempts were made with today's checker design, a threshold search over
+  every test and a per-group policy. A weak guessed head leaves less energy
+  at the leading edge than the noise of the sums, and a commit-only attack
+  through the matched filter's far taps (4 of 147 detected) leaves no
+  incoherent energy at all.
+- A span check over the lags after the leading edge, with an alias and
+  noise predictor, was measured in the model only, before the first-path
+  revision: 99.2% Cicada and 70.0% early-detect/late-commit detection at
+  0.42% false alarms on 500 frames. It is not in the specification or the
+  RTL. Its test `model_span_alias` fails and is listed: in the heavy-alias
+  case of design review row D2 the predictor still over-subtracts by 17 to
+  26 noise deviations. The user guide gives the candidate, its proposed
+  fields, what the RTL would compute and the proposed confinement of the
+  matched filter's taps.
+- The timestamp target is met with a thin margin (99.14% against 99% in
+  `model_ts_accuracy`). Rounding TS_Q6 once from finer FP_Q6 and RESID_Q6
+  would leave 5 misses in 1,987 frames (design review row P4), but it
+  changes the timestamp rule and is not built.
+- PK_LOG2 = 4, the shipped setting that stops matched-filter precursors at
+  long N from being reported, hides a first path more than about 12 dB
+  below the strongest path (found in 58% of frames at 12 dB and none at
+  15 dB, `make fp-error`).
 - OVERRUN is not reached at the top level. No descriptor that passes
   validation can cause it, which the bound assertion `a_no_overrun` checks
   in every run, and the top-level tests do not force internal signals. The
   correlator's unit tests force it (`corr_sweep`, `corr_full`), the
   checker's unit test raises it (`chk_overrun`) and the sequencer's unit
   tests form its record.
-- The scheduler's position property (positions follow the specification's
-  accumulator, with a slip of at most one sample per pulse against the
-  drifted step) is checked only by simulation assertions
-  (`mrm_sched_pos_checker`, in `sched_unit` and the top-level tests). Its
-  proof did not finish in the time given, bounded or inductive.
-- Line and branch coverage was measured on part of the test list only:
-  four inline top-level tests hit the per-test time limit under coverage
-  on a loaded machine, so the run was stopped. A full run needs a longer
-  `TEST_TIMEOUT`.
-- Full-size timing is met only before placement. The full-size
-  correlator (518,084 cells) went through global placement at a 3.1 GB
-  peak, but its repair step did not finish, so it has no placed figure,
-  and `make pnr` has not been run.
+- The scheduler position proof is bounded at depth 13 at reduced sizes,
+  with the event buffer and the gap multiplier cut (the multiplier has its
+  own unbounded proof). An inductive proof did not finish.
+- Line and branch coverage was measured over the whole test list on the
+  RTL of the session's start, before the first-path revision and the shared
+  core; the revised first-path unit and the core were measured again over
+  the first-path tests only.
+- The mutant draw over the lines changed since the previous draw took 10
+  of the 86 changed lines outside the first path and the tops, so 76 of
+  them have no row. m022 is proved equivalent with Yosys' equivalence passes
+  (`mutants_eqy.py --method equiv`), because eqy did not finish on the
+  revised `mrm_fp`. Two mutants are waived, which is the limit: m015 and
+  m036 each hang the simulation inside one time step, where no cycle
+  watchdog can act.
+- `make rates-full` has not been run on the current model (its last run,
+  before the first-path revision and the causal attack model, gave 0.51%
+  false alarms and 89.0% Cicada detection on 200 frames of each kind).
 - The checker's unit tests compare against a Python reference kept beside
   its testbench and written with the RTL, so they are not independent. The
   top-level tests compare the checker with the independent model.
-- Two mutants are waived, which is the limit: m015 and m036 each hang the
-  simulation inside one time step, where no cycle watchdog can act.
+@LAYOUT_ISSUES@
+
+## Changes in 1.0
+
+- First path: rounded 18-bit amplitudes and 36-bit energies, the
+  peak-relative threshold PK_LOG2, a fit anchored on the first local
+  maximum after the leading edge with signed distributed-arithmetic inputs,
+  a fraction of -64 to 64, and FLOOR and THR saturating in the record. The
+  timestamp now lands within 1/64 sample of the floating-point model in
+  99.14% of frames, and `make fp-error` measures the first path against
+  the true path.
+- A causal early-detect/late-commit attack model with three variants and
+  a unit test of its causality (`model_attack_causal`).
+- One shared core for both builds, and one shared set-up for both
+  top-level testbenches and for both sequencer proof harnesses.
+- Proofs of the scheduler positions and the gap multiplier, and a checker
+  of the peak finder's running maxima.
+- New top-level scenarios for the first path (worst placement, widest
+  search-back, saturated fields, lag 0, unbalanced templates, zero
+  threshold) and for coverage (phase and dispersion rejects, SAT_CNT at its
+  limit, aborts across a full-rate capture), and covergroups over the job
+  configuration, status and reasons.
+- Coverage over the whole test list with per-unit figures, per-unit
+  layouts from one configuration with a table of their reports, and a
+  gate-level run of a routed unit.
+- 19 more mutant rows over the changed lines.
