@@ -133,7 +133,7 @@ requirement's targets are given beside them.
 | Formal proofs | 11 proofs in 22 tasks, all pass (depths below) | all pass | `make formal` |
 | Mutants (deliberate one-line faults, applied to copies) | 57 rows: 46 killed, 9 proved equivalent, 2 waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 | Line and branch coverage, every test of `dv/tests.txt` that simulates RTL, on the RTL before the first-path revision | 99.7% of lines (1,307 of 1,311) and 99.9% of branches (971 of 972), every unit at 98% or more, 5 points excluded with reasons | 90% per unit | `make coverage` |
-| Coverage of the revised first-path unit | @FPCOV@ | 90% per unit | `make coverage TESTS="fp_unit top_build top_random40 ..."` (the first-path tests) |
+| Coverage of the revised first-path unit over the first-path tests (`fp_unit`, `top_random40` and the seven first-path scenarios) | 98.5% of lines (191 of 194) and 100% of branches (258 of 258); the uncovered lines are the default arms of two state machines | 90% per unit | `make coverage TESTS="fp_unit top_build top_random40 top_worst_place_pk1 ..."` |
 | Functional coverage of the top-level testbenches | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
 @LAYOUT_ROWS@
 
