@@ -9,7 +9,7 @@ export PLATFORM = asap7
 export DESIGN_NAME ?= mrm_inline
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export DESIGN_LIST ?= $(PROJECT_DIR)/rtl/inline.f
-export VERILOG_FILES = $(shell python3 $(PROJECT_DIR)/scripts/flist.py $(DESIGN_LIST))
+export VERILOG_FILES := $(shell python3 $(PROJECT_DIR)/scripts/flist.py $(DESIGN_LIST))
 export VERILOG_INCLUDE_DIRS = $(PROJECT_DIR)/rtl/include
 export SDC_FILE = $(PROJECT_DIR)/syn/pnr/constraint.sdc
 
