@@ -8,7 +8,10 @@
 #   make formal    every proof in dv/formal
 #   make mutants   every row of dv/mutants/mutants.tsv against its test
 #   make synth     full-size synthesis and slow-corner timing of mrm_inline
-#   make pnr       OpenROAD flow on mrm_inline at reduced size
+#   make pnr       OpenROAD flow on one top (PNR_PARAMS for reduced sizes)
+#   make pnr-units OpenROAD flow on each unit (UNITS=...) and the layout table
+#   make pnr-table table of the unit layouts already run
+#   make gls       unit testbench and reset from X on a routed unit (UNIT=...)
 #   make rates     check rates on 2,000 frames of each kind, outside CI
 #   make rates-full  check rates at up to 16,384 pulses, outside CI
 #   make ts-full   timestamp accuracy at up to 16,384 pulses, outside CI
@@ -48,6 +51,16 @@ PNR_DIR ?= build/pnr
 PNR_PARAMS ?=
 NUM_CORES ?= $(shell nproc)
 
+# Unit layouts, smallest first. Every unit runs at its full size except the
+# correlator, whose full size (about 518,000 cells) cannot be placed in 24 GB.
+PNR_UNITS := mrm_derot mrm_regs mrm_ingress mrm_seq mrm_sched mrm_dma mrm_stsgen mrm_mf \
+	mrm_fp mrm_chk mrm_corr
+UNITS ?= $(PNR_UNITS)
+PNR_PARAMS_mrm_corr ?= LANES 16 WMAX 128 SWIN 32 OPEN 16
+PNR_UNITS_DIR ?= build/pnr
+RTL_COMMIT ?= $(shell git rev-parse --short HEAD 2>/dev/null)$(shell \
+	test -z "$$(git status --porcelain rtl 2>/dev/null)" || echo +changes)
+
 need = for tool in $(1); do command -v $$tool >/dev/null || \
 	{ echo "$@: FAIL, $$tool not found on PATH"; exit 2; }; done
 need_builds = test -n "$(BUILD_LISTS)" || { echo "$@: FAIL, no build file list exists \
@@ -55,9 +68,9 @@ need_builds = test -n "$(BUILD_LISTS)" || { echo "$@: FAIL, no build file list e
 need_flow = test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
 	{ echo "$@: FAIL, FLOW_HOME does not point to OpenROAD-flow-scripts"; exit 2; }
 
-.PHONY: help ci lint elab test coverage formal mutants synth pnr clean
+.PHONY: help ci lint elab test coverage formal mutants synth pnr pnr-units pnr-table gls clean
 help:
-	@sed -n '3,13p' Makefile
+	@sed -n '3,17p' Makefile
 
 ci: test
 
@@ -146,6 +159,43 @@ pnr:
 	  RULES_JSON=$(CURDIR)/syn/pnr/rules.json metadata
 	@echo "pnr: PASS, routed with no DRC error and no negative setup or hold slack"
 
+# Each unit gets its own work folder, log and metadata check. A failing unit
+# does not stop the others, and the table decides the result.
+pnr-units:
+	@$(call need,openroad yosys $(PYTHON))
+	@$(need_flow)
+	@failed=""; \
+	for unit in $(UNITS); do \
+	  work=$(abspath $(PNR_UNITS_DIR))/$$unit; \
+	  params='$(foreach unit,$(UNITS),$(unit)=$(PNR_PARAMS_$(unit));)'; \
+	  params=$$(echo "$$params" | tr ';' '\n' | sed -n "s/^ *$$unit=//p"); \
+	  mkdir -p $$work; \
+	  echo "$(RTL_COMMIT)" > $$work/rtl_commit.txt; \
+	  echo "$$params" > $$work/params.txt; \
+	  echo "pnr-units: $$unit with parameters '$$params' on $(NUM_CORES) cores, log in $$work/flow.log"; \
+	  flow="$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$$work DESIGN_NAME=$$unit \
+	    DESIGN_LIST=$(CURDIR)/rtl/inline.f NUM_CORES=$(NUM_CORES)"; \
+	  $$flow VERILOG_TOP_PARAMS="$$params" RULES_JSON=$(CURDIR)/syn/pnr/rules.json \
+	    metadata > $$work/flow.log 2>&1 \
+	    && $$flow VERILOG_TOP_PARAMS="$$params" RUN_SCRIPT=$(CURDIR)/syn/pnr/corners.tcl \
+	    RUN_LOG_NAME_STEM=corners run > $$work/corners.log 2>&1 \
+	    || { echo "pnr-units: $$unit stopped, see $$work/flow.log"; failed="$$failed $$unit"; }; \
+	  echo "pnr-units: $$unit done"; \
+	done; \
+	$(PYTHON) scripts/pnr_table.py --dir $(PNR_UNITS_DIR) $(UNITS) || failed="$$failed table"; \
+	test -z "$$failed" || { echo "pnr-units: FAIL,$$failed"; exit 1; }
+	@echo "pnr-units: PASS"
+
+pnr-table:
+	@$(call need,$(PYTHON))
+	$(PYTHON) scripts/pnr_table.py --dir $(PNR_UNITS_DIR) $(UNITS)
+
+UNIT ?= mrm_derot
+gls:
+	@$(need_flow)
+	scripts/gls.sh $(UNIT) $(PNR_UNITS_DIR) build/gls/$(UNIT)
+
 # Rate runs on 2,000 frames and rate and timestamp runs at up to 16,384
 # pulses, too long for CI
 FULL_PULSES ?= 16384
@@ -173,4 +223,4 @@ ts-full:
 
 clean:
 	rm -rf build/sim build/test build/elab build/coverage build/formal build/mutants \
-	  build/synth build/pnr
+	  build/synth build/pnr build/gls

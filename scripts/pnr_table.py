@@ -1,0 +1,196 @@
+#!/usr/bin/env python3
+"""Unit layout table"""
+
+import argparse
+import glob
+import json
+import os
+import re
+import sys
+
+PLATFORM = "asap7"
+CORNERS = ("WC", "BC")
+STAGES = (
+    ("1_", "synth"),
+    ("2_", "floorplan"),
+    ("3_", "place"),
+    ("4_", "cts"),
+    ("5_1", "global route"),
+    ("5_2", "detailed route"),
+    ("5_3", "fill"),
+    ("6_", "finish"),
+)
+METRICS = {
+    "cells": "finish__design__instance__count__stdcell",
+    "macros": "finish__design__instance__count__macros",
+    "area": "finish__design__instance__area",
+    "utilization": "finish__design__instance__utilization",
+    "drc": "detailedroute__route__drc_errors",
+    "antenna": "detailedroute__antenna__violating__nets",
+}
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"missing {path}")
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        return handle.read()
+
+
+def peak_memory(log_dir):
+    peak_kb = 0
+    for log in glob.glob(os.path.join(log_dir, "*.log")):
+        for match in re.finditer(r"Peak memory: (\d+)KB", read_text(log)):
+            peak_kb = max(peak_kb, int(match.group(1)))
+    return peak_kb / 1024 / 1024
+
+
+def last_stage(log_dir):
+    reached = "none"
+    names = sorted(os.path.basename(log) for log in glob.glob(os.path.join(log_dir, "*.log")))
+    for prefix, stage in STAGES:
+        if any(name.startswith(prefix) for name in names):
+            reached = stage
+    return reached
+
+
+def number(metadata, key, path):
+    if key not in metadata:
+        raise ReportError(f"{key} missing from {path}")
+    value = metadata[key]
+    try:
+        return float(value)
+    except (TypeError, ValueError) as error:
+        raise ReportError(f"{key} = {value!r} in {path} is not a number") from error
+
+
+def corner_power(path):
+    text = read_text(path)
+    start = text.find("finish report_power")
+    if start < 0:
+        raise ReportError(f"no power section in {path}")
+    totals = {}
+    for corner, total in re.findall(
+        r"^Corner: (\S+)\n(?:.*\n)*?^Total(?:\s+\S+){3}\s+(\S+)", text[start:], flags=re.MULTILINE
+    ):
+        try:
+            totals[corner] = float(total)
+        except ValueError as error:
+            raise ReportError(f"unparsed power total for {corner} in {path}") from error
+    for corner in CORNERS:
+        if corner not in totals:
+            raise ReportError(f"no power total for corner {corner} in {path}")
+    return totals
+
+
+def corner_slacks(path):
+    text = read_text(path)
+    if "corners: done" not in text:
+        raise ReportError(f"{path} has no end line")
+    slacks = {}
+    for corner, setup, hold in re.findall(
+        r"^corner: (\S+) setup (\S+) hold (\S+)$", text, flags=re.MULTILINE
+    ):
+        try:
+            slacks[corner] = (float(setup), float(hold))
+        except ValueError as error:
+            raise ReportError(f"unparsed slack line for {corner} in {path}") from error
+    for corner in CORNERS:
+        if corner not in slacks:
+            raise ReportError(f"no slacks for corner {corner} in {path}")
+    return slacks
+
+
+def unit_row(work, unit):
+    base = os.path.join(work, unit)
+    row = {"unit": unit}
+    row["commit"] = read_text(os.path.join(base, "rtl_commit.txt")).strip() or "unknown"
+    row["params"] = read_text(os.path.join(base, "params.txt")).strip()
+    log_dir = os.path.join(base, "logs", PLATFORM, unit, "base")
+    report_dir = os.path.join(base, "reports", PLATFORM, unit, "base")
+    row["stage"] = last_stage(log_dir)
+    row["memory"] = peak_memory(log_dir)
+    metadata_path = os.path.join(report_dir, "metadata.json")
+    if not os.path.isfile(metadata_path) or not os.path.isfile(
+        os.path.join(log_dir, "6_report.log")
+    ):
+        row["status"] = f"not finished, reached {row['stage']}"
+        return row
+    with open(metadata_path, encoding="utf-8") as handle:
+        metadata = json.load(handle)
+    for name, key in METRICS.items():
+        row[name] = number(metadata, key, metadata_path)
+    row["power"] = corner_power(os.path.join(report_dir, "6_finish.rpt"))
+    row["slacks"] = corner_slacks(os.path.join(log_dir, "corners.log"))
+    failures = []
+    if row["drc"] != 0:
+        failures.append(f"{row['drc']:.0f} DRC errors")
+    if row["antenna"] != 0:
+        failures.append(f"{row['antenna']:.0f} antenna nets")
+    for corner, (setup, hold) in row["slacks"].items():
+        if setup < 0:
+            failures.append(f"setup {setup:.1f} ps at {corner}")
+        if hold < 0:
+            failures.append(f"hold {hold:.1f} ps at {corner}")
+    row["status"] = "FAIL, " + ", ".join(failures) if failures else "PASS"
+    return row
+
+
+def print_table(rows):
+    header = ["unit", "RTL", "cells", "area um2", "util %", "WC setup", "WC hold",
+              "BC setup", "BC hold", "DRC", "WC mW", "BC mW", "peak GB", "result"]
+    lines = [header]
+    for row in rows:
+        if "slacks" in row:
+            slacks = [f"{value:.1f}" for corner in CORNERS for value in row["slacks"][corner]]
+            lines.append([
+                row["unit"] + (f" ({row['params']})" if row["params"] else ""),
+                row["commit"],
+                f"{row['cells']:.0f}",
+                f"{row['area']:.0f}",
+                f"{100 * row['utilization']:.1f}" if row["utilization"] <= 1
+                else f"{row['utilization']:.1f}",
+                *slacks,
+                f"{row['drc']:.0f}",
+                *[f"{1000 * row['power'][corner]:.2f}" for corner in CORNERS],
+                f"{row['memory']:.1f}",
+                row["status"],
+            ])
+        else:
+            lines.append([row["unit"], row["commit"], *["-"] * 10, f"{row['memory']:.1f}",
+                          row["status"]])
+    widths = [max(len(line[index]) for line in lines) for index in range(len(header))]
+    for line in lines:
+        print("  ".join(cell.ljust(width) for cell, width in zip(line, widths)).rstrip())
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dir", default="build/pnr", help="folder of the unit work folders")
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+
+    rows = []
+    errors = 0
+    for unit in args.units:
+        print(f"pnr_table: reading {unit}", file=sys.stderr)
+        try:
+            rows.append(unit_row(args.dir, unit))
+        except (ReportError, json.JSONDecodeError) as error:
+            print(f"pnr_table: FAIL, {unit}: {error}", file=sys.stderr)
+            rows.append({"unit": unit, "commit": "?", "memory": 0.0,
+                         "status": f"FAIL, report not read: {error}"})
+            errors += 1
+    print_table(rows)
+
+    passed = sum(row["status"] == "PASS" for row in rows)
+    print(f"pnr_table: {passed} of {len(rows)} units routed clean at both corners")
+    return 0 if passed == len(rows) and errors == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
