@@ -53,10 +53,11 @@ NUM_CORES ?= $(shell nproc)
 
 # Unit layouts, smallest first. Every unit runs at its full size except the
 # correlator, whose full size (about 518,000 cells) cannot be placed in 24 GB.
-PNR_UNITS := mrm_derot mrm_regs mrm_ingress mrm_seq mrm_sched mrm_dma mrm_stsgen mrm_mf \
+# It runs at the size of its corr_sweep test.
+PNR_UNITS := mrm_derot mrm_regs mrm_seq mrm_ingress mrm_sched mrm_dma mrm_stsgen mrm_mf \
 	mrm_fp mrm_chk mrm_corr
 UNITS ?= $(PNR_UNITS)
-PNR_PARAMS_mrm_corr ?= LANES 16 WMAX 128 SWIN 32 OPEN 16
+PNR_PARAMS_mrm_corr ?= LANES 8 WMAX 32 SWIN 32 OPEN 16
 PNR_UNITS_DIR ?= build/pnr
 RTL_COMMIT ?= $(shell git rev-parse --short HEAD 2>/dev/null)$(shell \
 	test -z "$$(git status --porcelain rtl 2>/dev/null)" || echo +changes)
