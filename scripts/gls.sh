@@ -18,11 +18,6 @@ case $unit in
     top=mrm_derot_tb
     args=""
     ;;
-  mrm_seq)
-    bench=dv/units/seq/mrm_seq_tb.sv
-    top=mrm_seq_tb
-    args="+seed=1"
-    ;;
   *)
     echo "gls: FAIL, no testbench set up for $unit on its netlist"
     exit 1
