@@ -54,7 +54,7 @@ NUM_CORES ?= $(shell nproc)
 # Unit layouts, smallest first. Every unit runs at its full size except the
 # correlator, whose full size (about 518,000 cells) cannot be placed in 24 GB.
 # It runs at the size of its corr_sweep test.
-PNR_UNITS := mrm_derot mrm_regs mrm_seq mrm_ingress mrm_sched mrm_dma mrm_stsgen mrm_mf \
+PNR_UNITS := mrm_ingress mrm_derot mrm_regs mrm_sched mrm_dma mrm_seq mrm_stsgen mrm_mf \
 	mrm_fp mrm_chk mrm_corr
 UNITS ?= $(PNR_UNITS)
 PNR_PARAMS_mrm_corr ?= LANES 8 WMAX 32 SWIN 32 OPEN 16
