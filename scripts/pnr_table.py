@@ -42,11 +42,15 @@ def read_text(path):
 
 
 def peak_memory(log_dir):
-    peak_kb = 0
+    # Include the memory that a step still running has printed so far
+    peak_mb = 0.0
     for log in glob.glob(os.path.join(log_dir, "*.log")):
-        for match in re.finditer(r"Peak memory: (\d+)KB", read_text(log)):
-            peak_kb = max(peak_kb, int(match.group(1)))
-    return peak_kb / 1024 / 1024
+        text = read_text(log)
+        for match in re.finditer(r"Peak memory: (\d+)KB", text):
+            peak_mb = max(peak_mb, int(match.group(1)) / 1024)
+        for match in re.finditer(r"(?:memory|peak) = ([\d.]+) \(MB\)", text):
+            peak_mb = max(peak_mb, float(match.group(1)))
+    return peak_mb / 1024
 
 
 def last_stage(log_dir):
@@ -119,6 +123,12 @@ def unit_row(work, unit):
         os.path.join(log_dir, "6_report.log")
     ):
         row["status"] = f"not finished, reached {row['stage']}"
+        stat_path = os.path.join(report_dir, "synth_stat.txt")
+        if os.path.isfile(stat_path):
+            match = re.search(r"^\s+(\d+)\s+\S+ cells$", read_text(stat_path), flags=re.MULTILINE)
+            if not match:
+                raise ReportError(f"no cell count in {stat_path}")
+            row["synth_cells"] = int(match.group(1))
         return row
     with open(metadata_path, encoding="utf-8") as handle:
         metadata = json.load(handle)
@@ -161,7 +171,9 @@ def print_table(rows):
                 row["status"],
             ])
         else:
-            lines.append([row["unit"], row["commit"], *["-"] * 10, f"{row['memory']:.1f}",
+            cells = f"{row['synth_cells']} synth" if "synth_cells" in row else "-"
+            lines.append([row["unit"] + (f" ({row['params']})" if row.get("params") else ""),
+                          row["commit"], cells, *["-"] * 9, f"{row['memory']:.1f}",
                           row["status"]])
     widths = [max(len(line[index]) for line in lines) for index in range(len(header))]
     for line in lines:
