@@ -649,3 +649,243 @@ slices with a registered carry. The correlator issues at most one task per
 cycle, and W / 128 tasks per pulse never exceed the spacing in chips. The
 first-path verdict must be final within 2,048 cycles of the last pulse's
 nominal sample.
+
+Physical design
+---------------
+
+The block is built with the stock OpenROAD flow for ASAP7 from one
+configuration (``syn/pnr/config.mk``) and one SDC
+(``syn/pnr/constraint.sdc``). The SDC has one clock of 2,003 ps on ``clk``
+and budgets 40% of the cycle to the logic outside the block on every input
+and output for setup, with 5% (inputs) and 2% (outputs) as the minimum
+delays for hold. Timing is signed off at the slow corner (WC, SS
+libraries) and the fast corner (BC, FF libraries), for setup and hold at
+both. The RAM wrappers keep arrays of up to 4,096 bits in flops and tile
+larger ones from the platform's fakeram7 and fakeregfile macros.
+
+Synthesis
+~~~~~~~~~
+
+``make synth`` synthesizes ``mrm_inline`` at full size with the unit
+hierarchy kept and times the netlist at the slow corner, data pins only,
+because the reset nets have no buffer tree before placement.
+
+.. list-table:: Full-size synthesis of ``mrm_inline`` (``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Flops
+     - RAM macros
+     - Worst setup slack (ps)
+   * - ``mrm_ingress``
+     - 3,455
+     - 540
+     - 766
+     - 0
+     - 1,147.2
+   * - ``mrm_derot``
+     - 7,437
+     - 1,004
+     - 710
+     - 0
+     - 947.4
+   * - ``mrm_regs``
+     - 9,292
+     - 1,247
+     - 1,484
+     - 0
+     - 996.7
+   * - ``mrm_sched``
+     - 11,485
+     - 2,109
+     - 1,577
+     - 2
+     - 992.0
+   * - ``mrm_dma``
+     - 25,948
+     - 2,907
+     - 2,333
+     - 0
+     - 863.2
+   * - ``mrm_seq``
+     - 29,951
+     - 4,282
+     - 6,010
+     - 0
+     - 1,289.0
+   * - ``mrm_stsgen``
+     - 31,870
+     - 3,987
+     - 3,209
+     - 0
+     - 1,051.8
+   * - ``mrm_mf``
+     - 49,859
+     - 6,763
+     - 5,940
+     - 0
+     - 1,193.7
+   * - ``mrm_fp``
+     - 84,678
+     - 13,517
+     - 12,070
+     - 6
+     - 590.3
+   * - ``mrm_chk``
+     - 191,539
+     - 34,551
+     - 22,374
+     - 8
+     - 555.4
+   * - ``mrm_corr``
+     - 550,259
+     - 77,021
+     - 87,804
+     - 0
+     - 516.3
+   * - ``mrm_inline``
+     - 995,779
+     - 147,928
+     - 144,279
+     - 16
+     - 516.3
+
+The cell counts include every submodule and the area includes the macros.
+The reset synchronizer and the top hold six more cells. The slack is that
+of the synthesized netlist at the slow corner before placement, so it has
+no wire load. The macros are
+13 fakeregfile 128 x 64 (event buffer, checker delay line, fp energy RAM
+and fit templates) and three fakeram7 256 x 256 (block-sum RAM).
+
+Three units are above 50,000 cells. Most of their cells hold or select
+state that is written as many small arrays or as one wide register:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Where the cells go
+   * - ``mrm_corr``
+     - The 128 CIR banks of 8 x 52 bits take 297,344 cells (2,323 each,
+       with 416 data flops, 52 read flops, the write decode and the 8-to-1
+       read mux). The
+       lane adders and forwarding add 74,619, the sample window with its
+       128-lane rotator 109,568 and the task issue logic 68,663.
+   * - ``mrm_chk``
+     - The lane accumulators take 112,006 cells, with 8,960 flops for the
+       64 lags, their adders and two 64-to-1 read ports. The evaluation
+       datapath (ratios, block statistics, limits) takes 39,147, of which
+       12,719 are adder cells, and the 16 sample-window banks of 16 x 26
+       bits take 33,968.
+   * - ``mrm_fp``
+     - The top of the unit holds 41,567 cells, of which the CIR row
+       register takes 6,656 flops and about as many three-input mux cells
+       for its load and shift. The energy lanes take 16,646, with 5,073
+       adder cells, the search 9,546 and the fit 8,297.
+
+Storage and RAM macros
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every array above 4,096 bits already goes through a RAM wrapper to
+macros. The arrays that stay in flops are small per instance, so two of
+them could move to macros only if the RTL groups or marks them:
+
+* The CIR banks of ``mrm_corr`` are read and written at one row for all
+  lanes in a cycle, so the 128 banks form one 1R1W memory of 8 words of
+  6,656 bits. As one ``mrm_ram_1r1w`` (or one per group of 16 lanes) it
+  maps to 145 fakeregfile 32 x 46 (152 for groups of 16), about
+  30,500 um2 with halos against 44,258 um2 of flop banks. The wrapper adds
+  about 13,300 flops for its write and forwarding stages, so the unit
+  drops by about 270,000 cells. The read port carries the task read and
+  the fp and DMA reads as it does now, and the forwarding of the
+  correlator stays, because the wrapper returns the old data on a
+  same-row read. The contents are undefined after reset, which the
+  correlator already allows because the first task of a row ignores the
+  bank. The macro read takes 218 ps from the clock, where the flop bank
+  takes a flop and an 8-to-1 mux.
+* The 16 sample-window banks of ``mrm_chk`` (16 x 26 bits each) read
+  different rows in one cycle, so they can only map one macro per bank.
+  With a wrapper parameter that sends an array below 4,096 bits to macros,
+  each bank becomes one fakeregfile 32 x 46, about 3,400 um2 in all
+  against 4,790 um2, and the unit drops by about 30,000 cells.
+
+The other flop arrays are not worth a macro. The correlator's sample
+window banks are two rows deep, the checker's lane accumulators are four
+rows deep with reads at three pipeline stages and two random read ports,
+and the fp row register is loaded whole in one cycle and shifted.
+
+Layout
+~~~~~~
+
+The whole inline build (995,779 cells) is far past the 60,000 cells that
+one layout run routes in 18 GB, so every unit is laid out on its own from
+the same configuration and SDC, with the unit as the top. Every unit runs at its full size except the correlator, which
+runs at reduced size with the parameters given in the table. A unit
+passes when it is routed with no DRC error or antenna violation and has no
+negative setup or hold slack at either corner. The slacks are read from
+the routed database with the extracted parasitics of the finish step
+(``syn/pnr/corners.tcl``).
+
+.. list-table:: Unit layouts at commit 9cb179a (``make pnr-units``, ``make pnr-table``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2), utilization
+     - WC setup, hold (ps)
+     - BC setup, hold (ps)
+     - DRC errors
+     - Power WC, BC (mW)
+     - Result
+   * - ``mrm_derot``
+     - 7,769
+     - 1,005, 37.0%
+     - +432.1, +22.9
+     - +854.9, +28.6
+     - 0
+     - 7.06, 11.80
+     - Pass, peak memory 3.1 GB
+   * - ``mrm_regs``
+     - 9,177 after synthesis
+     - Not routed
+     - Not routed
+     - Not routed
+     - Not routed
+     - Not routed
+     - Not finished, in the second detailed-routing iteration after 55
+       minutes, 3.8 GB so far
+   * - ``mrm_corr`` at LANES 8, WMAX 32, SWIN 32, OPEN 16
+     - 28,495 after synthesis
+     - Not routed
+     - Not routed
+     - Not routed
+     - Not routed
+     - Not routed
+     - Not finished, in global routing after 36 minutes, 0.8 GB so far
+
+The cell counts of the routed units include tap cells, clock buffers and
+the buffers that timing repair added. Power is the flow's estimate at its
+default switching activity, not from a simulation. The remaining units
+were not laid out, because each run got only a part of a core on a shared
+machine and the 9,177-cell run of ``mrm_regs`` was still routing after
+55 minutes. Their sizes from ``make synth`` are ``mrm_ingress`` 3,455
+cells, ``mrm_sched`` 11,485, ``mrm_dma`` 25,948, ``mrm_seq`` 29,951,
+``mrm_stsgen`` 31,870, ``mrm_mf`` 49,859, ``mrm_fp`` 84,678, ``mrm_chk``
+191,539 and the full-size ``mrm_corr`` 550,259. The routed
+``mrm_derot`` run peaked at 3.1 GB, most of it in detailed routing.
+
+Run the layouts and print the table as follows:
+
+.. code-block:: sh
+
+   make pnr-units UNITS="mrm_derot mrm_regs" NUM_CORES=2
+   make pnr-table UNITS="mrm_derot mrm_regs"
+
+Each unit gets its own work folder under ``build/pnr/<unit>``, with the
+flow log in ``flow.log`` and the flow's reports and logs beneath it.
+``scripts/pnr_table.py`` fails on any report or section it cannot read,
+and lists a unit whose run has not finished with the stage it reached and
+the peak memory of its steps. ``make pnr`` runs the same flow on a whole
+top (``DESIGN``, ``DESIGN_LIST``), with ``PNR_PARAMS`` for reduced sizes.

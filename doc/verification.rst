@@ -536,6 +536,40 @@ in every record and metrics word (2,384 words), and the worst latency is
 ``model_ts_accuracy`` miss their targets and are listed in
 ``dv/known_issues.txt``.
 
+Gate-level simulation
+---------------------
+
+A routed unit netlist is checked in two ways by ``make gls UNIT=<unit>``
+(``scripts/gls.sh``), after its layout has run. The unit's own testbench
+runs in Verilator on ``6_final.v`` from random initial state, as in the unit
+tests, with cell models that Yosys builds from the typical-corner liberty
+files. Verilator 5.052 builds the platform's own cell models, but on them
+the derotator testbench reported 1,833,567 errors against none on the
+liberty models, so the platform models are used only in Icarus. The bound
+checkers are left out, because they probe RTL signals that the netlist does
+not have. Icarus then starts the same netlist from X with the platform's own
+cell models, holds every input but the clock and reset low, asserts reset
+for four cycles and requires every single-bit output (the valid, ready, done
+and interrupt signals) to be known two cycles after reset is released. The
+check fails if no output is X before reset, because then the cells did not
+start from X. Wider outputs are data and are only counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Testbench on the routed netlist
+     - Reset from X
+     - Measured by
+   * - ``mrm_derot``
+     - ``mrm_derot_tb`` passes: 27 frames, 1,472,280 samples, 0 errors
+     - Passes, with every output known after reset
+     - ``make gls UNIT=mrm_derot``
+
+Only ``mrm_derot`` is set up in ``scripts/gls.sh`` so far. The testbenches
+of ``mrm_regs``, ``mrm_sched``, ``mrm_corr`` and ``mrm_stsgen`` read
+internal signals of the RTL, so they cannot run on a netlist as they are.
+
 Running
 -------
 
