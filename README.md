@@ -9,8 +9,9 @@ memory. It comes as two builds from the same unit RTL: the inline build
 with an ADC port, and the verify build, which takes time-tagged samples
 over AXI4-Stream with the host modem's first-path candidate.
 
-This is release 1.0. The changes it brings are listed under
-[Changes in 1.0](#changes-in-10).
+This is version 1.0. The changes it brings are listed under
+[Changes in 1.0](#changes-in-10). The layout that a release also needs is
+done for one unit only, as the known issues say.
 
 ```
  inline:  ADC ──> ingress ──┐                    ┌──> corr ──rows──> fp ──┐ first path
@@ -135,7 +136,12 @@ requirement's targets are given beside them.
 | Line and branch coverage, every test of `dv/tests.txt` that simulates RTL, on the RTL before the first-path revision | 99.7% of lines (1,307 of 1,311) and 99.9% of branches (971 of 972), every unit at 98% or more, 5 points excluded with reasons | 90% per unit | `make coverage` |
 | Coverage of the revised first-path unit over the first-path tests (`fp_unit`, `top_random40` and the seven first-path scenarios) | 98.5% of lines (191 of 194) and 100% of branches (258 of 258); the uncovered lines are the default arms of two state machines | 90% per unit | `make coverage TESTS="fp_unit top_build top_random40 top_worst_place_pk1 ..."` |
 | Functional coverage of the top-level testbenches | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
-@LAYOUT_ROWS@
+| Full-size synthesis, inline, RTL before the first-path revision | 995,779 cells, 147,928 um2, worst setup slack +516.3 ps before placement (data pins only) | 2.003 ns at the slow corner | `make synth` |
+| First-path unit after its revision, synthesized alone | 116,103 cells, worst register-to-register slack +568.6 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_fp` with a file list of the unit |
+| Full-size synthesis, verify, with the shared core | 366,317 cells, worst setup slack +555.4 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f` |
+| Unit layouts in the stock flow, WC and BC corners | `mrm_derot` routed: 7,769 cells, 1,005 um2 at 37.0% utilization, setup +432.1 and +854.9 ps, hold +22.9 and +28.6 ps at WC and BC, 0 DRC errors; the other ten units are not routed (known issues) | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-table` |
+| Routed netlist against its unit testbench | `mrm_derot`: 27 frames, 1,472,280 samples, 0 errors from random initial state; every output known two cycles after reset from X in Icarus | pass | `make gls UNIT=mrm_derot` |
+| Correlator at LANES = 16, WMAX = 128, placed and repaired, slow corner | worst slack +604.6 ps, 0 violating endpoints, 74,240 cells | 2.003 ns | `syn/corr/place.sh` |
 
 The rate, timestamp and first-path figures, the host policy that produced
 them, what each check adds and where the targets are missed are in the
@@ -143,7 +149,29 @@ user guide. The check thresholds were chosen on seed set 11 and measured
 on seed set 12. Per-unit coverage and the excluded points are in the
 verification plan.
 
-@LAYOUT_TEXT@
+Cells and area of each unit from the full-size `make synth` run of the
+inline build:
+
+| Unit | Cells | Area (um2) |
+|---|---|---|
+| ingress | 3,455 | 540 |
+| derot | 7,437 | 1,004 |
+| regs | 9,292 | 1,247 |
+| sched | 11,485 | 2,109 |
+| dma | 25,948 | 2,907 |
+| seq | 29,951 | 4,282 |
+| stsgen | 31,870 | 3,987 |
+| mf | 49,859 | 6,763 |
+| fp | 84,678 | 13,517 |
+| chk | 191,539 | 34,551 |
+| corr | 550,259 | 77,021 |
+
+Where the cells of the three units above 50,000 go, and which of their
+storage could move to the platform's RAM macros, is in the architecture
+(section "Physical design"). The worst setup slack of each unit from the
+same run, in ps, is: corr +516.3, chk +555.4, fp +590.3, top +814.8, dma
++863.2, derot +947.4, sched +992.0, regs +996.7, stsgen +1,051.8, ingress
++1,147.2, mf +1,193.7, seq +1,289.0 and reset synchronizer +1,864.3.
 
 The proofs run at reduced size. Each proved property is also a concurrent
 assertion in a bound `mrm_` checker that runs in every simulation, except
@@ -208,10 +236,11 @@ two tops with the shared core 1,617 and shared wrappers 560.
 - The scheduler position proof is bounded at depth 13 at reduced sizes,
   with the event buffer and the gap multiplier cut (the multiplier has its
   own unbounded proof). An inductive proof did not finish.
-- Line and branch coverage was measured over the whole test list on the
-  RTL of the session's start, before the first-path revision and the shared
-  core; the revised first-path unit and the core were measured again over
-  the first-path tests only.
+- Line and branch coverage over the whole test list was measured on the
+  RTL before the first-path revision and the shared core. The revised
+  first-path unit was measured again over the first-path tests only. The
+  shared core holds instances and wiring, with one generated block that
+  only the verify build has.
 - The mutant draw over the lines changed since the previous draw took 10
   of the 86 changed lines outside the first path and the tops, so 76 of
   them have no row. m022 is proved equivalent with Yosys' equivalence passes
@@ -225,7 +254,24 @@ two tops with the shared core 1,617 and shared wrappers 560.
 - The checker's unit tests compare against a Python reference kept beside
   its testbench and written with the RTL, so they are not independent. The
   top-level tests compare the checker with the independent model.
-@LAYOUT_ISSUES@
+- Layout is done for one unit only. `make pnr-units` routed `mrm_derot`
+  clean at both corners. The run of `mrm_regs` (9,292 cells) was stopped in
+  its second detailed-routing iteration after 62 minutes at 3.9 GB, the
+  correlator at LANES = 8 and WMAX = 32 (28,495 cells) was stopped in
+  global routing after 43 minutes, and the other eight units (ingress,
+  sched, dma, seq, stsgen, mf, fp, chk) and the full-size correlator were
+  not started in the time available. `make pnr` on a whole build has never
+  run, and the gate-level run covers `mrm_derot` only, because the other
+  unit testbenches read internal signals. The layout that a release needs
+  is therefore not met.
+- The correlator's 128 CIR flop banks (297,344 cells) form one memory of
+  8 words by 6,656 bits that all lanes read and write a row of per cycle,
+  and could move to about 145 register-file macros through the RAM wrapper,
+  saving about 270,000 cells; the checker's sample window could move to 16
+  macros. Neither move is made.
+- The full-size synthesis figures are from the RTL before the first-path
+  revision and the shared core. The revised first-path unit was
+  synthesized alone, and the verify build with the shared core.
 
 ## Changes in 1.0
 
