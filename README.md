@@ -117,7 +117,7 @@ requirement's targets are given beside them.
 
 | Measure | Result | Target | Measured by |
 |---|---|---|---|
-| Checks in CI | @CI@ | all pass | `make ci` (`.ci/run` on a clean clone) |
+| Checks in CI (lint and elab of both builds, the unit and top-level tests, the mutants, the proofs and the model's measurements in their CI form) | 119 passed, 0 failed, 2 known issues (`model_rates`, `model_span_alias`), 22 min 34 s on 8 cores | all pass | `make ci` (`.ci/run` on a clean clone) |
 | Bit-exact frames against the model, inline | 40 of 40 random frames, 8,919 words | 40 frames | test `top_random40` |
 | Bit-exact frames against the model, verify | 40 of 40 random frames, 2,384 words | 40 frames | test `top_verify_random40` |
 | Verdict latency, inline, worst of a sweep over spacing, segments, W, placement, checker base, snapshot and metrics with AXI backpressure | 1,356 cycles at spacing 16, W = 1,024, four segments, checker base 960 | at most 2,048 | tests `top_latency_sweep`, `top_latency_sweep_fp` (the same sweep with PK_LOG2 = 1 and SB_SPAN = 1,023, plus placements at both ends of the window) |
@@ -128,7 +128,7 @@ requirement's targets are given beside them.
 | Fixed-point timestamp within 1/64 sample of the floating-point model, -10 to +5 dB, across configurations, up to 1,024 pulses | 1,971 of the 1,988 frames where either model finds a path (99.14%), 12 with no path in either counted apart | 99% | test `model_ts_accuracy` (2,000 frames, seed 7) |
 | Same at up to 16,384 pulses | 1,986 of 1,992 (99.70%), 8 with no path in either counted apart | 99% | `make ts-full FULL_JOBS=2` |
 | First path against the true path delay, legitimate multipath frames, -10 to +5 dB, up to 16,384 pulses | bias +0.05 sample, spread 0.82 sample, 2.9% of frames beyond 1/2 sample and 2.3% beyond 1 sample (0.3% early, 2.0% late) | none stated | `make fp-error FULL_JOBS=2` (2,000 frames, seed 21) |
-| False alarms, legitimate multipath frames, -15 to +5 dB, across configurations | 13 of 1,902 frames with a path (0.68%), 98 with no path counted apart | at most 1% | `make rates` (2,000 frames, seed set 12; CI runs 500) |
+| False alarms, legitimate multipath frames, -15 to +5 dB, across configurations | 13 of 1,902 frames with a path (0.68%), 98 with no path counted apart | at most 1% | `make rates` (2,000 frames, seed set 12; CI's `model_rates` counts 500 of each kind: 0 of 478, Cicada 86.0%, early-detect/late-commit 73.2%) |
 | Detection, Cicada frames that moved the first path 1 m or more | 1,733 of 2,000 (86.65%), 37,195 drawn | at least 99% | `make rates` |
 | Detection, causal early-detect/late-commit frames that moved the first path 1 m or more | 1,455 of 2,000 (72.75%), 47,683 drawn | at least 99% | `make rates` |
 | Formal proofs | 11 proofs in 22 tasks, all pass (depths below) | all pass | `make formal` |
