@@ -327,8 +327,8 @@ def alias_pairs(pos, pol, checked, period, depth):
 def span_alias(a_i, a_q, lag, pairs, period, depth):
     """Alias term of lag: sum over j, k of R[j, k] * Re(a[lag + m_j P] * conj(a[lag + m_k P])).
 
-    a is the lag amplitude of the first-path unit (CIR >>> FP_SHIFT). Lags outside
-    the window are left out.
+    a is the lag amplitude of span_amplitude. Lags outside the window are left
+    out.
     """
     window = len(a_i)
     chosen = [(j, lag + m * period) for j, m in enumerate(alias_offsets(depth))
@@ -342,11 +342,20 @@ def span_alias(a_i, a_q, lag, pairs, period, depth):
     return total
 
 
+def span_amplitude(cir, shift):
+    """Lag amplitude of the span study: CIR >>> FP_SHIFT clamped to 16 bits.
+
+    The study was measured with this, the first-path rule before its rounded
+    18-bit amplitude, and keeps it so that its figures still hold.
+    """
+    return np.clip(cir >> shift, -32768, AMP_MAX)
+
+
 def inline_alias(cir_i, cir_q, desc, first, pairs):
     """ALIAS[k] of lags F to F + CHK_SPAN from the CIR, in units of 256 N^2 pe."""
     shift = desc["FP_SHIFT"]
-    a_i = np.clip(cir_i >> shift, -32768, AMP_MAX)
-    a_q = np.clip(cir_q >> shift, -32768, AMP_MAX)
+    a_i = span_amplitude(cir_i, shift)
+    a_q = span_amplitude(cir_q, shift)
     period = fd.spacing_samples(desc)
     return [span_alias(a_i, a_q, first + k, pairs, period, desc["ALIAS_DEPTH"]) << (2 * shift)
             if first + k < len(cir_i) else 0 for k in range(desc["CHK_SPAN"] + 1)]
@@ -378,10 +387,8 @@ def slope_energy(cir_i, cir_q, desc, lag):
     shift = desc["FP_SHIFT"]
     if lag < 1 or lag + 1 >= len(cir_i):
         return 0
-    d_i = int(np.clip(cir_i[lag + 1] >> shift, -32768, AMP_MAX)) - \
-        int(np.clip(cir_i[lag - 1] >> shift, -32768, AMP_MAX))
-    d_q = int(np.clip(cir_q[lag + 1] >> shift, -32768, AMP_MAX)) - \
-        int(np.clip(cir_q[lag - 1] >> shift, -32768, AMP_MAX))
+    d_i = int(span_amplitude(cir_i[lag + 1], shift)) - int(span_amplitude(cir_i[lag - 1], shift))
+    d_q = int(span_amplitude(cir_q[lag + 1], shift)) - int(span_amplitude(cir_q[lag - 1], shift))
     return (d_i * d_i + d_q * d_q) << (2 * shift)
 
 
