@@ -212,7 +212,11 @@ The testbench also checks that every ready and valid output listed for
 reset is low while the block is in reset, stops the run with a watchdog
 (4,000,000 cycles unless ``+max_cycles`` is given) and measures verdict
 latency from the cycle that carries the last pulse's nominal sample to the
-first cycle with ``irq`` high, with only VERDICT enabled.
+first cycle with ``irq`` high, with only VERDICT enabled. A measured job
+whose verdict has not come 2,048 cycles after that sample fails the test at
+once, so a hung block fails in the time of one job rather than at the
+watchdog. The verify testbench measures from the last sample of the span in
+the same way.
 
 The testbench keeps its own time base from the reset release, so the frame
 timestamp of frame k is twice the cycle in which its frame-start edge was

@@ -128,33 +128,33 @@ def main():
         # unchanged run, so one such row cannot hold the whole table up
         limit = min(args.timeout, max(180.0, 3.0 * seconds))
         if verdict != "passed":
-            return "not run", f"test {row['test']} fails without the mutant: {reason}"
+            return "not run", f"test {row['test']} fails without the mutant: {reason}", 0.0
         tree = os.path.join(OUT, row["id"])
         copy_tree(tree)
         error = apply_mutant(row, tree)
         if error:
-            return "not run", error
-        verdict, reason, _ = run_in_copy(row["id"], tree, tests[row["test"]], limit)
+            return "not run", error, 0.0
+        verdict, reason, seconds = run_in_copy(row["id"], tree, tests[row["test"]], limit)
         if verdict == "failed":
-            return "killed", reason
+            return "killed", reason, seconds
         if verdict in ("build error", "timed out"):
             if verdict == "timed out" and row["waiver"]:
-                return "waived", row["waiver"]
-            return verdict, reason
+                return "waived", row["waiver"], seconds
+            return verdict, reason, seconds
         if row["waiver"].startswith("equivalent"):
-            return "equivalent", row["waiver"]
+            return "equivalent", row["waiver"], seconds
         if row["waiver"]:
-            return "waived", row["waiver"]
-        return "survived", "test still passes"
+            return "waived", row["waiver"], seconds
+        return "survived", "test still passes", seconds
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(evaluate, row): row for row in runnable}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            results[row["id"]] = future.result()
-            verdict, reason = results[row["id"]]
+            verdict, reason, seconds = future.result()
+            results[row["id"]] = (verdict, reason)
             print(f"mutants: {row['id']} {verdict} ({row['file']}:{row['line']}, "
-                  f"{row['test']}): {quiet(reason)}", flush=True)
+                  f"{row['test']}, {seconds:.0f} s): {quiet(reason)}", flush=True)
 
     counts = {}
     for row in rows:

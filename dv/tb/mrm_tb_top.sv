@@ -101,6 +101,15 @@ module mrm_tb_top;
       latency_count++;
       latency_armed = 0;
     end
+
+    // Stop at once when the verdict is overdue
+    if (latency_armed != 0 && tb.run && !tb.irq && tb.cycle > latency_from &&
+        tb.cycle - latency_from > longint'(LATENCY_LIMIT)) begin
+      $display("ERROR: no verdict %0d cycles after the last pulse of frame %0d",
+               tb.cycle - latency_from, latency_frame);
+      $display("TEST FAILED");
+      $finish;
+    end
   end
 
   // Drive shortly after the falling edge, so a command issued at that edge

@@ -110,6 +110,15 @@ module mrm_tbv_top;
       end
       latency_armed = 0;
     end
+
+    // Stop at once when the verdict is overdue
+    if (latency_armed != 0 && tb.run && !tb.irq && stream.span_end_seen &&
+        tb.cycle - stream.span_end_cycle > longint'(latency_limit)) begin
+      $display("ERROR: no verdict %0d cycles after the last sample of the span",
+               tb.cycle - stream.span_end_cycle);
+      $display("TEST FAILED");
+      $finish;
+    end
   end
 
   // Drive shortly after the falling edge
