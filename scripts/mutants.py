@@ -101,6 +101,15 @@ def main():
         print("mutants: FAIL, no mutant selected")
         return 1
     os.makedirs(OUT, exist_ok=True)
+
+    # Build every copy without optimization and share objects through ccache
+    os.environ["MRM_QUICK_BUILD"] = "1"
+    os.environ["CCACHE_DIR"] = os.path.join(OUT, "ccache")
+    os.environ["CCACHE_BASEDIR"] = OUT
+    os.environ["CCACHE_NOHASHDIR"] = "1"
+    cache = shutil.which("ccache")
+    print(f"mutants: quick builds, object cache {cache or 'missing, every copy compiles in full'}",
+          flush=True)
     results = {}
     runnable = []
     for row in rows:

@@ -19,6 +19,13 @@ CHECKERS := $(filter-out dv/checkers/mrm_binds.sv,$(sort $(wildcard dv/checkers/
 VERILATOR_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique \
 	-Wno-fatal -Irtl/include -j 2 --top-module $(TOP) -Mdir $(SIM_DIR)/obj \
 	-o $(TOP)
+
+# Mutant runs rebuild one testbench per fault and simulate it briefly, so
+# they compile without optimization and reuse objects through ccache
+ifneq ($(MRM_QUICK_BUILD),)
+  QUICK_CACHE := $(shell command -v ccache)
+  VERILATOR_FLAGS += -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0 OBJCACHE=$(QUICK_CACHE)"
+endif
 ifeq ($(COVERAGE),1)
   VERILATOR_FLAGS += --coverage-line --coverage-user
   RUN_COVERAGE := +verilator+coverage+file+$(SIM_DIR)/coverage.dat
