@@ -250,4 +250,4 @@ fp-error:
 
 clean:
 	rm -rf build/sim build/test build/elab build/coverage build/formal build/mutants \
-	  build/synth build/pnr build/gls
+	  build/synth build/pnr build/gls build/ccache

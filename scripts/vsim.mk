@@ -20,11 +20,18 @@ VERILATOR_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-initial un
 	-Wno-fatal -Irtl/include -j 2 --top-module $(TOP) -Mdir $(SIM_DIR)/obj \
 	-o $(TOP)
 
+# Share compiled objects between testbenches through ccache where present
+OBJECT_CACHE := $(shell command -v ccache)
+ifneq ($(OBJECT_CACHE),)
+  export CCACHE_DIR ?= $(CURDIR)/build/ccache
+endif
+
 # Mutant runs rebuild one testbench per fault and simulate it briefly, so
-# they compile without optimization and reuse objects through ccache
+# they compile without optimization
 ifneq ($(MRM_QUICK_BUILD),)
-  QUICK_CACHE := $(shell command -v ccache)
-  VERILATOR_FLAGS += -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0 OBJCACHE=$(QUICK_CACHE)"
+  VERILATOR_FLAGS += -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0 OBJCACHE=$(OBJECT_CACHE)"
+else
+  VERILATOR_FLAGS += -MAKEFLAGS "OBJCACHE=$(OBJECT_CACHE)"
 endif
 ifeq ($(COVERAGE),1)
   VERILATOR_FLAGS += --coverage-line --coverage-user
