@@ -4,7 +4,8 @@ module mrm_corr_lanes #(
     parameter LANES       = 128,
     parameter ROWS        = 8,
     parameter ROW_W       = $clog2(ROWS),
-    parameter GROUP_LANES = 4
+    parameter GROUP_LANES = 4,
+    parameter BANK_LANES  = 16
 ) (
     clk,
     rst_n,
@@ -40,6 +41,9 @@ module mrm_corr_lanes #(
   localparam integer SUM_W = 2 * MRM_CIR_W;
   localparam integer GROUP_SIZE = (LANES < GROUP_LANES) ? LANES : GROUP_LANES;
   localparam integer GROUPS = LANES / GROUP_SIZE;
+  localparam integer BANK_SIZE = (LANES < BANK_LANES) ? LANES : BANK_LANES;
+  localparam integer BANKS = LANES / BANK_SIZE;
+  localparam integer BANK_W = BANK_SIZE * SUM_W;
 
   input wire clk;
   input wire rst_n;
@@ -75,42 +79,74 @@ module mrm_corr_lanes #(
   wire                   task_keep_s3;
   wire                   forward_hit_s3;
 
-  // Bank controls, one copy per lane group
-  reg  [     GROUPS-1:0] read_en_s3;
-  reg  [      ROW_W-1:0] read_row_s3    [0:GROUPS-1];
-  reg  [     GROUPS-1:0] write_en_s4;
-  reg  [      ROW_W-1:0] write_row_s4   [0:GROUPS-1];
+  // RAM controls, one copy per bank
+  reg  [      BANKS-1:0] read_en_s3;
+  reg  [      ROW_W-1:0] read_row_s3    [0:BANKS-1];
+  reg  [      BANKS-1:0] write_en_s4;
+  reg  [      ROW_W-1:0] write_row_s4   [0:BANKS-1];
+
+  // Sum selects, one copy per lane group
   reg  [     GROUPS-1:0] use_forward_s4;
   reg  [     GROUPS-1:0] use_bank_s4;
 
   assign task_keep_s2   = task_valid_s2 && !seq_end;
   assign task_keep_s3   = task_valid_s3 && !seq_end;
 
-  // A task that follows another on the same row reads the bank before that
-  // write lands, so it takes the previous sum from the forward register.
+  // A task that follows another on the same row reads the bank at the edge
+  // that writes it, so the RAM returns the old sum and the task takes the
+  // previous sum from the forward register. A write one cycle older comes
+  // back from the RAM wrapper's own forwarding.
   assign forward_hit_s3 = task_valid_s4 && (task_row_s4 == task_row_s3);
 
-  // Register the bank controls a stage early, one copy per lane group
+  // Register the RAM controls a stage early
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_en_s3[bank]  <= 1'b0;
+          write_en_s4[bank] <= 1'b0;
+        end else begin
+          read_en_s3[bank]  <= task_keep_s2 || ext_req;
+          write_en_s4[bank] <= task_keep_s3;
+        end
+      end
+
+      always @(posedge clk) begin
+        read_row_s3[bank]  <= task_keep_s2 ? task_row_s2 : ext_req_row;
+        write_row_s4[bank] <= task_row_s3;
+      end
+
+      // Store one row of BANK_SIZE lanes per word. At 16 lanes and 8 rows the
+      // word is 832 bits, which the wrapper tiles from register file macros.
+      mrm_ram_1r1w #(
+          .DEPTH(ROWS),
+          .WIDTH(BANK_W)
+      ) u_bank (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .wr_en  (write_en_s4[bank]),
+          .wr_addr(write_row_s4[bank]),
+          .wr_data(sum_s4[BANK_W*bank+:BANK_W]),
+          .rd_en  (read_en_s3[bank]),
+          .rd_addr(read_row_s3[bank]),
+          .rd_data(bank_rd_data[BANK_W*bank+:BANK_W])
+      );
+    end
+  endgenerate
+
+  // Register the sum selects a stage early
   genvar group;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          read_en_s3[group]     <= 1'b0;
-          write_en_s4[group]    <= 1'b0;
           use_forward_s4[group] <= 1'b0;
           use_bank_s4[group]    <= 1'b0;
         end else begin
-          read_en_s3[group]     <= task_keep_s2 || ext_req;
-          write_en_s4[group]    <= task_keep_s3;
           use_forward_s4[group] <= !task_first_s3 && forward_hit_s3;
           use_bank_s4[group]    <= !task_first_s3 && !forward_hit_s3;
         end
-      end
-
-      always @(posedge clk) begin
-        read_row_s3[group]  <= task_keep_s2 ? task_row_s2 : ext_req_row;
-        write_row_s4[group] <= task_row_s3;
       end
     end
   endgenerate
@@ -145,20 +181,6 @@ module mrm_corr_lanes #(
       assign base_i = prior_i + term_i;
       assign base_q = prior_q + term_q;
       assign sum_s4[SUM_W*lane+:SUM_W] = {base_q, base_i};
-
-      mrm_ram_1r1w #(
-          .DEPTH(ROWS),
-          .WIDTH(SUM_W)
-      ) u_bank (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .wr_en  (write_en_s4[GROUP]),
-          .wr_addr(write_row_s4[GROUP]),
-          .wr_data(sum_s4[SUM_W*lane+:SUM_W]),
-          .rd_en  (read_en_s3[GROUP]),
-          .rd_addr(read_row_s3[GROUP]),
-          .rd_data(bank_rd_data[SUM_W*lane+:SUM_W])
-      );
 
       assign wb_i[MRM_CIR_W*lane+:MRM_CIR_W] = forward_q[SUM_W*lane+:MRM_CIR_W];
       assign wb_q[MRM_CIR_W*lane+:MRM_CIR_W] = forward_q[SUM_W*lane+MRM_CIR_W+:MRM_CIR_W];
