@@ -19,7 +19,7 @@ reach: depth 20
 smtbmc yices
 
 [script]
-read_slang -Iinclude --top mrm_corr_accum_formal mrm_ram_1r1w.v mrm_corr_issue.v mrm_corr_window.v mrm_corr_lanes.v mrm_corr.v mrm_corr_accum_formal.sv
+read_slang -Iinclude --top mrm_corr_accum_formal mrm_ram_1r1w.v mrm_corr_issue.v mrm_corr_window.v mrm_corr_bank.v mrm_corr_lanes.v mrm_corr.v mrm_corr_accum_formal.sv
 prep -top mrm_corr_accum_formal
 memory_map
 opt -fast
@@ -29,6 +29,7 @@ include/mrm_defs.vh ../../rtl/include/mrm_defs.vh
 ../../rtl/common/mrm_ram_1r1w.v
 ../../rtl/corr/mrm_corr_issue.v
 ../../rtl/corr/mrm_corr_window.v
+../../rtl/corr/mrm_corr_bank.v
 ../../rtl/corr/mrm_corr_lanes.v
 ../../rtl/corr/mrm_corr.v
 mrm_corr_accum_formal.sv

@@ -79,12 +79,6 @@ module mrm_corr_lanes #(
   wire                   task_keep_s3;
   wire                   forward_hit_s3;
 
-  // RAM controls, one copy per bank
-  reg  [      BANKS-1:0] read_en_s3;
-  reg  [      ROW_W-1:0] read_row_s3    [0:BANKS-1];
-  reg  [      BANKS-1:0] write_en_s4;
-  reg  [      ROW_W-1:0] write_row_s4   [0:BANKS-1];
-
   // Sum selects, one copy per lane group
   reg  [     GROUPS-1:0] use_forward_s4;
   reg  [     GROUPS-1:0] use_bank_s4;
@@ -98,39 +92,27 @@ module mrm_corr_lanes #(
   // back from the RAM wrapper's own forwarding.
   assign forward_hit_s3 = task_valid_s4 && (task_row_s4 == task_row_s3);
 
-  // Register the RAM controls a stage early
+  // Keep each group of BANK_SIZE lanes in one RAM of one row per word. At 16
+  // lanes and 8 rows the word is 832 bits, which the wrapper tiles from
+  // register file macros.
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          read_en_s3[bank]  <= 1'b0;
-          write_en_s4[bank] <= 1'b0;
-        end else begin
-          read_en_s3[bank]  <= task_keep_s2 || ext_req;
-          write_en_s4[bank] <= task_keep_s3;
-        end
-      end
-
-      always @(posedge clk) begin
-        read_row_s3[bank]  <= task_keep_s2 ? task_row_s2 : ext_req_row;
-        write_row_s4[bank] <= task_row_s3;
-      end
-
-      // Store one row of BANK_SIZE lanes per word. At 16 lanes and 8 rows the
-      // word is 832 bits, which the wrapper tiles from register file macros.
-      mrm_ram_1r1w #(
-          .DEPTH(ROWS),
+      mrm_corr_bank #(
+          .ROWS (ROWS),
+          .ROW_W(ROW_W),
           .WIDTH(BANK_W)
       ) u_bank (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .wr_en  (write_en_s4[bank]),
-          .wr_addr(write_row_s4[bank]),
-          .wr_data(sum_s4[BANK_W*bank+:BANK_W]),
-          .rd_en  (read_en_s3[bank]),
-          .rd_addr(read_row_s3[bank]),
-          .rd_data(bank_rd_data[BANK_W*bank+:BANK_W])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .task_keep_s2(task_keep_s2),
+          .task_row_s2 (task_row_s2),
+          .task_keep_s3(task_keep_s3),
+          .task_row_s3 (task_row_s3),
+          .ext_req     (ext_req),
+          .ext_req_row (ext_req_row),
+          .sum_s4      (sum_s4[BANK_W*bank+:BANK_W]),
+          .rd_data     (bank_rd_data[BANK_W*bank+:BANK_W])
       );
     end
   endgenerate
