@@ -42,7 +42,8 @@ Units
      - Fractional position accumulator, pulse events, event buffer with two
        read pointers, residual mean
    * - ``mrm_corr``
-     - Row-task CIR accumulator with 128 sign-add lanes over 128 banks
+     - Row-task CIR accumulator with 128 sign-add lanes over eight RAM banks
+       of 16 lanes
    * - ``mrm_fp``
      - Lag energy, noise floor, threshold with its peak term, peak,
        search-back, fit anchor, template fit
@@ -542,7 +543,8 @@ Parameters ``LANES`` (128) and ``WMAX`` (1024); rows = WMAX / LANES.
      - out
      - 1, 1, 3, LANES x 26
      - Read data; tag 0 answers fp and 1 the DMA. A request is answered
-       exactly two cycles later, and the requester must take it. fp and the
+       exactly two cycles later, and the requester must take it. The row is
+       defined only in the cycle that ``cor_rd_valid`` is high. fp and the
        DMA read only while ``cor_done`` is high, because tasks own the bank
        read port.
 
@@ -866,8 +868,8 @@ Memories
      - Size at full scale
      - Implementation
    * - CIR banks
-     - 128 banks of 8 x 52 bits
-     - Flops through the RAM wrapper
+     - 8 banks of 8 x 832 bits (16 lanes of 52 bits a word)
+     - RAM wrapper, 19 fakeregfile 32 x 46 macros a bank
    * - Correlator sample window
      - 128 banks, a few hundred samples
      - Flops
@@ -990,11 +992,11 @@ because the reset nets have no buffer tree before placement.
      - 8
      - 555.4
    * - ``mrm_corr``
-     - 550,259
-     - 77,021
-     - 87,804
-     - 0
-     - 516.3
+     - 310,316
+     - 54,041
+     - 41,308
+     - 152
+     - 450.9
    * - ``mrm_inline``
      - 995,779
      - 147,928
@@ -1003,7 +1005,12 @@ because the reset nets have no buffer tree before placement.
      - 516.3
 
 The cell counts include every submodule and the area includes the macros.
-The reset synchronizer and the top hold six more cells. The slack is that
+The reset synchronizer and the top hold six more cells. The ``mrm_corr``
+row comes from ``make synth DESIGN=mrm_corr`` after its CIR banks moved to
+RAM macros (see below), with the SDC's port budgets on the unit's own
+ports. The other rows and the ``mrm_inline`` row come from the inline run
+before that move, in which ``mrm_corr`` had 550,259 cells, 77,021 um2,
+87,804 flops and +516.3 ps. The slack is that
 of the synthesized netlist at the slow corner before placement, so it has
 no wire load. The macros are
 13 fakeregfile 128 x 64 (event buffer, checker delay line, fp energy RAM
@@ -1018,11 +1025,11 @@ state that is written as many small arrays or as one wide register:
    * - Unit
      - Where the cells go
    * - ``mrm_corr``
-     - The 128 CIR banks of 8 x 52 bits take 297,344 cells (2,323 each,
-       with 416 data flops, 52 read flops, the write decode and the 8-to-1
-       read mux). The
-       lane adders and forwarding add 74,619, the sample window with its
-       128-lane rotator 109,568 and the task issue logic 68,663.
+     - The eight CIR banks take 58,160 cells (7,270 each, with the
+       wrapper's 832-bit write stage and forward register, their selects
+       and 19 macros). The lane adders, sum selects and forward register
+       take 74,133, the sample window with its 128-lane rotator 108,888
+       and the task issue logic 69,070.
    * - ``mrm_chk``
      - The lane accumulators take 112,006 cells, with 8,960 flops for the
        64 lags, their adders and two 64-to-1 read ports. The evaluation
@@ -1038,28 +1045,76 @@ state that is written as many small arrays or as one wide register:
 Storage and RAM macros
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every array above 4,096 bits already goes through a RAM wrapper to
-macros. The arrays that stay in flops are small per instance, so two of
-them could move to macros only if the RTL groups or marks them:
+Every array above 4,096 bits goes through a RAM wrapper to macros. The CIR
+sums of ``mrm_corr`` are read and written at one row for all lanes in a
+cycle, so each group of 16 lanes keeps them in one ``mrm_ram_1r1w`` of
+8 words by 832 bits, in an ``mrm_corr_bank``. The wrapper tiles each
+of the eight banks from 19 fakeregfile 32 x 46, 152 macros in all. Sixteen
+lanes is the smallest group whose RAM is above the wrapper's limit, and it
+keeps the write, read and forwarding selects inside the wrapper at
+832 loads each. One RAM for all 128 lanes would take 145 macros but would
+put 6,656 loads on each of these selects.
 
-* The CIR banks of ``mrm_corr`` are read and written at one row for all
-  lanes in a cycle, so the 128 banks form one 1R1W memory of 8 words of
-  6,656 bits. As one ``mrm_ram_1r1w`` (or one per group of 16 lanes) it
-  maps to 145 fakeregfile 32 x 46 (152 for groups of 16), about
-  30,500 um2 with halos against 44,258 um2 of flop banks. The wrapper adds
-  about 13,300 flops for its write and forwarding stages, so the unit
-  drops by about 270,000 cells. The read port carries the task read and
-  the fp and DMA reads as it does now, and the forwarding of the
-  correlator stays, because the wrapper returns the old data on a
-  same-row read. The contents are undefined after reset, which the
-  correlator already allows because the first task of a row ignores the
-  bank. The macro read takes 218 ps from the clock, where the flop bank
-  takes a flop and an 8-to-1 mux.
-* The 16 sample-window banks of ``mrm_chk`` (16 x 26 bits each) read
-  different rows in one cycle, so they can only map one macro per bank.
-  With a wrapper parameter that sends an array below 4,096 bits to macros,
-  each bank becomes one fakeregfile 32 x 46, about 3,400 um2 in all
-  against 4,790 um2, and the unit drops by about 30,000 cells.
+The read port carries the task read and the fp and DMA reads as before.
+The macro read takes 218 ps from the clock, and the sum path from the macro
+output through the wrapper's forward select, the lane's sum select and the
+26-bit add ends in the wrapper's write stage in the same cycle. A task that
+follows another on the same row takes its previous sum from the lanes'
+forward register, because the RAM returns the old data when it is read at
+the edge that writes it. A write one cycle older comes back through the
+wrapper's forwarding. The ports of ``mrm_corr`` therefore behave as they
+did with the flop banks, with the same latency, except that ``cor_rd_i``
+and ``cor_rd_q`` are undefined outside ``cor_rd_valid`` (the flop banks
+held the last row read). The contents are undefined after a reset, because
+the wrapper can lose a write of the last cycle before the reset. The
+correlator allows this, because the first task of a row ignores the bank.
+
+Each bank registers its read and write controls in its
+``mrm_corr_bank`` instance. Synthesis merges equal flops within a module,
+so with the controls in ``mrm_corr_lanes`` the eight copies became one
+flop that drove the write and read stages of every bank through one gate,
+and ``make synth`` failed by 4.8 ns on that net.
+
+At the sizes of the correlator's unit tests (4 and 8 lanes) and of its
+proof (2 lanes) a bank holds at most 1,664 bits, which the wrapper keeps in
+flops. Only ``corr_full`` and the top-level tests run the macro form.
+
+.. list-table:: Full-size synthesis of ``mrm_corr`` alone (``make synth DESIGN=mrm_corr SYNTH_DIR=build/synth_corr NUM_CORES=2``)
+   :header-rows: 1
+
+   * - CIR storage
+     - Cells
+     - Area (um2)
+     - Flops
+     - RAM macros
+     - Worst setup slack (ps)
+   * - 128 flop banks (commit 35fdea1)
+     - 547,020
+     - 76,773
+     - 87,804
+     - 0
+     - 391.7
+   * - 8 RAM banks (commit 7d2c625)
+     - 310,316
+     - 54,041
+     - 41,308
+     - 152
+     - 450.9
+
+Both runs time the unit alone, so the SDC's 40% input and output budgets
+apply to the unit's ports. In both, the worst path is the same path of the
+task issue logic, from ``mf_valid``, whose RTL did not change. The lanes
+with their banks go from +516.3 ps to +906.6 ps and the sample window from
++683.8 ps to +699.8 ps. In the banks, the path from a macro read through
+the add to the write stage has +995.3 ps, and the read enable, which one
+gate drives to 25 loads at the wrapper's port, has +906.6 ps. The area
+includes the macros without halos.
+
+The 16 sample-window banks of ``mrm_chk`` (16 x 26 bits each) read
+different rows in one cycle, so they can only map one macro per bank. With
+a wrapper parameter that sends an array below 4,096 bits to macros, each
+bank would become one fakeregfile 32 x 46, about 3,400 um2 in all against
+4,790 um2, and the unit would drop by about 30,000 cells.
 
 The other flop arrays are not worth a macro. The correlator's sample
 window banks are two rows deep, the checker's lane accumulators are four
@@ -1123,7 +1178,8 @@ machine and the 9,177-cell run of ``mrm_regs`` was still routing after
 55 minutes. Their sizes from ``make synth`` are ``mrm_ingress`` 3,455
 cells, ``mrm_sched`` 11,485, ``mrm_dma`` 25,948, ``mrm_seq`` 29,951,
 ``mrm_stsgen`` 31,870, ``mrm_mf`` 49,859, ``mrm_fp`` 84,678, ``mrm_chk``
-191,539 and the full-size ``mrm_corr`` 550,259. The routed
+191,539 and the full-size ``mrm_corr`` 550,259 (310,316 once its CIR
+banks moved to macros). The routed
 ``mrm_derot`` run peaked at 3.1 GB, most of it in detailed routing.
 
 Run the layouts and print the table as follows:

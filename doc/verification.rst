@@ -1022,6 +1022,12 @@ checker that runs in every simulation.
      - Shared FIFO handshakes
      - BMC depth 24
 
+At the size of ``mrm_corr_accum`` the correlator has one CIR bank of four
+104-bit words, which the RAM wrapper keeps in flops. The proof therefore
+does not cover the wrapper's macro form, with its write stage and
+forwarding. That form is built from 16 lanes and 8 rows up, so only
+``corr_full`` and the top-level tests run it.
+
 The position proof is bounded. It runs the scheduler from reset with a
 descriptor whose segments have one or two pulses and whose gaps are below
 16 chips. Because such a frame is short, the drift is allowed up to 2^25
@@ -1133,6 +1139,12 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
      - 0
      - 0
      - 0
+   * - m150 to m155
+     - ``rtl/corr`` lines changed by the move of the CIR sums to RAM
+     - 2
+     - 0
+     - 0
+     - 4
 
 The rows of m041 to m050 are these:
 
@@ -1150,7 +1162,7 @@ The rows of m041 to m050 are these:
      - ``stsgen_unit``
      - Killed
    * - m042
-     - ``mrm_corr_lanes.v`` 106
+     - ``mrm_corr_lanes.v`` 129
      - ``&&`` to ``||`` in the forward select
      - ``corr_sweep``
      - Killed (``a_lag_sum``)
@@ -1175,7 +1187,7 @@ The rows of m041 to m050 are these:
      - ``seq_unit``
      - Survived, proved equivalent with eqy
    * - m047
-     - ``mrm_corr_lanes.v`` 140
+     - ``mrm_corr_lanes.v`` 158
      - ``&`` to ``|`` in the bank read select
      - ``corr_sweep``
      - Killed (``a_lag_sum``)
@@ -1236,6 +1248,21 @@ all end in a late gap, and is killed by ``top_verify_latency_sweep``, where
 the verdict of a job with the checker base at 0 never comes. Note that
 ``scripts/mutants_eqy.py`` reads only the folder of the mutated file, so it
 cannot read a row in ``rtl/top``.
+
+The move of the CIR sums to RAM changed ``rtl/corr`` twice, and each form
+was drawn over with ``mutants_draw.py --changed-since 35fdea1``. Only three
+changed lines can be drawn each time, all of them control, because the
+other new lines are instances, declarations and the row selects, to which
+no operator applies. The first draw (m150 to m152) was run on the first
+form, where m150 and m152 were killed in ``corr_sweep`` and m151 did not
+build. All three rows were then removed, because the bank controls moved
+into ``mrm_corr_bank.v`` and the loop line of m151 does not build. The
+second draw gives m153 and m154 in the bank module, both killed in
+``corr_sweep`` by ``a_lag_sum``, and m155, which turns the bank loop into
+an endless generate loop that Verilator refuses, so it was removed as well.
+m042 and m047 were moved to their new lines and are still killed. The two
+draws were run with ``scripts/mutants.py -j 2 m042 m047 m150 m151 m152``
+and ``scripts/mutants.py -j 1 m042 m047 m153 m154 m155``.
 
 Gate-level simulation
 ---------------------
