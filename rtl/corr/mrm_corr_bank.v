@@ -33,10 +33,10 @@ module mrm_corr_bank #(
   reg             write_en_s4;
   reg [ROW_W-1:0] write_row_s4;
 
-  // Register the RAM controls a stage early. Each bank keeps its own copy in
-  // its own instance, because synthesis merges equal flops within a module
-  // and one merged enable would drive the write and read stages of every
-  // bank.
+  // Register the RAM controls a stage early. The copies sit in one instance
+  // per bank, because synthesis merges equal flops within a module, and one
+  // merged enable would drive the write and read stages of every bank
+  // through one gate.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_en_s3  <= 1'b0;
