@@ -141,7 +141,6 @@ requirement's targets are given beside them.
 | Full-size synthesis, verify, with the shared core | 366,317 cells, worst setup slack +555.4 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f` |
 | Unit layouts in the stock flow, WC and BC corners | `mrm_derot` routed: 7,769 cells, 1,005 um2 at 37.0% utilization, setup +432.1 and +854.9 ps, hold +22.9 and +28.6 ps at WC and BC, 0 DRC errors; the other ten units are not routed (known issues) | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-table` |
 | Routed netlist against its unit testbench | `mrm_derot`: 27 frames, 1,472,280 samples, 0 errors from random initial state; every output known two cycles after reset from X in Icarus | pass | `make gls UNIT=mrm_derot` |
-| Correlator at LANES = 16, WMAX = 128, placed and repaired, slow corner | worst slack +604.6 ps, 0 violating endpoints, 74,240 cells | 2.003 ns | `syn/corr/place.sh` |
 
 The rate, timestamp and first-path figures, the host policy that produced
 them, what each check adds and where the targets are missed are in the
