@@ -994,6 +994,23 @@ module mrm_seq_tb;
     wait_drained();
   endtask
 
+  // Only an enabled block's address must be aligned
+  task automatic test_block_addresses();
+    $display("test: unaligned block addresses with each enable");
+    for (int k = 0; k < 8; k++) begin
+      Job job = new_job(SC_OK);
+      logic [1023:0] desc = job.desc;
+      put(desc, 0, 8, 1, k % 2);
+      put(desc, 0, 9, 1, (k / 2) % 2);
+      put(desc, 22, 0, 3, random_range(1, 7));
+      put(desc, 24, 0, 3, random_range(1, 7));
+      job.desc = desc;
+      job.invalid = rules_broken(desc);
+      push_job(job);
+    end
+    wait_drained();
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1053,6 +1070,7 @@ module mrm_seq_tb;
     test_generations();
     test_random();
     test_reset();
+    test_block_addresses();
     repeat (20) tick();
 
     // Totals
