@@ -395,6 +395,8 @@ module mrm_dma_tb #(
   always @(posedge clk) begin
     logic [63:0] address;
     logic [63:0] stored;
+    logic [15:0] ring_size;
+    logic [63:0] ring_offset;
     ring_entry_t entry;
     if (reset_hold > 0) begin
       // Hold reset, then offer a record in the first cycle after it
@@ -527,9 +529,15 @@ module mrm_dma_tb #(
           if (drain_quiet >= 8 && host_state == HOST_FINISH && reg_ring_rd == dma_ring_wr) begin
             host_state <= HOST_DONE;
           end else if (drain_quiet >= 8 && host_state == HOST_DRAIN) begin
+            ring_size   = 16'($urandom_range(2, 9));
+            ring_offset = 64'(64 * $urandom_range(0, 1 << 20));
+
+            // Place every other ring across a 2^52 boundary, where the slot
+            // address carries into the top slice of its sum
+            if (ring_clears % 2 == 1) ring_offset = (64'd1 << 52) - 64'(64 * (ring_size / 2));
             reg_ring_clear <= 1'b1;
-            reg_ring_size <= 16'($urandom_range(2, 9));
-            reg_ring_base <= RING_REGION + 64'(64 * $urandom_range(0, 1 << 20));
+            reg_ring_size <= ring_size;
+            reg_ring_base <= RING_REGION + ring_offset;
             reg_ring_rd <= '0;
             host_slot = '0;
             host_wr_seen = '0;
