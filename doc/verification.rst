@@ -1087,10 +1087,29 @@ that draw (``mutants_draw.py --changed-since 4df8a6c``). That last draw
 leaves out ``rtl/fp``, ``rtl/chk`` and ``rtl/top``, which were drawn
 after their changes landed: rows m051 to m058 over ``rtl/fp`` and m059 to
 m061 over the shared core (``--changed-since 9cb179a``). No line of
-``rtl/chk`` has changed since the first draw. The draw over the other units drew 10 of the 86 lines that could be drawn (63 in control logic
-and 23 in the data path), so the other 76 changed lines have no row. The
-new rows were run with ``scripts/mutants.py -j 1 m041 ... m050``, after
-their tests had passed on an unchanged copy.
+``rtl/chk`` has changed since the first draw. The draw over the other
+units drew 10 of the 86 lines that could be drawn (63 in control logic and
+23 in the data path), and its rows were run with
+``scripts/mutants.py -j 1 m041 ... m050``, after their tests had passed on
+an unchanged copy.
+
+Rows m062 to m119 cover the other 76 of those lines, except the 18 of
+``rtl/corr``, which is drawn again once its rewrite lands. The remaining 58
+lines (43 control and 15 data) were all drawn with a count of 86, because
+the script draws half of the count from each class:
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw.py --changed-since 4df8a6c --exclude rtl/fp \
+       --exclude rtl/chk --exclude rtl/top --exclude rtl/corr --count 86
+
+The rows were run with ``scripts/mutants.py -j 2 m062 ... m119``. Their
+tests took 7,545 s in all, measured from the start and end of each row's
+log, on a machine with a load of about 25 on 8 cores
+(24 ``seq_unit`` rows 5,300 s, 23 ``dma_small`` rows 1,467 s, 4
+``regs_unit`` rows 448 s, 6 ``stsgen_unit`` rows 269 s and one
+``sched_unit`` row 62 s). Nearly all of a ``seq_unit`` run is the Verilator
+build, because the simulation itself takes well under a second.
 
 You can restrict a later draw to the lines changed since a commit with ``--changed-since`` and leave folders out with
 ``--exclude``. To run some rows alone, give their ids:
@@ -1133,6 +1152,12 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
      - 0
      - 0
      - 0
+   * - m062 to m119
+     - The other lines changed outside ``rtl/fp``, ``rtl/chk``, ``rtl/top`` and ``rtl/corr``
+     - 42
+     - 15
+     - 0
+     - 1
 
 The rows of m041 to m050 are these:
 
@@ -1205,6 +1230,339 @@ and was stopped after 15 minutes, so ``mutants_eqy.py --method equiv``
 proved it instead, in about 2 minutes. That method matches the 10,170
 signals of the flattened gold and gate modules by name and proves every
 pair with ``equiv_simple`` and ``equiv_induct``.
+
+The rows of m062 to m119 are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+     - Test
+     - Result
+   * - m062
+     - ``mrm_regs.v`` 705
+     - DMA_ERR read with its valid bit stuck at 1
+     - ``regs_unit``
+     - Killed
+   * - m063
+     - ``mrm_seq_validate.v`` 177
+     - ``<`` to ``<=`` in the negative drift limit, low half
+     - ``seq_unit``
+     - Killed
+   * - m064
+     - ``mrm_dma_burst.v`` 178
+     - ``-`` to ``+`` in the beats left after a burst
+     - ``dma_small``
+     - Killed
+   * - m065
+     - ``mrm_seq_validate.v`` 176
+     - ``!=`` to ``==`` in the negative drift limit, high half
+     - ``seq_unit``
+     - Killed
+   * - m066
+     - ``mrm_dma_fetch.v`` 102
+     - ``&&`` to ``||`` in the fetch issue, so the room is ignored
+     - ``dma_small``
+     - Killed
+   * - m067
+     - ``mrm_dma_fetch.v`` 103
+     - ``!=`` to ``==`` in the fetch busy flag
+     - ``dma_small``
+     - Killed
+   * - m068
+     - ``mrm_seq_validate.v`` 189
+     - MET_EN stuck at 1 in the address rule
+     - ``seq_unit``
+     - Killed by the unaligned address case
+   * - m069
+     - ``mrm_dma.v`` 269
+     - Record take condition inverted
+     - ``dma_small``
+     - Killed
+   * - m070
+     - ``mrm_stsgen_check.v`` 131
+     - Third segment length summed only with four segments
+     - ``stsgen_unit``
+     - Killed
+   * - m071
+     - ``mrm_seq.v`` 598
+     - ``&&`` to ``||`` in the snapshot request
+     - ``seq_unit``
+     - Killed
+   * - m072
+     - ``mrm_seq_validate.v`` 170
+     - ``==`` to ``!=`` in the spacing rule
+     - ``seq_unit``
+     - Killed
+   * - m073
+     - ``mrm_seq_validate.v`` 142
+     - Segment length rule skips segment 0
+     - ``seq_unit``
+     - Killed
+   * - m074
+     - ``mrm_dma.v`` 389
+     - ``==`` to ``!=`` in the second ring index after a clear
+     - ``dma_small``
+     - Killed
+   * - m075
+     - ``mrm_seq.v`` 505
+     - Strobe count condition inverted
+     - ``seq_unit``
+     - Killed
+   * - m076
+     - ``mrm_seq_record.v`` 170
+     - ``+`` to ``-`` in the high slice of TS_Q6
+     - ``seq_unit``
+     - Killed
+   * - m077
+     - ``mrm_dma_burst.v`` 145
+     - ``&&`` to ``||`` in the burst issue limits
+     - ``dma_small``
+     - Killed
+   * - m078
+     - ``mrm_seq_validate.v`` 187
+     - ``&&`` to ``||`` in the EARLY_EN rule
+     - ``seq_unit``
+     - Killed
+   * - m079
+     - ``mrm_seq.v`` 337
+     - Inversion dropped from the FP table build wait
+     - ``seq_unit``
+     - Killed
+   * - m080
+     - ``mrm_seq_validate.v`` 186
+     - ``==`` to ``!=`` in the PLACE rule's segment count
+     - ``seq_unit``
+     - Killed
+   * - m081
+     - ``mrm_stsgen_keystore.v`` 136
+     - Key slot select inverted
+     - ``stsgen_unit``
+     - Killed
+   * - m082
+     - ``mrm_stsgen_check.v`` 132
+     - ``==`` to ``!=`` in the fourth segment's share of the length sum
+     - ``stsgen_unit``
+     - Killed
+   * - m083
+     - ``mrm_seq_validate.v`` 171
+     - ``<`` to ``<=`` in the window minimum
+     - ``seq_unit``
+     - Killed
+   * - m084
+     - ``mrm_seq_validate.v`` 188
+     - SNAP_EN stuck at 0 in the address rule
+     - ``seq_unit``
+     - Killed
+   * - m085
+     - ``mrm_dma.v`` 206
+     - Reset of the record port's ready flop inverted
+     - ``dma_small``
+     - Killed
+   * - m086
+     - ``mrm_regs.v`` 416
+     - ``&&`` to ``||`` in the ring idle flag
+     - ``regs_unit``
+     - Killed
+   * - m087
+     - ``mrm_regs.v`` 440
+     - ``||`` to ``&&`` in the key commit refusal
+     - ``regs_unit``
+     - Killed
+   * - m088
+     - ``mrm_seq.v`` 599
+     - ``&&`` to ``||`` in the metrics request
+     - ``seq_unit``
+     - Killed
+   * - m089
+     - ``mrm_dma.v`` 213
+     - ``&&`` to ``||`` in the record port ready
+     - ``dma_small``
+     - Killed
+   * - m090
+     - ``mrm_seq.v`` 292
+     - Reset of the running job's descriptor copy inverted
+     - ``seq_unit``
+     - Killed
+   * - m091
+     - ``mrm_dma_burst.v`` 134
+     - ``<=`` to ``<`` in the page room limit of a burst
+     - ``dma_small``
+     - Survived, proved equivalent with Yosys equivalence passes
+   * - m092
+     - ``mrm_seq.v`` 336
+     - ``&&`` to ``||`` in the MF table build wait
+     - ``seq_unit``
+     - Killed
+   * - m093
+     - ``mrm_dma_burst.v`` 231
+     - Inversion dropped from the block done pulse
+     - ``dma_small``
+     - Killed
+   * - m094
+     - ``mrm_dma_burst.v`` 133
+     - ``&&`` to ``||`` in the burst size choice
+     - ``dma_small``
+     - Killed
+   * - m095
+     - ``mrm_dma_burst.v`` 144
+     - ``!=`` to ``==`` in the burst issue's beats left
+     - ``dma_small``
+     - Killed
+   * - m096
+     - ``mrm_stsgen_keystore.v`` 75
+     - Key stage write turned into a ``<`` expression
+     - ``stsgen_unit``
+     - Removed, does not build
+   * - m097
+     - ``mrm_regs.v`` 704
+     - IRQ_ENABLE read as 1
+     - ``regs_unit``
+     - Killed
+   * - m098
+     - ``mrm_sched.v`` 418
+     - ``&&`` to ``||`` in the event buffer write
+     - ``sched_unit``
+     - Killed
+   * - m099
+     - ``mrm_dma.v`` 240
+     - ``==`` to ``!=`` in the trailer's beat count select
+     - ``dma_small``
+     - Killed
+   * - m100
+     - ``mrm_dma_burst.v`` 136
+     - Wider zero padding of the largest burst in the page room compare
+     - ``dma_small``
+     - Survived, proved equivalent with Yosys equivalence passes
+   * - m101
+     - ``mrm_stsgen_keystore.v`` 76
+     - Key stage word 1 written on select 2
+     - ``stsgen_unit``
+     - Killed
+   * - m102
+     - ``mrm_seq_validate.v`` 209
+     - Wider zero padding of PRE_OFFSET in the PLACE_LAG rule
+     - ``seq_unit``
+     - Survived, proved equivalent with Yosys equivalence passes
+   * - m103
+     - ``mrm_dma_fetch.v`` 101
+     - ``+`` to ``-`` in the fetch room sum
+     - ``dma_small``
+     - Killed
+   * - m104
+     - ``mrm_stsgen_check.v`` 130
+     - ``+`` to ``-`` in the first pair sum of segment lengths
+     - ``stsgen_unit``
+     - Killed
+   * - m105
+     - ``mrm_dma.v`` 289
+     - Wider zero padding of the slot offset
+     - ``dma_small``
+     - Survived, proved equivalent with Yosys equivalence passes
+   * - m106
+     - ``mrm_dma_burst.v`` 139
+     - Shorter zero padding of the burst length in the page address
+     - ``dma_small``
+     - Survived, proved equivalent with Yosys equivalence passes
+   * - m107
+     - ``mrm_seq_record.v`` 225
+     - Wider sign extension of T_Q
+     - ``seq_unit``
+     - Survived, proved equivalent with Yosys equivalence passes
+   * - m108
+     - ``mrm_dma.v`` 300
+     - ``+`` to ``-`` in the carry into the top slice of the slot address
+     - ``dma_small``
+     - Killed by the ring across a 2^52 boundary
+   * - m109
+     - ``mrm_dma_fetch.v`` 174
+     - Wider sign extension of a CIR I word
+     - ``dma_small``
+     - Survived, proved equivalent with Yosys equivalence passes
+   * - m110
+     - ``mrm_seq_record.v`` 156
+     - Wider sign extension of RESID_Q6 in the TS_Q6 difference
+     - ``seq_unit``
+     - Survived, proved equivalent with Yosys equivalence passes
+   * - m111
+     - ``mrm_seq_record.v`` 207
+     - Wider sign extension of FP_Q6
+     - ``seq_unit``
+     - Survived, proved equivalent with Yosys equivalence passes
+   * - m112
+     - ``mrm_dma.v`` 235
+     - ``+`` to ``-`` in the ring index after the next
+     - ``dma_small``
+     - Killed
+   * - m113
+     - ``mrm_seq_record.v`` 139
+     - Wider sign extension of the TS_Q6 difference
+     - ``seq_unit``
+     - Survived, proved equivalent with Yosys equivalence passes
+   * - m114
+     - ``mrm_dma_burst.v`` 132
+     - ``-`` to ``+`` in the page room
+     - ``dma_small``
+     - Killed
+   * - m115
+     - ``mrm_dma_burst.v`` 177
+     - One more bit of zero padding in AWLEN
+     - ``dma_small``
+     - Survived, proved equivalent with Yosys equivalence passes
+   * - m116
+     - ``mrm_dma.v`` 364
+     - One bit less of zero padding in the metrics trailer's beat count
+     - ``dma_small``
+     - Survived, proved equivalent with Yosys equivalence passes
+   * - m117
+     - ``mrm_seq_record.v`` 213
+     - Wider zero padding of PEAK_LAG
+     - ``seq_unit``
+     - Survived, proved equivalent with Yosys equivalence passes
+   * - m118
+     - ``mrm_seq_record.v`` 224
+     - Wider sign extension of T_I
+     - ``seq_unit``
+     - Survived, proved equivalent with Yosys equivalence passes
+   * - m119
+     - ``mrm_seq_record.v`` 154
+     - Shorter zero padding of STS_OFFSET in the frame time sum
+     - ``seq_unit``
+     - Survived, proved equivalent with Yosys equivalence passes
+
+m068 and m108 survived their tests at first. In m068 MET_EN is stuck at 1
+in the address rule, so a job whose metrics block is disabled is refused
+for an unaligned MET_ADDR. The descriptors of ``seq_unit`` kept both
+addresses aligned whenever their block was disabled, so the test now ends
+with eight jobs that have unaligned SNAP_ADDR and MET_ADDR under each
+setting of SNAP_EN and MET_EN. Their outcome comes from the validation
+rules of the specification, which refuse an unaligned address only when its
+block is enabled. In m108 the carry from the middle slice of the slot
+address is subtracted from the top slice instead of added. Every ring of
+``dma_small`` lay far below a 2^52 boundary, so no slot address carried
+into bit 52. Every other ring clear of the DMA test now places the ring
+across that boundary, and the test compares each record in memory at
+RING_BASE + 64 times its slot. After these two changes m068 and the 28
+rows against ``dma_small`` (m008, m011, m044, m048, m050 and every new DMA
+row) were run again with ``scripts/mutants.py -j 2``, and all of them are
+killed or equivalent. The other ``seq_unit`` rows were not run again,
+because the new case runs after every earlier one and leaves their
+stimulus unchanged.
+
+The 15 equivalent rows were proved with ``scripts/mutants_eqy.py --method
+equiv``, in 1 to 90 s each. Fourteen of them change the width of a zero or
+sign padding that the expression or its target cuts or extends back. m091
+changes ``<=`` to ``<`` in the page room limit of a burst. When the beats
+left equal the page room, the other branch picks the page room, which is
+then the same count, so the burst size does not change.
+
+m096 was removed because it does not build. The change-relation operator
+does not separate a case label from its assignment, so it turned the key
+stage write of line 75 of ``mrm_stsgen_keystore.v`` into a ``<``
+expression. With its fixed seed the draw picks the same operator for that
+line again, so the line has no row.
 
 
 The first-path rows of the first draw (m006, m020 to m024 and m031) were run
