@@ -1,9 +1,10 @@
 // Two-port RAM wrapper
 
 module mrm_ram_1r1w #(
-    parameter DEPTH      = 64,
-    parameter WIDTH      = 32,
-    parameter ADDR_WIDTH = $clog2(DEPTH)
+    parameter DEPTH        = 64,
+    parameter WIDTH        = 32,
+    parameter ADDR_WIDTH   = $clog2(DEPTH),
+    parameter FORCE_MACROS = 0
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
@@ -17,10 +18,10 @@ module mrm_ram_1r1w #(
 
   localparam FLOP_LIMIT = 4096;
 
-  // Keep small arrays in flops. A read of the address being written
-  // returns the old data in both forms.
+  // Keep small arrays in flops unless the instance asks for macros. A read
+  // of the address being written returns the old data in both forms.
   generate
-    if (DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
+    if (FORCE_MACROS == 0 && DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
       reg [WIDTH-1:0] memory[0:DEPTH-1];
       reg [WIDTH-1:0] rd_data_q;
 

@@ -1,9 +1,10 @@
 // Single-port RAM wrapper
 
 module mrm_ram_sp #(
-    parameter DEPTH      = 256,
-    parameter WIDTH      = 32,
-    parameter ADDR_WIDTH = $clog2(DEPTH)
+    parameter DEPTH        = 256,
+    parameter WIDTH        = 32,
+    parameter ADDR_WIDTH   = $clog2(DEPTH),
+    parameter FORCE_MACROS = 0
 ) (
     input  wire                  clk,
     input  wire                  en,
@@ -15,10 +16,11 @@ module mrm_ram_sp #(
 
   localparam FLOP_LIMIT = 4096;
 
-  // Keep small arrays in flops. An access is a write when wr_en is high
-  // and a read otherwise, with the read data in the next cycle.
+  // Keep small arrays in flops unless the instance asks for macros. An
+  // access is a write when wr_en is high and a read otherwise, with the read
+  // data in the next cycle.
   generate
-    if (DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
+    if (FORCE_MACROS == 0 && DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
       reg [WIDTH-1:0] memory[0:DEPTH-1];
       reg [WIDTH-1:0] rd_data_q;
 

@@ -4,7 +4,7 @@
 
 module mrm_common_tb;
 
-  localparam int Harnesses = 10;
+  localparam int Harnesses = 12;
   localparam int TimeoutCycles = 200000;
 
   logic                 clk;
@@ -105,6 +105,20 @@ module mrm_common_tb;
       .complete(complete[5])
   );
 
+  // Small two-port RAM placed in a macro on request
+  mrm_ram_1r1w_harness #(
+      .NAME("ram_1r1w_16x24_forced_regfile32x46"),
+      .DEPTH(16),
+      .WIDTH(24),
+      .SEED(25),
+      .FORCE_MACROS(1)
+  ) ram_1r1w_forced (
+      .clk     (clk),
+      .done    (done[10]),
+      .errors  (errors[10]),
+      .complete(complete[10])
+  );
+
   // Single-port RAMs on flops and on several macros
   mrm_ram_sp_harness #(
       .NAME ("ram_sp_128x16_flops"),
@@ -155,6 +169,20 @@ module mrm_common_tb;
       .complete(complete[9])
   );
 
+  // Small single-port RAM placed in a macro on request
+  mrm_ram_sp_harness #(
+      .NAME("ram_sp_32x20_forced_sram64x21"),
+      .DEPTH(32),
+      .WIDTH(20),
+      .SEED(35),
+      .FORCE_MACROS(1)
+  ) ram_sp_forced (
+      .clk     (clk),
+      .done    (done[11]),
+      .errors  (errors[11]),
+      .complete(complete[11])
+  );
+
   // Reset synchronizer
   mrm_rst_sync rst_sync (
       .clk       (clk),
@@ -192,6 +220,9 @@ module mrm_common_tb;
     check_tiling("ram_1r1w_20x300", ram_1r1w_narrow.dut.g_macros.tiles.MACRO, 2,
                  ram_1r1w_narrow.dut.g_macros.tiles.ROWS, 1,
                  ram_1r1w_narrow.dut.g_macros.tiles.COLUMNS, 7);
+    check_tiling("ram_1r1w_16x24_forced", ram_1r1w_forced.dut.g_macros.tiles.MACRO, 2,
+                 ram_1r1w_forced.dut.g_macros.tiles.ROWS, 1,
+                 ram_1r1w_forced.dut.g_macros.tiles.COLUMNS, 1);
     check_tiling("ram_sp_256x640", ram_sp_wide.dut.g_macros.tiles.MACRO, 1,
                  ram_sp_wide.dut.g_macros.tiles.ROWS, 1, ram_sp_wide.dut.g_macros.tiles.COLUMNS, 3);
     check_tiling("ram_sp_1000x20", ram_sp_deep.dut.g_macros.tiles.MACRO, 3,
@@ -199,6 +230,9 @@ module mrm_common_tb;
     check_tiling("ram_sp_64x70", ram_sp_columns.dut.g_macros.tiles.MACRO, 7,
                  ram_sp_columns.dut.g_macros.tiles.ROWS, 1,
                  ram_sp_columns.dut.g_macros.tiles.COLUMNS, 3);
+    check_tiling("ram_sp_32x20_forced", ram_sp_forced.dut.g_macros.tiles.MACRO, 6,
+                 ram_sp_forced.dut.g_macros.tiles.ROWS, 1, ram_sp_forced.dut.g_macros.tiles.COLUMNS,
+                 1);
   end
 
   // Wait for every harness, then judge

@@ -3,11 +3,12 @@
 `timescale 1ns / 1ps
 
 module mrm_ram_1r1w_harness #(
-    parameter string NAME  = "ram_1r1w",
-    parameter int    DEPTH = 64,
-    parameter int    WIDTH = 32,
-    parameter int    SEED  = 1,
-    parameter int    READS = 4000
+    parameter string NAME         = "ram_1r1w",
+    parameter int    DEPTH        = 64,
+    parameter int    WIDTH        = 32,
+    parameter int    SEED         = 1,
+    parameter int    READS        = 4000,
+    parameter int    FORCE_MACROS = 0
 ) (
     input  logic clk,
     output logic done,
@@ -27,8 +28,9 @@ module mrm_ram_1r1w_harness #(
   logic [    WIDTH-1:0] rd_data;
 
   mrm_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH       (DEPTH),
+      .WIDTH       (WIDTH),
+      .FORCE_MACROS(FORCE_MACROS)
   ) dut (
       .clk    (clk),
       .rst_n  (rst_n),

@@ -3,11 +3,12 @@
 `timescale 1ns / 1ps
 
 module mrm_ram_sp_harness #(
-    parameter string NAME  = "ram_sp",
-    parameter int    DEPTH = 256,
-    parameter int    WIDTH = 32,
-    parameter int    SEED  = 1,
-    parameter int    READS = 4000
+    parameter string NAME         = "ram_sp",
+    parameter int    DEPTH        = 256,
+    parameter int    WIDTH        = 32,
+    parameter int    SEED         = 1,
+    parameter int    READS        = 4000,
+    parameter int    FORCE_MACROS = 0
 ) (
     input  logic clk,
     output logic done,
@@ -24,8 +25,9 @@ module mrm_ram_sp_harness #(
   logic [    WIDTH-1:0] rd_data;
 
   mrm_ram_sp #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH       (DEPTH),
+      .WIDTH       (WIDTH),
+      .FORCE_MACROS(FORCE_MACROS)
   ) dut (
       .clk    (clk),
       .en     (en),
