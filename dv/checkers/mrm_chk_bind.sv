@@ -1,7 +1,8 @@
 // Checker bind
 
 bind mrm_chk mrm_chk_checker #(
-    .WINDOW_SAMPLES(WINDOW_SAMPLES)
+    .WINDOW_SAMPLES(WINDOW_SAMPLES),
+    .WINDOW_ROWS   (WINDOW_ROWS)
 ) chk_checker (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -17,6 +18,7 @@ bind mrm_chk mrm_chk_checker #(
     .chk_overrun  (chk_overrun),
     .chk_reason   (chk_reason),
     .running_q    (running_q),
+    .job_start    (job_start),
     .task_issue   (task_issue),
     .task_overrun (task_overrun),
     .task_group_q (task_group_q),
@@ -27,5 +29,9 @@ bind mrm_chk mrm_chk_checker #(
     .tasks_done_q (tasks_done_q),
     .blk_wr_en    (blk_wr_en),
     .blk_rd_en    (blk_rd_en),
-    .lane_valid   (lane_valid)
+    .lane_valid   (lane_valid),
+    .window_wr_en (sample_window.bank_wr_en),
+    .window_wr_row(sample_window.wr_row),
+    .window_rd_en (sample_window.rd_valid),
+    .window_rd_row(sample_window.bank_rd_row)
 );

@@ -2,6 +2,7 @@
 
 module mrm_chk_checker #(
     parameter int WINDOW_SAMPLES = 256,
+    parameter int WINDOW_ROWS    = 16,
     parameter int MET_LATENCY    = 2,
     parameter int EVAL_BOUND     = 192,
     parameter int LANES          = 16,
@@ -9,7 +10,8 @@ module mrm_chk_checker #(
     parameter int MET_INDEX_W    = 7,
     parameter int REASON_W       = 6,
     parameter int GROUP_W        = 2,
-    parameter int COUNT_W        = 21
+    parameter int COUNT_W        = 21,
+    parameter int ROW_W          = $clog2(WINDOW_ROWS)
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -25,6 +27,7 @@ module mrm_chk_checker #(
     input logic                   chk_overrun,
     input logic [   REASON_W-1:0] chk_reason,
     input logic                   running_q,
+    input logic                   job_start,
     input logic                   task_issue,
     input logic                   task_overrun,
     input logic [    GROUP_W-1:0] task_group_q,
@@ -35,7 +38,11 @@ module mrm_chk_checker #(
     input logic                   tasks_done_q,
     input logic                   blk_wr_en,
     input logic                   blk_rd_en,
-    input logic                   lane_valid
+    input logic                   lane_valid,
+    input logic [      LANES-1:0] window_wr_en,
+    input logic [      ROW_W-1:0] window_wr_row,
+    input logic                   window_rd_en,
+    input logic [LANES*ROW_W-1:0] window_rd_row
 );
 
   // Check nothing before the first clock edge that sees reset. From random
@@ -124,6 +131,40 @@ module mrm_chk_checker #(
                    (written_q >= task_start_q + COUNT_W'(LANES)) &&
                    (written_q - task_start_q <= COUNT_W'(WINDOW_SAMPLES)))
   else $error("mrm_chk %m: task reads outside the window");
+
+  // Window rows written in the running job, one flag per bank and row. The
+  // window macros hold undefined data after reset and stale data from earlier
+  // jobs, so every bank read must find its row written in this job.
+  logic [WINDOW_ROWS-1:0] row_written  [LANES];
+  logic                   rows_written;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int bank = 0; bank < LANES; bank++) row_written[bank] <= '0;
+    end else if (job_start) begin
+      for (int bank = 0; bank < LANES; bank++) row_written[bank] <= '0;
+    end else begin
+      for (int bank = 0; bank < LANES; bank++) begin
+        if (window_wr_en[bank]) row_written[bank][window_wr_row] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    rows_written = 1'b1;
+    for (int bank = 0; bank < LANES; bank++) begin
+      if (!row_written[bank][window_rd_row[bank*ROW_W+:ROW_W]]) rows_written = 1'b0;
+    end
+  end
+
+  a_window_read_written :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) window_rd_en |-> rows_written)
+  else $error("mrm_chk %m: window read of a row not written in the job");
+
+  a_window_idle_between_jobs :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) job_start |->
+                   !window_rd_en && window_wr_en == '0)
+  else $error("mrm_chk %m: window accessed at a job start");
 
   // A job end drops the rest of the pulse's lag groups
   a_group_order :

@@ -27,6 +27,8 @@ module mrm_chk_window #(
   wire [         ROW_W-1:0] wr_row;
   wire [        BANK_W-1:0] rd_rotate;
   wire [         ROW_W-1:0] rd_row;
+  wire [         LANES-1:0] bank_wr_en;
+  wire [   LANES*ROW_W-1:0] bank_rd_row;
   wire [LANES*SAMPLE_W-1:0] bank_data;
   reg                       valid_s1;
   reg  [     TAG_WIDTH-1:0] tag_s1;
@@ -42,30 +44,32 @@ module mrm_chk_window #(
     for (bank = 0; bank < LANES; bank = bank + 1) begin : g_bank
       localparam [BANK_W-1:0] BANK = bank;
 
-      wire                bank_wr_en;
       wire [SAMPLE_W-1:0] bank_wr_data;
-      wire [   ROW_W-1:0] bank_rd_row;
 
       // Write even banks from sample 0 and odd banks from sample 1
-      assign bank_wr_en   = wr_valid && (wr_pair == BANK[BANK_W-1:1]);
-      assign bank_wr_data = wr_data[(bank%2)*SAMPLE_W+:SAMPLE_W];
+      assign bank_wr_en[bank]               = wr_valid && (wr_pair == BANK[BANK_W-1:1]);
+      assign bank_wr_data                   = wr_data[(bank%2)*SAMPLE_W+:SAMPLE_W];
 
       // Banks below the start bank hold the next row
       /* verilator lint_off CMPCONST */
-      assign bank_rd_row  = (BANK < rd_rotate) ? rd_row + 1'b1 : rd_row;
+      assign bank_rd_row[bank*ROW_W+:ROW_W] = (BANK < rd_rotate) ? rd_row + 1'b1 : rd_row;
       /* verilator lint_on CMPCONST */
 
+      // Place each bank in its own register file macro, because the banks
+      // read different rows in one cycle. The contents are undefined after
+      // reset, and a task reads only samples written earlier in its job.
       mrm_ram_1r1w #(
-          .DEPTH(ROWS),
-          .WIDTH(SAMPLE_W)
+          .DEPTH       (ROWS),
+          .WIDTH       (SAMPLE_W),
+          .FORCE_MACROS(1)
       ) ram (
           .clk    (clk),
           .rst_n  (rst_n),
-          .wr_en  (bank_wr_en),
+          .wr_en  (bank_wr_en[bank]),
           .wr_addr(wr_row),
           .wr_data(bank_wr_data),
           .rd_en  (rd_valid),
-          .rd_addr(bank_rd_row),
+          .rd_addr(bank_rd_row[bank*ROW_W+:ROW_W]),
           .rd_data(bank_data[bank*SAMPLE_W+:SAMPLE_W])
       );
     end
@@ -85,7 +89,8 @@ module mrm_chk_window #(
     rotate_s1 <= rd_rotate;
   end
 
-  // Rotate banks onto lanes
+  // Rotate banks onto lanes. The bank data is undefined in a cycle after no
+  // read, so the lane data is only meaningful with out_valid.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
