@@ -42,6 +42,7 @@ module mrm_chk_checker #(
     input logic [      LANES-1:0] window_wr_en,
     input logic [      ROW_W-1:0] window_wr_row,
     input logic                   window_rd_en,
+    input logic                   window_rd_valid,
     input logic [LANES*ROW_W-1:0] window_rd_row
 );
 
@@ -134,7 +135,8 @@ module mrm_chk_checker #(
 
   // Window rows written in the running job, one flag per bank and row. The
   // window macros hold undefined data after reset and stale data from earlier
-  // jobs, so every bank read must find its row written in this job.
+  // jobs. The banks are also read while a task waits for its samples, so
+  // every read that reaches the lanes must find its rows written in this job.
   logic [WINDOW_ROWS-1:0] row_written  [LANES];
   logic                   rows_written;
 
@@ -158,8 +160,12 @@ module mrm_chk_checker #(
   end
 
   a_window_read_written :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) window_rd_en |-> rows_written)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) window_rd_valid |-> rows_written)
   else $error("mrm_chk %m: window read of a row not written in the job");
+
+  a_window_read_enabled :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) window_rd_valid |-> window_rd_en)
+  else $error("mrm_chk %m: window read taken without a bank read");
 
   a_window_idle_between_jobs :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) job_start |->

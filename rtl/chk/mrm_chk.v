@@ -303,6 +303,7 @@ module mrm_chk #(
   reg                      previous_block_last_q;
   reg                      last_issued_q;
   reg  [MRM_CHECKED_W-1:0] checked_q;
+  wire                     task_pending;
   wire                     task_issue;
   wire                     task_issue_last;
   wire                     task_overrun;
@@ -310,7 +311,8 @@ module mrm_chk #(
 
   assign event_checked = event_q[MRM_EV_CHECKED_LSB];
   assign event_position = event_q[MRM_EV_POS_LSB+:MRM_IDX_W];
-  assign task_issue = running_q && !halted_q && task_valid_q && (written_q >= task_need_q);
+  assign task_pending = running_q && !halted_q && task_valid_q;
+  assign task_issue = task_pending && (written_q >= task_need_q);
   assign task_issue_last = task_issue && (task_group_q == LAST_GROUP);
   assign task_lead = written_q - task_need_q;
   assign task_overrun = task_issue && (task_lead > OVERRUN_LIMIT);
@@ -418,6 +420,7 @@ module mrm_chk #(
       .wr_valid(window_write),
       .wr_index(stream_index[WINDOW_INDEX_W-1:1]),
       .wr_data(stream_data),
+      .rd_en(task_pending),
       .rd_valid(task_issue && !task_overrun),
       .rd_start(task_start_q[WINDOW_INDEX_W-1:0]),
       .rd_tag({

@@ -12,6 +12,7 @@ module mrm_chk_window #(
     input  wire                      wr_valid,
     input  wire [       INDEX_W-1:1] wr_index,
     input  wire [    2*SAMPLE_W-1:0] wr_data,
+    input  wire                      rd_en,
     input  wire                      rd_valid,
     input  wire [       INDEX_W-1:0] rd_start,
     input  wire [     TAG_WIDTH-1:0] rd_tag,
@@ -57,7 +58,10 @@ module mrm_chk_window #(
 
       // Place each bank in its own register file macro, because the banks
       // read different rows in one cycle. The contents are undefined after
-      // reset, and a task reads only samples written earlier in its job.
+      // reset. The banks are read whenever rd_en is high, because the issue
+      // decision comes too late in the cycle to fan out to 16 macros, and
+      // only reads with rd_valid, which find their samples written in the
+      // job, reach the lanes.
       mrm_ram_1r1w #(
           .DEPTH       (ROWS),
           .WIDTH       (SAMPLE_W),
@@ -68,7 +72,7 @@ module mrm_chk_window #(
           .wr_en  (bank_wr_en[bank]),
           .wr_addr(wr_row),
           .wr_data(bank_wr_data),
-          .rd_en  (rd_valid),
+          .rd_en  (rd_en),
           .rd_addr(bank_rd_row[bank*ROW_W+:ROW_W]),
           .rd_data(bank_data[bank*SAMPLE_W+:SAMPLE_W])
       );
