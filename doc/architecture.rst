@@ -877,6 +877,9 @@ Memories
    * - Checker delay line
      - 1,280 samples of 24 bits
      - RAM wrapper, macros
+   * - Checker sample window
+     - 16 banks of 16 x 24 bits
+     - RAM wrapper with ``FORCE_MACROS``, one fakeregfile 32 x 46 per bank
    * - Block-sum RAM
      - 256 x 640 bits
      - Single-port RAM wrapper, three 256 x 256 macros
@@ -911,7 +914,9 @@ and output for setup, with 5% (inputs) and 2% (outputs) as the minimum
 delays for hold. Timing is signed off at the slow corner (WC, SS
 libraries) and the fast corner (BC, FF libraries), for setup and hold at
 both. The RAM wrappers keep arrays of up to 4,096 bits in flops and tile
-larger ones from the platform's fakeram7 and fakeregfile macros.
+larger ones from the platform's fakeram7 and fakeregfile macros. An
+instance that sets the wrapper parameter ``FORCE_MACROS`` is tiled from
+macros at any size.
 
 Synthesis
 ~~~~~~~~~
@@ -1009,6 +1014,36 @@ no wire load. The macros are
 13 fakeregfile 128 x 64 (event buffer, checker delay line, fp energy RAM
 and fit templates) and three fakeram7 256 x 256 (block-sum RAM).
 
+The table was measured before the checker's sample window moved to
+macros. The checker alone, synthesized with ``make synth DESIGN=mrm_chk
+SYNTH_DIR=build/synth_chk``, compares as follows:
+
+.. list-table:: Full-size synthesis of ``mrm_chk`` alone (``make synth DESIGN=mrm_chk``)
+   :header-rows: 1
+
+   * - Sample window
+     - Cells
+     - Area (um2)
+     - Flops
+     - RAM macros
+     - Worst setup slack (ps)
+   * - Flop banks (commit 35fdea1)
+     - 191,128
+     - 34,481
+     - 22,374
+     - 8
+     - 164.7
+   * - One fakeregfile 32 x 46 per bank
+     - 160,910
+     - 31,582
+     - 16,710
+     - 24
+     - 164.8
+
+Synthesized alone, the checker's worst path is in the evaluation datapath
+in both cases, where the run of the whole inline build gave 555.4 ps. The
+sample window's own worst slack went from 920.4 ps to 1,031.3 ps.
+
 Three units are above 50,000 cells. Most of their cells hold or select
 state that is written as many small arrays or as one wide register:
 
@@ -1027,8 +1062,10 @@ state that is written as many small arrays or as one wide register:
      - The lane accumulators take 112,006 cells, with 8,960 flops for the
        64 lags, their adders and two 64-to-1 read ports. The evaluation
        datapath (ratios, block statistics, limits) takes 39,147, of which
-       12,719 are adder cells, and the 16 sample-window banks of 16 x 26
-       bits take 33,968.
+       12,719 are adder cells. The 16 sample-window banks of 16 x 24 bits
+       took 33,968 cells in flops. Each is now one fakeregfile 32 x 46, and
+       with the wrappers' write and forwarding stages the banks take 3,792
+       cells (``make synth DESIGN=mrm_chk``).
    * - ``mrm_fp``
      - The top of the unit holds 41,567 cells, of which the CIR row
        register takes 6,656 flops and about as many three-input mux cells
@@ -1038,9 +1075,10 @@ state that is written as many small arrays or as one wide register:
 Storage and RAM macros
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every array above 4,096 bits already goes through a RAM wrapper to
-macros. The arrays that stay in flops are small per instance, so two of
-them could move to macros only if the RTL groups or marks them:
+Every array above 4,096 bits goes through a RAM wrapper to macros. The
+arrays that stay in flops are small per instance, so they move to macros
+only if the RTL groups them or marks them with the wrapper parameter
+``FORCE_MACROS``, which tiles an array of any size from macros:
 
 * The CIR banks of ``mrm_corr`` are read and written at one row for all
   lanes in a cycle, so the 128 banks form one 1R1W memory of 8 words of
@@ -1055,16 +1093,39 @@ them could move to macros only if the RTL groups or marks them:
   correlator already allows because the first task of a row ignores the
   bank. The macro read takes 218 ps from the clock, where the flop bank
   takes a flop and an 8-to-1 mux.
-* The 16 sample-window banks of ``mrm_chk`` (16 x 26 bits each) read
-  different rows in one cycle, so they can only map one macro per bank.
-  With a wrapper parameter that sends an array below 4,096 bits to macros,
-  each bank becomes one fakeregfile 32 x 46, about 3,400 um2 in all
-  against 4,790 um2, and the unit drops by about 30,000 cells.
+* The 16 sample-window banks of ``mrm_chk`` (16 samples of 24 bits each)
+  read different rows in one cycle, so each bank sets ``FORCE_MACROS`` and
+  is one fakeregfile 32 x 46. The 16 macros take 1,319 um2, about 3,400 um2
+  with their halos, against 4,790 um2 of flop banks, and the checker went
+  from 191,128 to 160,910 cells.
 
 The other flop arrays are not worth a macro. The correlator's sample
 window banks are two rows deep, the checker's lane accumulators are four
 rows deep with reads at three pipeline stages and two random read ports,
 and the fp row register is loaded whole in one cycle and shifted.
+
+The checker's window keeps the read and write timing of its flop banks,
+so every output of ``mrm_chk`` is unchanged. A task reads its 16 samples
+in the cycle it issues, and the lanes get them two cycles later. The
+wrapper holds each write for one cycle before the macro and forwards it to
+a read of the same row in the next cycle, which the window needs because a
+task can issue in the cycle after its last sample is written. The issue
+compare comes late in the cycle, so the banks are read whenever a task is
+pending (``task_pending``), and only the reads of an issued task carry a
+valid to the lanes. The other reads can hit rows that the job has not
+written yet, and their data is dropped. The macro read takes 218 ps from
+the clock at the slow corner and feeds only the forwarding mux and the
+lane rotation.
+
+The macro contents are undefined after reset, and a bank still holds the
+samples of earlier jobs. A task issues only once its last sample has been
+written in the job and is dropped on an overrun, so every read that
+reaches the lanes finds its rows written in the running job. The bound
+checker ``mrm_chk_checker`` keeps a written flag per bank and row, cleared
+at reset and at every job start, and asserts on every such read that its
+rows are written (``a_window_read_written``) and that the banks were read
+(``a_window_read_enabled``). Both run in the ``chk_`` unit tests and in
+every top-level test, which bind all the checkers.
 
 Layout
 ~~~~~~

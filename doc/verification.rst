@@ -1086,11 +1086,15 @@ stream front end, and rows m041 to m050 over the RTL lines changed since
 that draw (``mutants_draw.py --changed-since 4df8a6c``). That last draw
 leaves out ``rtl/fp``, ``rtl/chk`` and ``rtl/top``, which were drawn
 after their changes landed: rows m051 to m058 over ``rtl/fp`` and m059 to
-m061 over the shared core (``--changed-since 9cb179a``). No line of
-``rtl/chk`` has changed since the first draw. The draw over the other units drew 10 of the 86 lines that could be drawn (63 in control logic
+m061 over the shared core (``--changed-since 9cb179a``). The draw over the other units drew 10 of the 86 lines that could be drawn (63 in control logic
 and 23 in the data path), so the other 76 changed lines have no row. The
 new rows were run with ``scripts/mutants.py -j 1 m041 ... m050``, after
-their tests had passed on an unchanged copy.
+their tests had passed on an unchanged copy. Rows m170 to m172 were drawn
+over the lines of ``rtl/chk/mrm_chk_window.v`` that changed when its banks
+moved to macros (``--changed-since 35fdea1``). These were the only three
+lines that draw could take, because the draw leaves out ``rtl/common``, so
+the wrapper's ``FORCE_MACROS`` condition has no row. No earlier row was on
+a changed line.
 
 You can restrict a later draw to the lines changed since a commit with ``--changed-since`` and leave folders out with
 ``--exclude``. To run some rows alone, give their ids:
@@ -1129,6 +1133,12 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
      - 2
    * - m059 to m061
      - New lines of ``rtl/top/mrm_core_frame.v``
+     - 3
+     - 0
+     - 0
+     - 0
+   * - m170 to m172
+     - Lines of ``rtl/chk/mrm_chk_window.v`` changed by the move to macros
      - 3
      - 0
      - 0
@@ -1228,6 +1238,12 @@ ports cannot show, because every pass clears the running maximum before it
 is read. It is killed in ``fp_unit`` by the assertion ``a_max_cleared`` of
 ``mrm_fp_peak_checker``, which checks that the running maxima are zero
 after reset and after every clear.
+
+The checker window rows were run with ``scripts/mutants.py -j 2 m170 m171
+m172``, and ``chk_random_1`` kills each of them through the checked record
+fields. m170 reads the row below instead of the row above in the banks
+below the start bank, m171 inverts the bank select of the write enable, and
+m172 selects the write sample by bank modulo 3 instead of modulo 2.
 
 The shared core has only three lines that the draw can take, all of them
 control, because its other new lines are instances and declarations. m059
