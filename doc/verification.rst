@@ -1121,6 +1121,12 @@ log, on a machine with a load of about 25 on 8 cores
 ``sched_unit`` row 62 s). Nearly all of a ``seq_unit`` run is the Verilator
 build, because the simulation itself takes well under a second.
 
+Rows m170 to m174 were drawn over the lines of ``rtl/chk`` that changed
+when the sample-window banks moved to macros (``--changed-since 35fdea1``),
+and rows m180 to m197 over the 18 lines of ``rtl/corr`` changed since the
+stream ingress draw, after its rewrite landed. The draw leaves out
+``rtl/common``, so the wrapper's ``FORCE_MACROS`` condition has no row.
+
 You can restrict a later draw to the lines changed since a commit with ``--changed-since`` and leave folders out with
 ``--exclude``. To run some rows alone, give their ids:
 
@@ -1174,6 +1180,18 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
      - 0
      - 0
      - 4
+   * - m170 to m174
+     - Lines of ``rtl/chk`` changed by the move of the window to macros
+     - 5
+     - 0
+     - 0
+     - 0
+   * - m180 to m197
+     - The 18 lines of ``rtl/corr`` changed since the stream ingress draw
+     - @CORR_KILLED@
+     - @CORR_EQUIV@
+     - 0
+     - 0
 
 The rows of m041 to m050 are these:
 
@@ -1602,6 +1620,12 @@ ports cannot show, because every pass clears the running maximum before it
 is read. It is killed in ``fp_unit`` by the assertion ``a_max_cleared`` of
 ``mrm_fp_peak_checker``, which checks that the running maxima are zero
 after reset and after every clear.
+
+The checker window rows were run with ``scripts/mutants.py -j 2 m170 m171
+m172``, and ``chk_random_1`` kills each of them through the checked record
+fields. m170 reads the row below instead of the row above in the banks
+below the start bank, m171 inverts the bank select of the write enable, and
+m172 selects the write sample by bank modulo 3 instead of modulo 2.
 
 The shared core has only three lines that the draw can take, all of them
 control, because its other new lines are instances and declarations. m059
