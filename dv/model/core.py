@@ -12,6 +12,8 @@ AMP_LIMIT = 1 << 17
 ENERGY_MAX = (1 << 36) - 1
 FIT_BITS = 15
 RSN_SPAN = 7
+RECIP_BITS = 14
+RECIP_FRACTION = 24
 AMP_MAX = 32767
 U32 = (1 << 32) - 1
 
@@ -324,41 +326,151 @@ def alias_pairs(pos, pol, checked, period, depth):
     return rows @ rows.T
 
 
-def span_alias(a_i, a_q, lag, pairs, period, depth):
-    """Alias term of lag: sum over j, k of R[j, k] * Re(a[lag + m_j P] * conj(a[lag + m_k P])).
-
-    a is the lag amplitude of span_amplitude. Lags outside the window are left
-    out.
-    """
-    window = len(a_i)
-    chosen = [(j, lag + m * period) for j, m in enumerate(alias_offsets(depth))
-              if 0 <= lag + m * period < window]
-    total = 0
-    for j, first in chosen:
-        for k, second in chosen:
-            product = a_i[first].item() * a_i[second].item() + \
-                a_q[first].item() * a_q[second].item()
-            total += int(pairs[j, k]) * product
-    return total
-
-
 def span_amplitude(cir, shift):
-    """Lag amplitude of the span study: CIR >>> FP_SHIFT clamped to 16 bits.
+    """Lag amplitude of the first-path unit: CIR >> FP_SHIFT rounded, clamped to 18 bits."""
+    rnd = (1 << (shift - 1)) if shift else 0
+    return np.clip((np.asarray(cir) + rnd) >> shift, -AMP_LIMIT, AMP_LIMIT - 1)
 
-    The study was measured with this, the first-path rule before its rounded
-    18-bit amplitude, and keeps it so that its figures still hold.
+
+def sequence_correlation(pos, pol, checked, period, reach):
+    """C[d + reach] = sum over checked pulses p of s_p * s_(p-d), for d = -reach to reach.
+
+    As in alias_pairs, pulse p - d counts only when it sits exactly d pulse
+    periods from p. C[reach] is N.
     """
-    return np.clip(cir >> shift, -32768, AMP_MAX)
+    count = len(pos)
+    index = np.nonzero(checked)[0]
+    out = np.zeros(2 * reach + 1, dtype=np.int64)
+    for d in range(-reach, reach + 1):
+        partner = index - d
+        valid = (partner >= 0) & (partner < count)
+        p = index[valid]
+        q = partner[valid]
+        exact = (pos[p] - pos[q]) == d * period
+        out[d + reach] = int(np.sum(pol[p][exact] * pol[q][exact]))
+    return out
 
 
-def inline_alias(cir_i, cir_q, desc, first, pairs):
-    """ALIAS[k] of lags F to F + CHK_SPAN from the CIR, in units of 256 N^2 pe."""
+def class_amplitudes(a_i, a_q, lag, period, depth):
+    """Lag amplitudes at lag + m P for m = -depth to depth, zero outside the window."""
+    window = len(a_i)
+    x_i = np.zeros(2 * depth + 1, dtype=np.int64)
+    x_q = np.zeros(2 * depth + 1, dtype=np.int64)
+    inside = np.zeros(2 * depth + 1, dtype=bool)
+    for j, m in enumerate(range(-depth, depth + 1)):
+        l = lag + m * period
+        if 0 <= l < window:
+            x_i[j] = int(a_i[l])
+            x_q[j] = int(a_q[l])
+            inside[j] = True
+    return x_i, x_q, inside
+
+
+def remove_sidelobes(x_i, x_q, inside, corr, recip, restore=True):
+    """Class amplitudes with the sequence sidelobes of the other class lags taken out.
+
+    The amplitude at offset m holds N g(m) plus C(k - m) g(k) from every other
+    class lag k, so one pass takes (sum over k of C(k - m) x(k)) / N off x(m),
+    with / N done by reciprocal. That pass also takes off the mean of the
+    second-order term, (sum over k of C(k - m) C(m - k)) / N^2 of x(m), and
+    restore gives it back.
+    """
+    size = len(x_i)
+    depth = size // 2
+    reach = len(corr) // 2
+    offsets = np.arange(-depth, depth + 1)
+    matrix = np.zeros((size, size), dtype=np.int64)
+    for j in range(size):
+        for k in range(size):
+            if j != k and inside[k]:
+                matrix[j, k] = corr[offsets[k] - offsets[j] + reach]
+    count = int(corr[reach])
+
+    # Take off the sidelobes of the other class lags
+    s_i = matrix @ x_i
+    s_q = matrix @ x_q
+    h_i = [int(x) - per_pulse(int(s), recip, count) for x, s in zip(x_i, s_i)]
+    h_q = [int(x) - per_pulse(int(s), recip, count) for x, s in zip(x_q, s_q)]
+
+    # Give back the mean second-order share, in units of 2^-RECIP_FRACTION
+    if restore:
+        square = (matrix * matrix.T).sum(axis=1)
+        gain = [per_pulse(per_pulse(int(v) << RECIP_FRACTION, recip, count), recip, count)
+                for v in square]
+        h_i = [h + per_pulse_shift(int(x) * g) for h, x, g in zip(h_i, x_i, gain)]
+        h_q = [h + per_pulse_shift(int(x) * g) for h, x, g in zip(h_q, x_q, gain)]
+    h_i = np.where(inside, h_i, 0).astype(np.int64)
+    h_q = np.where(inside, h_q, 0).astype(np.int64)
+    return h_i, h_q
+
+
+def class_alias(h_i, h_q, pairs, corr, recip):
+    """Alias energy of the tested lag from its class amplitudes, offset 0 in the middle.
+
+    It is the quadratic form over R of the alias amplitudes, less the share
+    that the sidelobes put in the coherent sum, |sum over m of C(m) h(m)|^2 / N,
+    which is left in when corr is None.
+    """
+    size = len(h_i)
+    depth = size // 2
+    keep = [j for j in range(size) if j != depth]
+    a_i = [int(h_i[j]) for j in keep]
+    a_q = [int(h_q[j]) for j in keep]
+    total = 0
+    for j in range(len(keep)):
+        for k in range(len(keep)):
+            total += int(pairs[j, k]) * (a_i[j] * a_i[k] + a_q[j] * a_q[k])
+    if corr is None:
+        return total
+    reach = len(corr) // 2
+    c = [int(corr[m + reach]) for m in range(-depth, depth + 1) if m]
+    s_i = sum(v * w for v, w in zip(c, a_i))
+    s_q = sum(v * w for v, w in zip(c, a_q))
+    return total - per_pulse(s_i * s_i + s_q * s_q, recip, int(corr[reach]))
+
+
+def recip_field(count):
+    """RECIP of N: 2^(RECIP_BITS + bit length of N) / N rounded, 16 bits."""
+    shift = RECIP_BITS + int(count).bit_length()
+    return ((1 << shift) + count // 2) // count
+
+
+def per_pulse(value, recip, count):
+    """value / N by the reciprocal, rounded: (value * RECIP) >> (RECIP_BITS + bit length of N)."""
+    shift = RECIP_BITS + int(count).bit_length()
+    return (value * recip + (1 << (shift - 1))) >> shift
+
+
+def per_pulse_shift(value):
+    """value >> RECIP_FRACTION, rounded."""
+    return (value + (1 << (RECIP_FRACTION - 1))) >> RECIP_FRACTION
+
+
+def inline_alias(cir_i, cir_q, desc, first, pairs, corr=None):
+    """ALIAS[k] of lags F to F + CHK_SPAN from the CIR, in units of 256 N^2 pe.
+
+    SIDELOBE 0 uses the class amplitudes as they are, 1 takes out the first-order
+    sidelobes alone, and 2 also gives back their mean second-order share.
+    """
     shift = desc["FP_SHIFT"]
     a_i = span_amplitude(cir_i, shift)
     a_q = span_amplitude(cir_q, shift)
     period = fd.spacing_samples(desc)
-    return [span_alias(a_i, a_q, first + k, pairs, period, desc["ALIAS_DEPTH"]) << (2 * shift)
-            if first + k < len(cir_i) else 0 for k in range(desc["CHK_SPAN"] + 1)]
+    depth = desc["ALIAS_DEPTH"]
+    mode = desc.get("SIDELOBE", 2)
+    out = []
+    for k in range(desc["CHK_SPAN"] + 1):
+        if first + k >= len(cir_i):
+            out.append(0)
+            continue
+        x_i, x_q, inside = class_amplitudes(a_i, a_q, first + k, period, depth)
+        if mode:
+            h_i, h_q = remove_sidelobes(x_i, x_q, inside, corr, desc["RECIP"], mode == 2)
+            alias = class_alias(h_i, h_q, pairs, corr, desc["RECIP"])
+        else:
+            alias = class_alias(x_i, x_q, pairs, None, 0)
+        out.append(alias << (2 * shift))
+    return out
 
 
 def expl_encode(value):
@@ -392,6 +504,33 @@ def slope_energy(cir_i, cir_q, desc, lag):
     return (d_i * d_i + d_q * d_q) << (2 * shift)
 
 
+def octave_code(value):
+    """Quarter-octave code of a pulse energy: 4 e + the two bits below the leading one."""
+    value = np.maximum(np.asarray(value, dtype=np.int64), 0)
+    exponent = np.zeros(value.shape, dtype=np.int64)
+    for bit in range(1, 63):
+        exponent += (value >> bit) > 0
+    low = np.where(exponent >= 2, (value >> np.maximum(exponent - 2, 0)) & 3,
+                   (value << np.maximum(2 - exponent, 0)) & 3)
+    return np.where(value > 0, 4 * exponent + low, -1)
+
+
+def over_threshold(t_i, t_q, count, desc):
+    """Over-energy threshold of a span lag: |T / N|^2 / 256, raised by OVC_REL / 8, plus OVR_THR.
+
+    The coherent pulse energy is formed with RECIP twice, so no signal is divided.
+    """
+    recip = desc["RECIP"]
+    coherent = per_pulse(per_pulse(t_i * t_i + t_q * t_q, recip, count), recip, count) >> 8
+    return coherent + ((coherent * desc["OVC_REL"]) >> 3) + desc["OVR_THR"]
+
+
+def over_count(pe, t_i, t_q, count, desc):
+    """Pulses whose energy code is above the threshold's, as a per-lag histogram counts them."""
+    limit = int(octave_code(over_threshold(t_i, t_q, count, desc)))
+    return int(np.count_nonzero(octave_code(pe) > limit))
+
+
 def checker_span(acc, desc, first, base, count, alias, over=None, reference=None, slope=None):
     """Span tests at lags F to F + CHK_SPAN: a mask of the failing lags.
 
@@ -400,7 +539,7 @@ def checker_span(acc, desc, first, base, count, alias, over=None, reference=None
     timing spread.
     The lag fails when U > 256 N^2 UEX_THR + ((max(ALIAS, 0) * UEX_GAIN) >> 16), or
     when over[k], its count of pulses above their own coherent energy plus a
-    margin, is above OVC_MAX.
+    margin, is above OVR_MAX.
     """
     fail = 0
     values = []
@@ -423,11 +562,12 @@ def checker_span(acc, desc, first, base, count, alias, over=None, reference=None
         if slope is not None:
             left -= (slope[k] * desc["JITTER"]) >> 10
 
-        limit = square * desc["UEX_THR"] + ((max(alias[k], 0) * desc["UEX_GAIN"]) >> 16)
+        threshold = expl_value(desc["UEX_THR"])
+        limit = square * threshold + ((max(alias[k], 0) * desc["UEX_GAIN"]) >> 16)
         values.append(left)
-        if desc["UEX_THR"] and left > limit:
+        if threshold and left > limit:
             fail |= 1 << k
-        if over is not None and desc["OVC_MAX"] and over[k] > desc["OVC_MAX"]:
+        if over is not None and over[k] > desc["OVR_MAX"]:
             fail |= 1 << k
     return fail, values
 
@@ -493,10 +633,22 @@ def run_frame(desc, key, taps, tpl0, tpl1, x_i, x_q, frame_ts=0, seq=0, strobes=
             else:
                 period = fd.spacing_samples(desc)
                 pairs = alias_pairs(pos, pol, used, period, desc["ALIAS_DEPTH"])
-                alias = inline_alias(cir_i, cir_q, desc, first, pairs)
+                corr = sequence_correlation(pos, pol, used, period, 2 * desc["ALIAS_DEPTH"])
+                alias = inline_alias(cir_i, cir_q, desc, first, pairs, corr)
                 slope = [slope_energy(cir_i, cir_q, desc, first + k)
                          for k in range(desc["CHK_SPAN"] + 1)]
-                fail, _ = checker_span(acc, desc, first, base, count, alias, slope=slope)
+                over = []
+                for k in range(desc["CHK_SPAN"] + 1):
+                    v_i = pol[used] * y_i[pos[used] + first + k]
+                    v_q = pol[used] * y_q[pos[used] + first + k]
+                    i = first - base + k
+                    over.append(over_count((v_i * v_i + v_q * v_q + 128) >> 8,
+                                           int(acc["T_I"][i]), int(acc["T_Q"][i]), count,
+                                           desc))
+                fail, _ = checker_span(acc, desc, first, base, count, alias, over, slope=slope)
+
+                # Move the over-energy count from F to the span, whose fields it takes
+                met["REASON"] &= ~(1 << fd.RSN_OVER_ENERGY)
                 if fail:
                     met["REASON"] |= 1 << RSN_SPAN
         ts = ((frame_ts + desc["STS_OFFSET"]) * 64 + fpr["FP_Q6"] - resid_q6) % (1 << 64)

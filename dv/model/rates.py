@@ -89,7 +89,7 @@ SPAN_STUDY = 8
 ALIAS_REACH = 64
 ALIAS_DEPTH_MAX = 8
 SPAN = False
-OVER_KEEP = 256
+OVER_KEEP = 512
 
 # In-band noise reference: every REFERENCE_STEP-th checked lag from the base, up to
 # REFERENCE_LAGS of them and no closer than REFERENCE_GUARD lags to F
@@ -101,7 +101,8 @@ REFERENCE_GUARD = 8
 NOISE_CAP_DB = 1.0
 RSN_SPAN = core.RSN_SPAN
 SPAN_POLICY = {"CHK_SPAN": 4, "UEX_K": 2.0, "UEX_G": 1.0, "MARGIN_DB": 0.75, "OVC_MARGIN": 10,
-               "OVC_RATE": 0, "JITTER": 1, "F_CHANGE": {"OVR_FACTOR": 100, "OVR_RATE": 1024}}
+               "OVC_REL": 0, "OVC_RATE": 0, "JITTER": 1, "SIDELOBE": 2,
+               "F_CHANGE": {"OVR_FACTOR": 100, "OVR_RATE": 1024}}
 
 # Confine the MF taps to 6 to 9 (the reach study)
 REACH = False
@@ -283,11 +284,15 @@ def span_features(desc, rec, info):
         return None
     count = rec["N"]
     period = fd.spacing_samples(desc)
-    study = dict(desc, CHK_SPAN=SPAN_STUDY, ALIAS_DEPTH=alias_depth(desc))
+    study = dict(desc, CHK_SPAN=SPAN_STUDY, ALIAS_DEPTH=alias_depth(desc),
+                 SIDELOBE=SPAN_POLICY["SIDELOBE"], RECIP=core.recip_field(count))
     pairs = core.alias_pairs(info["pos"], info["pol"], info["used"], period,
                              study["ALIAS_DEPTH"])
+    corr = core.sequence_correlation(info["pos"], info["pol"], info["used"], period,
+                                     2 * study["ALIAS_DEPTH"])
     cir_i, cir_q = info["cir"]
-    alias = core.inline_alias(cir_i, cir_q, study, first, pairs)
+    alias = core.inline_alias(cir_i, cir_q, study, first, pairs, corr)
+    raw = core.inline_alias(cir_i, cir_q, dict(study, SIDELOBE=0), first, pairs, corr)
     acc = info["acc"]
     used = info["used"]
     pos = info["pos"][used]
@@ -300,10 +305,9 @@ def span_features(desc, rec, info):
         v_i = pol * info["y_i"][pos + lag]
         v_q = pol * info["y_q"][pos + lag]
         pe = (v_i * v_i + v_q * v_q + 128) >> 8
-        coherent = (t_i * t_i + t_q * t_q) / (256.0 * count * count)
         lags.append({"T_I": t_i, "T_Q": t_q, "E": int(acc["E"][i + k]), "ALIAS": alias[k],
-                     "SLOPE": core.slope_energy(cir_i, cir_q, desc, lag),
-                     "pe_over": np.sort(pe - coherent).astype(np.float32)[-OVER_KEEP:]})
+                     "ALIAS_RAW": raw[k], "SLOPE": core.slope_energy(cir_i, cir_q, desc, lag),
+                     "pe_top": np.sort(pe)[-OVER_KEEP:].astype(np.int32)})
 
     # Reference lags ahead of the first path for an in-band noise estimate
     reference = []
@@ -312,18 +316,39 @@ def span_features(desc, rec, info):
         reference.append({"T_I": int(acc["T_I"][j]), "T_Q": int(acc["T_Q"][j]),
                           "E": int(acc["E"][j]),
                           "ALIAS": core.inline_alias(cir_i, cir_q, dict(study, CHK_SPAN=0), lag,
-                                                     pairs)[0]})
+                                                     pairs, corr)[0]})
     resid = info["resid"][used] / float(1 << 30)
     spread = float(np.sum((resid - resid.mean()) ** 2))
     out = {"lags": lags, "reference": reference, "spread": spread}
 
     # Verify build: the host's floating-point first path and its alias terms
     if not desc["PLACE"]:
-        out["verify"] = verify_features(desc, info, pairs, study["ALIAS_DEPTH"], spread)
+        out["verify"] = verify_features(desc, info, pairs, corr, study["ALIAS_DEPTH"], spread)
     return out
 
 
-def verify_features(desc, info, pairs, depth, spread):
+def host_alias(cir, lag, pairs, corr, period, depth, count):
+    """Host's alias term of lag from its floating-point CIR, with the sidelobes solved out."""
+    size = 2 * depth + 1
+    reach = 2 * depth
+    x = np.zeros(size, dtype=np.complex128)
+    inside = np.zeros(size, dtype=bool)
+    for j, m in enumerate(range(-depth, depth + 1)):
+        if 0 <= lag + m * period < len(cir):
+            x[j] = cir[lag + m * period]
+            inside[j] = True
+    matrix = count * np.eye(size)
+    for j in range(size):
+        for k in range(size):
+            if j != k and inside[j] and inside[k]:
+                matrix[j, k] = corr[k - j + reach]
+    g = count * np.linalg.solve(matrix, x)
+    alias = np.delete(g, depth)
+    c = np.delete(corr[depth:depth + size].astype(np.float64), depth)
+    return float(np.real(np.conj(alias) @ pairs @ alias) - abs(c @ alias) ** 2 / count)
+
+
+def verify_features(desc, info, pairs, corr, depth, spread):
     """Checker values at the host's floating-point first path, with the host's alias terms."""
     taps = mf_taps()
     tpl0, tpl1 = channel.fit_templates()
@@ -346,7 +371,7 @@ def verify_features(desc, info, pairs, depth, spread):
     acc = info["acc"]
     lags = []
     for k in range(SPAN_STUDY + 1):
-        alias = core.span_alias(scaled.real, scaled.imag, first + k, pairs, period, depth)
+        alias = host_alias(scaled, first + k, pairs, corr, period, depth, len(pos))
         slope = scaled[first + k + 1] - scaled[first + k - 1]
         alias += abs(slope) ** 2 * spread / 4.0
         lags.append({"T_I": int(acc["T_I"][i + k]), "T_Q": int(acc["T_Q"][i + k]),
@@ -359,21 +384,31 @@ def span_fields(desc, count, noise, policy, spread=0.0):
     root = math.sqrt(count)
     noise *= 10 ** (policy.get("MARGIN_DB", 0.0) / 10.0)
 
+    # Allow the over-energy count a share of the pulses and three deviations of it
+    allowed = count * policy["OVC_RATE"] / 1024.0
+    over_max = int(math.ceil(allowed + 3.0 * math.sqrt(allowed))) if policy["OVC_RATE"] else 0
+
     # Take out the noise that the coherent sum and every alias lag carry as well
     return {
         "CHK_SPAN": policy["CHK_SPAN"],
         "ALIAS_DEPTH": alias_depth(desc),
+        "SIDELOBE": policy["SIDELOBE"],
+        "RECIP": core.recip_field(count),
         "EXPL": [core.expl_encode((count - 1 - 2 * alias_depth(desc)) * noise)] * 5,
-        "UEX_THR": int(round(policy["UEX_K"] * root * noise)),
+        "UEX_THR": core.expl_encode(policy["UEX_K"] * root * noise),
         "UEX_GAIN": int(round(policy["UEX_G"] * 65536 / root)),
-        "OVC_THR": policy["OVC_MARGIN"] * noise,
+        "OVR_THR": int(round(policy["OVC_MARGIN"] * noise)),
+        "OVC_REL": policy["OVC_REL"],
         "JITTER": int(round(256 * spread)) if policy.get("JITTER") else 0,
-        "OVC_MAX": (count * policy["OVC_RATE"] + 1023) >> 10 if policy["OVC_RATE"] else 0,
+        "OVR_MAX": min(over_max, 0xFFFF) if policy["OVC_RATE"] else 0xFFFF,
     }
 
 
-def span_reason(data, desc, policy, sigma=NOISE_SIGMA, verify=False, inband=False):
-    """Reason of the tests at F under the study's own F policy, with the span tests as RSN_SPAN."""
+def span_reason(data, desc, policy, sigma=NOISE_SIGMA, verify=False, inband=False, raw=False):
+    """Reason of the tests at F under the study's own F policy, with the span tests as RSN_SPAN.
+
+    raw takes the alias term without the sidelobe removal.
+    """
     desc = dict(desc)
     dc_log2 = desc["DC_LOG2"] if desc["DC_EN"] else None
     desc.update(host_policy(sigma, mf_taps(), desc["MF_SHIFT"], checked_count(desc), dc_log2,
@@ -393,11 +428,13 @@ def span_reason(data, desc, policy, sigma=NOISE_SIGMA, verify=False, inband=Fals
     if inband and not verify:
         reference = [core.unexplained(r["E"], r["T_I"], r["T_Q"], count, r["ALIAS"])
                      for r in span.get("reference", [])]
-        cap = core.expl_value(fields["EXPL"][0]) * 10 ** (NOISE_CAP_DB / 10.0)
+        cap = core.expl_value(fields["EXPL"][0]) * 10 ** (policy.get("CAP_DB", NOISE_CAP_DB)
+                                                         / 10.0)
         fields["EXPL"] = [core.expl_encode(cap)] * 5
-        fields["UEX_THR"] = int(round(fields["UEX_THR"] * math.sqrt(1.25)))
+        fields["UEX_THR"] = core.expl_encode(core.expl_value(fields["UEX_THR"]) *
+                                             math.sqrt(1.25))
     width = fields["CHK_SPAN"] + 1
-    alias = [l["ALIAS"] for l in span["lags"][:width]]
+    alias = [l["ALIAS_RAW" if raw else "ALIAS"] for l in span["lags"][:width]]
     if verify:
         # Fold the host's alias, timing and gain terms into EXPL
         square = 256.0 * count * count
@@ -410,7 +447,7 @@ def span_reason(data, desc, policy, sigma=NOISE_SIGMA, verify=False, inband=Fals
            "E": [l["E"] for l in span["lags"][:width]]}
     over = None
     if not verify:
-        over = [int(np.count_nonzero(l["pe_over"] > fields["OVC_THR"]))
+        over = [core.over_count(l["pe_top"], l["T_I"], l["T_Q"], count, fields)
                 for l in span["lags"][:width]]
     fail, values = core.checker_span(acc, dict(desc, **fields), 0, 0, count, alias, over,
                                      reference,

@@ -216,22 +216,30 @@ SPAN_GRID = {
     "UEX_G": (0.0, 0.5, 1.0, 2.0, 3.0, 4.0, 6.0, 8.0),
 }
 
-# Settings of the tests kept at F
+# Quarter-octave energy codes that the over-energy count resolves
+CODES = 80
+
+# Over-energy count across the span: margin in pe_noise, OVC_REL, OVC_RATE (0 is off)
+OVC_GRID = [(10, 0, 0)] + list(itertools.product((4, 6, 8, 12, 16, 24), (0, 2, 4, 8),
+                                                  (8, 16, 32, 64, 128, 192)))
+
+# Settings of the tests kept at F; the over-energy count moves to the span
 F_POLICIES = {
-    "as measured": {},
     "no over-energy at F": {"OVR_FACTOR": 100, "OVR_RATE": 1024},
     "early-lag only at F": {"OVR_FACTOR": 100, "OVR_RATE": 1024, "PHA_MIN": 0, "DISP_MAX": 64},
 }
 
 
 def span_arrays(rows, span):
-    """Per-frame arrays of the span tests: deviations, alias share and top pe over coherent."""
+    """Per-frame arrays of the span tests: deviations, alias share and the over-energy inputs."""
     taps = rates.mf_taps()
     count = len(rows)
     dev = np.full((count, span + 1), -np.inf)
     alias = np.zeros((count, span + 1))
-    over = np.full((count, span + 1, rates.OVER_KEEP), -np.inf, dtype=np.float32)
+    above = np.zeros((count, span + 1, CODES + 1), dtype=np.int64)
+    coherent = np.zeros((count, span + 1), dtype=np.int64)
     n = np.zeros(count)
+    noise_of = np.zeros(count)
     floor = np.zeros(count)
     for j, (_, r, data) in enumerate(rows):
         found = data.get("span")
@@ -242,18 +250,35 @@ def span_arrays(rows, span):
         noise = rates.noise_pe(rates.NOISE_SIGMA, taps, desc["MF_SHIFT"], dc_log2)
         size = data["record"]["N"]
         n[j] = size
+        noise_of[j] = noise
         square = 256.0 * size * size
+        recip = {"RECIP": rates.core.recip_field(size), "OVC_REL": 0, "OVR_THR": 0}
         for k, lag in enumerate(found["lags"][:span + 1]):
-            coherent = (lag["T_I"] ** 2 + lag["T_Q"] ** 2) / (256.0 * size)
+            energy = (lag["T_I"] ** 2 + lag["T_Q"] ** 2) / (256.0 * size)
             predicted = lag["ALIAS"] / square
             jitter = lag.get("SLOPE", 0) * found.get("spread", 0.0) / 4.0 / square
-            explained = coherent + predicted + jitter
-            dev[j, k] = (lag["E"] - explained) / (math.sqrt(size) * noise)
+            dev[j, k] = (lag["E"] - energy - predicted - jitter) / (math.sqrt(size) * noise)
             floor[j] = (size - 1 - 2 * rates.alias_depth(desc)) / math.sqrt(size)
             alias[j, k] = max(predicted, 0.0) / (size * noise)
-            values = lag["pe_over"] / noise
-            over[j, k, -len(values):] = values
-    return dev, alias, over, n, floor
+            histogram = np.bincount(rates.core.octave_code(lag["pe_top"].astype(np.int64)) + 1,
+                                    minlength=CODES + 1)[:CODES + 1]
+            above[j, k] = histogram.sum() - np.cumsum(histogram)
+            coherent[j, k] = rates.core.over_threshold(lag["T_I"], lag["T_Q"], size, recip)
+    return dev, alias, above, coherent, n, noise_of, floor
+
+
+def over_fails(above, coherent, n, noise_of, setting, scale):
+    """Frames whose over-energy count fails at any span lag under one setting."""
+    margin, rel, rate = setting
+    if not rate:
+        return np.zeros(len(n), dtype=bool)
+    allowed = n * rate / 1024.0
+    limit = np.ceil(allowed + 3.0 * np.sqrt(allowed))
+    extra = np.round(margin * noise_of * scale).astype(np.int64)
+    threshold = coherent + ((coherent * rel) >> 3) + extra[:, None]
+    code = np.minimum(rates.core.octave_code(threshold) + 1, CODES)
+    count = np.take_along_axis(above, code[:, :, None], axis=2)[:, :, 0]
+    return np.any(count > limit[:, None], axis=1) & (n > 0)
 
 
 # Host noise margins in dB; the budget must hold with the estimate NOISE_LOW_DB low
@@ -269,37 +294,62 @@ def span_search(legit, attacks, budget, span):
     """
     rows = frame_rows(legit, attacks)
     kind = np.array([rates.KINDS.index(k) for k, _, _ in rows])
-    raw, alias, _, _, floor = span_arrays(rows, span)
+    raw, alias, above, coherent, n, noise_of, floor = span_arrays(rows, span)
     legit_count = int(np.count_nonzero(kind == 0))
-    results = []
+    print("span search over %d legitimate and %d attacked frames, budget %.2f%%" % (
+        legit_count, len(rows) - legit_count, 100 * budget), flush=True)
+
+    # Tests kept at F under each policy
+    at_f = {}
     for name, change in F_POLICIES.items():
         policy = dict(rates.POLICY, **change)
-        at_f = np.zeros(len(rows), dtype=bool)
+        at_f[name] = np.zeros(len(rows), dtype=bool)
         for j, (_, r, data) in enumerate(rows):
             desc = dict(r["desc"])
             desc.update(rates.host_policy(rates.NOISE_SIGMA, rates.mf_taps(), desc["MF_SHIFT"],
                                           rates.checked_count(desc),
                                           desc["DC_LOG2"] if desc["DC_EN"] else None, policy))
-            at_f[j] = rates.verdict(data, desc) != 0
-        for margin_db, k_value, gain in itertools.product(MARGINS_DB, SPAN_GRID["UEX_K"],
-                                                         SPAN_GRID["UEX_G"]):
-            scales = [10 ** ((margin_db + error) / 10.0) for error in (NOISE_LOW_DB, 0.0)]
-            fails = [np.any(raw - floor[:, None] * f > k_value * f + gain * alias, axis=1)
-                     for f in scales]
-            reject_low = at_f | fails[0]
-            reject = at_f | fails[1]
-            alarms = int(np.count_nonzero(reject_low & (kind == 0)))
-            if alarms > budget * legit_count:
-                continue
-            found = [float(np.mean(reject[kind == k])) for k in (1, 2)]
-            results.append((min(found), found, alarms, name, k_value, gain, margin_db))
+            at_f[name][j] = rates.verdict(data, desc) != 0
+
+    # Over-energy counts of every setting, with the estimate low and exact
+    over = {}
+    for margin_db in MARGINS_DB:
+        for setting in OVC_GRID:
+            over[(margin_db, setting)] = [
+                over_fails(above, coherent, n, noise_of, setting,
+                           10 ** ((margin_db + error) / 10.0))
+                for error in (NOISE_LOW_DB, 0.0)]
+    print("over-energy counts evaluated", flush=True)
+
+    results = []
+    for margin_db, k_value, gain in itertools.product(MARGINS_DB, SPAN_GRID["UEX_K"],
+                                                     SPAN_GRID["UEX_G"]):
+        scales = [10 ** ((margin_db + error) / 10.0) for error in (NOISE_LOW_DB, 0.0)]
+        fails = [np.any(raw - floor[:, None] * f > k_value * f + gain * alias, axis=1)
+                 for f in scales]
+        for setting in OVC_GRID:
+            counted = over[(margin_db, setting)]
+            for name in F_POLICIES:
+                reject_low = at_f[name] | fails[0] | counted[0]
+                reject = at_f[name] | fails[1] | counted[1]
+                alarms = int(np.count_nonzero(reject_low & (kind == 0)))
+                if alarms > budget * legit_count:
+                    continue
+                found = [float(np.mean(reject[kind == k])) for k in (1, 2)]
+                results.append((min(found), found, alarms, name, k_value, gain, margin_db,
+                                setting))
     results.sort(key=lambda item: (-item[0], item[2]))
-    print("span search over %d legitimate and %d attacked frames, budget %.2f%%" % (
-        legit_count, len(rows) - legit_count, 100 * budget))
-    for item in results[:10]:
+    for item in results[:12]:
         print("  Cicada %.2f%%, early-detect/late-commit %.2f%%, false alarms %d with the "
-              "estimate %.1f dB low: F tests %s, UEX_K %g, UEX_G %g, host margin %.2f dB" % (
-                  100 * item[1][0], 100 * item[1][1], item[2], -NOISE_LOW_DB, *item[3:]))
+              "estimate %.1f dB low: F tests %s, UEX_K %g, UEX_G %g, host margin %.2f dB, "
+              "over-energy margin %d, OVC_REL %d, OVC_RATE %d" % (
+                  100 * item[1][0], 100 * item[1][1], item[2], -NOISE_LOW_DB, *item[3:7],
+                  *item[7]))
+    best = [item for item in results if item[7][2] == 0][:1]
+    for item in best:
+        print("  best without the over-energy count: Cicada %.2f%%, early-detect/late-commit "
+              "%.2f%%, false alarms %d: F tests %s, UEX_K %g, UEX_G %g, host margin %.2f dB" % (
+                  100 * item[1][0], 100 * item[1][1], item[2], *item[3:7]))
     return results[0] if results else None
 
 
