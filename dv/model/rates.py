@@ -791,6 +791,8 @@ def span_rows(rows, policy, inband, sigma=NOISE_SIGMA):
 
         # Keep the unexplained energy with the exact noise, without the host's margin
         r["span_dev"] = span_reason(r["data"], r["desc"], exact, sigma, inband=inband)[2]
+        r["span_dev_raw"] = span_reason(r["data"], r["desc"], exact, sigma, inband=inband,
+                                        raw=True)[2]
 
 
 def share(rows, bad):
@@ -809,17 +811,20 @@ def summarise_span(legit, attacks, policy, inband=False):
                          NOISE_CAP_DB if inband else "the host's estimate"))
 
     # Predictor bias and spread on legitimate frames
-    print("unexplained energy on legitimate frames with the exact noise, in noise deviations "
-          "sqrt(N) * pe_noise:")
-    for k in range(policy["CHK_SPAN"] + 1):
-        for spacing in range(3):
-            values = [r["span_dev"][k] for r in found if r["desc"]["SPACING"] == spacing
-                      and len(r["span_dev"]) > k]
-            if values:
-                print("  F + %d, spacing %2d: mean %+.2f, std %.2f, 99th percentile %+.2f, "
-                      "largest %+.2f over %d frames" % (
-                          k, 4 << spacing, np.mean(values), np.std(values),
-                          np.percentile(values, 99), np.max(values), len(values)))
+    for key, name in (("span_dev_raw", "class amplitudes as read"),
+                      ("span_dev", "sidelobes removed")):
+        print("unexplained energy on legitimate frames with the exact noise, %s, in noise "
+              "deviations sqrt(N) * pe_noise:" % name)
+        for k in range(policy["CHK_SPAN"] + 1):
+            for spacing in range(3):
+                values = [r[key][k] for r in found if r["desc"]["SPACING"] == spacing
+                          and len(r[key]) > k]
+                if values:
+                    print("  F + %d, spacing %2d: mean %+.2f, std %.2f, 99th percentile %+.2f, "
+                          "smallest %+.2f, largest %+.2f over %d frames" % (
+                              k, 4 << spacing, np.mean(values), np.std(values),
+                              np.percentile(values, 99), np.min(values), np.max(values),
+                              len(values)))
 
     # False alarms by N band and spacing
     alarm = lambda r: r["span_reason"] != 0
@@ -863,6 +868,13 @@ def summarise_span(legit, attacks, policy, inband=False):
                       r["index"], VARIANT_NAMES.get(r.get("variant"), "Cicada"),
                       4 << d["SPACING"], checked_count(d), r["snr"], r["attack_db"],
                       shift_samples(r), ahead(r), " ".join("%+.1f" % v for v in dev)))
+        late = [r for r in misses if ahead(r) < MOVE_LEAST]
+        print("  misses by cause: %d with the first path less than %.1f samples ahead of the "
+              "true peak (a late first path moved back), %d with no span lag inside the "
+              "checker's lags, %d ahead by %.1f samples or more" % (
+                  len(late), MOVE_LEAST, sum(1 for r in misses if not r["span_dev"]),
+                  sum(1 for r in misses if ahead(r) >= MOVE_LEAST and r["span_dev"]),
+                  MOVE_LEAST))
         if misses:
             largest = [max(r["span_dev"]) if r["span_dev"] else float("nan") for r in misses]
             print("  misses, largest unexplained energy over the span with the exact noise, in "
