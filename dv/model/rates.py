@@ -100,9 +100,13 @@ REFERENCE_GUARD = 8
 # The in-band noise may exceed the host's estimate by at most this much
 NOISE_CAP_DB = 1.0
 RSN_SPAN = core.RSN_SPAN
-SPAN_POLICY = {"CHK_SPAN": 4, "UEX_K": 2.0, "UEX_G": 1.0, "MARGIN_DB": 0.75, "OVC_MARGIN": 10,
-               "OVC_REL": 0, "OVC_RATE": 0, "JITTER": 1, "SIDELOBE": 2,
-               "F_CHANGE": {"OVR_FACTOR": 100, "OVR_RATE": 1024}}
+# Span policy chosen on the tuning set with dv.model.tune_checks --span 4 --budget 0.005
+# --reach. The over-energy count across the span adds no detection there, so it is
+# off, and SPAN_COUNT measures the best count alone.
+SPAN_POLICY = {"CHK_SPAN": 4, "UEX_K": 3.0, "UEX_G": 0.5, "MARGIN_DB": 0.75, "OVC_MARGIN": 12,
+               "OVC_REL": 8, "OVC_RATE": 0, "JITTER": 1, "SIDELOBE": 2,
+               "F_CHANGE": {"OVR_FACTOR": 100, "OVR_RATE": 1024, "PHA_MIN": 0, "DISP_MAX": 64}}
+SPAN_COUNT = dict(SPAN_POLICY, UEX_K=1e9, MARGIN_DB=0.0, OVC_RATE=192)
 
 # Confine the MF taps to 6 to 9 (the reach study)
 REACH = False
@@ -881,6 +885,19 @@ def summarise_span(legit, attacks, policy, inband=False):
                   "noise deviations: "
                   "median %.2f, 90th percentile %.2f" % (np.nanmedian(largest),
                                                           np.nanpercentile(largest, 90)))
+
+    # Over-energy count across the span alone, and the span tests without the sidelobe removal
+    if not inband:
+        for name, other, raw in (("over-energy count across the span alone", SPAN_COUNT, False),
+                                 ("class amplitudes as read", policy, True)):
+            cells = []
+            for kind, rows in [("legit", found)] + [(k, attacks[k]) for k in KINDS[1:]]:
+                hits = sum(1 for r in rows if span_reason(r["data"], r["desc"], other,
+                                                          raw=raw)[0])
+                cells.append("%s %s" % ("false alarms" if kind == "legit" else
+                                        ATTACK_NAMES[kind] + " detected",
+                                        "%d of %d" % (hits, len(rows))))
+            print("%s: %s" % (name, ", ".join(cells)))
 
     # Verify build at the host's floating-point first path
     if not inband:

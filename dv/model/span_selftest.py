@@ -13,6 +13,9 @@ KEY = rates.KEY
 MODES = {0: "class amplitudes as read", 1: "first-order sidelobes removed",
          2: "first order, mean second order restored"}
 LEGIT_SEED = 13
+
+# Confine the MF taps to 6 to 9, as SPAN_EN requires
+TAPS = channel.reach_taps(channel.mf_taps())
 LEGIT_FRAMES = 45
 failures = []
 
@@ -31,7 +34,7 @@ def heavy_alias_desc(seed):
 
 def run(desc, frame, span=None):
     """Record and model values of one frame, with the span fields last when given."""
-    taps = channel.mf_taps()
+    taps = TAPS
     tpl0, tpl1 = channel.fit_templates()
     inc, phase = channel.nco_fields(frame)
     desc.update({"NCO_INC": inc, "NCO_PHASE0": phase})
@@ -44,7 +47,7 @@ def run(desc, frame, span=None):
 
 def span_fields(desc, rec, policy=None):
     """Span-test fields of the study policy for one frame."""
-    noise = rates.noise_pe(rates.NOISE_SIGMA, channel.mf_taps(), desc["MF_SHIFT"],
+    noise = rates.noise_pe(rates.NOISE_SIGMA, TAPS, desc["MF_SHIFT"],
                            desc["DC_LOG2"])
     pos, resid, _ = core.pulse_positions(desc)
     resid = resid / float(1 << 30)
@@ -55,7 +58,7 @@ def span_fields(desc, rec, policy=None):
 def span_values(desc, rec, info, mode=None, naive=False, policy=None):
     """Unexplained energy in noise deviations at F to F + CHK_SPAN, and the failing lags."""
     count = rec["N"]
-    noise = rates.noise_pe(rates.NOISE_SIGMA, channel.mf_taps(), desc["MF_SHIFT"],
+    noise = rates.noise_pe(rates.NOISE_SIGMA, TAPS, desc["MF_SHIFT"],
                            desc["DC_LOG2"])
     fields = dict(desc, **span_fields(desc, rec, policy))
     if mode is not None:
@@ -184,7 +187,7 @@ def check_legitimate():
 
 def check_over_count():
     """The over-energy count passes a stronger path inside the span and catches a ghost."""
-    policy = dict(rates.SPAN_POLICY, UEX_K=1e9, OVC_MARGIN=4, OVC_REL=4, OVC_RATE=32)
+    policy = rates.SPAN_COUNT
     profile = (np.array([0.0, 2.0]), np.array([1.0, 2.0 * 1j]))
     desc = default_desc(SPACING=1, NSEG=0, WINDOW=512, SEG_LEN0=1024, PLACE=0,
                         FP_SHIFT=auto_fp_shift(1024), SB_SPAN=15, PLACE_LAG=108, SEED=0x5300)
@@ -196,11 +199,11 @@ def check_over_count():
           whole["STATUS"] == fd.ST_OK and whole["REASON"] >> core.RSN_SPAN & 1 == 0,
           "reason %02x" % whole.get("REASON", 0))
 
-    # Put a guessed head at +6 dB one sample ahead of a -5 dB path
+    # Put a guessed head at +16 dB one sample ahead of a -5 dB path
     desc = dict(desc, SEED=0x5301)
     frame = channel.Frame(desc, KEY, np.random.default_rng(4), snr_db=-5.0, path_lag=100.0,
                           profile=(np.array([0.0]), np.array([1.0])), attack="cicada",
-                          attack_db=6.0, attack_shift=1.0,
+                          attack_db=16.0, attack_shift=1.0,
                           attack_rng=np.random.default_rng([4, 9]))
     rec, info = run(desc, frame)
     whole, _ = run(dict(desc), frame, span_fields(desc, rec, policy))

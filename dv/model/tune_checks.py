@@ -216,6 +216,10 @@ SPAN_GRID = {
     "UEX_G": (0.0, 0.5, 1.0, 2.0, 3.0, 4.0, 6.0, 8.0),
 }
 
+# Largest alias share of the limit that the policy may take. A larger share lets the
+# guessed head of the heavy-alias case (design review row D2) through.
+UEX_G_MAX = 1.0
+
 # Quarter-octave energy codes that the over-energy count resolves
 CODES = 80
 
@@ -330,6 +334,8 @@ def span_search(legit, attacks, budget, span):
         for setting in OVC_GRID:
             counted = over[(margin_db, setting)]
             for name in F_POLICIES:
+                if gain > UEX_G_MAX and k_value < 1e8:
+                    continue
                 reject_low = at_f[name] | fails[0] | counted[0]
                 reject = at_f[name] | fails[1] | counted[1]
                 alarms = int(np.count_nonzero(reject_low & (kind == 0)))
@@ -338,18 +344,21 @@ def span_search(legit, attacks, budget, span):
                 found = [float(np.mean(reject[kind == k])) for k in (1, 2)]
                 results.append((min(found), found, alarms, name, k_value, gain, margin_db,
                                 setting))
-    results.sort(key=lambda item: (-item[0], item[2]))
+    results.sort(key=lambda item: (-item[0], -sum(item[1]), item[2]))
     for item in results[:12]:
         print("  Cicada %.2f%%, early-detect/late-commit %.2f%%, false alarms %d with the "
               "estimate %.1f dB low: F tests %s, UEX_K %g, UEX_G %g, host margin %.2f dB, "
               "over-energy margin %d, OVC_REL %d, OVC_RATE %d" % (
                   100 * item[1][0], 100 * item[1][1], item[2], -NOISE_LOW_DB, *item[3:7],
                   *item[7]))
-    best = [item for item in results if item[7][2] == 0][:1]
-    for item in best:
-        print("  best without the over-energy count: Cicada %.2f%%, early-detect/late-commit "
-              "%.2f%%, false alarms %d: F tests %s, UEX_K %g, UEX_G %g, host margin %.2f dB" % (
-                  100 * item[1][0], 100 * item[1][1], item[2], *item[3:7]))
+    for name, keep in (("without the over-energy count", lambda item: item[7][2] == 0),
+                       ("with the over-energy count on", lambda item: item[7][2] != 0),
+                       ("with the over-energy count alone", lambda item: item[4] > 1e8)):
+        for item in [item for item in results if keep(item)][:1]:
+            print("  best %s: Cicada %.2f%%, early-detect/late-commit %.2f%%, false alarms %d: "
+                  "F tests %s, UEX_K %g, UEX_G %g, host margin %.2f dB, over-energy margin %d, "
+                  "OVC_REL %d, OVC_RATE %d" % (name, 100 * item[1][0], 100 * item[1][1],
+                                               item[2], *item[3:7], *item[7]))
     return results[0] if results else None
 
 
@@ -366,7 +375,10 @@ def main(argv=None):
                         help="further searches from random starting settings")
     parser.add_argument("--span", type=int, default=0,
                         help="search the span tests over F to F + SPAN instead")
+    parser.add_argument("--reach", action="store_true",
+                        help="the results were run with the MF taps confined to taps 6 to 9")
     args = parser.parse_args(argv)
+    rates.REACH = args.reach
     GRID.update(make_grid(tuple(float(v) for v in args.margins.split(","))))
     with open(args.results, "rb") as source:
         legit, drawn, attacks = pickle.load(source)
