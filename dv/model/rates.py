@@ -423,7 +423,13 @@ def span_reason(data, desc, policy, sigma=NOISE_SIGMA, verify=False, inband=Fals
         span = span.get("verify") if span else None
         if span is None or span["lags"] is None:
             return reason | (1 << fd.RSN_OUTSIDE), 0, []
-    if reason & ((1 << fd.RSN_NO_PATH) | (1 << fd.RSN_OUTSIDE)) or span is None:
+    if reason & ((1 << fd.RSN_NO_PATH) | (1 << fd.RSN_OUTSIDE)):
+        return reason, 0, []
+
+    # Report OUTSIDE as the model does when the span runs past the checked lags
+    if span is None:
+        if not verify and data["L"] - data["base"] + policy["CHK_SPAN"] > 63:
+            reason |= 1 << fd.RSN_OUTSIDE
         return reason, 0, []
     count = data["record"]["N"]
     noise = noise_pe(sigma, mf_taps(), desc["MF_SHIFT"], dc_log2)
@@ -872,10 +878,13 @@ def summarise_span(legit, attacks, policy, inband=False):
                       r["index"], VARIANT_NAMES.get(r.get("variant"), "Cicada"),
                       4 << d["SPACING"], checked_count(d), r["snr"], r["attack_db"],
                       shift_samples(r), ahead(r), " ".join("%+.1f" % v for v in dev)))
+        early = [r for r in rows if ahead(r) >= MOVE_LEAST]
+        print("  frames whose first path lies %.1f samples or more ahead of the true peak: "
+              "detected %s" % (MOVE_LEAST, share(early, caught)))
         late = [r for r in misses if ahead(r) < MOVE_LEAST]
         print("  misses by cause: %d with the first path less than %.1f samples ahead of the "
-              "true peak (a late first path moved back), %d with no span lag inside the "
-              "checker's lags, %d ahead by %.1f samples or more" % (
+              "true peak (a late first path moved back), %d with F at B + 56 to B + 59, where "
+              "the study keeps no span values, %d ahead by %.1f samples or more" % (
                   len(late), MOVE_LEAST, sum(1 for r in misses if not r["span_dev"]),
                   sum(1 for r in misses if ahead(r) >= MOVE_LEAST and r["span_dev"]),
                   MOVE_LEAST))
