@@ -379,15 +379,20 @@ covers and what is not yet covered.
        first path with a path 6 dB stronger 2 samples later fails the
        over-energy count inside the span.
      - serious
-     - Across the span only the unexplained-energy test runs. Coherence,
-       phase agreement, dispersion and early-lag energy stay at F, and the
-       over-energy count at F is turned off. An over-energy count against
-       each lag's own coherent energy is left out, because it needs a
-       second pass over the pulses. The false alarms of the span are
-       budgeted by a threshold search on seed set 11 (2 in 478 on seed
-       set 12).
-     - ``python3 -m dv.model.rates --span`` (false alarms by N band and
-       spacing, legitimate frames with a stronger path inside the span);
+     - Across the span only the unexplained-energy test and an
+       over-energy count against each lag's own coherent pulse energy run.
+       The count's threshold is that energy raised by OVC_REL eighths plus
+       OVR_THR, compared in quarter-octave energy codes as a per-lag
+       histogram would, and OVR_MAX grows with N. Coherence, phase
+       agreement, dispersion and early-lag energy stay at F, and the count
+       at F moves to the span. The false alarms of the span are budgeted
+       by a threshold search on seed set 11. The count adds no detection
+       within that budget, so the measured policy leaves it off.
+     - ``model_span_alias`` (the +5 dB path with a path 6 dB stronger
+       2 samples later passes the count, a +16 dB guessed head one
+       sample ahead of a -5 dB path fails it alone),
+       ``python3 -m dv.model.rates --span --reach`` (false alarms by N
+       band and spacing, 3 in 1,894 on seed set 12, and the count alone);
        not yet in the specification, the RTL or a top-level test
    * - D2
      - Alias energy as a plain residue-class sum of CIR energies, at
@@ -396,19 +401,24 @@ covers and what is not yet covered.
        the noise of every class lag, so it over-subtracts by about 140
        noise deviations and a guessed head of that size passes.
      - serious
-     - The predictor sums over neighbour pulses m = -D to D only, D from
-       the delay spread over P, weights each pair of CIR lags with the
-       exact polarity sum of those neighbours (pairs across a gap or slip
-       left out), and the host takes out the noise that the coherent sum
-       and the alias lags carry. The verify build takes these terms from
-       the host. Not yet sufficient: in the case above the predictor still
-       over-subtracts by 17 to 26 deviations at F, because the CIR at the
-       alias lags carries the sequence sidelobes of the strong path.
-     - ``model_span_alias`` (the case above, fails and is a known issue:
-       the residue-class sum over-subtracts by up to 35 deviations, the
-       predictor by up to 26, and a guessed head at -5 dB passes),
-       ``python3 -m dv.model.rates --span`` (bias and spread on legitimate
-       frames, verify-build rates); not yet in the RTL
+     - The predictor takes the class amplitudes at l + m P for m = -D to
+       D, D from the delay spread over P. It removes from each the
+       sequence sidelobes of the other class lags, the tested lag's own
+       path included, in one pass with the exact sequence correlation
+       C(d) and a host reciprocal of N, and gives back the pass's mean
+       second-order share. It then weights each pair of alias amplitudes
+       with the exact polarity sum of those neighbours and takes off the
+       sidelobes' share of the coherent sum. Pairs across a gap or slip
+       are left out, and the host takes out the noise that the coherent
+       sum and the alias lags carry. The verify build takes these terms
+       from the host, which solves the sidelobes out of its own CIR.
+     - ``model_span_alias`` (the case above: the residue-class sum
+       over-subtracts by up to 35 deviations, the class amplitudes as read
+       by up to 26.2 and the predictor by at most 2.9, and a guessed head
+       at -5 dB fails; bias and spread on 45 legitimate frames of seed set
+       13 within 1 and 2 deviations at every spacing),
+       ``python3 -m dv.model.rates --span --reach`` (bias and spread on
+       legitimate frames, verify-build rates); not yet in the RTL
    * - D3
      - A commit-only attacker at N = 4,096, a -5 dB true path and +20 dB
        reaches a lag 5 samples earlier through the far MF taps at about
@@ -419,6 +429,7 @@ covers and what is not yet covered.
        taps 0 to 5 and 10 to 15 must be zero, so committed energy cannot
        reach a lag more than 2.75 samples ahead of the true pulse's peak.
      - ``model_attack_causal`` and ``model_rates`` (commit-only variant in
-       the population), ``python3 -m dv.model.rates --reach`` (no
-       commit-only frame moves the first path with taps 6 to 9); no
-       top-level scenario yet
+       the population), ``python3 -m dv.model.rates --span --reach`` (none
+       of 17,518 commit-only frames drawn on seed set 12 moves the first
+       path with taps 6 to 9, and the candidate's rates are measured with
+       those taps); no top-level scenario yet

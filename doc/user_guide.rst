@@ -695,16 +695,18 @@ Checking the span after the first path
 Today's checks look at one lag, the leading edge F. F lies on the skirt of
 a ghost, where the per-pulse energy of a guessed head is small. The
 redesign below tests every lag from F to F + CHK_SPAN, which covers the
-main lobe of a pulse, and the frame fails when any of them fails.
-Coherence, phase agreement, dispersion and early-lag energy stay at F.
+main lobe of a pulse, and the frame fails when any of them fails. Two tests
+run at each span lag: the unexplained-energy test and an over-energy count
+against the lag's own coherent pulse energy. Coherence, phase agreement,
+dispersion and early-lag energy stay at F, and the over-energy count at F
+is replaced by the one over the span.
 
 The redesign has been measured in the bit-exact model but is not in the
 specification or the RTL. The model keeps it apart from the specified
 checker: the rate script evaluates it with ``--span``, ``run_frame``
 applies it only when SPAN_EN is set, and its fields are zero in every
-existing test. Its figures below were measured before the first-path
-revision, with the earlier first-path rule and fields, and have not been
-measured again.
+existing test. The figures below were measured with the current
+first-path rule and fields.
 
 Unexplained energy
 ~~~~~~~~~~~~~~~~~~
@@ -725,28 +727,100 @@ The lag fails when
 
 and every failing lag sets the new reason bit 7 (SPAN).
 
-The alias term is formed from the CIR at the lags l + m P, with P the pulse
-period in samples and m from -D to D without 0, D = ALIAS_DEPTH. With
-a[l] = CIR[l] >>> FP_SHIFT, clamped to 16 bits as in the first-path unit,
-and R[j, k] the sum over the checked pulses p of s(p - m_j) * s(p - m_k):
-
-``ALIAS[l] = (sum over j and k of R[j, k] * (a_i[l + m_j P] * a_i[l + m_k P] + a_q[l + m_j P] * a_q[l + m_k P])) << (2 * FP_SHIFT)``
-
-A pulse p - m takes part only when it sits exactly m P samples from p, so
-pairs across a segment gap or a timing slip are left out, and lags outside
-0 to W - 1 are left out. The off-diagonal R[j, k] carry the sequence's own
-correlation between neighbours, which a plain residue-class sum of CIR
-energies gets wrong. The neighbours on both sides are needed, because at
-spacing 4 the next pulse's paths land on the span.
-
 The timing term is
 
 ``SLOPE[l] = ((a_i[l + 1] - a_i[l - 1])^2 + (a_q[l + 1] - a_q[l - 1])^2) << (2 * FP_SHIFT)``
 
-with JITTER = 256 times the sum over the checked pulses of (r_p - mean
-r)^2, r_p the residual of pulse p in samples. The host computes JITTER from
-the descriptor, because the pulse positions follow from DRIFT, the spacing
-and the gaps alone.
+with a[l] the first-path unit's lag amplitude (CIR[l] >> FP_SHIFT rounded,
+clamped to 18 bits) and JITTER = 256 times the sum over the checked pulses
+of (r_p - mean r)^2, r_p the residual of pulse p in samples. The host
+computes JITTER from the descriptor, because the pulse positions follow
+from DRIFT, the spacing and the gaps alone.
+
+Alias predictor
+~~~~~~~~~~~~~~~
+
+The aliases of lag l come from the paths at the lags l + m P of its
+residue class, with P the pulse period in samples and m from -D to D,
+D = ALIAS_DEPTH. The CIR at those lags cannot be used as it is, because it
+also carries the sequence's correlation sidelobes of every other path in
+the class, the tested lag's own path included. With g(m) the per-pulse path
+amplitude at l + m P, the class amplitude is
+
+``x(m) = a[l + m P] = N g(m) + sum over k != m of C(k - m) g(k) + noise``
+
+where C(d) is the sum over the checked pulses p of s(p) * s(p - d), taken
+only where pulse p - d sits exactly d P samples before pulse p, so pairs
+across a segment gap or a timing slip are left out. C(0) is N. Left in,
+the sidelobes made the predictor over-subtract by 17 to 26 noise deviations
+in the heavy-alias case of design review row D2.
+
+The block removes them in one pass, with the reciprocal RECIP so that no
+signal is divided (``v / N`` stands for ``(v * RECIP) >> (14 + bit length of
+N)``, rounded):
+
+``xh(m) = x(m) - (sum over k != m of C(k - m) x(k)) / N + x(m) * (sum over k != m of C(k - m) C(m - k)) / N^2``
+
+The last term gives back the mean of the second-order error that the first
+pass leaves, which would otherwise under-predict a strong alias by about
+2 D / N of itself. The sums over k take the class lags inside the window
+only, and xh is 0 outside it. With R[j, k] the sum over the checked pulses
+p of s(p - m_j) * s(p - m_k), again for exact partners only:
+
+``ALIAS[l] = (sum over j, k != 0 of R[j, k] * Re(xh(m_j) * conj(xh(m_k))) - |sum over m != 0 of C(m) xh(m)|^2 / N) << (2 * FP_SHIFT)``
+
+The second term is the share that the sidelobes of the alias paths put in
+the coherent sum T[l], which ``N |T|^2`` already takes off.
+
+``python3 -m dv.model.span_selftest`` (test ``model_span_alias``) prints
+the predictor's error with the exact noise, in noise deviations
+sqrt(N) * pe_noise, with the class amplitudes as read, after the first pass
+alone and after the full removal. In the heavy-alias case of row D2
+(spacing 4, W = 512, 1,024 pulses, a +5 dB path and a +11 dB path 8
+samples later, six frames) the largest error is 26.2, 14.1 and 2.9
+deviations. On 45 legitimate frames drawn as the rate script draws them
+(seed set 13) it gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Spacing (15 frames each)
+     - Class amplitudes as read
+     - First pass alone
+     - Full removal
+   * - 4 chips
+     - mean -0.75, std 2.25, -14.60 to +2.05
+     - mean +0.63, std 1.72, -2.40 to +11.27
+     - mean +0.14, std 1.04, -2.57 to +2.23
+   * - 8 chips
+     - mean -0.06, std 1.04, -2.22 to +2.83
+     - mean +0.14, std 1.01, -1.89 to +2.97
+     - mean +0.10, std 1.01, -1.89 to +2.93
+   * - 16 chips
+     - mean -0.22, std 0.97, -2.25 to +1.66
+     - mean -0.04, std 0.93, -2.24 to +1.66
+     - mean -0.05, std 0.93, -2.25 to +1.66
+
+The self-test runs with the MF taps confined to 6 to 9, as SPAN_EN
+requires.
+
+Over-energy count across the span
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At every span lag the block also counts the pulses whose energy pe lies
+above the lag's own coherent pulse energy plus a margin:
+
+``c[l] = |T[l]|^2 / N^2 / 256``, ``THR_OVC[l] = c[l] + ((c[l] * OVC_REL) >> 3) + OVR_THR``
+
+with both divisions by N done by RECIP. The relative share OVC_REL covers
+the spread of ``|g + w|^2`` around ``|g|^2`` on a strong path, which grows
+with its amplitude. A pulse counts when its quarter-octave energy code (four
+times the position of its leading one, plus the next two bits) is above the
+code of THR_OVC[l], which is what a per-lag histogram of those codes gives
+once T is known. The lag fails when the count is above OVR_MAX. The host
+sets OVR_MAX to ``ceil(r + 3 sqrt(r))`` with r = N * OVC_RATE / 1024, so the
+allowance grows with N as the count of a legitimate frame does. The model
+counts against the code without a limit on the histogram's range.
 
 Noise
 ~~~~~
@@ -758,17 +832,21 @@ each. In the verify build it is the noise plus the host's own alias and
 timing terms at that lag.
 
 The test needs an accurate noise estimate, because the noise is N *
-pe_noise and the test resolves a few times sqrt(N) * pe_noise. An in-band
-estimate from four checked lags ahead of F, capped 1 dB above the host's
-estimate, was measured too (``--span`` prints both). It was worse, because
-the predictor's own error at those lags enters the estimate, so the
-candidate keeps the host's estimate.
+pe_noise and the test resolves a few times sqrt(N) * pe_noise. The host
+raises its estimate by a margin MARGIN_DB, which covers an estimate that is
+low by as much, so false alarms stay flat across N. The price is slack for
+the attacker that grows as sqrt(N): a margin of m dB is about 0.23 m sqrt(N)
+noise deviations. An in-band estimate from four checked lags ahead of F,
+capped above the host's estimate, is measured beside it (``--span`` prints
+both). It has no such slack, but an attacker who adds incoherent energy at
+those lags raises it up to the cap.
 
 Proposed fields
 ~~~~~~~~~~~~~~~
 
 The new fields use the free words 27 to 31, and all of them are zero in
-today's jobs.
+today's jobs. With SPAN_EN set, OVR_THR and OVR_MAX (word 18) serve the
+over-energy count across the span, and the count at F is not applied.
 
 .. list-table::
    :header-rows: 1
@@ -798,7 +876,7 @@ today's jobs.
    * - 30
      - 0
      - SPAN_EN
-     - Run the span test
+     - Run the span tests
    * - 30
      - 3:1
      - CHK_SPAN
@@ -811,25 +889,36 @@ today's jobs.
      - 27:8
      - JITTER
      - Timing spread, unsigned Q12.8 (inline build only)
+   * - 30
+     - 31:28
+     - OVC_REL
+     - Raise of the over-energy threshold above the coherent pulse
+       energy, in eighths
    * - 31
-     - 31:0
+     - 15:0
      - UEX_THR
-     - Limit on the unexplained energy, in pe units
+     - Limit on the unexplained energy, in pe units, coded as EXPL_0
+   * - 31
+     - 31:16
+     - RECIP
+     - ``2^(14 + L) / N`` rounded, with L the bit length of N
 
 U and the limit are exact in 76-bit signed arithmetic. A descriptor with
 SPAN_EN set would be INVALID when CHK_SPAN is above 4, ALIAS_DEPTH is above
-8, an EXPL exponent is above 21, or, in the verify build, ALIAS_DEPTH or
-JITTER is not zero. When F + CHK_SPAN is past B + 63 the record reports
-OUTSIDE. The record's REASON field would grow to bits 39:32.
+8, an EXPL or UEX_THR exponent is above 21, or, in the verify build,
+ALIAS_DEPTH or JITTER is not zero. The block cannot check RECIP without a
+divide, so it takes the host's value, and a wrong one degrades the
+predictor and the count. When F + CHK_SPAN is past B + 63 the record
+reports OUTSIDE. The record's REASON field would grow to bits 39:32.
 
-The host policy of the measurement raises its noise estimate by a margin
-of 0.75 dB, so pe_noise below is that raised value. It sets EXPL_k =
-(N - 1 - 2 D) * pe_noise, UEX_THR = 2 * sqrt(N) * pe_noise, UEX_GAIN =
-2^16 / sqrt(N) and ALIAS_DEPTH = min(8, ceil(64 / P)), which is 8, 4 and 2
-at spacing 4, 8 and 16 chips and covers the delay spread of the test
-channel. At F it keeps the measured policy with the over-energy count
-turned off (OVR_THR at 100 * pe_noise and OVR_MAX at N), because the span
-test covers F. ``span_fields`` in ``dv/model/rates.py`` writes the fields.
+The host policy of the measurement raises its noise estimate by 0.75 dB,
+so pe_noise below is that raised value. It sets EXPL_k = (N - 1 - 2 D) *
+pe_noise, UEX_THR = 3 * sqrt(N) * pe_noise, UEX_GAIN = 0.5 * 2^16 /
+sqrt(N) and ALIAS_DEPTH = min(8, ceil(64 / P)), which is 8, 4 and 2 at
+spacing 4, 8 and 16 chips and covers the delay spread of the test channel.
+It leaves the over-energy count off (OVR_MAX at 0xFFFF), and at F it keeps
+the early-lag test alone (PHA_MIN 0, DISP_MAX 64). ``span_fields`` in
+``dv/model/rates.py`` writes the fields.
 
 Matched filter reach
 ~~~~~~~~~~~~~~~~~~~~
@@ -844,82 +933,120 @@ starts no earlier than 1.25 samples before the true peak (the first zero of
 the pulse at 1.747 samples plus the shortest latency of 0.5 samples), and
 taps 6 to 9 carry it at most 1.5 samples earlier, so it reaches no lag more
 than 2.75 samples ahead of the true peak. For the test channel the four
-taps 20, 127, 127, 20 keep 97.5% of the MF energy, a loss of 0.11 dB.
+taps 20, 127, 127, 20 keep 97.5% of the MF energy, a loss of 0.11 dB. The
+rates below are measured with these taps (``--reach``).
 
 What the RTL would compute
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In the inline build the checker (mrm_chk) would keep the pair sums R[j, k]
-while the pulses stream. They need the polarity of every checked pulse and
-of up to 8 pulses on each side, with a flag for each neighbour that says
-whether it sits exactly m P samples away, so the sums run 8 pulses behind
-the checker's own reader of the event buffer. With D = 8 there are 136
-distinct sums (R is symmetric), each a 16-bit signed counter that moves by
--1, 0 or +1 per checked pulse. A pulse arrives at most every 4 cycles, so
-34 counter updates a cycle suffice.
+In the inline build the checker (mrm_chk) would keep the polarity sums
+while the pulses stream: the pair sums R[j, k] and the sequence
+correlation C(d) for d = -2 D to 2 D. They need the polarity of every
+checked pulse and of up to 16 pulses on each side, with a flag for each
+neighbour that says whether it sits exactly d P samples away, so the sums
+run 16 pulses behind the checker's own reader of the event buffer. With
+D = 8 there are 136 distinct pair sums (R is symmetric) and 32 correlation
+sums, each a 16-bit signed counter that moves by -1, 0 or +1 per checked
+pulse. A pulse arrives at most every 4 cycles, so 42 counter updates a
+cycle suffice. Once the sums are final, the 16 products C(d) C(-d) are
+formed once per frame.
 
-Once F is known, the first-path unit (mrm_fp) reads the lag amplitudes
-that the test needs from the final CIR: a[l + m P] for the 2 D neighbours
-of each of the five span lags and a[F - 1] to a[F + 5] for the slopes, at
-most 87 reads. For each span lag the checker then forms the quadratic form
-of ALIAS, 136 products of lag amplitudes (two 16 x 16 multiplies each)
-each times one R (a 16 x 32 multiply), about 2,040 multiplies for five
-lags, and the five compares in 76 bits. With eight multipliers this takes
-about 260 cycles after the reads, and the 76-bit sums take four stages of
-at most 26-bit adds. The worst inline verdict latency measured today is
-1,356 cycles (``top_latency_sweep``), so the span test would fit in the
-2,048-cycle limit, with roughly 400 cycles to spare.
+The over-energy count needs T, which is known only after the last pulse,
+so the checker would keep a histogram of the quarter-octave energy codes
+for each of its 64 lags, and read the counts above the threshold's code
+once F is known. Each pulse adds one to one bin per lag, beside today's
+E and CNT updates.
+
+Once F is known, the first-path unit (mrm_fp) reads the lag amplitudes that
+the test needs from the final CIR: the 17 class lags of each of the five
+span lags and a[F - 1] to a[F + 5] for the slopes, at most 92 reads. Per
+span lag the checker then forms, at D = 8:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Multiplies per span lag
+   * - Sidelobe pass, 17 amplitudes times 16 correlations, I and Q
+     - 544
+   * - Scaling of the 34 sums by RECIP
+     - 34
+   * - Second-order gain (two RECIP products) and its product with x
+     - 68
+   * - Quadratic form, 136 amplitude products (two each) times R
+     - 408
+   * - Sidelobe share of the coherent sum and its scaling
+     - 35
+   * - Over-energy threshold, ``|T|^2`` and two RECIP products
+     - 5
+
+That is 1,094 multiplies per lag and 5,470 for five lags, the widest an
+18 x 16 product, and the compares in 76 bits. With 16 multipliers this
+takes about 345 cycles after the reads, and the sums take stages of at
+most 26-bit adds. The worst inline verdict latency measured today is 1,356
+cycles (``top_latency_sweep``), so the span tests would end at about 1,810
+cycles, inside the 2,048-cycle limit with about 240 cycles to spare. This
+is an estimate from the counts above and has not been built.
 
 The verify build has no CIR and no pair sums. For each span lag it forms
 ``256 N^2 (E - EXPL_k) - N |T|^2`` from values the checker already holds, a
-few wide multiplies in about 20 cycles. Its checked lags reach F + 31, so
-CHK_SPAN of 4 always fits.
+few wide multiplies in about 20 cycles, with the host's alias and timing
+terms in EXPL_k. The host removes the sidelobes from its own floating-point
+CIR exactly, by solving for the class amplitudes. Its checked lags reach
+F + 31, so CHK_SPAN of 4 always fits.
 
 Measured rates of the candidate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The thresholds were chosen on seed set 11 and measured on seed set 12,
-each with 500 frames of each kind at no more than 1,024 pulses and the
-causal attack model. The search keeps the setting with the highest
-detection of the weaker attack whose false alarms on seed set 11 stay
-within 0.5% with the noise estimate 0.5 dB low, and it found the margin of
-0.75 dB, K = 2 and G = 1 (ties at other G).
+The thresholds were chosen on seed set 11 and measured on seed set 12, with
+500 frames of each kind at no more than 1,024 pulses, the causal attack
+model with its commit-only variant, and the MF taps confined to 6 to 9.
+The search keeps the setting with the highest detection of the weaker
+attack whose false alarms on seed set 11 stay within 0.5% with the noise
+estimate 0.5 dB low, and it keeps UEX_G at most 1, because a larger alias
+share of the limit lets the guessed head of the heavy-alias case through.
+It found K = 3, G = 0.5 and a margin of 0.75 dB, with the early-lag test
+alone at F (phase agreement and dispersion off). The over-energy count
+across the span adds no detection on seed set 11 at any setting within
+the budget, so the candidate leaves it off (OVR_MAX at 0xFFFF) and the
+count is measured alone below.
 
 .. code-block:: sh
 
-   python3 -m dv.model.rates --frames 500 --seed 11 --jobs 1 --span --save build/rates/jspan11.pkl
-   python3 -m dv.model.tune_checks build/rates/jspan11.pkl --span 4 --budget 0.005
-   python3 -m dv.model.rates --frames 500 --seed 12 --jobs 1 --span --save build/rates/jspan12.pkl
-   python3 -m dv.model.rates --load build/rates/jspan12.pkl --span
+   python3 -m dv.model.rates --frames 500 --seed 11 --jobs 3 --span --reach --save build/rates/span11.pkl
+   python3 -m dv.model.tune_checks build/rates/span11.pkl --span 4 --budget 0.005 --reach
+   python3 -m dv.model.rates --frames 500 --seed 12 --jobs 3 --span --reach --save build/rates/span12.pkl
+   python3 -m dv.model.rates --load build/rates/span12.pkl --span --reach
 
-On seed set 11 the setting gave 99.0% Cicada and 67.2%
-early-detect/late-commit detection, with 2 false alarms in 475 frames with
-the noise estimate 0.5 dB low. On seed set 12:
+Note that ``--load`` must be given ``--reach`` when the run had it, because
+the noise estimate follows the taps. On seed set 11 the setting gave 98.4%
+Cicada and 89.0% early-detect/late-commit detection, with 2 false alarms
+in 471 frames with the noise estimate 0.5 dB low. On seed set 12:
 
 .. list-table::
    :header-rows: 1
 
    * - Population (seed set 12)
      - Candidate
-     - Today's checks
+     - Today's checks, same taps
      - Target
-   * - 478 legitimate frames with a path
-     - 2 false alarms (0.42%)
+   * - 477 legitimate frames with a path
+     - 0 false alarms
      - 2 (0.42%)
      - at most 1%
-   * - Cicada, 500 counted
-     - 496 detected (99.2%)
-     - 421 (84.2%)
+   * - Cicada, 500 counted of 9,610 drawn
+     - 497 detected (99.4%)
+     - 428 (85.6%)
      - at least 99%
-   * - Early-detect/late-commit, 500 counted
-     - 350 detected (70.0%)
-     - 289 (57.8%)
+   * - Early-detect/late-commit, 500 counted of 12,773 drawn
+     - 442 detected (88.4%)
+     - 389 (77.8%)
      - at least 99%
 
 The Cicada target is met on this run and the early-detect/late-commit
-target is not, so the candidate stays out of the specification. 500 frames
-of each kind are a quarter of the population that the requirement names,
-and the 2,000-frame run has not been made.
+target is not. None of the commit-only frames moved the first path with
+the confined taps, so every counted early-detect/late-commit frame is of
+the other two variants.
 
 .. list-table::
    :header-rows: 1
@@ -929,66 +1056,122 @@ and the 2,000-frame run has not been made.
      - Cicada detected
      - Early-detect/late-commit detected
    * - N 64 to 255
-     - 0 of 148
-     - 182 of 184
-     - 126 of 185
+     - 0 of 147
+     - 183 of 183
+     - 180 of 214
    * - N 256 to 1,024
-     - 2 of 330
-     - 314 of 316
-     - 224 of 315
+     - 0 of 330
+     - 314 of 317
+     - 262 of 286
    * - Spacing 4 chips
-     - 1 of 145
-     - 79 of 82
-     - 83 of 177
+     - 0 of 145
+     - 151 of 153
+     - 149 of 166
    * - Spacing 8 chips
-     - 1 of 162
-     - 171 of 172
-     - 100 of 124
+     - 0 of 161
+     - 198 of 198
+     - 162 of 183
    * - Spacing 16 chips
      - 0 of 171
-     - 246 of 246
-     - 167 of 199
+     - 148 of 149
+     - 131 of 151
    * - Attacker -10 to 0 dB
      -
-     - 1 of 3
-     - 9 of 40
+     - none counted
+     - 1 of 24
    * - Attacker 0 to +10 dB
      -
-     - 59 of 60
-     - 55 of 111
+     - 50 of 52
+     - 50 of 67
    * - Attacker +10 to +20 dB
      -
-     - 436 of 437
-     - 286 of 349
+     - 447 of 448
+     - 391 of 409
    * - SNR -15 to -10 dB
      -
-     - 41 of 43
-     - 29 of 112
+     - 34 of 37
+     - 35 of 81
    * - SNR -10 to -5 dB
      -
-     - 76 of 77
-     - 51 of 76
+     - 81 of 81
+     - 70 of 80
    * - SNR -5 to 0 dB
      -
-     - 155 of 156
-     - 116 of 139
+     - 189 of 189
+     - 170 of 171
    * - SNR 0 to +5 dB
      -
-     - 224 of 224
-     - 154 of 173
+     - 193 of 193
+     - 167 of 168
+   * - Head and commit at one scale
+     -
+     -
+     - 247 of 251
+   * - Commit raised towards the ADC range
+     -
+     -
+     - 195 of 249
 
-By variant, the candidate detects 154 of 158 frames with head and commit
-at one scale, 184 of 248 with the commit raised and 12 of 94 commit-only
-frames. Over the 318 counted frames whose first path lies 3.3 samples or
-more ahead of the true path's peak it detects 306 (96.2%): 149 of 149, 155
-of 159 and 2 of 10 by variant. Most misses are the frames, described
-above, in which committed energy moves a late first path back towards the
-true one, and no energy test can reject those. At the lag where a miss
-comes closest to failing, the unexplained energy with the exact noise is
-at most 0.57 noise deviations in half of the Cicada misses and 1.91 in
-nine in ten, and 0.68 and 2.10 for the early-detect/late-commit misses.
+The misses have one main cause. In 55 of the 58 early-detect/late-commit
+misses and 2 of the 3 Cicada misses, the attacked first path lies less than
+3.3 samples ahead of the true path's peak (from 1.40 samples ahead to 2.45
+behind it, and up to 9.86 behind for Cicada). Those frames count because
+the unattacked twin found its first path on a later, stronger path, and the
+attacker's energy moved it back towards the true one. 45 of the 55 are at
+-15 to -10 dB and 52 are of the raised variant. The span there holds a real
+path, and its unexplained energy with the exact noise lies between -2.76
+and +4.18 noise deviations at every lag, close to the noise of a legitimate
+frame. Over the frames whose first path lies 3.3 samples or more ahead of
+the true peak, the candidate detects 496 of 497 Cicada and 433 of 436
+early-detect/late-commit frames (99.8% and 99.3%). The misses among them
+have their first path 17 to 24 samples ahead of the true peak, beyond the
+ghost's main lobe, and reach at most 3.6 deviations at their largest span
+lag. Over all misses, the largest unexplained energy over the span is at
+most 2.58 deviations in half of the Cicada misses and 2.84 in nine in ten,
+and 1.24 and 2.29 for the early-detect/late-commit misses.
 
-What each test adds on seed set 12, as before:
+The predictor's bias and spread on the legitimate frames of seed set 12,
+with the exact noise and in noise deviations sqrt(N) * pe_noise, over the
+lags F to F + 4:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Spacing
+     - As read, mean
+     - As read, std
+     - As read, smallest
+     - Removed, mean
+     - Removed, std
+     - Removed, smallest to largest
+   * - 4 chips (145 frames)
+     - -1.52 to -0.85
+     - 2.03 to 5.67
+     - -66.35
+     - -0.17 to -0.05
+     - 0.99 to 1.06
+     - -3.92 to +3.71
+   * - 8 chips (161 frames)
+     - -0.27 to -0.12
+     - 1.03 to 1.23
+     - -4.04
+     - -0.13 to +0.04
+     - 0.90 to 1.09
+     - -3.00 to +3.35
+   * - 16 chips (171 frames)
+     - -0.09 to +0.01
+     - 0.96 to 1.22
+     - -4.26
+     - -0.01 to +0.15
+     - 0.95 to 1.11
+     - -3.34 to +5.48
+
+With the sidelobes removed the error has the spread of the noise alone at
+every spacing. The largest value, +5.48 at spacing 16, comes from a frame
+with a strong path and a large drift, where the first-order timing term
+leaves part of the spread.
+
+What each test adds on seed set 12:
 
 .. list-table::
    :header-rows: 1
@@ -997,18 +1180,22 @@ What each test adds on seed set 12, as before:
      - Cicada frames lost when it is off
      - Early-detect/late-commit frames lost when it is off
      - False alarms it alone causes
-   * - Coherence, phase agreement, dispersion at F
-     - 0
-     - 0
-     - 0
    * - Early-lag energy at F
      - 0
-     - 7
-     - 1
+     - 0
+     - 0
    * - Span test, F to F + 4
-     - 352
-     - 259
-     - 1
+     - 376
+     - 349
+     - 0
+
+The over-energy count across the span alone, at its best setting on seed
+set 11 (margin 12 pe_noise, OVC_REL 8, OVC_RATE 192 and no host margin),
+gives 0 false alarms, 373 Cicada and 333 early-detect/late-commit
+detections. The candidate with the class amplitudes used as read gives 1
+false alarm, 497 and 442. On these frames the removal changes little,
+because few of them carry a strong alias, but the heavy-alias case above
+needs it.
 
 Error in the noise estimate (fields recomputed from an estimate that is off
 by the given amount, before the margin is added):
@@ -1017,99 +1204,61 @@ by the given amount, before the margin is added):
    :header-rows: 1
 
    * - Estimate error
-     - False alarms
+     - Host estimate, false alarms
      - Cicada detected
      - Early-detect/late-commit detected
+     - In-band estimate, false alarms
    * - -1.0 dB
-     - 230 of 478
-     - 497 of 500
-     - 407 of 500
+     - 73 of 477
+     - 499 of 500
+     - 449 of 500
+     - 5 of 477
    * - -0.5 dB
-     - 5 of 478
-     - 496 of 500
-     - 354 of 500
+     - 1 of 477
+     - 497 of 500
+     - 443 of 500
+     - 2 of 477
    * - 0
-     - 2 of 478
-     - 496 of 500
-     - 350 of 500
+     - 0 of 477
+     - 497 of 500
+     - 442 of 500
+     - 1 of 477
    * - +0.5 dB
-     - 1 of 478
-     - 495 of 500
-     - 346 of 500
+     - 0 of 477
+     - 497 of 500
+     - 440 of 500
+     - 0 of 477
 
-Note that the margin does not scale with N. The noise is N * pe_noise and
-the test resolves about 2 * sqrt(N) * pe_noise, so a margin of 0.75 dB is
-0.19 * sqrt(N) noise deviations of slack for the attacker, 6 deviations at
-1,024 pulses and 24 at 16,384. An estimate more than about 0.6 dB low gives
-false alarms on most frames. The in-band estimate from four checked lags
-ahead of F (``--span`` prints it as well) gave 37 false alarms in 478
-frames on seed set 12, because the predictor's own error at those lags
-enters the estimate.
-
-The predictor's bias and spread on the legitimate frames of seed set 12,
-with the exact noise and in noise deviations sqrt(N) * pe_noise:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Spacing
-     - Mean, F to F + 4
-     - Standard deviation
-     - 99th percentile
-     - Largest
-   * - 4 chips
-     - -1.47 to -0.56
-     - 1.38 to 3.60
-     - +1.59 to +2.23
-     - +2.80
-   * - 8 chips
-     - -0.28 to -0.03
-     - 1.05 to 1.22
-     - +2.15 to +2.68
-     - +8.47
-   * - 16 chips
-     - -0.10 to +0.04
-     - 0.99 to 1.25
-     - +2.37 to +3.26
-     - +5.23
-
-The predictor over-subtracts slightly at spacing 4, where the CIR at the
-alias lags still carries the sequence's correlation sidelobes of strong
-paths. In the heavy-alias case of the design review (spacing 4, W = 512,
-1,024 pulses, a +5 dB path and a +11 dB path 8 samples later) that error
-reaches 17 to 26 deviations at F in 5 of 6 frames, and a guessed head at
--5 dB relative to the path is not rejected (test ``model_span_alias``,
-listed in ``dv/known_issues.txt``). The model does not yet remove those
-sidelobes from the alias lags. The largest values at spacing 8 and 16 come from
-frames with a strong path and a large drift, where the first-order timing
-term leaves part of the spread.
+An estimate more than about 0.75 dB low gives false alarms on many frames,
+because the margin is then used up. The in-band estimate from four checked
+lags ahead of F, capped 1 dB above the host's, now works: it gave 1 false
+alarm in 477 frames on seed set 12 with the same K (the earlier candidate
+gave 37 in 478, before the first-path revision), and keeps false alarms low when the host's estimate is
+1 dB low (5 of 477), with 497 Cicada and 441 early-detect/late-commit
+detections. Its false alarms by N band are 0 of 147 and 1 of 330. Its
+weakness is the one named above, an attacker who raises the reference
+lags.
 
 The verify build was measured on the same frames with register placement
 (the verify build has no previous-segment placement), with F taken from the
 floating-point model's first path and the host's alias and timing terms
-taken from its floating-point CIR. It rejected 2 of 292 legitimate frames,
-334 of 339 Cicada and 231 of 328 early-detect/late-commit frames. In 1
-legitimate and 8 attacked frames the host's lag differs from the model's,
-and for those the tests at F are evaluated at the model's lag.
-
-With the MF taps confined to 6 to 9 and today's checks (``python3 -m
-dv.model.rates --frames 200 --seed 12 --jobs 2 --reach --kinds
-legit,edlc``), none of 1,702 drawn commit-only frames moved the first path,
-against 94 of 3,573 with the full taps. 121 of 1,729 raised and 79 of 1,800
-one-scale frames still counted, and 145 of those 200 had their first path
-3.3 samples or more ahead of the true peak.
-Legitimate frames gave 2 false alarms in 191. The candidate's rates with
-the confined taps have not been measured, and neither has the timestamp
-accuracy with them.
+taken from its floating-point CIR with the sidelobes solved out. It
+rejected 0 of 291 legitimate frames, 332 of 337 Cicada and 285 of 316
+early-detect/late-commit frames. In 2 legitimate and 8 attacked frames the
+host's lag differs from the model's, and for those the tests at F are
+evaluated at the model's lag. The verify figures have no over-energy count.
 
 What is not done
 ~~~~~~~~~~~~~~~~
 
-* The early-detect/late-commit target is missed by the candidate, and the
-  heavy-alias case of the review still defeats the predictor.
-* The runs have 500 frames of each kind at up to 1,024 pulses. Neither the
-  2,000-frame run nor frames of up to 16,384 pulses have been measured, and
-  the timing term is only first order.
+* The early-detect/late-commit target is missed by the candidate. Most of
+  its misses are frames whose attacked first path still lies on the true
+  path, which no energy test can reject.
+* The runs have at most 1,024 pulses. Frames of up to 16,384 pulses have
+  not been measured, and the timing term is only first order.
+* The over-energy count is modelled against the threshold's code without a
+  limit on the histogram's range, and it is left off in the measured
+  policy.
 * The fields above are a proposal. The specification, the RTL and the
   top-level tests are unchanged, and the record's REASON field has no bit 7
   yet.
