@@ -1248,12 +1248,90 @@ early-detect/late-commit frames. In 2 legitimate and 8 attacked frames the
 host's lag differs from the model's, and for those the tests at F are
 evaluated at the model's lag. The verify figures have no over-energy count.
 
+The run of 2,000 frames of each kind on seed set 12 (the 500 above are its
+first frames) took 50 minutes to draw and run with three processes and
+about 20 more to summarise:
+
+.. code-block:: sh
+
+   python3 -m dv.model.rates --frames 2000 --seed 12 --jobs 3 --span --reach --save build/rates/span12_2000.pkl
+   python3 -m dv.model.rates --load build/rates/span12_2000.pkl --span --reach
+
+.. list-table::
+   :header-rows: 1
+
+   * - Population (seed set 12)
+     - Candidate
+     - Today's checks, same taps
+     - Target
+   * - 1,894 legitimate frames with a path
+     - 3 false alarms (0.16%)
+     - 15 (0.79%)
+     - at most 1%
+   * - Cicada, 2,000 counted of 37,607 drawn
+     - 1,983 detected (99.15%)
+     - 1,720 (86.00%)
+     - at least 99%
+   * - Early-detect/late-commit, 2,000 counted of 52,941 drawn
+     - 1,780 detected (89.00%)
+     - 1,553 (77.65%)
+     - at least 99%
+
+False alarms are 2 of 573 at N 64 to 255 and 1 of 1,321 at N 256 to
+1,024, and 1 of 599, 2 of 661 and 0 of 634 at spacing 4, 8 and 16 chips.
+None of the 17,518 commit-only frames drawn moved the first path. By
+variant the candidate detects 949 of 963 frames with head and commit at one
+scale and 831 of 1,037 with the commit raised. Early-detect/late-commit
+detection is 44.4% at -15 to -10 dB, 88.9% at -10 to -5 dB and above 99%
+from -5 dB up, and 3.6%, 70.1% and 96.4% with the attacker at -10 to 0,
+0 to +10 and +10 to +20 dB. Over the frames whose first path lies 3.3
+samples or more ahead of the true peak it detects 1,975 of 1,981 Cicada and
+1,724 of 1,738 early-detect/late-commit frames (99.70% and 99.19%).
+
+The misses break down by cause as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Cicada misses
+     - Early-detect/late-commit misses
+   * - First path less than 3.3 samples ahead of the true peak (a late
+       first path moved back towards the true one)
+     - 11
+     - 206
+   * - F at B + 56 to B + 59, where the study keeps no span values
+     - 4
+     - 1
+   * - First path 3.3 samples or more ahead of the true peak
+     - 2
+     - 13
+
+171 of the 206 first-path misses are at -15 to -10 dB and 196 are of the
+raised variant. Of the 13 early-detect/late-commit misses ahead of the
+true peak, 8 have their first path 16 to 24 samples ahead, beyond the
+ghost's main lobe, and 5 are spacing-4 frames of 65 to 118 pulses with the
+first path 6.5 to 9 samples ahead. In 3 of those the predictor
+over-subtracts by 12 to 407 noise deviations, because at 2 D / N near
+0.25 the one-pass removal of the sidelobes of a strong committed ghost is
+not accurate, and the other 2 reach 3.0 and 3.8 deviations. The study keeps no span values for F past B + 55,
+so the second row counts frames that the model would test. The over-energy
+count alone gives 3 false alarms, 1,514 and 1,335 detections, and the
+candidate with the class amplitudes as read gives 4, 1,981 and 1,776. The
+in-band noise estimate gives 5 false alarms (2 of 573 and 3 of 1,321 by N
+band), 1,982 and 1,781 detections. With the host's estimate 0.5 dB low the
+false alarms are 5, and 1 dB low 360. The verify build rejected 4 of 1,202
+legitimate frames, 1,307 of 1,327 Cicada and 1,187 of 1,323
+early-detect/late-commit frames.
+
 What is not done
 ~~~~~~~~~~~~~~~~
 
-* The early-detect/late-commit target is missed by the candidate. Most of
-  its misses are frames whose attacked first path still lies on the true
-  path, which no energy test can reject.
+* The early-detect/late-commit target is missed by the candidate (89.00%
+  on 2,000 frames). Most of its misses are frames whose attacked first
+  path still lies on the true path, which no energy test can reject.
+* At spacing 4 and fewer than about 128 pulses the one-pass sidelobe
+  removal is not accurate next to a strong ghost.
 * The runs have at most 1,024 pulses. Frames of up to 16,384 pulses have
   not been measured, and the timing term is only first order.
 * The over-energy count is modelled against the threshold's code without a
