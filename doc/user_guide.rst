@@ -1021,7 +1021,11 @@ count is measured alone below.
 Note that ``--load`` must be given ``--reach`` when the run had it, because
 the noise estimate follows the taps. On seed set 11 the setting gave 98.4%
 Cicada and 89.0% early-detect/late-commit detection, with 2 false alarms
-in 471 frames with the noise estimate 0.5 dB low. On seed set 12:
+in 471 frames with the noise estimate 0.5 dB low. The seed set 12 figures
+below were taken from the first 500 frames of each kind of the 2,000-frame
+run further down. Frames are drawn in index order, so these are the frames
+that the third command draws, but that command was not run on its own. On
+seed set 12:
 
 .. list-table::
    :header-rows: 1
@@ -1248,9 +1252,8 @@ early-detect/late-commit frames. In 2 legitimate and 8 attacked frames the
 host's lag differs from the model's, and for those the tests at F are
 evaluated at the model's lag. The verify figures have no over-energy count.
 
-The run of 2,000 frames of each kind on seed set 12 (the 500 above are its
-first frames) took 50 minutes to draw and run with three processes and
-about 20 more to summarise:
+The run of 2,000 frames of each kind on seed set 12 took 50 minutes to draw
+and run with three processes and about 20 more to summarise:
 
 .. code-block:: sh
 
