@@ -1253,7 +1253,7 @@ host's lag differs from the model's, and for those the tests at F are
 evaluated at the model's lag. The verify figures have no over-energy count.
 
 The run of 2,000 frames of each kind on seed set 12 took 50 minutes to draw
-and run with three processes and about 20 more to summarise:
+and run with three processes and about 15 more to summarise:
 
 .. code-block:: sh
 
