@@ -69,6 +69,9 @@ PNR_UNITS := mrm_ingress mrm_derot mrm_regs mrm_sched mrm_dma mrm_seq mrm_stsgen
 	mrm_fp mrm_chk mrm_corr
 UNITS ?= $(PNR_UNITS)
 PNR_PARAMS_mrm_corr ?= LANES 8 WMAX 32 SWIN 32 OPEN 16
+# Core utilization of a unit whose pins need a longer die edge than the
+# default 35% gives (the DMA unit takes a whole CIR row of 6,656 bits)
+PNR_UTIL_mrm_dma ?= 8
 PNR_UNITS_DIR ?= build/pnr
 RTL_COMMIT ?= $(shell git rev-parse --short HEAD 2>/dev/null)$(shell \
 	test -z "$$(git status --porcelain rtl 2>/dev/null)" || echo +changes)
@@ -190,13 +193,16 @@ pnr-units:
 	  work=$(abspath $(PNR_UNITS_DIR))/$$unit; \
 	  params='$(foreach unit,$(UNITS),$(unit)=$(PNR_PARAMS_$(unit));)'; \
 	  params=$$(echo "$$params" | tr ';' '\n' | sed -n "s/^ *$$unit=//p"); \
+	  util='$(foreach unit,$(UNITS),$(unit)=$(PNR_UTIL_$(unit));)'; \
+	  util=$$(echo "$$util" | tr ';' '\n' | sed -n "s/^ *$$unit=//p"); \
 	  mkdir -p $$work; \
 	  echo "$(RTL_COMMIT)" > $$work/rtl_commit.txt; \
 	  echo "$$params" > $$work/params.txt; \
 	  echo "pnr-units: $$unit with parameters '$$params' on $(NUM_CORES) cores, log in $$work/flow.log"; \
 	  flow="$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$$work DESIGN_NAME=$$unit \
-	    DESIGN_LIST=$(CURDIR)/rtl/inline.f NUM_CORES=$(NUM_CORES)"; \
+	    DESIGN_LIST=$(CURDIR)/rtl/inline.f NUM_CORES=$(NUM_CORES) \
+	    $${util:+CORE_UTILIZATION=$$util}"; \
 	  $$flow VERILOG_TOP_PARAMS="$$params" RULES_JSON=$(CURDIR)/syn/pnr/rules.json \
 	    metadata > $$work/flow.log 2>&1 \
 	    && $$flow VERILOG_TOP_PARAMS="$$params" RUN_SCRIPT=$(CURDIR)/syn/pnr/corners.tcl \
