@@ -56,7 +56,8 @@ known-issues list says otherwise.
 - Scheduler: pulse spacing of 4, 8 or 16 chips, one to four segments of 64
   to 4,096 pulses with gaps, timing drift up to the 40 ppm limit with slips,
   residual-mean timestamp correction, 256-event buffer with two readers.
-- Correlator (inline): 128 sign-add lanes over 128 CIR banks, row tasks
+- Correlator (inline): 128 sign-add lanes over eight CIR banks of 16
+  lanes, each a two-port RAM of 152 register-file macros in all, row tasks
   that start as samples arrive, 26-bit complex sums, windows of 256 to
   1,024 lags.
 - First path (inline): rounded 18-bit lag amplitudes and 36-bit energies,
@@ -67,7 +68,8 @@ known-issues list says otherwise.
 - Checker: 64 candidate lags placed by register or by segment 1, rounded
   pulse energy, coherence and early-lag energy with an optional host noise
   correction (E_NOISE), block phase agreement, block energy dispersion and
-  over-energy count against per-job thresholds.
+  over-energy count against per-job thresholds. Its 16 sample-window banks
+  sit in register-file macros.
 - Job queue of four descriptors, one record per job in order, abort, CIR
   snapshot (inline) and metrics block with trailers, record ring with
   write index.
@@ -209,15 +211,24 @@ two tops with the shared core 1,617 and shared wrappers 560.
   at the leading edge than the noise of the sums, and a commit-only attack
   through the matched filter's far taps (4 of 147 detected) leaves no
   incoherent energy at all.
-- A span check over the lags after the leading edge, with an alias and
-  noise predictor, was measured in the model only, before the first-path
-  revision: 99.2% Cicada and 70.0% early-detect/late-commit detection at
-  0.42% false alarms on 500 frames. It is not in the specification or the
-  RTL. Its test `model_span_alias` fails and is listed: in the heavy-alias
-  case of design review row D2 the predictor still over-subtracts by 17 to
-  26 noise deviations. The user guide gives the candidate, its proposed
-  fields, what the RTL would compute and the proposed confinement of the
-  matched filter's taps.
+- A span check over the lags F to F + 4, with an alias predictor that
+  removes the sequence's correlation sidelobes, an over-energy count at
+  every span lag and the matched filter's taps confined to taps 6 to 9, is
+  modelled bit-exactly behind its own enable but is not in the
+  specification or the RTL. It meets the targets for false alarms and
+  Cicada but not for early-detect/late-commit: 3 of 1,894 frames (0.16%),
+  99.15% Cicada and 89.00% early-detect/late-commit detection on 2,000
+  frames of seed set 12 (`python3 -m dv.model.rates --frames 2000 --seed 12
+  --span --reach`, thresholds chosen on seed set 11). This was the second
+  attempt with the span design (the first gave 99.2% and 70.0% on 500
+  frames). Of the 220 early-detect/late-commit misses, 206 are frames whose
+  reported first path still lies less than 3.3 samples ahead of the true
+  path's peak; among frames whose first path is 3.3 samples or more ahead,
+  99.19% are caught. Detection falls to 44% at -15 to -10 dB and to 3.6% for
+  attackers 0 to 10 dB below the true path. The predictor needs about
+  1,100 multiplies per span lag, which puts the estimated inline verdict at
+  about 1,810 cycles. The user guide gives the candidate, its fields, the
+  misses by cause and what the RTL would compute.
 - The timestamp target is met with a thin margin (99.14% against 99% in
   `model_ts_accuracy`). Rounding TS_Q6 once from finer FP_Q6 and RESID_Q6
   would leave 5 misses in 1,987 frames (design review row P4), but it
@@ -263,11 +274,10 @@ two tops with the shared core 1,617 and shared wrappers 560.
   run, and the gate-level run covers `mrm_derot` only, because the other
   unit testbenches read internal signals. The layout that a release needs
   is therefore not met.
-- The correlator's 128 CIR flop banks (297,344 cells) form one memory of
-  8 words by 6,656 bits that all lanes read and write a row of per cycle,
-  and could move to about 145 register-file macros through the RAM wrapper,
-  saving about 270,000 cells; the checker's sample window could move to 16
-  macros. Neither move is made.
+- The correlator's CIR banks at the sizes of its unit tests (4 and 8
+  lanes) and of its proof (2 lanes) stay in flops, because each bank is
+  below the RAM wrapper's limit there. Only `corr_full` and the top-level
+  tests run the macro form, and no proof covers it.
 - The full-size synthesis figures are from the RTL before the first-path
   revision and the shared core. The revised first-path unit was
   synthesized alone, and the verify build with the shared core.
@@ -295,4 +305,14 @@ two tops with the shared core 1,617 and shared wrappers 560.
 - Coverage over the whole test list with per-unit figures, per-unit
   layouts from one configuration with a table of their reports, and a
   gate-level run of a routed unit.
-- 19 more mutant rows over the changed lines.
+- The correlator's CIR sums moved from 128 flop banks to eight two-port
+  RAMs of 152 register-file macros, and the checker's sample window to 16
+  macros through a new wrapper parameter, with every unit output unchanged
+  cycle for cycle.
+- Mutant rows over every line changed since the earlier draws, with new
+  test cases where a row survived, and mutant builds that compile without
+  optimization through a shared object cache.
+- A top-level test stops at once when a measured verdict is overdue.
+- The span candidate's alias predictor now removes the sequence's
+  correlation sidelobes, and the candidate counts over-energy pulses at
+  every span lag (model only).
