@@ -91,6 +91,10 @@ module mrm_corr_tb #(
   bit                           accepted;
   frame_t                       frame;
   int                           cycle = 0;
+  bit                           arm_q;
+  bit                           end_q;
+  bit                           wb_closed;
+  int                           wb_count;
 
   always #1 clk = ~clk;
 
@@ -308,6 +312,29 @@ module mrm_corr_tb #(
     end
   end
 
+  // Close the write-back port between jobs. The write-back flag is
+  // registered from the stage 4 task, and the edge that samples seq_end
+  // clears task valid in stages 2 to 4, so only the task already in stage 4
+  // may write back, in the cycle after that edge. From the next edge until a
+  // job starts on the rising edge of seq_arm no write-back is legal.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arm_q     <= 1'b0;
+      end_q     <= 1'b0;
+      wb_closed <= 1'b1;
+      wb_count  <= 0;
+    end else begin
+      if (wb_closed && cor_wb_valid) begin
+        fail($sformatf("write-back of row %0d after the job ended", cor_wb_row));
+      end
+      if (cor_wb_valid) wb_count <= wb_count + 1;
+      arm_q <= seq_arm;
+      end_q <= seq_end;
+      if (seq_arm && !arm_q) wb_closed <= 1'b0;
+      else if (end_q) wb_closed <= 1'b1;
+    end
+  end
+
   task automatic clock(int count);
     repeat (count) @(negedge clk);
   endtask
@@ -393,19 +420,8 @@ module mrm_corr_tb #(
     endcase
   endfunction
 
-  // Run one frame end to end
-  task automatic run_frame();
-    int timeout;
-    int rows;
-    int start_cycle;
-    build_frame();
-    rows = frame.window / LANES;
-    for (int r = 0; r < ROWS; r++) wb_seen[r] = 1'b0;
-    $display("frame %0d [%s]: W=%0d S=%0d pulses=%0d drift=%0d slips=%0d place=%0d span=%0d",
-             frames_run, frame.name, frame.window, frame.spacing, pulse_count, frame.drift, slips,
-             frame.place, span);
-
-    // Arm with the window and placement
+  // Arm with the window and placement
+  task automatic arm_frame();
     @(negedge clk);
     seq_desc = '0;
     seq_desc[MRM_D_WINDOW_LSB+:MRM_D_WINDOW_W] = frame.window[MRM_D_WINDOW_W-1:0];
@@ -419,6 +435,21 @@ module mrm_corr_tb #(
     forward_hits = 0;
     event_ptr = 0;
     sample_ptr = 0;
+  endtask
+
+  // Run one frame end to end
+  task automatic run_frame();
+    int timeout;
+    int rows;
+    int start_cycle;
+    build_frame();
+    rows = frame.window / LANES;
+    for (int r = 0; r < ROWS; r++) wb_seen[r] = 1'b0;
+    $display("frame %0d [%s]: W=%0d S=%0d pulses=%0d drift=%0d slips=%0d place=%0d span=%0d",
+             frames_run, frame.name, frame.window, frame.spacing, pulse_count, frame.drift, slips,
+             frame.place, span);
+
+    arm_frame();
     clock(2);
     checks++;
     if (cor_done) fail("done high after arm");
@@ -604,6 +635,60 @@ module mrm_corr_tb #(
       seq_arm = 1'b0;
       clock(3);
       frame = default_frame("after end", WMAX, WMAX / LANES * 2, pulses);
+      run_frame();
+
+      // End a placed job while segment 1's last pulse still has row tasks in
+      // flight, so the rows it has not yet reached must never be written back
+      frame = default_frame("ended in write-back", WMAX, WMAX / LANES * 2, pulses);
+      frame.place = 1'b1;
+      frame.segments = 2;
+      frame.seg_len[0] = pulses / 2;
+      frame.seg_len[1] = pulses - pulses / 2;
+      frame.gap = 3;
+      build_frame();
+      for (int r = 0; r < ROWS; r++) wb_seen[r] = 1'b0;
+      $display("frame [%s]: W=%0d S=%0d pulses=%0d place=1 span=%0d", frame.name, frame.window,
+               frame.spacing, pulse_count, span);
+      arm_frame();
+      clock(2);
+      feeding = 1'b1;
+
+      // Wait for the second row task of the last pulse in stage 2
+      begin
+        int seg1_tasks;
+        int end_after;
+        int timeout;
+        int written;
+        seg1_tasks = 0;
+        end_after = (ROWS > 1) ? 2 : 1;
+        timeout = span + 20 * pulse_count + 200;
+        while (seg1_tasks < end_after && timeout > 0) begin
+          @(negedge clk);
+          if (dut.task_valid_s2 && dut.task_info_s2[dut.INFO_SEG1_LAST]) seg1_tasks++;
+          timeout--;
+        end
+        checks++;
+        if (seg1_tasks < end_after) fail("last pulse of segment 1 never issued its row tasks");
+
+        // End the job with that task in stage 2
+        feeding = 1'b0;
+        seq_end = 1'b1;
+        written = wb_count;
+        @(negedge clk);
+        seq_end = 1'b0;
+        seq_arm = 1'b0;
+        clock(8);
+        $display("  ended with %0d of %0d rows written back, %0d later", written, ROWS,
+                 wb_count - written);
+        checks++;
+        if (ROWS > 1 && written == 0) fail("no row written back before the end");
+      end
+      frame = default_frame("placed after end", WMAX, WMAX / LANES * 2, pulses);
+      frame.place = 1'b1;
+      frame.segments = 2;
+      frame.seg_len[0] = pulses / 2;
+      frame.seg_len[1] = pulses - pulses / 2;
+      frame.gap = 3;
       run_frame();
     end else if (scenario == "full") begin
       // Window of 1024 lags at 8 chips
