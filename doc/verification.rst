@@ -1126,6 +1126,19 @@ when the sample-window banks moved to macros (``--changed-since 35fdea1``),
 and rows m180 to m197 over the 18 lines of ``rtl/corr`` changed since the
 stream ingress draw, after its rewrite landed. The draw leaves out
 ``rtl/common``, so the wrapper's ``FORCE_MACROS`` condition has no row.
+Of the correlator rows, m180, m184 and m193 raise a generate loop's bound
+by one, which slang rejects as an out-of-range select, and m190 makes a
+generate loop endless, so the four were removed. m183 changes the copy
+offset of the task start, which only the full-size correlator has more
+than one of, so ``corr_full`` runs it. m185 drops the valid from the
+write-back enable, which matters only when a placed job ends while the
+last pulse of segment 1 is in flight, so ``corr_reset`` now ends a job at
+that moment and checks that no write-back follows the end.
+
+Every mutant copy builds its testbench without optimization and shares
+compiled objects with the other copies through ccache, because the build
+takes nearly all of a unit test's time. The figures above for m062 to
+m119 were measured before that change.
 
 You can restrict a later draw to the lines changed since a commit with ``--changed-since`` and leave folders out with
 ``--exclude``. To run some rows alone, give their ids:
@@ -1188,10 +1201,10 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
      - 0
    * - m180 to m197
      - The 18 lines of ``rtl/corr`` changed since the stream ingress draw
-     - @CORR_KILLED@
-     - @CORR_EQUIV@
+     - 14
      - 0
      - 0
+     - 4
 
 The rows of m041 to m050 are these:
 

@@ -137,9 +137,12 @@ requirement's targets are given beside them.
 | Mutants (deliberate one-line faults, applied to copies) | 57 rows: 46 killed, 9 proved equivalent, 2 waived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 | Line and branch coverage, every test of `dv/tests.txt` that simulates RTL, on the RTL before the first-path revision | 99.7% of lines (1,307 of 1,311) and 99.9% of branches (971 of 972), every unit at 98% or more, 5 points excluded with reasons | 90% per unit | `make coverage` |
 | Coverage of the revised first-path unit over the first-path tests (`fp_unit`, `top_random40` and the seven first-path scenarios) | 98.5% of lines (191 of 194) and 100% of branches (258 of 258); the uncovered lines are the default arms of two state machines | 90% per unit | `make coverage TESTS="fp_unit top_build top_random40 top_worst_place_pk1 ..."` |
+| Coverage of the units that moved storage to RAM macros (correlator, checker, RAM wrappers) over their unit tests, after the move | correlator 100% of lines (36 of 36) and branches (72 of 72), checker 100% of lines (130 of 130) and 99.2% of branches (129 of 130, 1 excluded with its reason), wrappers 100% and 100%; the run reports FAIL for functional coverage because it runs no top-level test | 90% per unit | `make coverage COVERAGE_TESTS="corr_* chk_* common_wrappers"` |
 | Functional coverage of the top-level testbenches | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
 | Full-size synthesis, inline, RTL before the first-path revision | 995,779 cells, 147,928 um2, worst setup slack +516.3 ps before placement (data pins only) | 2.003 ns at the slow corner | `make synth` |
 | First-path unit after its revision, synthesized alone | 116,103 cells, worst register-to-register slack +568.6 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_fp` with a file list of the unit |
+| Correlator alone at full size, CIR sums in eight RAM banks | 310,316 cells (547,020 with flop banks), 54,041 um2 with 152 register-file macros, worst setup slack +450.9 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_corr` |
+| Checker alone at full size, sample window in 16 macros | 160,910 cells (191,128 with flop banks), 31,582 um2, worst setup slack +164.8 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_chk` |
 | Full-size synthesis, verify, with the shared core | 366,317 cells, worst setup slack +555.4 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f` |
 | Unit layouts in the stock flow, WC and BC corners | `mrm_derot` routed: 7,769 cells, 1,005 um2 at 37.0% utilization, setup +432.1 and +854.9 ps, hold +22.9 and +28.6 ps at WC and BC, 0 DRC errors; the other ten units are not routed (known issues) | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-table` |
 | Routed netlist against its unit testbench | `mrm_derot`: 27 frames, 1,472,280 samples, 0 errors from random initial state; every output known two cycles after reset from X in Icarus | pass | `make gls UNIT=mrm_derot` |
