@@ -254,9 +254,12 @@ two tops with the shared core 1,617 and shared wrappers 560.
   first-path unit was measured again over the first-path tests only. The
   shared core holds instances and wiring, with one generated block that
   only the verify build has.
-- The mutant draw over the lines changed since the previous draw took 10
-  of the 86 changed lines outside the first path and the tops, so 76 of
-  them have no row. m022 is proved equivalent with Yosys' equivalence passes
+- Every RTL line changed since the earlier draws has a mutant row except
+  two: line 75 of `mrm_stsgen_keystore.v`, where the draw script's only
+  operator for the line (m096) does not build, and the RAM wrapper's
+  `FORCE_MACROS` condition, because the draw leaves out `rtl/common`. m185
+  is killed only by the correlator unit test, because no top-level test
+  ends a placed job while segment 1's write-back is in flight. m022 is proved equivalent with Yosys' equivalence passes
   (`mutants_eqy.py --method equiv`), because eqy did not finish on the
   revised `mrm_fp`. Two mutants are waived, which is the limit: m015 and
   m036 each hang the simulation inside one time step, where no cycle
