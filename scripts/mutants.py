@@ -144,6 +144,11 @@ def main():
         if error:
             return "not run", error, 0.0
         verdict, reason, seconds = run_in_copy(row["id"], tree, tests[row["test"]], limit)
+
+        # Keep the copy of a row that needs a look, and free the disk of the others
+        if verdict == "failed" or (verdict == "passed" and row["waiver"]) or \
+                (verdict == "timed out" and row["waiver"]):
+            shutil.rmtree(tree, ignore_errors=True)
         if verdict == "failed":
             return "killed", reason, seconds
         if verdict in ("build error", "timed out"):
