@@ -290,7 +290,10 @@ design is missing, whose build fails or whose run times out fails.
      - Model only, spacing 4, W = 512, 1,024 pulses, a +5 dB path and a
        +11 dB path 8 samples later, with and without a guessed head
      - Alias pair sums against a direct count, the span candidate's
-       predictor within 4 noise deviations, the head rejected
+       predictor within 4 noise deviations, the head rejected, the
+       over-energy count passing a stronger path inside the span and
+       failing a guessed head, and the predictor's bias and spread on 45
+       legitimate frames
    * - ``top_s8_w{512,1024}_n{1024,4096}_{clean,noisy}``
      - Spacing 8, one segment, 12.5 ppm, per-pulse SNR +10 or -10 dB
      - Record bit-exact, verdict latency
