@@ -433,3 +433,102 @@ covers and what is not yet covered.
        of 17,518 commit-only frames drawn on seed set 12 moves the first
        path with taps 6 to 9, and the candidate's rates are measured with
        those taps); no top-level scenario yet
+
+Span candidate review
+---------------------
+
+The span check of the user guide ("Checking the span after the first
+path") was read by a reviewer who had no part in it, against the
+requirements, the specification and the candidate's model code. The
+reviewer worked six cases, five in the model (one core, two to twenty
+seeds per point, so the samples are small) and the arithmetic by reasoning
+only. The candidate is not in the specification or the RTL, so none of the
+fixes below is made, and no test covers a row unless it says so. The
+attacker in segment 1 only (previous-segment placement moves the checker
+base in 22 of 40 frames and gives OUTSIDE in 11, which costs availability,
+not distance) and ADC clipping caused by the attacker (every moving frame
+at +20 and +28 dB fails with SPAN) came out right and have no row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Proposed fix
+     - Covered by
+   * - S1
+     - A legitimate path more than 64 samples after a tested lag lies
+       outside the alias predictor's reach (the host policy's depth, and
+       the cap D = 8 at spacing 4), so its alias energy counts as
+       unexplained. A +5 dB first path with a second path 72 samples later
+       at -6 or -3 dB gives a SPAN false alarm in 3 of 3 frames at
+       N = 4,096 and 16,384. The test channel ends at 48 samples, so the
+       measured rates never meet this case.
+     - serious
+     - Extend the predictor to the window end with a diagonal tail that
+       takes out the expected noise and sidelobes, or state a channel
+       limit in the specification. Add a far-path channel to the rate
+       runs.
+     - Not yet covered
+   * - S2
+     - The limit has no term that grows with the lag's own coherent
+       energy. At N = 16,384, spacing 8, a +5 dB path with a path 6 dB
+       stronger inside the span and a residual carrier error of 60 ppb
+       leaves 64 to 68 noise deviations unexplained and fails SPAN in 2 of
+       2 frames (30 ppb passes on the margin). The rate runs assume exact
+       NCO_INC and DRIFT.
+     - moderate
+     - Add a limit term proportional to N |T|^2 sized from a stated
+       frequency-offset budget, state the host's tracking accuracy, and
+       measure with drawn residual errors.
+     - Not yet covered
+   * - S3
+     - UEX_THR = 0 turns the test off, so a zero noise estimate leaves only
+       the early-lag test: Cicada frames at +20 dB that fail SPAN with the
+       host's estimate pass with an estimate of zero. A strict zero limit
+       fails instead, because a noise-free legitimate frame leaves 1.2% of
+       the lag energy unexplained.
+     - moderate
+     - With SPAN_EN set, make UEX_THR = 0 INVALID and give it a floor that
+       covers the residual of S2.
+     - Not yet covered (``top_zero_floor`` does not set SPAN_EN)
+   * - S4
+     - At N = 64 and spacing 4 the one-pass sidelobe removal leaves an
+       error of about 2 D / N of the alias, so the predictor over-subtracts
+       by up to 32.6 noise deviations (1st percentile 17.1) on 286 frames,
+       which gives a guessed head slack. No miss was shown (10 moving
+       Cicada frames all fail).
+     - moderate
+     - Bound D by N (for example 2 D at most N / 16) or add a second
+       removal pass, correct EXPL for the lags left out, and report
+       N of 256 or less at spacing 4 apart.
+     - Not yet covered (``model_span_alias`` pools N up to 1,024)
+   * - S5
+     - The model gives the sidelobe-free class amplitudes and the
+       quadratic-form terms no widths. From their bounds the predictor
+       needs about 1,054 multiplies per lag at its operand widths, which
+       puts the inline verdict near 2,000 of the 2,048 cycles, and the
+       76-bit claim for U is not derived (ALIAS can reach 2^77). JITTER in
+       Q12.8 cannot hold N / 4 at N = 16,384.
+     - moderate
+     - Saturate the amplitudes to 18 bits in the model and the
+       specification, derive each width, let overflow resolve towards a
+       failing lag, recount the latency or add multipliers, and saturate
+       JITTER in the host.
+     - Not yet covered
+   * - S6
+     - The user guide's INVALID rules for SPAN_EN (CHK_SPAN, ALIAS_DEPTH,
+       the EXPL exponents, the verify-build rules and the confined MF
+       taps) are not in the model's descriptor validation, so the model
+       runs SPAN_EN jobs with full taps, which leaves the commit-only case
+       of D3 open. The self-test indexes lags before the window without a
+       guard, and computes JITTER over all pulses where the rate script
+       uses the checked ones. RECIP can be checked with one multiply and a
+       compare, where the guide says it cannot be checked.
+     - minor
+     - Add the rules to the model's validation with a test, guard the
+       index, use the checked pulses, and check or compute RECIP in the
+       block.
+     - Not yet covered
