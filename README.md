@@ -231,7 +231,12 @@ two tops with the shared core 1,617 and shared wrappers 560.
   attackers 0 to 10 dB below the true path. The predictor needs about
   1,100 multiplies per span lag, which puts the estimated inline verdict at
   about 1,810 cycles. The user guide gives the candidate, its fields, the
-  misses by cause and what the RTL would compute.
+  misses by cause and what the RTL would compute. An independent review of
+  the candidate (design review rows S1 to S6) found that a legitimate path
+  more than 64 samples after the tested lag gives a false alarm, that a
+  residual carrier error of 60 ppb does at N = 16,384, that UEX_THR = 0
+  turns the test off, and that its widths and latency need to be derived
+  again (about 2,000 cycles). None of these is fixed.
 - The timestamp target is met with a thin margin (99.14% against 99% in
   `model_ts_accuracy`). Rounding TS_Q6 once from finer FP_Q6 and RESID_Q6
   would leave 5 misses in 1,987 frames (design review row P4), but it
