@@ -139,11 +139,11 @@ requirement's targets are given beside them.
 | Coverage of the revised first-path unit over the first-path tests (`fp_unit`, `top_random40` and the seven first-path scenarios) | 98.5% of lines (191 of 194) and 100% of branches (258 of 258); the uncovered lines are the default arms of two state machines | 90% per unit | `make coverage TESTS="fp_unit top_build top_random40 top_worst_place_pk1 ..."` |
 | Coverage of the units that moved storage to RAM macros (correlator, checker, RAM wrappers) over their unit tests, after the move | correlator 100% of lines (36 of 36) and branches (72 of 72), checker 100% of lines (130 of 130) and 99.2% of branches (129 of 130, 1 excluded with its reason), wrappers 100% and 100%; the run reports FAIL for functional coverage because it runs no top-level test | 90% per unit | `make coverage COVERAGE_TESTS="corr_* chk_* common_wrappers"` |
 | Functional coverage of the top-level testbenches | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
-| Full-size synthesis, inline, RTL before the first-path revision | 995,779 cells, 147,928 um2, worst setup slack +516.3 ps before placement (data pins only) | 2.003 ns at the slow corner | `make synth` |
+| Full-size synthesis, inline, release RTL | 762,334 cells, 127,723 um2 with 186 RAM macros, worst setup slack +432.4 ps before placement (data pins only) | 2.003 ns at the slow corner | `make synth` |
 | First-path unit after its revision, synthesized alone | 116,103 cells, worst register-to-register slack +568.6 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_fp` with a file list of the unit |
 | Correlator alone at full size, CIR sums in eight RAM banks | 310,316 cells (547,020 with flop banks), 54,041 um2 with 152 register-file macros, worst setup slack +450.9 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_corr` |
 | Checker alone at full size, sample window in 16 macros | 160,910 cells (191,128 with flop banks), 31,582 um2, worst setup slack +164.8 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_chk` |
-| Full-size synthesis, verify, with the shared core | 366,317 cells, worst setup slack +555.4 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f` |
+| Full-size synthesis, verify, with the shared core, before the checker window moved to macros | 366,317 cells, worst setup slack +555.4 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f` |
 | Unit layouts in the stock flow, WC and BC corners | `mrm_derot` routed: 7,769 cells, 1,005 um2 at 37.0% utilization, setup +432.1 and +854.9 ps, hold +22.9 and +28.6 ps at WC and BC, 0 DRC errors; the other ten units are not routed (known issues) | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-table` |
 | Routed netlist against its unit testbench | `mrm_derot`: 27 frames, 1,472,280 samples, 0 errors from random initial state; every output known two cycles after reset from X in Icarus | pass | `make gls UNIT=mrm_derot` |
 
@@ -158,24 +158,26 @@ inline build:
 
 | Unit | Cells | Area (um2) |
 |---|---|---|
-| ingress | 3,455 | 540 |
-| derot | 7,437 | 1,004 |
-| regs | 9,292 | 1,247 |
-| sched | 11,485 | 2,109 |
-| dma | 25,948 | 2,907 |
-| seq | 29,951 | 4,282 |
-| stsgen | 31,870 | 3,987 |
-| mf | 49,859 | 6,763 |
-| fp | 84,678 | 13,517 |
-| chk | 191,539 | 34,551 |
-| corr | 550,259 | 77,021 |
+| ingress | 3,352 | 535 |
+| derot | 7,441 | 1,004 |
+| regs | 9,421 | 1,259 |
+| sched | 11,393 | 2,103 |
+| dma | 25,361 | 2,878 |
+| seq | 29,921 | 4,272 |
+| stsgen | 31,676 | 4,006 |
+| mf | 56,737 | 7,446 |
+| fp | 116,287 | 18,684 |
+| chk | 160,615 | 31,502 |
+| corr | 310,124 | 54,001 |
 
 Where the cells of the three units above 50,000 go, and which of their
 storage could move to the platform's RAM macros, is in the architecture
 (section "Physical design"). The worst setup slack of each unit from the
-same run, in ps, is: corr +516.3, chk +555.4, fp +590.3, top +814.8, dma
-+863.2, derot +947.4, sched +992.0, regs +996.7, stsgen +1,051.8, ingress
-+1,147.2, mf +1,193.7, seq +1,289.0 and reset synchronizer +1,864.3.
+same run, in ps, is: chk +432.4, fp +553.4, top +814.8, dma +863.2, corr
++901.7, derot +947.4, sched +990.3, regs +996.7, stsgen +1,040.3, ingress
++1,147.2, mf +1,161.3, seq +1,254.1 and reset synchronizer +1,864.3. The
+area includes the macros (3 fakeram7 256 x 256, 15 fakeregfile 128 x 64
+and 168 fakeregfile 32 x 46).
 
 The proofs run at reduced size. Each proved property is also a concurrent
 assertion in a bound `mrm_` checker that runs in every simulation, except
@@ -289,9 +291,8 @@ two tops with the shared core 1,617 and shared wrappers 560.
   lanes) and of its proof (2 lanes) stay in flops, because each bank is
   below the RAM wrapper's limit there. Only `corr_full` and the top-level
   tests run the macro form, and no proof covers it.
-- The full-size synthesis figures are from the RTL before the first-path
-  revision and the shared core. The revised first-path unit was
-  synthesized alone, and the verify build with the shared core.
+- The verify build was last synthesized before the RAM move of the
+  checker's sample window (366,317 cells, +555.4 ps).
 
 ## Changes in 1.0
 
