@@ -1022,7 +1022,9 @@ no wire load. The macros are
 and fit templates) and three fakeram7 256 x 256 (block-sum RAM).
 
 The table was measured before the checker's sample window moved to
-macros. The checker alone, synthesized with ``make synth DESIGN=mrm_chk
+macros. The release RTL, with both moves, synthesizes (``make synth``) to
+762,334 cells and 127,723 um2 with 186 macros, at +432.4 ps worst setup
+slack before placement, and its cells per unit are in the README. The checker alone, synthesized with ``make synth DESIGN=mrm_chk
 SYNTH_DIR=build/synth_chk``, compares as follows:
 
 .. list-table:: Full-size synthesis of ``mrm_chk`` alone (``make synth DESIGN=mrm_chk``)
