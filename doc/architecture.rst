@@ -1080,6 +1080,13 @@ state that is written as many small arrays or as one wide register:
        register takes 6,656 flops and about as many three-input mux cells
        for its load and shift. The energy lanes take 16,646, with 5,073
        adder cells, the search 9,546 and the fit 8,297.
+   * - ``mrm_mf``
+     - In the release run (56,737 cells) the four lanes, one per sample
+       and rail, take 12,523 to 12,796 cells each for their table lookups
+       with the lookup, pair and plane registers and the adder tree, the
+       shared tables with their shadow set 4,636 and the top 1,736. The
+       unit has no array that a macro would hold, because every lane reads
+       every table word each cycle.
 
 Storage and RAM macros
 ~~~~~~~~~~~~~~~~~~~~~~
