@@ -1085,8 +1085,8 @@ state that is written as many small arrays or as one wide register:
        and rail, take 12,523 to 12,796 cells each for their table lookups
        with the lookup, pair and plane registers and the adder tree, the
        shared tables with their shadow set 4,636 and the top 1,736. The
-       unit has no array that a macro would hold, because every lane reads
-       every table word each cycle.
+       tables are small and the four lanes read them at many addresses in
+       each cycle, so they stay in flops.
 
 Storage and RAM macros
 ~~~~~~~~~~~~~~~~~~~~~~
