@@ -520,6 +520,18 @@ module mrm_corr_tb #(
     return f;
   endfunction
 
+  // Two segments at full window with previous-segment placement
+  function automatic frame_t placed_frame(string name, int pulses);
+    frame_t f;
+    f = default_frame(name, WMAX, WMAX / LANES * 2, pulses);
+    f.place = 1'b1;
+    f.segments = 2;
+    f.seg_len[0] = pulses / 2;
+    f.seg_len[1] = pulses - pulses / 2;
+    f.gap = 3;
+    return f;
+  endfunction
+
   function automatic int random_drift();
     return $urandom_range(2 * MRM_DRIFT_MAX) - MRM_DRIFT_MAX;
   endfunction
@@ -574,12 +586,7 @@ module mrm_corr_tb #(
       frame.drift = -MRM_DRIFT_MAX * 40;
       run_frame();
       // Previous-segment placement
-      frame = default_frame("restart", WMAX, WMAX / LANES * 2, pulses);
-      frame.place = 1'b1;
-      frame.segments = 2;
-      frame.seg_len[0] = pulses / 2;
-      frame.seg_len[1] = pulses - pulses / 2;
-      frame.gap = 3;
+      frame = placed_frame("restart", pulses);
       run_frame();
       // Late event
       frame = default_frame("late event", WMAX, WMAX / LANES * 2, pulses);
@@ -639,12 +646,7 @@ module mrm_corr_tb #(
 
       // End a placed job while segment 1's last pulse still has row tasks in
       // flight, so the rows it has not yet reached must never be written back
-      frame = default_frame("ended in write-back", WMAX, WMAX / LANES * 2, pulses);
-      frame.place = 1'b1;
-      frame.segments = 2;
-      frame.seg_len[0] = pulses / 2;
-      frame.seg_len[1] = pulses - pulses / 2;
-      frame.gap = 3;
+      frame = placed_frame("ended in write-back", pulses);
       build_frame();
       for (int r = 0; r < ROWS; r++) wb_seen[r] = 1'b0;
       $display("frame [%s]: W=%0d S=%0d pulses=%0d place=1 span=%0d", frame.name, frame.window,
@@ -683,12 +685,7 @@ module mrm_corr_tb #(
         checks++;
         if (ROWS > 1 && written == 0) fail("no row written back before the end");
       end
-      frame = default_frame("placed after end", WMAX, WMAX / LANES * 2, pulses);
-      frame.place = 1'b1;
-      frame.segments = 2;
-      frame.seg_len[0] = pulses / 2;
-      frame.seg_len[1] = pulses - pulses / 2;
-      frame.gap = 3;
+      frame = placed_frame("placed after end", pulses);
       run_frame();
     end else if (scenario == "full") begin
       // Window of 1024 lags at 8 chips
