@@ -1194,16 +1194,17 @@ every top-level test, which bind all the checkers.
 Layout
 ~~~~~~
 
-The whole inline build (995,779 cells) is far past the 60,000 cells that
+The whole inline build (762,334 cells) is far past the 60,000 cells that
 one layout run routes in 18 GB, so every unit is laid out on its own from
-the same configuration and SDC, with the unit as the top. Every unit runs at its full size except the correlator, which
-runs at reduced size with the parameters given in the table. A unit
+the same configuration and SDC, with the unit as the top. Every unit runs
+at its full size except the correlator, which runs at reduced size
+(``PNR_PARAMS_mrm_corr``). A unit
 passes when it is routed with no DRC error or antenna violation and has no
 negative setup or hold slack at either corner. The slacks are read from
 the routed database with the extracted parasitics of the finish step
 (``syn/pnr/corners.tcl``).
 
-.. list-table:: Unit layouts at commit 9cb179a (``make pnr-units``, ``make pnr-table``)
+.. list-table:: Unit layouts (``make pnr-units``, ``make pnr-table``), ``mrm_derot`` at commit 9cb179a and the others at commit 35fdea1, whose RTL of these units is that of the release apart from the RAM wrappers' new FORCE_MACROS parameter, which the units leave at its default
    :header-rows: 1
 
    * - Unit
@@ -1214,6 +1215,14 @@ the routed database with the extracted parasitics of the finish step
      - DRC errors
      - Power WC, BC (mW)
      - Result
+   * - ``mrm_ingress``
+     - 4,001
+     - 561, 39.6%
+     - +547.0, +11.3
+     - +903.6, +27.3
+     - 0
+     - 0.79, 1.26
+     - Pass, peak memory 1.9 GB
    * - ``mrm_derot``
      - 7,769
      - 1,005, 37.0%
@@ -1223,34 +1232,92 @@ the routed database with the extracted parasitics of the finish step
      - 7.06, 11.80
      - Pass, peak memory 3.1 GB
    * - ``mrm_regs``
-     - 9,177 after synthesis
+     - 12,823
+     - 1,468, 41.9%
+     - +388.5, +24.5
+     - +780.7, +37.4
+     - 0
+     - 1.96, 3.10
+     - Pass, peak memory 4.0 GB (an earlier run was stopped in detailed routing)
+   * - ``mrm_sched``
+     - 13,725
+     - 2,217, 38.6%
+     - +202.1, +26.2
+     - +309.5, -6.7
+     - 0
+     - 8.82, 10.80
+     - Fail, hold at BC (below)
+   * - ``mrm_dma`` at 8% utilization
+     - 21,083 after synthesis
      - Not routed
      - Not routed
      - Not routed
      - Not routed
      - Not routed
-     - Not finished, in the second detailed-routing iteration after 55
-       minutes, 3.8 GB so far
-   * - ``mrm_corr`` at LANES 8, WMAX 32, SWIN 32, OPEN 16
-     - 28,495 after synthesis
+     - Not finished, stopped in global routing, 1.0 GB so far
+   * - ``mrm_seq``
+     - 28,819 after synthesis
      - Not routed
      - Not routed
      - Not routed
      - Not routed
      - Not routed
-     - Not finished, in global routing after 36 minutes, 0.8 GB so far
+     - Fail in clock tree synthesis (below)
+   * - ``mrm_stsgen``
+     - 28,119 after synthesis
+     - Not routed
+     - Not routed
+     - Not routed
+     - Not routed
+     - Not routed
+     - Not finished, stopped in the first detailed-routing iteration with about 4,000 violations, 8.4 GB so far
+   * - ``mrm_mf``
+     - 81,233 after the flow's synthesis
+     - Not routed
+     - Not routed
+     - Not routed
+     - Not routed
+     - Not routed
+     - Not finished, stopped in global routing after 70 minutes, 2.9 GB so far
 
 The cell counts of the routed units include tap cells, clock buffers and
 the buffers that timing repair added. Power is the flow's estimate at its
-default switching activity, not from a simulation. The remaining units
-were not laid out, because each run got only a part of a core on a shared
-machine and the 9,177-cell run of ``mrm_regs`` was still routing after
-55 minutes. Their sizes from ``make synth`` are ``mrm_ingress`` 3,455
-cells, ``mrm_sched`` 11,485, ``mrm_dma`` 25,948, ``mrm_seq`` 29,951,
-``mrm_stsgen`` 31,870, ``mrm_mf`` 49,859, ``mrm_fp`` 84,678, ``mrm_chk``
-191,539 and the full-size ``mrm_corr`` 550,259 (310,316 once its CIR
-banks moved to macros). The routed
-``mrm_derot`` run peaked at 3.1 GB, most of it in detailed routing.
+default switching activity, not from a simulation.
+
+``mrm_sched`` routes clean and meets setup at both corners but misses hold
+by 6.7 ps at the fast corner. The path runs from the event buffer's write
+address register to the write enable of one of its register-file macros,
+whose clock pin sits at the end of a 67 ps clock wire while the register's
+clock arrives through the buffered tree, and the macro's 50 ps hold time
+is not covered. Hold repair after routing would add a delay cell on that
+net. The run was resumed once from global routing after the disk of the
+machine filled, and the unit was not run again.
+
+``mrm_seq`` stopped in clock tree synthesis. Hold repair found 4,869
+endpoints with hold violations of up to 168 ps and reached the flow's
+buffer limit after inserting 7,685 buffers. Nearly all the endpoints are
+bits of the descriptor queue, which input ports load through no logic.
+The SDC gives inputs a minimum delay of 5% of the period from an ideal
+clock, while the unit's own clock tree of five buffer levels puts its
+flops about 270 ps later, so every such path fails hold by the tree's
+insertion delay. In a chip the driving flops sit behind the same tree. A
+unit-level SDC that launches the inputs from a virtual clock with the
+tree's latency would remove these paths. That change applies to every
+unit, so it was not made for this run, and ``mrm_seq`` was not run again.
+
+``mrm_dma`` takes a whole CIR row of 6,656 bits, so its 7,703 pins need a
+die edge twice the one that the default 35% utilization gives, and the
+first run stopped in pin placement. It runs at 8% utilization
+(``PNR_UTIL_mrm_dma``).
+
+The correlator, the first-path unit and the checker were not started,
+because each of the runs above took one to two hours on two cores of a
+shared machine. Their sizes in the release run of ``make synth`` are
+``mrm_fp`` 116,287 cells, ``mrm_chk`` 160,615 and the full-size
+``mrm_corr`` 310,124 with 152 macros. The earlier run of the correlator at
+LANES 8, WMAX 32, SWIN 32 and OPEN 16 (28,495 cells) was stopped in
+global routing after 36 minutes at 0.8 GB.
+
 
 Run the layouts and print the table as follows:
 
