@@ -64,7 +64,8 @@ NUM_CORES ?= $(shell nproc)
 
 # Unit layouts, smallest first. Every unit runs at its full size except the
 # correlator, which runs at the size of its corr_sweep test, because at full
-# size (about 310,000 cells with 152 macros) it cannot route in the memory of one machine.
+# size (about 310,000 cells with 152 macros) it cannot route in the memory
+# of one machine.
 PNR_UNITS := mrm_ingress mrm_derot mrm_regs mrm_sched mrm_dma mrm_seq mrm_stsgen mrm_mf \
 	mrm_fp mrm_chk mrm_corr
 UNITS ?= $(PNR_UNITS)

@@ -131,6 +131,20 @@ def main():
             for future in concurrent.futures.as_completed(futures):
                 baseline[futures[future]] = future.result()
 
+    def judge(row, verdict, reason):
+        """Outcome of a row from its test's verdict and its waiver."""
+        if verdict == "failed":
+            return "killed", reason
+        if verdict in ("build error", "timed out"):
+            if verdict == "timed out" and row["waiver"]:
+                return "waived", row["waiver"]
+            return verdict, reason
+        if row["waiver"].startswith("equivalent"):
+            return "equivalent", row["waiver"]
+        if row["waiver"]:
+            return "waived", row["waiver"]
+        return "survived", "test still passes"
+
     def evaluate(row):
         verdict, reason, seconds = baseline[row["test"]]
         # A mutant that hangs the simulation is stopped at three times the
@@ -144,22 +158,12 @@ def main():
         if error:
             return "not run", error, 0.0
         verdict, reason, seconds = run_in_copy(row["id"], tree, tests[row["test"]], limit)
+        outcome, reason = judge(row, verdict, reason)
 
         # Keep the copy of a row that needs a look, and free the disk of the others
-        if verdict == "failed" or (verdict == "passed" and row["waiver"]) or \
-                (verdict == "timed out" and row["waiver"]):
+        if outcome in ("killed", "equivalent", "waived"):
             shutil.rmtree(tree, ignore_errors=True)
-        if verdict == "failed":
-            return "killed", reason, seconds
-        if verdict in ("build error", "timed out"):
-            if verdict == "timed out" and row["waiver"]:
-                return "waived", row["waiver"], seconds
-            return verdict, reason, seconds
-        if row["waiver"].startswith("equivalent"):
-            return "equivalent", row["waiver"], seconds
-        if row["waiver"]:
-            return "waived", row["waiver"], seconds
-        return "survived", "test still passes", seconds
+        return outcome, reason, seconds
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(evaluate, row): row for row in runnable}

@@ -29,10 +29,9 @@ endif
 # Mutant runs rebuild one testbench per fault and simulate it briefly, so
 # they compile without optimization
 ifneq ($(MRM_QUICK_BUILD),)
-  VERILATOR_FLAGS += -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0 OBJCACHE=$(OBJECT_CACHE)"
-else
-  VERILATOR_FLAGS += -MAKEFLAGS "OBJCACHE=$(OBJECT_CACHE)"
+  BUILD_OPT := OPT_FAST=-O0 OPT_GLOBAL=-O0
 endif
+VERILATOR_FLAGS += -MAKEFLAGS "$(BUILD_OPT) OBJCACHE=$(OBJECT_CACHE)"
 ifeq ($(COVERAGE),1)
   VERILATOR_FLAGS += --coverage-line --coverage-user
   RUN_COVERAGE := +verilator+coverage+file+$(SIM_DIR)/coverage.dat
