@@ -36,4 +36,8 @@ export GDS_ALLOW_EMPTY = fake.*
 # Floorplan and placement
 export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.55
+
+# Hold is repaired on estimated parasitics before detailed routing, so keep
+# a margin (ps) that the routed wires and the fast corner may take
+export HOLD_SLACK_MARGIN ?= 20
 export NUM_CORES ?= $(shell nproc)
