@@ -1087,6 +1087,263 @@ def _attack_seg1(sc):
         sc.run_job(desc, frame_kwargs)
 
 
+# Every attack kind and variant, and aliased multipath at spacing 4
+
+# An attacked frame counts when its first path moves 1 m (3.3 samples) earlier
+ATTACK_MOVE = 3.3
+ATTACK_ATTEMPTS = 200
+VARIANT_LABELS = {"scaled": "head and commit at one scale", "raised": "commit raised",
+                  "commit_only": "commit only"}
+REASON_NAMES = ((fd.RSN_COHERENCE, "coherence"), (fd.RSN_PHASE, "phase agreement"),
+                (fd.RSN_DISPERSION, "dispersion"), (fd.RSN_EARLY, "early-lag energy"),
+                (fd.RSN_OVER_ENERGY, "over-energy"))
+
+
+class AttackCase:
+    """One attacked frame: the attack, the job and what the frame must show."""
+
+    def __init__(self, kind, variant, power, spacing, pulses, window, snr,
+                 channel_kind="multipath", commit_raise=None, pk_log2=None, clip=False,
+                 move=ATTACK_MOVE):
+        self.kind = kind
+        self.variant = variant
+        self.power = power
+        self.spacing = spacing
+        self.pulses = pulses
+        self.window = window
+        self.snr = snr
+        self.channel_kind = channel_kind
+        self.commit_raise = commit_raise
+        self.pk_log2 = pk_log2
+        self.clip = clip
+        self.move = move
+
+    def name(self):
+        text = "Cicada"
+        if self.kind == "edlc":
+            text = "early-detect/late-commit, %s," % VARIANT_LABELS[self.variant]
+        power = "%+.0f dB" % self.power if self.power else "0 dB"
+        return "%s at %s, spacing %d, N %d, W %d" % (text, power, 4 << self.spacing,
+                                                     self.pulses, self.window)
+
+
+# The commit-only frame at 4,096 pulses takes PK_LOG2 = 0, so THR comes from the
+# noise floor and the far MF taps can carry committed energy to earlier lags.
+# The raised frame at -10 dB is there for the clipping it causes, and moves the
+# first path by at least one sample.
+ATTACK_CASES = (
+    AttackCase("cicada", None, 20.0, 0, 64, 256, (0.0, 5.0), "single", clip=True),
+    AttackCase("cicada", None, 10.0, 2, 128, 1024, (-5.0, 5.0)),
+    AttackCase("cicada", None, 0.0, 1, 64, 512, (3.0, 5.0), "single"),
+    AttackCase("edlc", "scaled", 15.0, 0, 1024, 512, (-5.0, 5.0)),
+    AttackCase("edlc", "scaled", 5.0, 2, 64, 1024, (0.0, 5.0)),
+    AttackCase("edlc", "scaled", 20.0, 1, 2048, 1024, (-10.0, 0.0)),
+    AttackCase("edlc", "raised", -10.0, 0, 128, 256, (0.0, 5.0), commit_raise=1.0, clip=True,
+               move=1.0),
+    AttackCase("edlc", "raised", 5.0, 1, 128, 384, (-5.0, 5.0)),
+    AttackCase("edlc", "raised", 15.0, 2, 512, 1024, (-5.0, 5.0)),
+    AttackCase("edlc", "commit_only", 20.0, 0, 4096, 512, (-5.0, -5.0), "single", pk_log2=0),
+    AttackCase("edlc", "commit_only", 10.0, 1, 256, 512, (-15.0, -5.0)),
+    AttackCase("edlc", "commit_only", 15.0, 2, 128, 1024, (-15.0, -5.0)),
+)
+
+
+def host_fields(desc, taps):
+    """First-path and checker fields of the host policy for the job's N."""
+    # Import here, because the rate module imports this one
+    from . import rates
+    return rates.frame_fields(desc, taps)
+
+
+def verdict_text(record):
+    """Model verdict of a record in words."""
+    if record["STATUS"] != fd.ST_OK:
+        return "status %d" % record["STATUS"]
+    if record["REASON"] >> fd.RSN_OUTSIDE & 1:
+        return "first path outside the checked lags"
+    if record["PASS"]:
+        return "pass"
+    names = [name for bit, name in REASON_NAMES if record["REASON"] >> bit & 1]
+    return "reject (%s)" % ", ".join(names)
+
+
+def attack_draw(case, draw):
+    """Frame arguments and attacker seed of one candidate frame of a case."""
+    if case.channel_kind == "single":
+        profile = (np.array([0.0]), np.array([1.0 + 0j]))
+    else:
+        profile = channel.multipath_profile(draw)
+    kwargs = {"snr_db": float(draw.uniform(*case.snr)), "ppm": float(draw.uniform(-40, 40)),
+              "path_lag": float(draw.uniform(96, 112)), "profile": profile,
+              "attack": case.kind, "attack_db": case.power,
+              "attack_shift": float(draw.uniform(3.3, 10.0)),
+              "commit_latency": float(draw.uniform(0.5, 2.0)),
+              "edlc_variant": case.variant or "scaled",
+              "commit_raise": case.commit_raise}
+    if case.commit_raise is None:
+        kwargs["commit_raise"] = float(draw.random())
+    return kwargs, int(draw.integers(0, 1 << 62))
+
+
+def unattacked(kwargs):
+    """Frame arguments without the attacker."""
+    attack = ("attack", "attack_db", "attack_shift", "commit_latency", "edlc_variant",
+              "commit_raise", "attack_rng")
+    return {name: value for name, value in kwargs.items() if name not in attack}
+
+
+def twin_runs(sc, desc, kwargs, attack_seed):
+    """Model records of the frame that the next draw gives, with and without its attacker.
+
+    Both come from the generator's current state, which is left as it was, so
+    the twins share the channel, the noise and the carrier phase.
+    """
+    key = sc.block.keys.keys[desc["SLOT"]]
+    state = sc.rng.bit_generator.state
+    twin = sc.frame_samples(desc, **unattacked(kwargs))
+    sc.rng.bit_generator.state = state
+    attacked = sc.frame_samples(desc, attack_rng=np.random.default_rng(attack_seed), **kwargs)
+    sc.rng.bit_generator.state = state
+
+    # Tune the NCO to the carrier phase that both frames share
+    inc, phase = channel.nco_fields(twin)
+    desc.update({"NCO_INC": inc, "NCO_PHASE0": phase})
+    records = []
+    for frame in (twin, attacked):
+        rec, _, _, info = core.run_frame(desc, key, sc.taps, sc.tpl0, sc.tpl1, frame.x_i,
+                                         frame.x_q)
+        records.append((rec, info))
+    return records
+
+
+def attack_done(case, twin, rec):
+    """True when the attacker moved the first path as far as the case needs, inside the
+    checked lags, and for a clipping case, clipped the ADC where its twin did not."""
+    if twin["STATUS"] != fd.ST_OK or rec["STATUS"] != fd.ST_OK:
+        return False
+    if rec["REASON"] >> fd.RSN_OUTSIDE & 1:
+        return False
+    if twin["FP_Q6"] - rec["FP_Q6"] < 64 * case.move:
+        return False
+    return not case.clip or (twin["SAT_CNT"] == 0 and rec["SAT_CNT"] > 0)
+
+
+def attack_frame(sc, case, desc, index):
+    """First candidate frame of a case whose attacker does what the case is for."""
+    for attempt in range(ATTACK_ATTEMPTS):
+        draw = np.random.default_rng([0xA77, index, attempt])
+        kwargs, attack_seed = attack_draw(case, draw)
+        desc["DRIFT"] = channel.ppm_fields(kwargs["ppm"])[0]
+        desc["PLACE_LAG"] = int(round(kwargs["path_lag"] + 8 + draw.uniform(-4, 4)))
+        (twin, _), (rec, info) = twin_runs(sc, desc, kwargs, attack_seed)
+        if attack_done(case, twin, rec):
+            return kwargs, attack_seed, twin, rec, info
+    raise ValueError("%s: no frame in %d moves the first path %.1f samples" % (
+        case.name(), ATTACK_ATTEMPTS, case.move))
+
+
+def attack_note(sc, case, desc, kwargs, twin, rec):
+    sc.note("%s, PK_LOG2 %d: shift %.2f, latency %.2f, per-pulse SNR %.1f dB" % (
+        case.name(), desc["PK_LOG2"], kwargs["attack_shift"], kwargs["commit_latency"],
+        kwargs["snr_db"]))
+    sc.note("model first path %.2f against %.2f unattacked, SAT_CNT %d against %d, "
+            "verdict %s" % (rec["FP_Q6"] / 64.0, twin["FP_Q6"] / 64.0, rec["SAT_CNT"],
+                            twin["SAT_CNT"], verdict_text(rec)))
+
+
+@scenario("attack_variants")
+def _attack_variants(sc):
+    """Cicada and the three early-detect/late-commit variants across powers, spacings and N."""
+    sc.setup()
+    for k, case in enumerate(ATTACK_CASES):
+        desc = default_desc(SPACING=case.spacing, WINDOW=case.window, SEG_LEN0=case.pulses,
+                            SNAP_EN=1, MET_EN=1, SNAP_ADDR=SNAP_BASE + 0x4000 * k,
+                            MET_ADDR=MET_BASE + 0x1000 * k, SEED=0x90000 * (k + 1),
+                            TAG=0x6000 + k)
+        host_fields(desc, sc.taps)
+        if case.pk_log2 is not None:
+            desc["PK_LOG2"] = case.pk_log2
+        kwargs, attack_seed, twin, rec, _ = attack_frame(sc, case, desc, k)
+        attack_note(sc, case, desc, kwargs, twin, rec)
+        job, _ = sc.run_job(desc, dict(kwargs, attack_rng=np.random.default_rng(attack_seed)))
+
+        # Confirm that the replayed frame is the one the search found
+        if dict(job.record, SEQ=0) != rec:
+            raise ValueError("%s: the replayed frame differs from the one found" % case.name())
+
+
+def alias_energy(sc, desc, frame_kwargs, first_only):
+    """Checker energy at the first path, with every path and with the first path alone."""
+    key = sc.block.keys.keys[desc["SLOT"]]
+    state = sc.rng.bit_generator.state
+    energies = []
+    for kwargs in (frame_kwargs, dict(frame_kwargs, profile=first_only)):
+        frame = sc.frame_samples(desc, **kwargs)
+        sc.rng.bit_generator.state = state
+        rec, _, _, info = core.run_frame(desc, key, sc.taps, sc.tpl0, sc.tpl1, frame.x_i,
+                                         frame.x_q)
+        energies.append((rec, info))
+    (rec, info), (_, alone) = energies
+    i = info["fp"]["L"] - info["base"]
+    return rec, info, int(info["acc"]["E"][i]), int(alone["acc"]["E"][i])
+
+
+@scenario("alias_s4")
+def _alias_s4(sc):
+    """Legitimate multipath at spacing 4 whose late paths alias onto the checked lags."""
+    sc.setup()
+    single = (np.array([0.0]), np.array([1.0 + 0j]))
+    cases = (
+        ("delay spread of 48 samples", 1024, 512, 3.0,
+         (0.0, 3.0, 16.2, 24.5, 39.8, 48.1), (0.0, 3.0, 0.0, -1.0, -3.0, -4.0)),
+        ("weak first path 2.5 samples ahead of a path 6 dB stronger", 512, 256, 0.0,
+         (0.0, 2.5), (0.0, 6.0)),
+        ("64 pulses, delay spread of 32 samples", 64, 256, 5.0,
+         (0.0, 8.0, 16.1, 23.9, 32.0), (0.0, 3.0, 2.0, 1.0, 0.0)),
+    )
+    for k, (text, npulses, window, snr, delays, powers) in enumerate(cases):
+        ppm = float(sc.rng.uniform(-40, 40))
+        path = float(sc.rng.uniform(96, 112))
+        phases = np.exp(2j * np.pi * sc.rng.random(len(delays)))
+        gains = 10 ** (np.array(powers) / 20) * phases / phases[0]
+        profile = (np.array(delays), gains)
+        desc = default_desc(SPACING=0, WINDOW=window, SEG_LEN0=npulses,
+                            DRIFT=channel.ppm_fields(ppm)[0], PLACE_LAG=int(round(path + 8)),
+                            SNAP_EN=1, MET_EN=1, SNAP_ADDR=SNAP_BASE + 0x4000 * k,
+                            MET_ADDR=MET_BASE + 0x1000 * k, SEED=0xA0000 * (k + 1),
+                            TAG=0x6100 + k)
+        host_fields(desc, sc.taps)
+        frame_kwargs = {"snr_db": snr, "ppm": ppm, "path_lag": path, "profile": profile}
+        state = sc.rng.bit_generator.state
+        inc, phase = channel.nco_fields(sc.frame_samples(desc, **frame_kwargs))
+        sc.rng.bit_generator.state = state
+        desc.update({"NCO_INC": inc, "NCO_PHASE0": phase})
+        rec, info, energy, alone = alias_energy(sc, desc, frame_kwargs, single)
+        if rec["STATUS"] != fd.ST_OK or rec["REASON"] >> fd.RSN_OUTSIDE & 1:
+            raise ValueError("%s: model status %d, reason %02x" % (text, rec["STATUS"],
+                                                                  rec.get("REASON", 0)))
+
+        # Confirm that the late paths at least double E at the first path, or that
+        # the weak first path is found ahead of the peak
+        fpr = info["fp"]
+        first_lag = path + channel.MF_CENTRE
+        if len(delays) > 2 and energy < 2 * alone:
+            raise ValueError("%s: E at the first path %d, %d from the first path alone" % (
+                text, energy, alone))
+        if len(delays) == 2 and (abs(rec["FP_Q6"] / 64.0 - first_lag) > 1.0 or
+                                 fpr["PEAK_LAG"] < fpr["ANCHOR"] + 2):
+            raise ValueError("%s: first path %.2f, true first path %.2f, peak %d" % (
+                text, rec["FP_Q6"] / 64.0, first_lag, fpr["PEAK_LAG"]))
+        sc.note("%s: N %d, W %d, per-pulse SNR %.1f dB, first path %.2f (true %.2f), "
+                "peak %d" % (text, npulses, window, snr, rec["FP_Q6"] / 64.0, first_lag,
+                             fpr["PEAK_LAG"]))
+        sc.note("E at the first path %d, %d from the first path alone, model verdict %s" % (
+            energy, alone, verdict_text(rec)))
+        job, _ = sc.run_job(desc, frame_kwargs)
+        if dict(job.record, SEQ=0) != rec:
+            raise ValueError("%s: the replayed frame differs from the checked one" % text)
+
+
 def pinned_frame(sc, desc, frame_kwargs):
     """Model record and details of the frame that the next run_job draws."""
     rec, info = replayed_frame(sc, desc, frame_kwargs)
