@@ -851,6 +851,39 @@ def _host_candidate(sc):
         raise ValueError("all-zero frame is not rejected in the model")
 
 
+@scenario("attack_variants")
+def _attack_variants(sc):
+    """Every attack kind and variant, checked at the host's candidate, which the attacker
+    moved ahead of the true first path."""
+    sc.setup()
+    sc.set_gaps("random")
+    for k, case in enumerate(vectors.ATTACK_CASES):
+        desc = verify_desc(SPACING=case.spacing, WINDOW=case.window, SEG_LEN0=case.pulses,
+                           MET_EN=1, MET_ADDR=MET_BASE + 0x1000 * k, SEED=0x90000 * (k + 1),
+                           EARLIEST=0x200000 * (k + 1), TAG=0x6200 + k)
+        vectors.host_fields(desc, sc.taps)
+        if case.pk_log2 is not None:
+            desc["PK_LOG2"] = case.pk_log2
+
+        # Take the inline model's first path of the attacked frame as the host's candidate
+        kwargs, attack_seed, twin, rec, info = vectors.attack_frame(sc, case, desc, k)
+        candidate = info["fp"]["L"]
+        desc["PLACE_LAG"] = candidate
+        vectors.attack_note(sc, case, desc, kwargs, twin, rec)
+        job = sc.simple_job(desc, dict(kwargs, attack_rng=np.random.default_rng(attack_seed)),
+                            latency=True)
+        sc.note("host candidate %d, verify model verdict %s" % (
+            candidate, vectors.verdict_text(job.record)))
+
+        # Confirm that the stream carries the frame that was found, clipped where meant
+        energy = int(info["acc"]["E"][candidate - info["base"]])
+        if job.record["STATUS"] != fd.ST_OK or job.record["E_F"] != energy:
+            raise ValueError("%s: verify record status %d, E %d, %d in the inline model" % (
+                case.name(), job.record["STATUS"], job.record.get("E_F", 0), energy))
+        if case.clip and job.record["SAT_CNT"] == 0:
+            raise ValueError("%s: the attacker does not clip the stream" % case.name())
+
+
 @scenario("jobs")
 def _jobs(sc):
     """INVALID for placement by segment and for EARLY_EN clear, an empty slot,
