@@ -400,6 +400,30 @@ design is missing, whose build fails or whose run times out fails.
      - 500 frames of each kind across configurations
      - False-alarm and detection targets
 
+Three tests run every attack kind and variant at the top level.
+``top_attack_variants`` replays twelve inline frames of Cicada and of each
+early-detect/late-commit variant at spacings of 4, 8 and 16 chips, from -10
+to +20 dB over the true path and with 64 to 4,096 checked pulses, under the
+host policy. ``top_verify_attack_variants`` runs the same cases in the
+verify build with the attacked frame's first path in the inline model as
+the host's candidate. Each frame is drawn with its unattacked twin, and the
+generator stops unless the attacker moves the first path 3.3 samples
+earlier inside the checked lags (one sample for the raised frame at -10 dB)
+and unless that frame and the Cicada frame at +20 dB clip the ADC where the
+twin does not. The commit-only frame at 4,096 pulses takes PK_LOG2 = 0, so
+the far MF taps can carry its energy to earlier lags. ``top_alias_s4`` runs
+three legitimate frames at spacing 4. Two have paths up to 48 and 32
+samples late (the second with 64 pulses), and the generator stops unless
+they at least double E at the first path. The third has a weak first path
+2.5 samples ahead of a path 6 dB stronger, which must be reported. The note
+lines of each program give the model's verdict. Every record, snapshot and
+metrics word of the three tests matches the model (``python3
+scripts/run_tests.py -j 2 top_attack_variants top_alias_s4
+top_verify_attack_variants``). In the inline run the model passes five of
+the twelve attacked frames (Cicada at 0 dB, the raised frame at -10 dB and
+the three commit-only frames) and rejects both late-path frames of
+``top_alias_s4`` for over-energy, although they are legitimate.
+
 First-path tests
 ~~~~~~~~~~~~~~~~
 
