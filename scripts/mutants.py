@@ -26,8 +26,10 @@ def read_mutants(path):
                 continue
             if len(cells) < 6:
                 sys.exit(f"{path}:{number}: expected id, file, line, old, new, test")
+            # A row may name several tests, separated by commas
             rows.append({"id": cells[0], "file": cells[1], "line": int(cells[2]),
                          "old": cells[3], "new": cells[4], "test": cells[5],
+                         "tests": cells[5].split(","),
                          "waiver": cells[6] if len(cells) > 6 else ""})
     return rows
 
@@ -113,14 +115,15 @@ def main():
     results = {}
     runnable = []
     for row in rows:
-        if row["test"] not in tests:
-            results[row["id"]] = ("not run", f"test '{row['test']}' is not in dv/tests.txt")
+        missing = [name for name in row["tests"] if name not in tests]
+        if missing:
+            results[row["id"]] = ("not run", f"test '{missing[0]}' is not in dv/tests.txt")
         else:
             runnable.append(row)
 
     # Each named test must pass on an unchanged copy, or its kills mean nothing
     baseline = {}
-    names = sorted({r["test"] for r in runnable})
+    names = sorted({name for r in runnable for name in r["tests"]})
     if names:
         tree = os.path.join(OUT, "baseline")
         print(f"mutants: baseline run of {', '.join(names)}", flush=True)
@@ -146,19 +149,40 @@ def main():
         return "survived", "test still passes"
 
     def evaluate(row):
-        verdict, reason, seconds = baseline[row["test"]]
-        # A mutant that hangs the simulation is stopped at three times the
-        # unchanged run, so one such row cannot hold the whole table up
-        limit = min(args.timeout, max(180.0, 3.0 * seconds))
-        if verdict != "passed":
-            return "not run", f"test {row['test']} fails without the mutant: {reason}", 0.0
+        for name in row["tests"]:
+            verdict, reason, _ = baseline[name]
+            if verdict != "passed":
+                return "not run", f"test {name} fails without the mutant: {reason}", 0.0
         tree = os.path.join(OUT, row["id"])
         copy_tree(tree)
         error = apply_mutant(row, tree)
         if error:
             return "not run", error, 0.0
-        verdict, reason, seconds = run_in_copy(row["id"], tree, tests[row["test"]], limit)
+
+        # Run every named test, so each one's verdict is reported. A mutant
+        # that hangs the simulation is stopped at three times the unchanged
+        # run, so one such row cannot hold the whole table up.
+        verdicts = {}
+        total = 0.0
+        for name in row["tests"]:
+            limit = min(args.timeout, max(180.0, 3.0 * baseline[name][2]))
+            log_name = row["id"] if len(row["tests"]) == 1 else f"{row['id']}_{name}"
+            verdict, reason, seconds = run_in_copy(log_name, tree, tests[name], limit)
+            verdicts[name] = (verdict, reason, seconds)
+            total += seconds
+        seconds = total
+        killers = [name for name, result in verdicts.items() if result[0] == "failed"]
+        if killers:
+            verdict, reason = "failed", verdicts[killers[0]][1]
+        else:
+            # Without a kill, a build error or time-out of any test decides
+            others = [result for result in verdicts.values() if result[0] != "passed"]
+            verdict, reason = (others[0][0], others[0][1]) if others else ("passed", "")
         outcome, reason = judge(row, verdict, reason)
+        if len(row["tests"]) > 1:
+            reason = "; ".join(f"{name} {result[0]} in {result[2]:.0f} s"
+                               for name, result in verdicts.items()) + \
+                (f"; {reason}" if reason else "")
 
         # Keep the copy of a row that needs a look, and free the disk of the others
         if outcome in ("killed", "equivalent", "waived"):
