@@ -1332,6 +1332,31 @@ def _thr_zero(sc):
         sc.run_job(desc, frame_kwargs)
 
 
+# Place by segment 1 when its last pulse falls in entry 0 of the correlator's
+# 128-entry pulse table. The table is read at entry 0 in every cycle that
+# issues no task, so the write-back flag of that pulse is on the task path
+# through most of the placement pass.
+@scenario("place_seg1_entry0")
+def _place_seg1_entry0(sc):
+    """Segment 1 of 129 and 257 pulses under previous-segment placement."""
+    sc.setup()
+    cases = (
+        (1, 512, (129, 127), 5.0),
+        (2, 1024, (257, 128), 0.0),
+    )
+    for k, (spacing, window, lengths, snr_db) in enumerate(cases):
+        desc = default_desc(SPACING=spacing, NSEG=1, WINDOW=window, PLACE=1,
+                            SEG_LEN0=lengths[0], SEG_LEN1=lengths[1], GAP0=24,
+                            FP_SHIFT=auto_fp_shift(lengths[1]), MET_EN=1,
+                            MET_ADDR=MET_BASE + 0x1000 * k, SEED=0x90000 * (k + 1),
+                            TAG=0x5600 + k)
+        frame_kwargs = {"snr_db": snr_db, "path_lag": 150.0}
+        rec, info = pinned_frame(sc, desc, frame_kwargs)
+        sc.note("segment 1 of %d pulses, last pulse in table entry %d, checker base %d" % (
+            lengths[0], (lengths[0] - 1) % 128, info["base"]))
+        sc.run_job(desc, frame_kwargs)
+
+
 def build(name, seed, outdir):
     sc = Scenario(name, seed, outdir)
     SCENARIOS[name](sc)
