@@ -1151,16 +1151,33 @@ build, because the simulation itself takes well under a second.
 Rows m170 to m174 were drawn over the lines of ``rtl/chk`` that changed
 when the sample-window banks moved to macros (``--changed-since 35fdea1``),
 and rows m180 to m197 over the 18 lines of ``rtl/corr`` changed since the
-stream ingress draw, after its rewrite landed. The draw leaves out
-``rtl/common``, so the wrapper's ``FORCE_MACROS`` condition has no row.
+stream ingress draw, after its rewrite landed.
 Of the correlator rows, m180, m184 and m193 raise a generate loop's bound
 by one, which slang rejects as an out-of-range select, and m190 makes a
 generate loop endless, so the four were removed. m183 changes the copy
 offset of the task start, which only the full-size correlator has more
 than one of, so ``corr_full`` runs it. m185 drops the valid from the
-write-back enable, which matters only when a placed job ends while the
-last pulse of segment 1 is in flight, so ``corr_reset`` now ends a job at
-that moment and checks that no write-back follows the end.
+write-back enable. The flag that asks for a write-back is read in every
+cycle that issues no task, so the fault writes back rows that no task
+finished whenever the last pulse of segment 1 sits in entry 0 of the
+correlator's pulse table, and the placement pass sees rows out of order.
+``corr_reset`` ends a job while that pulse is in flight, and the top-level
+scenario ``top_place_seg1_entry0`` places by a segment 1 of 129 and of 257
+pulses. Both kill m185, and its row names both tests (a row may list
+several tests, separated by commas, and is killed when any of them fails).
+
+Three rows close the lines that had none. m198 is written by hand for
+line 75 of ``mrm_stsgen_keystore.v`` (key stage word 0 written to the
+slice of word 1), because both operators that the draw gives that line
+fail to build or to lint. m199 and m200 change the ``FORCE_MACROS``
+condition of the two RAM wrappers with the operators that the draw's seed
+rule picks for those lines, although the draw leaves out ``rtl/common``.
+The wrapper test ``common_wrappers`` names the macro form of its instances
+and so cannot build when a fault moves one to flops, which is no kill.
+The test ``common_ram_form`` places both wrappers at six sizes with and
+without ``FORCE_MACROS`` and checks, through a probe bound into the macro
+tiles, that each instance takes flops up to 4,096 bits and macros above
+that or whenever ``FORCE_MACROS`` is set. It kills both.
 
 Every mutant copy builds its testbench without optimization and shares
 compiled objects with the other copies through ccache, because the build
@@ -1232,6 +1249,12 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
      - 0
      - 0
      - 4
+   * - m198 to m200
+     - Key stage word 0 (by hand) and the ``FORCE_MACROS`` condition of both RAM wrappers
+     - 3
+     - 0
+     - 0
+     - 0
 
 The rows of m041 to m050 are these:
 
@@ -1636,7 +1659,7 @@ m096 was removed because it does not build. The change-relation operator
 does not separate a case label from its assignment, so it turned the key
 stage write of line 75 of ``mrm_stsgen_keystore.v`` into a ``<``
 expression. With its fixed seed the draw picks the same operator for that
-line again, so the line has no row.
+line again, so the hand-written row m198 covers the line.
 
 
 The first-path rows of the first draw (m006, m020 to m024 and m031) were run
