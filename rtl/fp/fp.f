@@ -1,3 +1,4 @@
++incdir+rtl/fp
 rtl/fp/mrm_fp_energy.v
 rtl/fp/mrm_fp_floor.v
 rtl/fp/mrm_fp_peak.v

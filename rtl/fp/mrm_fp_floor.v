@@ -16,14 +16,14 @@ module mrm_fp_floor (
 );
 
   `include "mrm_defs.vh"
+  `include "mrm_fp_defs.vh"
 
   parameter integer WORD_W = 8;
 
-  localparam integer PAR = 4;
-
-  localparam [3:0] PAR_LOG2 = 4'd2;
+  localparam integer PAR = MRM_FP_PAR;
+  localparam [MRM_D_NF_LOG2_W-1:0] PAR_LOG2 = MRM_FP_PAR_LOG2[MRM_D_NF_LOG2_W-1:0];
   localparam integer ENERGY_W = MRM_FP_ENERGY_W;
-  localparam integer HALF_W = ENERGY_W / 2;
+  localparam integer HALF_W = MRM_FP_HALF_W;
   localparam integer ACC_W = MRM_FP_SUM_W - HALF_W;
   localparam integer FACTOR_W = MRM_D_THR_FACTOR_W;
   localparam integer PART_W = HALF_W + FACTOR_W;
@@ -58,20 +58,18 @@ module mrm_fp_floor (
   reg [ACC_W-1:0] low_acc_q;
   reg [ACC_W-1:0] high_acc_q;
   reg [STEPS-1:0] step_q;
-  reg [MRM_FP_SUM_W-1:0] total_q;
-  reg [ENERGY_W-1:0] floor_q;
+  reg [MRM_FP_SUM_W-1:0] total_t1;
+  reg [ENERGY_W-1:0] floor_t2;
   // The low four product bits fall below the shift by four
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [PART_W-1:0] part_low_q;
+  reg [PART_W-1:0] part_low_t3;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [PART_W-1:0] part_high_q;
-  reg [SCALED_W-1:0] product_q;
-  reg [ENERGY_W-1:0] scaled_q;
-  reg [ENERGY_W-1:0] thr_min_q;
-  reg min_low_above_q;
-  reg min_high_above_q;
-  reg min_high_equal_q;
-  reg [ENERGY_W-1:0] thr_q;
+  reg [PART_W-1:0] part_high_t3;
+  reg [SCALED_W-1:0] product_t4;
+  reg [ENERGY_W-1:0] scaled_t5;
+  reg [ENERGY_W-1:0] thr_min_t5;
+  reg [2:0] min_flags_t6;
+  reg [ENERGY_W-1:0] thr_t7;
   reg thr_valid_q;
 
   assign last_word = ({{(WORD_W - 1) {1'b0}}, 1'b1} << (nf_log2 - PAR_LOG2)) - 1'b1;
@@ -113,8 +111,7 @@ module mrm_fp_floor (
     high_quad_s2 <= high_pair_s1[0] + high_pair_s1[1];
   end
 
-  // Accumulate each half. The halves are joined only once, so the widest add
-  // is the 26-bit accumulator of 256 lags.
+  // Accumulate each half
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       low_acc_q  <= {ACC_W{1'b0}};
@@ -128,8 +125,7 @@ module mrm_fp_floor (
     end
   end
 
-  // Join, scale, multiply, saturate, compare and floor at THR_MIN, one step
-  // a cycle. The product is formed from two 18 x 8 partial products.
+  // Step through the threshold
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_q <= {STEPS{1'b0}};
@@ -142,35 +138,33 @@ module mrm_fp_floor (
 
   always @(posedge clk) begin
     if (step_q[0]) begin
-      total_q <= {high_acc_q + {{HALF_W{1'b0}}, low_acc_q[ACC_W-1:HALF_W]}, low_acc_q[HALF_W-1:0]};
+      total_t1 <= {high_acc_q + {{HALF_W{1'b0}}, low_acc_q[ACC_W-1:HALF_W]}, low_acc_q[HALF_W-1:0]};
     end
     if (step_q[1]) begin
-      floor_q <= total_q[{2'b00, nf_log2}+:ENERGY_W];
+      floor_t2 <= total_t1[{2'b00, nf_log2}+:ENERGY_W];
     end
     if (step_q[2]) begin
-      part_low_q  <= floor_q[HALF_W-1:0] * thr_factor;
-      part_high_q <= floor_q[ENERGY_W-1:HALF_W] * thr_factor;
+      part_low_t3  <= floor_t2[HALF_W-1:0] * thr_factor;
+      part_high_t3 <= floor_t2[ENERGY_W-1:HALF_W] * thr_factor;
     end
     if (step_q[3]) begin
-      product_q <= {
-        part_high_q + {{HALF_W{1'b0}}, part_low_q[PART_W-1:HALF_W]}, part_low_q[HALF_W-1:4]
+      product_t4 <= {
+        part_high_t3 + {{HALF_W{1'b0}}, part_low_t3[PART_W-1:HALF_W]}, part_low_t3[HALF_W-1:4]
       };
     end
     if (step_q[4]) begin
-      scaled_q  <= (|product_q[SCALED_W-1:ENERGY_W]) ? {ENERGY_W{1'b1}} : product_q[ENERGY_W-1:0];
-      thr_min_q <= {{(ENERGY_W - MRM_ENERGY_W) {1'b0}}, thr_min};
+      scaled_t5 <= (|product_t4[SCALED_W-1:ENERGY_W]) ? {ENERGY_W{1'b1}} : product_t4[ENERGY_W-1:0];
+      thr_min_t5 <= {{(ENERGY_W - MRM_ENERGY_W) {1'b0}}, thr_min};
     end
     if (step_q[5]) begin
-      min_low_above_q  <= scaled_q[HALF_W-1:0] > thr_min_q[HALF_W-1:0];
-      min_high_above_q <= scaled_q[ENERGY_W-1:HALF_W] > thr_min_q[ENERGY_W-1:HALF_W];
-      min_high_equal_q <= scaled_q[ENERGY_W-1:HALF_W] == thr_min_q[ENERGY_W-1:HALF_W];
+      min_flags_t6 <= split_flags(scaled_t5, thr_min_t5);
     end
     if (step_q[6]) begin
-      thr_q <= (min_high_above_q || (min_high_equal_q && min_low_above_q)) ? scaled_q : thr_min_q;
+      thr_t7 <= above(min_flags_t6) ? scaled_t5 : thr_min_t5;
     end
   end
 
-  // Hold the threshold valid from the last step until the next pass
+  // Hold the threshold valid
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       thr_valid_q <= 1'b0;
@@ -182,7 +176,7 @@ module mrm_fp_floor (
   end
 
   assign thr_valid   = thr_valid_q;
-  assign thr         = thr_q;
-  assign floor_value = floor_q;
+  assign thr         = thr_t7;
+  assign floor_value = floor_t2;
 
 endmodule

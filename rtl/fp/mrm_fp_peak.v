@@ -15,16 +15,15 @@ module mrm_fp_peak (
 );
 
   `include "mrm_defs.vh"
+  `include "mrm_fp_defs.vh"
 
   parameter integer WORD_W = 8;
   parameter integer BLOCKS = 32;
 
-  localparam integer PAR = 4;
-  localparam integer BLOCK_W = WORD_W - 3;
-
-  localparam integer LAG_W = WORD_W + 2;
+  localparam integer PAR = MRM_FP_PAR;
+  localparam integer LAG_W = WORD_W + MRM_FP_PAR_LOG2;
+  localparam integer BLOCK_W = LAG_W - MRM_FP_BLOCK_LSB;
   localparam integer ENERGY_W = MRM_FP_ENERGY_W;
-  localparam integer HALF_W = ENERGY_W / 2;
   localparam integer STAGES = 5;
 
   input wire clk;
@@ -38,27 +37,6 @@ module mrm_fp_peak (
   output wire [LAG_W-1:0] peak_lag;
   output wire [ENERGY_W-1:0] peak_energy;
   output wire [BLOCKS*ENERGY_W-1:0] block_max;
-
-  // Compare a with b in 18-bit halves, giving above and equal for the high
-  // half and above for the low half
-  function automatic [2:0] split_flags;
-    input [ENERGY_W-1:0] a;
-    input [ENERGY_W-1:0] b;
-    begin
-      split_flags = {
-        a[ENERGY_W-1:HALF_W] > b[ENERGY_W-1:HALF_W],
-        a[ENERGY_W-1:HALF_W] == b[ENERGY_W-1:HALF_W],
-        a[HALF_W-1:0] > b[HALF_W-1:0]
-      };
-    end
-  endfunction
-
-  function automatic above;
-    input [2:0] flags;
-    begin
-      above = flags[2] || (flags[1] && flags[0]);
-    end
-  endfunction
 
   reg [STAGES-1:0] valid_q;
   reg [STAGES-1:0] last_q;
@@ -87,7 +65,7 @@ module mrm_fp_peak (
   wire parity_s4;
   wire parity_s5;
 
-  // Block maxima over eight words
+  // Block maxima
   reg [2:0] block_flags_s5;
   reg block_first_s5;
   reg [ENERGY_W-1:0] block_run_q[0:1];
@@ -129,7 +107,7 @@ module mrm_fp_peak (
     );
   end
 
-  // Keep the larger of each pair, the earlier on a tie
+  // Keep each pair's winner
   always @(posedge clk) begin
     if (above(pair_flags_s1[0])) begin
       pair_energy_s2[0] <= lane_energy_s1[1];
@@ -147,7 +125,7 @@ module mrm_fp_peak (
     end
   end
 
-  // Compare the two pair winners, then keep the word's best
+  // Pick each word's best
   always @(posedge clk) begin
     best_flags_s3     <= split_flags(pair_energy_s2[1], pair_energy_s2[0]);
     pair_energy_s3[0] <= pair_energy_s2[0];
@@ -163,12 +141,10 @@ module mrm_fp_peak (
     end
   end
 
-  // Keep one running maximum for even words and one for odd words. Words
-  // arrive in order, so each maximum sees a word at most every other cycle
-  // and its compare can take a registered cycle before the update. A strict
-  // compare keeps the earliest lag of the largest energy.
-  assign parity_s4 = best_lag_s4[2];
-  assign parity_s5 = best_lag_s5[2];
+  // Keep even and odd word maxima. Each sees a word at most every other
+  // cycle, which leaves a registered cycle for its compare.
+  assign parity_s4 = best_lag_s4[MRM_FP_PARITY_BIT];
+  assign parity_s5 = best_lag_s5[MRM_FP_PARITY_BIT];
 
   always @(posedge clk) begin
     run_flags_s5   <= split_flags(best_energy_s4, max_energy_q[parity_s4]);
@@ -193,19 +169,17 @@ module mrm_fp_peak (
     end
   end
 
-  // Keep the maximum of each block in the same way, one per word parity, and
-  // start both afresh at the block's first two words
+  // Keep block maxima per parity
   always @(posedge clk) begin
     block_flags_s5 <= split_flags(best_energy_s4, block_run_q[parity_s4]);
-    block_first_s5 <= best_lag_s4[4:3] == 2'b00;
+    block_first_s5 <= best_lag_s4[MRM_FP_PAIR_LSB+:MRM_FP_PAIR_W] == {MRM_FP_PAIR_W{1'b0}};
     if (valid_q[STAGES-1] && (block_first_s5 || above(block_flags_s5))) begin
       block_run_q[parity_s5] <= best_energy_s5;
     end
   end
 
-  // Merge the two halves of a block once its last word is in. The next
-  // block's first word overwrites the even half only at the end of the
-  // merge cycle, so the halves are copied while they are compared.
+  // Merge the halves of a block. The next block's first word overwrites the
+  // even half at the end of the compare cycle, so both are copied then.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       block_end_m1 <= 1'b0;
@@ -214,13 +188,14 @@ module mrm_fp_peak (
       block_end_m1 <= 1'b0;
       block_end_m2 <= 1'b0;
     end else begin
-      block_end_m1 <= valid_q[STAGES-1] && best_lag_s5[4:2] == 3'b111;
+      block_end_m1 <= valid_q[STAGES-1] &&
+          best_lag_s5[MRM_FP_SLOT_LSB+:MRM_FP_SLOT_W] == {MRM_FP_SLOT_W{1'b1}};
       block_end_m2 <= block_end_m1;
     end
   end
 
   always @(posedge clk) begin
-    block_m1       <= best_lag_s5[LAG_W-1:5];
+    block_m1       <= best_lag_s5[LAG_W-1:MRM_FP_BLOCK_LSB];
     block_m2       <= block_m1;
     block_flags_m2 <= split_flags(block_run_q[1], block_run_q[0]);
     block_even_m2  <= block_run_q[0];
@@ -239,7 +214,7 @@ module mrm_fp_peak (
     end
   endgenerate
 
-  // Merge the two maxima after the last word, the earlier lag on a tie
+  // Merge the two maxima
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       merge_q     <= 2'b00;

@@ -25,10 +25,10 @@ module mrm_fp_tpl (
   `include "mrm_defs.vh"
 
   localparam integer TAPS = MRM_FIT_TAPS;
-  localparam integer TPL_W = 8;
-  localparam integer WORD_W = 12;
-  localparam integer ENTRIES = 128;
-  localparam integer ADDR_W = 7;
+  localparam integer TPL_W = MRM_FP_TPL_W;
+  localparam integer WORD_W = MRM_FP_TABLE_W;
+  localparam integer ADDR_W = MRM_FP_TABLE_ADDR_W;
+  localparam integer ENTRIES = 1 << ADDR_W;
   localparam integer RAM_ADDR_W = ADDR_W + 1;
   localparam integer SHADOW_W = 2 * TAPS * TPL_W;
   localparam integer PAIR_W = TPL_W + 2;
@@ -86,7 +86,7 @@ module mrm_fp_tpl (
   wire [RAM_ADDR_W-1:0] ram_rd_addr;
   wire [  2*WORD_W-1:0] ram_rd_data;
 
-  // Shadow templates, frozen while a committed set waits
+  // Write the shadow templates
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_q <= {SHADOW_W{1'b0}};
@@ -95,10 +95,8 @@ module mrm_fp_tpl (
     end
   end
 
-  // Commit, build and swap. The builder fills the shadow bank and a swap
-  // flips the bank pointer. After reset the active set is generation 0 with
-  // all templates zero, so lookups read zero until the first swap instead of
-  // relying on RAM contents.
+  // Commit, build and swap. Lookups read zero until the first swap, so no
+  // RAM content is relied on after reset.
   assign swap = ing_bind && pending_q && !building_q && (seq_fp_gen != gen_active_q);
 
   always @(posedge clk or negedge rst_n) begin
@@ -138,13 +136,10 @@ module mrm_fp_tpl (
     end
   end
 
-  // Build each table word from the shadow templates. A word holds twice the
-  // offset-binary partial sum Q of S. A. White, "Applications of Distributed
-  // Arithmetic to Digital Signal Processing: A Tutorial Review", section
-  // "Technical Overview of Distributed Arithmetic", halved to 2^(K-1) words
-  // with tap 0 choosing the sign. Word a is
-  // TPL[0] + sum over k of (a[k-1] ? TPL[k] : -TPL[k]) for k = 1 to 7, with
-  // the NUM table in the upper half and the DEN table in the lower half.
+  // Form the offset-binary terms of S. A. White, "Applications of
+  // Distributed Arithmetic to Digital Signal Processing: A Tutorial Review",
+  // section "Technical Overview of Distributed Arithmetic", halved with tap 0
+  // choosing the sign.
   genvar k;
   generate
     for (k = 0; k < TAPS; k = k + 1) begin : g_term
@@ -201,7 +196,7 @@ module mrm_fp_tpl (
   assign sum_den_s2 = {quad_den_s2[0][QUAD_W-1], quad_den_s2[0]} +
       {quad_den_s2[1][QUAD_W-1], quad_den_s2[1]};
 
-  // The all-ones word is the sum of every template, and Q(0) is its negation
+  // Keep Q(0), the negated all-ones word
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       q0_num_q[0] <= {WORD_W{1'b0}};

@@ -32,6 +32,10 @@ localparam integer MRM_FP_AMP_W = 18;
 localparam integer MRM_FP_ENERGY_W = 36;
 localparam integer MRM_FP_SUM_W = 44;
 localparam integer MRM_FP_FRAC_W = 8;
+localparam integer MRM_FP_TPL_W = 8;
+localparam integer MRM_FP_TABLE_W = 12;
+localparam integer MRM_FP_TABLE_ADDR_W = 7;
+localparam integer MRM_FP_DA_W = 28;
 
 // Widest add in one pipeline stage
 localparam integer MRM_ADD_W = 26;
