@@ -352,8 +352,11 @@ module mrm_fp (
               state_q <= ST_HOLD;
             end
           end
-          default: begin
+          ST_IDLE, ST_HOLD: begin
             state_q <= state_q;
+          end
+          default: begin
+            state_q <= ST_IDLE;
           end
         endcase
       end
@@ -590,8 +593,9 @@ module mrm_fp (
   ) fit (
       .clk         (clk),
       .rst_n       (rst_n),
+      .clear       (seq_end),
       .start       (fit_start_q),
-      .lead_lag    (anchor_lag),
+      .anchor_lag  (anchor_lag),
       .window_words(window_words),
       .thr         (thr_q),
       .tap_used    (tap_used_q),

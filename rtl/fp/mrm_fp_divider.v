@@ -3,6 +3,7 @@
 module mrm_fp_divider (
     clk,
     rst_n,
+    clear,
     start,
     num,
     den,
@@ -10,9 +11,11 @@ module mrm_fp_divider (
     frac
 );
 
-  localparam integer VALUE_W = 28;
+  `include "mrm_defs.vh"
+
+  localparam integer VALUE_W = MRM_FP_DA_W;
   localparam integer SLICE_W = VALUE_W / 2;
-  localparam integer FRAC_W = 8;
+  localparam integer FRAC_W = MRM_FP_FRAC_W;
   localparam integer QUOT_W = 7;
   localparam [QUOT_W-1:0] QUOT_MAX = 7'd127;
   localparam [2:0] LAST_BIT = 3'd6;
@@ -25,6 +28,7 @@ module mrm_fp_divider (
 
   input wire clk;
   input wire rst_n;
+  input wire clear;
   input wire start;
   input wire [VALUE_W-1:0] num;
   input wire [VALUE_W-1:0] den;
@@ -51,24 +55,19 @@ module mrm_fp_divider (
   wire [VALUE_W-1:0] operand;
   wire [ FRAC_W-1:0] magnitude;
 
-  // Divide by restoring shift-subtract. Every add and subtract is split into
-  // two 14-bit slices over two cycles. The quotient carries one bit more than
-  // the fraction so that the last step can round it to nearest.
-
-  // Absolute value, low then high slice
+  // Take the magnitude in two slices
   assign abs_low = negative_q ? {1'b0, ~value_q[SLICE_W-1:0]} + 1'b1 : {1'b0, value_q[SLICE_W-1:0]};
   assign abs_high = (negative_q ? ~value_q[VALUE_W-1:SLICE_W] : value_q[VALUE_W-1:SLICE_W]) +
       {{(SLICE_W - 1) {1'b0}}, carry_q};
 
-  // Trial subtract of DEN, low then high slice
+  // Subtract DEN in two slices
   assign doubled = {value_q[VALUE_W-2:0], 1'b0};
   assign operand = (state_q == ST_RANGE) ? value_q : doubled;
   assign sub_low = {1'b0, operand[SLICE_W-1:0]} - {1'b0, den_q[SLICE_W-1:0]};
   assign sub_high = operand[VALUE_W-1:SLICE_W] - den_q[VALUE_W-1:SLICE_W] -
       {{(SLICE_W - 1) {1'b0}}, carry_q};
 
-  // Round 128 |NUM| / DEN to 64 |NUM| / DEN. The saturated quotient rounds
-  // to 64, the end of the range, so no clamp follows.
+  // Round the extra quotient bit
   assign magnitude = {2'b00, quotient_q[QUOT_W-1:1]} + {{(FRAC_W - 1) {1'b0}}, quotient_q[0]};
 
   always @(posedge clk or negedge rst_n) begin
@@ -84,6 +83,10 @@ module mrm_fp_divider (
       carry_q    <= 1'b0;
       quotient_q <= {QUOT_W{1'b0}};
       frac_q     <= {FRAC_W{1'b0}};
+    end else if (clear) begin
+      state_q <= ST_IDLE;
+      phase_q <= 1'b0;
+      carry_q <= 1'b0;
     end else begin
       case (state_q)
         ST_IDLE: begin
@@ -117,7 +120,7 @@ module mrm_fp_divider (
           end else begin
             carry_q <= 1'b0;
             if (state_q == ST_RANGE) begin
-              // |NUM| >= DEN saturates the fraction
+              // Saturate when |NUM| >= DEN
               if (!sub_high[SLICE_W-1]) begin
                 quotient_q <= QUOT_MAX;
                 state_q    <= ST_DONE;
@@ -148,6 +151,8 @@ module mrm_fp_divider (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      done_q <= 1'b0;
+    end else if (clear) begin
       done_q <= 1'b0;
     end else begin
       done_q <= (state_q == ST_DONE);

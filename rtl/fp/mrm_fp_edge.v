@@ -24,18 +24,18 @@ module mrm_fp_edge (
 );
 
   `include "mrm_defs.vh"
+  `include "mrm_fp_defs.vh"
 
   parameter integer WMAX = 1024;
   parameter integer WORD_W = 8;
 
-  localparam integer PAR = 4;
+  localparam integer PAR = MRM_FP_PAR;
   localparam integer WORDS = WMAX / PAR;
-  localparam integer LAG_W = WORD_W + 2;
+  localparam integer LAG_W = WORD_W + MRM_FP_PAR_LOG2;
   localparam integer ENERGY_W = MRM_FP_ENERGY_W;
-  localparam integer HALF_W = ENERGY_W / 2;
-  localparam integer BLOCK_WORDS = 8;
-  localparam integer BLOCKS = WORDS / BLOCK_WORDS;
-  localparam integer BLOCK_W = WORD_W - 3;
+  localparam integer BLOCKS = WORDS / MRM_FP_BLOCK_WORDS;
+  localparam integer BLOCK_W = LAG_W - MRM_FP_BLOCK_LSB;
+  localparam [MRM_FP_SLOT_W-1:0] LAST_SLOT = {MRM_FP_SLOT_W{1'b1}};
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_FLAGS = 3'd1;
@@ -73,7 +73,7 @@ module mrm_fp_edge (
   reg next_valid_q;
   reg scan_active_q;
   reg scan_second_q;
-  reg [2:0] scan_count_q;
+  reg [MRM_FP_SLOT_W-1:0] scan_count_q;
   reg scan_valid_s1;
   reg [WORD_W-1:0] scan_word_s1;
   reg scan_valid_s2;
@@ -96,32 +96,10 @@ module mrm_fp_edge (
   wire lead_done;
   wire lead_found;
   wire anchor_done;
-  // The peak's own descent bit is always set, so the anchor search always
-  // finds a lag once a leading edge was found
+  // The peak's descent bit is always set, so the anchor is always found
   /* verilator lint_off UNUSEDSIGNAL */
   wire anchor_found;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Compare a with b in 18-bit halves, giving above and equal for the high
-  // half and above for the low half
-  function automatic [2:0] split_flags;
-    input [ENERGY_W-1:0] a;
-    input [ENERGY_W-1:0] b;
-    begin
-      split_flags = {
-        a[ENERGY_W-1:HALF_W] > b[ENERGY_W-1:HALF_W],
-        a[ENERGY_W-1:HALF_W] == b[ENERGY_W-1:HALF_W],
-        a[HALF_W-1:0] > b[HALF_W-1:0]
-      };
-    end
-  endfunction
-
-  function automatic above;
-    input [2:0] flags;
-    begin
-      above = flags[2] || (flags[1] && flags[0]);
-    end
-  endfunction
 
   function automatic [BLOCK_W-1:0] first_block;
     input [BLOCKS-1:0] bits;
@@ -136,9 +114,9 @@ module mrm_fp_edge (
     end
   endfunction
 
-  assign low_block = low_lag[LAG_W-1:5];
+  assign low_block = low_lag[LAG_W-1:MRM_FP_BLOCK_LSB];
 
-  // Step through block compares, block pick, scan and the two searches
+  // Sequence the search
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q        <= ST_IDLE;
@@ -197,10 +175,7 @@ module mrm_fp_edge (
     end
   end
 
-  // Pick the first block after the search-back start's own block, up to the
-  // peak's block, whose maximum is above THR. The leading edge lies in the
-  // start's block or in that block, so only those two are scanned. The
-  // compares at the first block are constant, which is expected.
+  // Pick the first block above THR
   /* verilator lint_off UNSIGNED */
   /* verilator lint_off CMPCONST */
   genvar block;
@@ -214,7 +189,7 @@ module mrm_fp_edge (
         end
         if (state_q == ST_PICK) begin
           block_pick_q[block] <= above(block_flags_q[3*block+:3]) && (INDEX > low_block) &&
-              (INDEX <= peak_lag[LAG_W-1:5]);
+              (INDEX <= peak_lag[LAG_W-1:MRM_FP_BLOCK_LSB]);
         end
       end
     end
@@ -229,9 +204,7 @@ module mrm_fp_edge (
     end
   end
 
-  // Scan the start's block, then the picked block, against THR. The peak
-  // term of THR is known only after the last lag, so these words are read
-  // back from the energy RAM.
+  // Scan the start's and the picked block
   assign scan_read = scan_active_q;
   assign scan_addr = scan_second_q ? {next_block_q, scan_count_q} : {low_block, scan_count_q};
 
@@ -239,23 +212,23 @@ module mrm_fp_edge (
     if (!rst_n) begin
       scan_active_q <= 1'b0;
       scan_second_q <= 1'b0;
-      scan_count_q  <= 3'd0;
+      scan_count_q  <= {MRM_FP_SLOT_W{1'b0}};
       scan_valid_s1 <= 1'b0;
       scan_valid_s2 <= 1'b0;
     end else if (clear) begin
       scan_active_q <= 1'b0;
       scan_second_q <= 1'b0;
-      scan_count_q  <= 3'd0;
+      scan_count_q  <= {MRM_FP_SLOT_W{1'b0}};
       scan_valid_s1 <= 1'b0;
       scan_valid_s2 <= 1'b0;
     end else begin
       if (state_q == ST_FIRST) begin
         scan_active_q <= 1'b1;
         scan_second_q <= 1'b0;
-        scan_count_q  <= 3'd0;
+        scan_count_q  <= {MRM_FP_SLOT_W{1'b0}};
       end else if (scan_read) begin
         scan_count_q <= scan_count_q + 1'b1;
-        if (scan_count_q == 3'd7) begin
+        if (scan_count_q == LAST_SLOT) begin
           scan_second_q <= 1'b1;
           scan_active_q <= !scan_second_q && next_valid_q;
         end
@@ -280,10 +253,8 @@ module mrm_fp_edge (
     scan_word_s2 <= scan_word_s1;
   end
 
-  // Mark every lag whose energy is at least that of the next lag. The last
-  // lane of a word is compared with the next word's first lane when that
-  // word arrives, and the window's last lag is always marked because e[W]
-  // counts as zero.
+  // Mark descents. A word's last lane is compared when the next word
+  // arrives, and the window's last lag is always marked.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       descent_valid_s1 <= 1'b0;
@@ -356,6 +327,7 @@ module mrm_fp_edge (
   ) lead_search (
       .clk     (clk),
       .rst_n   (rst_n),
+      .clear   (clear),
       .start   (lead_start_q),
       .bitmap  (above_q),
       .low_lag (low_lag),
@@ -371,6 +343,7 @@ module mrm_fp_edge (
   ) anchor_search (
       .clk     (clk),
       .rst_n   (rst_n),
+      .clear   (clear),
       .start   (anchor_start_q),
       .bitmap  (descent_q),
       .low_lag (lead_lag),

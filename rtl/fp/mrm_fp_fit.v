@@ -3,8 +3,9 @@
 module mrm_fp_fit (
     clk,
     rst_n,
+    clear,
     start,
-    lead_lag,
+    anchor_lag,
     window_words,
     thr,
     tap_used,
@@ -22,25 +23,25 @@ module mrm_fp_fit (
 );
 
   `include "mrm_defs.vh"
+  `include "mrm_fp_defs.vh"
 
   parameter integer WORD_W = 8;
 
-  localparam integer PAR = 4;
-
-  localparam integer LAG_W = WORD_W + 2;
+  localparam integer PAR = MRM_FP_PAR;
+  localparam integer LAG_W = WORD_W + MRM_FP_PAR_LOG2;
   localparam integer TAPS = MRM_FIT_TAPS;
   localparam integer ENERGY_W = MRM_FP_ENERGY_W;
-  localparam integer HALF_W = ENERGY_W / 2;
+  localparam integer HALF_W = MRM_FP_HALF_W;
   localparam integer U_W = ENERGY_W + 1;
   localparam integer READS = 3;
   localparam integer SPAN_LAGS = READS * PAR;
   localparam integer V_W = 16;
   localparam integer V_BITS_W = 4;
   localparam integer BITLEN_W = 6;
-  localparam integer TABLE_W = 12;
-  localparam integer LOOKUP_ADDR_W = 7;
+  localparam integer TABLE_W = MRM_FP_TABLE_W;
+  localparam integer LOOKUP_ADDR_W = MRM_FP_TABLE_ADDR_W;
   localparam integer ACC_W = TABLE_W + 2;
-  localparam integer NUM_W = 28;
+  localparam integer NUM_W = MRM_FP_DA_W;
   localparam integer FRAC_W = MRM_FP_FRAC_W;
   localparam integer BASE_W = LAG_W + 1;
   localparam [BASE_W-1:0] HALF_TAPS = 4;
@@ -63,8 +64,9 @@ module mrm_fp_fit (
 
   input wire clk;
   input wire rst_n;
+  input wire clear;
   input wire start;
-  input wire [LAG_W-1:0] lead_lag;
+  input wire [LAG_W-1:0] anchor_lag;
   input wire [WORD_W:0] window_words;
   input wire [ENERGY_W-1:0] thr;
   input wire [TAPS-1:0] tap_used;
@@ -80,51 +82,51 @@ module mrm_fp_fit (
   output wire done;
   output wire [MRM_Q6_W-1:0] q6;
 
-  reg  [             3:0] state_q;
-  reg  [             1:0] count_q;
-  reg  [       LAG_W-1:0] lead_q;
-  reg  [      BASE_W-1:0] base_q;
-  reg                     read_valid_s1;
-  reg                     read_live_s1;
-  reg  [             1:0] read_index_s1;
-  reg  [PAR*ENERGY_W-1:0] words_q         [    0:READS-1];
-  reg  [    ENERGY_W-1:0] energy_q        [     0:TAPS-1];
-  reg  [      HALF_W-1:0] low_q           [     0:TAPS-1];
-  reg  [        TAPS-1:0] carry_q;
-  reg  [         U_W-1:0] u_q             [     0:TAPS-1];
-  reg  [    ENERGY_W-1:0] magnitude_q     [     0:TAPS-1];
-  reg  [    BITLEN_W-1:0] bitlen_q;
-  reg  [         V_W-1:0] v_q             [     0:TAPS-1];
-  reg  [      V_BITS_W:0] step_q;
-  reg                     lookup_valid_s1;
-  reg                     lookup_plus_s1;
-  reg  [       ACC_W-1:0] num_acc_q;
-  reg  [       ACC_W-1:0] den_acc_q;
-  // Bit 0 of the kept low bits is the even part of 2y and is dropped, as is
-  // the redundant sign bit of the top word
+  reg  [              3:0] state_q;
+  reg  [              1:0] count_q;
+  reg  [        LAG_W-1:0] anchor_q;
+  reg  [       BASE_W-1:0] base_q;
+  reg                      read_valid_s1;
+  reg                      read_live_s1;
+  reg  [              1:0] read_index_s1;
+  reg  [ PAR*ENERGY_W-1:0] words_q         [    0:READS-1];
+  reg  [     ENERGY_W-1:0] energy_q        [     0:TAPS-1];
+  reg  [       HALF_W-1:0] low_q           [     0:TAPS-1];
+  reg  [         TAPS-1:0] carry_q;
+  reg  [          U_W-1:0] u_q             [     0:TAPS-1];
+  reg  [     ENERGY_W-1:0] magnitude_q     [     0:TAPS-1];
+  reg  [     BITLEN_W-1:0] bitlen_q;
+  reg  [          V_W-1:0] v_q             [     0:TAPS-1];
+  reg  [       V_BITS_W:0] step_q;
+  reg                      lookup_valid_s1;
+  reg                      lookup_plus_s1;
+  reg  [        ACC_W-1:0] num_acc_q;
+  reg  [        ACC_W-1:0] den_acc_q;
+  // Bit 0 and the top word's sign bit are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [         V_W-1:0] num_low_q;
-  reg  [         V_W-1:0] den_low_q;
+  reg  [          V_W-1:0] num_low_q;
+  reg  [          V_W-1:0] den_low_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [       NUM_W-1:0] num_q;
-  reg  [       NUM_W-1:0] den_q;
-  reg                     divide_start_q;
-  reg                     done_q;
-  reg  [    MRM_Q6_W-1:0] q6_q;
-  wire [      BASE_W-1:0] word_signed;
-  wire                    word_live;
-  wire                    reading;
-  wire [    ENERGY_W-1:0] span_lag        [0:SPAN_LAGS-1];
-  wire [    ENERGY_W-1:0] used_bits;
-  wire [        TAPS-1:0] step_bits;
-  wire                    sign_plane;
-  wire [       ACC_W-1:0] num_sum;
-  wire [       ACC_W-1:0] den_sum;
-  wire [      V_BITS_W:0] shift;
-  wire                    divide_done;
-  wire [      FRAC_W-1:0] frac;
+  reg  [        NUM_W-1:0] num_q;
+  reg  [        NUM_W-1:0] den_q;
+  reg                      divide_start_q;
+  reg                      done_q;
+  reg  [     MRM_Q6_W-1:0] q6_q;
+  wire [       BASE_W-1:0] word_signed;
+  wire                     word_live;
+  wire                     reading;
+  wire [     ENERGY_W-1:0] span_lag        [0:SPAN_LAGS-1];
+  wire [TAPS*ENERGY_W-1:0] magnitudes;
+  wire [     ENERGY_W-1:0] used_bits;
+  wire [         TAPS-1:0] step_bits;
+  wire                     sign_plane;
+  wire [        ACC_W-1:0] num_sum;
+  wire [        ACC_W-1:0] den_sum;
+  wire [       V_BITS_W:0] shift;
+  wire                     divide_done;
+  wire [       FRAC_W-1:0] frac;
 
-  // Word index of each read, signed because L - 4 can be negative
+  // Read three words from A - 4
   assign word_signed = {{2{base_q[BASE_W-1]}}, base_q[BASE_W-1:2]} +
       {{(BASE_W - 2) {1'b0}}, count_q};
   assign word_live = !word_signed[BASE_W-1] && (word_signed[BASE_W-2:0] < {1'b0, window_words});
@@ -132,8 +134,7 @@ module mrm_fp_fit (
   assign rd_en = reading && word_live;
   assign rd_addr = word_signed[WORD_W-1:0];
 
-  // Capture the three words, zero outside the window. The fourth read cycle
-  // only waits for the last word to land.
+  // Capture the words, zero outside the window
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_s1 <= 1'b0;
@@ -159,7 +160,7 @@ module mrm_fp_fit (
     end
   endgenerate
 
-  // Merge the magnitudes of the taps that a template uses
+  // Merge the used magnitudes
   function automatic [ENERGY_W-1:0] merge_used;
     input [TAPS-1:0] used;
     input [TAPS*ENERGY_W-1:0] values;
@@ -174,19 +175,14 @@ module mrm_fp_fit (
     end
   endfunction
 
-  assign used_bits = merge_used(
-      tap_used,
-      {
-        magnitude_q[7],
-        magnitude_q[6],
-        magnitude_q[5],
-        magnitude_q[4],
-        magnitude_q[3],
-        magnitude_q[2],
-        magnitude_q[1],
-        magnitude_q[0]
-      }
-  );
+  genvar tap;
+  generate
+    for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_magnitude
+      assign magnitudes[tap*ENERGY_W+:ENERGY_W] = magnitude_q[tap];
+    end
+  endgenerate
+
+  assign used_bits = merge_used(tap_used, magnitudes);
 
   function automatic [BITLEN_W-1:0] bit_length;
     input [ENERGY_W-1:0] value;
@@ -208,7 +204,7 @@ module mrm_fp_fit (
   function automatic [V_W-1:0] scale;
     input [U_W-1:0] value;
     input [V_BITS_W:0] amount;
-    // The bits above the shifted value repeat its sign
+    // Upper bits repeat the sign
     /* verilator lint_off UNUSEDSIGNAL */
     reg [U_W-1:0] shifted;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -218,8 +214,7 @@ module mrm_fp_fit (
     end
   endfunction
 
-  // Form the address of one bit plane; tap 0 picks the sign
-  genvar tap;
+  // Address one bit plane
   generate
     for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_plane
       assign step_bits[tap] = v_q[tap][step_q[V_BITS_W-1:0]];
@@ -230,9 +225,8 @@ module mrm_fp_fit (
   assign lookup_en = (state_q == ST_PRODUCT) && !step_q[V_BITS_W];
   assign lookup_addr = step_bits[0] ? step_bits[TAPS-1:1] : ~step_bits[TAPS-1:1];
 
-  // Accumulate and shift, keeping the bit that leaves, so no product bit is
-  // lost. The accumulator starts at Q(0). The inputs are two's complement,
-  // so the sign plane is subtracted and the sum needs no final correction.
+  // Accumulate from Q(0). The sign plane is subtracted because the inputs
+  // are two's complement.
   assign num_sum = lookup_plus_s1 ?
       num_acc_q + {{(ACC_W - TABLE_W) {lookup_num[TABLE_W-1]}}, lookup_num} :
       num_acc_q - {{(ACC_W - TABLE_W) {lookup_num[TABLE_W-1]}}, lookup_num};
@@ -249,6 +243,11 @@ module mrm_fp_fit (
       divide_start_q  <= 1'b0;
       done_q          <= 1'b0;
       step_q          <= {(V_BITS_W + 1) {1'b0}};
+    end else if (clear) begin
+      state_q         <= ST_IDLE;
+      lookup_valid_s1 <= 1'b0;
+      divide_start_q  <= 1'b0;
+      done_q          <= 1'b0;
     end else begin
       divide_start_q  <= 1'b0;
       done_q          <= 1'b0;
@@ -313,13 +312,12 @@ module mrm_fp_fit (
     end
   end
 
-  // Select the energies, subtract THR in two slices, then take the magnitude
-  // in two slices
+  // Subtract THR and take magnitudes
   integer k;
   always @(posedge clk) begin
     if (start && state_q == ST_IDLE) begin
-      lead_q <= lead_lag;
-      base_q <= {1'b0, lead_lag} - HALF_TAPS;
+      anchor_q <= anchor_lag;
+      base_q   <= {1'b0, anchor_lag} - HALF_TAPS;
     end
     for (k = 0; k < TAPS; k = k + 1) begin
       case (state_q)
@@ -375,6 +373,7 @@ module mrm_fp_fit (
   mrm_fp_divider divider (
       .clk  (clk),
       .rst_n(rst_n),
+      .clear(clear),
       .start(divide_start_q),
       .num  (num_q),
       .den  (den_q),
@@ -382,12 +381,12 @@ module mrm_fp_fit (
       .frac (frac)
   );
 
-  // FP_Q6 = 64 L + f
+  // Form FP_Q6 = 64 A + f
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       q6_q <= {MRM_Q6_W{1'b0}};
     end else if (divide_done) begin
-      q6_q <= {{(MRM_Q6_W - LAG_W - 6) {1'b0}}, lead_q, 6'd0} +
+      q6_q <= {{(MRM_Q6_W - LAG_W - 6) {1'b0}}, anchor_q, 6'd0} +
           {{(MRM_Q6_W - FRAC_W) {frac[FRAC_W-1]}}, frac};
     end
   end

@@ -3,6 +3,7 @@
 module mrm_fp_search (
     clk,
     rst_n,
+    clear,
     start,
     bitmap,
     low_lag,
@@ -12,16 +13,20 @@ module mrm_fp_search (
     lag
 );
 
+  `include "mrm_defs.vh"
+  `include "mrm_fp_defs.vh"
+
   parameter integer WMAX = 1024;
   parameter integer LAG_W = 10;
 
-  localparam integer GROUP_W = 32;
-  localparam integer GROUP_BITS = 5;
+  localparam integer GROUP_W = MRM_FP_BLOCK_LAGS;
+  localparam integer GROUP_BITS = MRM_FP_BLOCK_LSB;
   localparam integer GROUPS = WMAX / GROUP_W;
   localparam integer SEL_W = LAG_W - GROUP_BITS;
 
   input wire clk;
   input wire rst_n;
+  input wire clear;
   input wire start;
   input wire [WMAX-1:0] bitmap;
   input wire [LAG_W-1:0] low_lag;
@@ -65,9 +70,11 @@ module mrm_fp_search (
     end
   endfunction
 
-  // Step through the four stages
+  // Step through the stages
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      step_q <= 4'd0;
+    end else if (clear) begin
       step_q <= 4'd0;
     end else begin
       step_q <= {step_q[2:0], start};
@@ -81,8 +88,7 @@ module mrm_fp_search (
     end
   end
 
-  // Mask the bitmap to the range. The compares at the first and last lag are
-  // constant, which is expected.
+  // Mask the bitmap to the range
   /* verilator lint_off UNSIGNED */
   /* verilator lint_off CMPCONST */
   genvar bit_index;

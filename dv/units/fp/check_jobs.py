@@ -39,6 +39,8 @@ def read_jobs(path):
             job["place"] = [int(v) for v in values]
         elif key == "reset":
             job["reset"] = int(values[0])
+        elif key == "abort":
+            job["abort"] = int(values[0])
         elif key == "result":
             job["result"] = [int(v) for v in values]
         elif key == "end":
@@ -68,7 +70,7 @@ def check_job(job):
         elif (found, lag) != (want_found, want_lag):
             errors.append("placement found %d lag %d, model %d lag %d"
                           % (found, lag, want_found, want_lag))
-    if "reset" in job:
+    if "reset" in job or "abort" in job:
         return errors, False
     if "result" not in job:
         return errors + ["no result"], False
@@ -105,7 +107,8 @@ def main():
         errors, fraction = check_job(job)
         fractions += fraction
         compared += "result" in job
-        state = "reset" if "reset" in job else "ok" if not errors else "MISMATCH"
+        state = ("reset" if "reset" in job else "ended" if "abort" in job
+                 else "ok" if not errors else "MISMATCH")
         print("fp check: %-22s W %4d PK_LOG2 %2d %s" % (job["name"], job["WINDOW"],
                                                         job["PK_LOG2"], state), flush=True)
         for error in errors:

@@ -25,6 +25,7 @@ module mrm_fp_tb;
     int    gen;
     int    rd_latency;
     int    reset_after;
+    int    abort_in_fit;
     bit    keep_done;
   } job_t;
 
@@ -279,6 +280,7 @@ module mrm_fp_tb;
     bit place_seen;
     bit place_found;
     int place_lag;
+    int fit_age;
     cur = j;
     rd_latency = j.rd_latency;
     swap_expected = fp_pending && (j.gen != int'(fp_gen_active));
@@ -354,9 +356,31 @@ module mrm_fp_tb;
     @(posedge clk);
     start_cycle = cycle;
     waited = 0;
+    fit_age = -1;
     while (!fp_done && waited < JobTimeout) begin
       @(posedge clk);
       waited++;
+      if (fit_age >= 0) fit_age++;
+      if (dut.fit_start_q) fit_age = 0;
+      if (j.abort_in_fit >= 0 && fit_age == j.abort_in_fit) begin
+        // End the job while the fit runs, then expect silence
+        seq_end <= 1'b1;
+        @(posedge clk);
+        seq_end  <= 1'b0;
+        seq_arm  <= 1'b0;
+        cor_done <= 1'b0;
+        serving = 1'b0;
+        repeat (100) begin
+          @(posedge clk);
+          if (fp_done || fp_busy || fp_rd_req || fp_place_valid) begin
+            errors++;
+            $display("  %s: output strobe after the job end", j.name);
+          end
+        end
+        $fwrite(jobs_file, "abort %0d\n", fit_age);
+        $display("job %s: ended %0d cycles into the fit", j.name, fit_age);
+        return;
+      end
       if (waited == j.reset_after) begin
         // Reset in the middle of the final pass
         rst_n <= 1'b0;
@@ -384,6 +408,10 @@ module mrm_fp_tb;
       end
     end
     budget = cycle - start_cycle;
+    if (j.abort_in_fit >= 0) begin
+      errors++;
+      $display("  %s: the job finished before its end in the fit", j.name);
+    end
     if (waited >= JobTimeout) begin
       errors++;
       $display("  %s: no fp_done", j.name);
@@ -423,6 +451,7 @@ module mrm_fp_tb;
     j.gen = int'(fp_gen_committed);
     j.rd_latency = 2;
     j.reset_after = -1;
+    j.abort_in_fit = -1;
     j.keep_done = 0;
     return j;
   endfunction
@@ -670,6 +699,21 @@ module mrm_fp_tb;
       j.gen = int'(fp_gen_committed);
       run_job(j);
     end
+
+    // Job ends in the fit's products and in its divider, then a clean job
+    fill_noise(final_i, final_q, 300);
+    add_shaped(final_i, final_q, 333, 70000);
+    j = default_job("end_in_products");
+    j.gen = int'(fp_gen_committed);
+    j.abort_in_fit = 20;
+    run_job(j);
+    j = default_job("end_in_divider");
+    j.gen = int'(fp_gen_committed);
+    j.abort_in_fit = 40;
+    run_job(j);
+    j = default_job("after_end_in_fit");
+    j.gen = int'(fp_gen_committed);
+    run_job(j);
 
     // Shipped parabola templates: the peak term, edges near the window ends
     // and leading edges in a later block than the search-back start
