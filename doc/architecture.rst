@@ -609,12 +609,19 @@ mrm_fp
 
 The unit makes one pass over a CIR for the placement (segment 1's
 write-back rows, PLACE = 1) and one for the final first path (rows read
-after ``cor_done``). A row is shifted out four lags a cycle, so a pass
+after ``cor_done``). The row reader (``mrm_fp_reader``) takes W / LANES
+rows. It reads the row count from WINDOW above bit log2(LANES), so every
+power-of-two LANES covers the whole window. A row is shifted out four lags
+a cycle, and the next row is requested from registers alone as the last
+group leaves, so ``fp_rd_req`` has no path from an input port. A pass
 streams W / 4 energy words, which are written to the energy RAM and feed
-the floor and the peak tracker. Every 36-bit compare is split into 18-bit
-halves whose flags are registered before they are combined, and every wider
-sum is split with a registered carry, so no stage holds an add of more than
-26 bits.
+the floor and the peak tracker. A job end (``seq_end``) returns the
+passes, the edge search, the fit and its divider to idle in the next
+cycle.
+
+Every 36-bit compare is split into 18-bit halves whose flags are
+registered before they are combined, and every wider sum is split with a
+registered carry, so no stage holds an add of more than 26 bits.
 
 .. list-table::
    :header-rows: 1

@@ -15,10 +15,6 @@ module mrm_fp_checker #(
     input logic                cor_wb_valid,
     input logic [   ROW_W-1:0] cor_wb_row,
     input logic                fp_rd_req,
-    input logic                row_load,
-    input logic                row_busy,
-    input logic                last_group,
-    input logic                outstanding,
     input logic                fp_done,
     input logic                fp_place_valid,
     input logic                fp_busy,
@@ -65,19 +61,10 @@ module mrm_fp_checker #(
   assert property (@(posedge clk) reset_seen && !rst_n |-> !fp_rd_req && !fp_done && !fp_place_valid)
   else $error("mrm_fp %m: strobe in reset");
 
-  // Reads follow cor_done, one at a time
+  // Reads follow cor_done
   a_read_after_done :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) fp_rd_req |-> cor_done)
   else $error("mrm_fp %m: row read before cor_done");
-
-  a_one_read :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) fp_rd_req |-> !outstanding)
-  else $error("mrm_fp %m: second row read while one is outstanding");
-
-  // A row never lands on a row still being digested
-  a_row_free :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) row_load && row_busy |-> last_group)
-  else $error("mrm_fp %m: row loaded over a busy row buffer");
 
   a_wb_order :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
@@ -170,8 +157,5 @@ module mrm_fp_checker #(
 
   c_swap :
   cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) $fell(fp_pending));
-
-  c_read_back_to_back :
-  cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) row_load && row_busy);
 
 endmodule

@@ -7,4 +7,5 @@ rtl/fp/mrm_fp_edge.v
 rtl/fp/mrm_fp_divider.v
 rtl/fp/mrm_fp_fit.v
 rtl/fp/mrm_fp_tpl.v
+rtl/fp/mrm_fp_reader.v
 rtl/fp/mrm_fp.v

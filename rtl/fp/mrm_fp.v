@@ -43,31 +43,29 @@ module mrm_fp (
 );
 
   `include "mrm_defs.vh"
+  `include "mrm_fp_defs.vh"
 
   parameter integer WMAX = 1024;
   parameter integer LANES = 128;
 
-  localparam integer PAR = 4;
+  localparam integer PAR = MRM_FP_PAR;
   localparam integer ROWS = WMAX / LANES;
   localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam integer GROUPS = LANES / PAR;
-  localparam integer GROUP_W = $clog2(GROUPS);
+  localparam integer LANE_W = $clog2(LANES);
   localparam integer WORDS = WMAX / PAR;
   localparam integer WORD_W = $clog2(WORDS);
-  localparam integer LAG_W = WORD_W + 2;
+  localparam integer LAG_W = WORD_W + MRM_FP_PAR_LOG2;
   localparam integer ROW_BITS = LANES * MRM_CIR_W;
   localparam integer GROUP_BITS = PAR * MRM_CIR_W;
   localparam integer ENERGY_W = MRM_FP_ENERGY_W;
   localparam integer ENERGY_BITS = PAR * ENERGY_W;
-  localparam integer TPL_W = 8;
+  localparam integer TPL_W = MRM_FP_TPL_W;
   localparam integer TPL_IDX_W = $clog2(2 * MRM_FIT_TAPS);
   localparam integer TPL_BITS = 2 * MRM_FIT_TAPS * TPL_W;
-  localparam integer LOOKUP_ADDR_W = 7;
-  localparam integer LOOKUP_W = 12;
-  localparam integer HALF_W = ENERGY_W / 2;
+  localparam integer LOOKUP_ADDR_W = MRM_FP_TABLE_ADDR_W;
+  localparam integer LOOKUP_W = MRM_FP_TABLE_W;
   localparam integer POST_STEPS = 5;
-  localparam integer BLOCKS = WORDS / 8;
-  localparam [GROUP_W-1:0] LAST_GROUP = {GROUP_W{1'b1}};
+  localparam integer BLOCKS = WORDS / MRM_FP_BLOCK_WORDS;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_WAIT = 3'd1;
@@ -129,6 +127,7 @@ module mrm_fp (
   wire [WORD_W:0] window_words;
   wire [WORD_W-1:0] last_word;
   wire [ROW_W:0] window_rows;
+  reg [ROW_W:0] window_rows_q;
 
   // Control
   reg [2:0] state_q;
@@ -141,22 +140,11 @@ module mrm_fp (
   wire pass_clear;
   wire pass_complete;
 
-  // Row buffer and reads
-  reg row_busy_q;
-  reg [ROW_W-1:0] row_q;
-  reg [GROUP_W-1:0] group_q;
-  reg [ROW_BITS-1:0] row_i_q;
-  reg [ROW_BITS-1:0] row_q_q;
-  reg [ROW_W:0] next_row_q;
-  reg outstanding_q;
-  reg [ROW_W:0] rows_in_q;
-  wire wb_take;
-  wire rd_take;
-  wire row_load;
-  wire [ROW_W-1:0] load_row;
-  wire [ROW_BITS-1:0] load_i;
-  wire [ROW_BITS-1:0] load_q;
-  wire request;
+  // Rows
+  wire row_valid;
+  wire [WORD_W-1:0] row_word;
+  wire [GROUP_BITS-1:0] row_i;
+  wire [GROUP_BITS-1:0] row_q;
 
   // Energies
   wire energy_valid;
@@ -231,30 +219,9 @@ module mrm_fp (
   assign desc_thr_min = seq_desc[MRM_D_THR_MIN_LSB+:MRM_ENERGY_W];
   assign window_words = desc_window[MRM_D_WINDOW_W-1:2];
   assign last_word = window_words[WORD_W-1:0] - 1'b1;
-  assign window_rows = desc_window[MRM_D_WINDOW_W-1:7];
+  assign window_rows = desc_window[LANE_W+:ROW_W+1];
 
-  // Compare a with b in 18-bit halves, giving above and equal for the high
-  // half and above for the low half
-  function automatic [2:0] split_flags;
-    input [ENERGY_W-1:0] a;
-    input [ENERGY_W-1:0] b;
-    begin
-      split_flags = {
-        a[ENERGY_W-1:HALF_W] > b[ENERGY_W-1:HALF_W],
-        a[ENERGY_W-1:HALF_W] == b[ENERGY_W-1:HALF_W],
-        a[HALF_W-1:0] > b[HALF_W-1:0]
-      };
-    end
-  endfunction
-
-  function automatic above;
-    input [2:0] flags;
-    begin
-      above = flags[2] || (flags[1] && flags[0]);
-    end
-  endfunction
-
-  // Saturate a 36-bit energy to the 32-bit record field
+  // Saturate to the record field
   function automatic [MRM_ENERGY_W-1:0] saturate;
     input [ENERGY_W-1:0] value;
     begin
@@ -275,8 +242,17 @@ module mrm_fp (
     end
   end
 
-  // Take cor_done only after it was seen low in this job, so a level left
-  // over from the previous job never starts a pass on a stale CIR
+  // Hold the row count, so the read request sees no input port
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_rows_q <= {(ROW_W + 1) {1'b0}};
+    end else if (start) begin
+      window_rows_q <= window_rows;
+    end
+  end
+
+  // Take cor_done once seen low, because a level left from the previous
+  // job would start a pass on a stale CIR
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cor_idle_seen_q <= 1'b0;
@@ -289,7 +265,7 @@ module mrm_fp (
 
   assign cor_done_new = cor_done && cor_idle_seen_q;
 
-  // Sequence the passes, the threshold, the edge search and the fit
+  // Sequence the passes
   assign pass_clear = start || (state_q == ST_WAIT && final_q && cor_done_new);
   assign pass_complete = peak_valid && thr_valid;
 
@@ -363,8 +339,7 @@ module mrm_fp (
     end
   end
 
-  // Form THR from the floor term and the peak term, then compare the peak
-  // with it. Every 36-bit compare takes two cycles, flags first.
+  // Form THR and compare the peak
   always @(posedge clk) begin
     if (post_q[0]) begin
       thr_peak_q <= (desc_pk_log2 == {MRM_D_PK_LOG2_W{1'b0}}) ? {ENERGY_W{1'b0}} :
@@ -384,71 +359,33 @@ module mrm_fp (
 
   assign low_diff = {1'b0, peak_lag} - {{(LAG_W + 1 - MRM_D_SB_SPAN_W) {1'b0}}, desc_sb_span};
 
-  // Take rows from the write-back stream or from the read port. A row is
-  // shifted out four lags a cycle, so the next read is requested only as the
-  // last group of the current row leaves the buffer.
-  assign wb_take = cor_wb_valid && (state_q == ST_PASS) && !final_q;
-  assign rd_take = cor_rd_valid && !cor_rd_tag && (state_q == ST_PASS) && final_q;
-  assign row_load = wb_take || rd_take;
-  assign load_row = wb_take ? cor_wb_row : cor_rd_row;
-  assign load_i = wb_take ? cor_wb_i : cor_rd_i;
-  assign load_q = wb_take ? cor_wb_q : cor_rd_q;
-
-  assign request = (state_q == ST_PASS) && final_q && (next_row_q != window_rows) &&
-      !outstanding_q && (!row_busy_q || group_q == LAST_GROUP) && !row_load;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_row_q    <= {(ROW_W + 1) {1'b0}};
-      outstanding_q <= 1'b0;
-      rows_in_q     <= {(ROW_W + 1) {1'b0}};
-    end else if (pass_clear || seq_end) begin
-      next_row_q    <= {(ROW_W + 1) {1'b0}};
-      outstanding_q <= 1'b0;
-      rows_in_q     <= {(ROW_W + 1) {1'b0}};
-    end else begin
-      if (request) begin
-        next_row_q    <= next_row_q + 1'b1;
-        outstanding_q <= 1'b1;
-      end else if (rd_take) begin
-        outstanding_q <= 1'b0;
-      end
-      if (row_load) begin
-        rows_in_q <= rows_in_q + 1'b1;
-      end
-    end
-  end
-
-  // Shift four lags a cycle out of the row buffer
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_busy_q <= 1'b0;
-      group_q    <= {GROUP_W{1'b0}};
-      row_q      <= {ROW_W{1'b0}};
-    end else if (pass_clear || seq_end) begin
-      row_busy_q <= 1'b0;
-      group_q    <= {GROUP_W{1'b0}};
-    end else if (row_load) begin
-      row_busy_q <= 1'b1;
-      group_q    <= {GROUP_W{1'b0}};
-      row_q      <= load_row;
-    end else if (row_busy_q) begin
-      group_q <= group_q + 1'b1;
-      if (group_q == LAST_GROUP) begin
-        row_busy_q <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (row_load) begin
-      row_i_q <= load_i;
-      row_q_q <= load_q;
-    end else if (row_busy_q) begin
-      row_i_q <= {{GROUP_BITS{1'b0}}, row_i_q[ROW_BITS-1:GROUP_BITS]};
-      row_q_q <= {{GROUP_BITS{1'b0}}, row_q_q[ROW_BITS-1:GROUP_BITS]};
-    end
-  end
+  mrm_fp_reader #(
+      .WMAX (WMAX),
+      .LANES(LANES)
+  ) reader (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (pass_clear || seq_end),
+      .pass        (state_q == ST_PASS),
+      .final_pass  (final_q),
+      .window_rows (window_rows_q),
+      .cor_wb_valid(cor_wb_valid),
+      .cor_wb_row  (cor_wb_row),
+      .cor_wb_i    (cor_wb_i),
+      .cor_wb_q    (cor_wb_q),
+      .cor_rd_valid(cor_rd_valid),
+      .cor_rd_tag  (cor_rd_tag),
+      .cor_rd_row  (cor_rd_row),
+      .cor_rd_i    (cor_rd_i),
+      .cor_rd_q    (cor_rd_q),
+      .rd_req      (fp_rd_req),
+      .rd_row      (fp_rd_row),
+      .busy        (fp_busy),
+      .out_valid   (row_valid),
+      .out_word    (row_word),
+      .out_i       (row_i),
+      .out_q       (row_q)
+  );
 
   mrm_fp_energy #(
       .PAR   (PAR),
@@ -458,10 +395,10 @@ module mrm_fp (
       .rst_n     (rst_n),
       .clear     (pass_clear || seq_end),
       .fp_shift  (desc_fp_shift),
-      .in_valid  (row_busy_q && !pass_clear && !seq_end),
-      .in_word   ({row_q, group_q}),
-      .in_i      (row_i_q[GROUP_BITS-1:0]),
-      .in_q      (row_q_q[GROUP_BITS-1:0]),
+      .in_valid  (row_valid && !pass_clear && !seq_end),
+      .in_word   (row_word),
+      .in_i      (row_i),
+      .in_q      (row_q),
       .out_valid (energy_valid),
       .out_word  (energy_word),
       .out_energy(energy)
@@ -544,9 +481,8 @@ module mrm_fp (
   assign ram_rd_en   = edge_rd_en || fit_rd_en;
   assign ram_rd_addr = edge_rd_en ? edge_rd_addr : fit_rd_addr;
 
-  // Track which taps the active templates use. The shadow set is frozen
-  // while PENDING is high and is written at the earliest in the cycle after
-  // it falls, so on that cycle it still holds the set that was swapped in.
+  // Track the used taps. The shadow set can change at the earliest one cycle
+  // after PENDING falls, so in that cycle it still holds the swapped-in set.
   genvar tap;
   generate
     for (tap = 0; tap < MRM_FIT_TAPS; tap = tap + 1) begin : g_used
@@ -566,6 +502,7 @@ module mrm_fp (
       end
     end
   end
+
   mrm_fp_tpl templates (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -612,7 +549,7 @@ module mrm_fp (
       .q6          (fit_q6)
   );
 
-  // Publish the placement and the final result
+  // Publish the results
   assign path_none = (state_q == ST_THR) && post_q[POST_STEPS-1] && !above(path_flags_q);
   assign placement_none = path_none && !final_q;
   assign result_none = path_none && final_q;
@@ -658,9 +595,6 @@ module mrm_fp (
     end
   end
 
-  assign fp_rd_req      = request;
-  assign fp_rd_row      = next_row_q[ROW_W-1:0];
-  assign fp_busy        = (state_q == ST_PASS) && final_q && (rows_in_q != window_rows);
   assign fp_place_valid = place_valid_q;
   assign fp_place_found = place_found_q;
   assign fp_place_lag   = place_lag_q;

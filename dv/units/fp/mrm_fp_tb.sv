@@ -2,12 +2,14 @@
 
 `timescale 1ns / 1ps
 
-module mrm_fp_tb;
+module mrm_fp_tb #(
+    parameter int Lanes = 128
+);
 
   `include "mrm_defs.vh"
 
   localparam int Wmax = 1024;
-  localparam int Lanes = 128;
+  localparam int RowW = $clog2(Wmax / Lanes);
   localparam int RowBits = Lanes * MRM_CIR_W;
   localparam int BudgetCycles = 450;
   localparam int JobTimeout = 20000;
@@ -46,17 +48,17 @@ module mrm_fp_tb;
   logic                    fp_pending;
   logic                    fp_building;
   logic                    cor_wb_valid;
-  logic [             2:0] cor_wb_row;
+  logic [        RowW-1:0] cor_wb_row;
   logic [     RowBits-1:0] cor_wb_i;
   logic [     RowBits-1:0] cor_wb_q;
   logic                    cor_done;
   logic                    cor_rd_valid;
   logic                    cor_rd_tag;
-  logic [             2:0] cor_rd_row;
+  logic [        RowW-1:0] cor_rd_row;
   logic [     RowBits-1:0] cor_rd_i;
   logic [     RowBits-1:0] cor_rd_q;
   logic                    fp_rd_req;
-  logic [             2:0] fp_rd_row;
+  logic [        RowW-1:0] fp_rd_row;
   logic                    fp_place_valid;
   logic                    fp_place_found;
   logic [   MRM_LAG_W-1:0] fp_place_lag;
@@ -161,8 +163,8 @@ module mrm_fp_tb;
   endfunction
 
   // Correlator read port: fixed latency, with DMA answers in between
-  logic [2:0] pending_row[$];
-  int         pending_due[$];
+  logic [RowW-1:0] pending_row[$];
+  int              pending_due[$];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -187,7 +189,7 @@ module mrm_fp_tb;
     end else if (serving && ($urandom % 8) == 0) begin
       cor_rd_valid <= 1'b1;
       cor_rd_tag   <= 1'b1;
-      cor_rd_row   <= 3'($urandom);
+      cor_rd_row   <= RowW'($urandom);
       cor_rd_i     <= {Lanes{26'h3ffffff}};
       cor_rd_q     <= {Lanes{26'h1555555}};
     end
@@ -323,7 +325,7 @@ module mrm_fp_tb;
       for (int r = 0; r < j.window / Lanes; r++) begin
         repeat (63 + $urandom % 20) @(posedge clk);
         cor_wb_valid <= 1'b1;
-        cor_wb_row   <= r[2:0];
+        cor_wb_row   <= RowW'(r);
         cor_wb_i     <= pack_row(seg1_i, r);
         cor_wb_q     <= pack_row(seg1_q, r);
         @(posedge clk);
