@@ -633,10 +633,13 @@ registered carry, so no stage holds an add of more than 26 bits.
    * - s2
      - Add that bit, which rounds half up, and clamp to 18 bits
    * - s3
-     - Square I and Q (18 x 18)
+     - Split I and Q into a signed high and an unsigned low 9-bit part and
+       form the three 9 x 9 products of each square
    * - s4
-     - Add the low 18 bits of the squares and register the carry
+     - Join each square's products with one 25-bit add
    * - s5
+     - Add the low 18 bits of the squares and register the carry
+   * - s6
      - Add the high halves and the carry, giving the 36-bit energy
 
 The floor sums the four lanes per 18-bit half in two stages and keeps one
@@ -716,7 +719,8 @@ Arithmetic").
      - Split
    * - Lag energy
      - 18 x 18 squares, 36-bit sum
-     - Squares in one stage, the sum in 18-bit halves with a registered carry
+     - Three 9 x 9 products per square, joined in the next stage by one
+       25-bit add, then the sum in 18-bit halves with a registered carry
    * - Floor sum
      - 44 bits
      - Two 26-bit accumulators of 18-bit halves, joined once
@@ -736,8 +740,8 @@ Arithmetic").
      - 144 bits
      - Four 36-bit energies
 
-The fp unit test measures the worst final pass at W = 1,024 as 395 cycles
-from ``cor_done`` to ``fp_done``, and the worst placement as 80 cycles from
+The fp unit test measures the worst final pass at W = 1,024 as 396 cycles
+from ``cor_done`` to ``fp_done``, and the worst placement as 81 cycles from
 the last write-back row to ``fp_place_valid`` (test ``fp_unit``). The
 placement skips the anchor search, because only L places the checker.
 

@@ -388,7 +388,6 @@ module mrm_fp (
   );
 
   mrm_fp_energy #(
-      .PAR   (PAR),
       .WORD_W(WORD_W)
   ) energy_lanes (
       .clk       (clk),

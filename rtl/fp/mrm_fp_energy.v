@@ -15,15 +15,19 @@ module mrm_fp_energy (
 );
 
   `include "mrm_defs.vh"
+  `include "mrm_fp_defs.vh"
 
-  parameter integer PAR = 4;
   parameter integer WORD_W = 8;
 
-  localparam integer STAGES = 5;
+  localparam integer STAGES = 6;
+  localparam integer PAR = MRM_FP_PAR;
   localparam integer AMP_W = MRM_FP_AMP_W;
+  localparam integer PART_W = AMP_W / 2;
+  localparam integer CROSS_SHIFT = PART_W + 1;
   localparam integer SQ_W = 2 * AMP_W;
+  localparam integer JOIN_W = SQ_W - CROSS_SHIFT - 1;
   localparam integer ENERGY_W = MRM_FP_ENERGY_W;
-  localparam integer HALF_W = ENERGY_W / 2;
+  localparam integer HALF_W = MRM_FP_HALF_W;
   localparam signed [MRM_CIR_W-1:0] AMP_MAX = (1 << (AMP_W - 1)) - 1;
   localparam signed [MRM_CIR_W-1:0] AMP_MIN = -(1 << (AMP_W - 1));
 
@@ -71,8 +75,12 @@ module mrm_fp_energy (
       wire signed [MRM_CIR_W-1:0] cir_q;
       wire signed [MRM_CIR_W-1:0] rounded_i;
       wire signed [MRM_CIR_W-1:0] rounded_q;
-      wire signed [2*AMP_W-1:0] product_i;
-      wire signed [2*AMP_W-1:0] product_q;
+      wire signed [PART_W-1:0] high_i;
+      wire signed [PART_W-1:0] high_q;
+      wire signed [PART_W:0] low_i;
+      wire signed [PART_W:0] low_q;
+      wire [JOIN_W-1:0] join_i;
+      wire [JOIN_W-1:0] join_q;
       wire [HALF_W:0] low_sum;
       wire [HALF_W-1:0] high_sum;
       reg signed [MRM_CIR_W-1:0] shifted_i_s1;
@@ -81,18 +89,24 @@ module mrm_fp_energy (
       reg round_q_s1;
       reg signed [AMP_W-1:0] amp_i_s2;
       reg signed [AMP_W-1:0] amp_q_s2;
-      reg [SQ_W-1:0] square_i_s3;
-      reg [SQ_W-1:0] square_q_s3;
-      reg [HALF_W-1:0] low_s4;
-      reg carry_s4;
-      reg [SQ_W-HALF_W-1:0] high_i_s4;
-      reg [SQ_W-HALF_W-1:0] high_q_s4;
-      reg [ENERGY_W-1:0] energy_s5;
+      reg [2*PART_W-2:0] high_square_i_s3;
+      reg [2*PART_W-2:0] high_square_q_s3;
+      reg signed [2*PART_W-1:0] cross_i_s3;
+      reg signed [2*PART_W-1:0] cross_q_s3;
+      reg [2*PART_W-1:0] low_square_i_s3;
+      reg [2*PART_W-1:0] low_square_q_s3;
+      reg [SQ_W-1:0] square_i_s4;
+      reg [SQ_W-1:0] square_q_s4;
+      reg [HALF_W-1:0] low_s5;
+      reg carry_s5;
+      reg [SQ_W-HALF_W-1:0] high_i_s5;
+      reg [SQ_W-HALF_W-1:0] high_q_s5;
+      reg [ENERGY_W-1:0] energy_s6;
 
       assign cir_i = in_i[lane*MRM_CIR_W+:MRM_CIR_W];
       assign cir_q = in_q[lane*MRM_CIR_W+:MRM_CIR_W];
 
-      // Shift, keeping the last bit shifted out for the rounding
+      // Shift and keep the rounding bit
       always @(posedge clk) begin
         shifted_i_s1 <= cir_i >>> fp_shift;
         shifted_q_s1 <= cir_q >>> fp_shift;
@@ -100,9 +114,7 @@ module mrm_fp_energy (
         round_q_s1   <= round_on && cir_q[{1'b0, fp_shift-1'b1}];
       end
 
-      // Round half up and clamp to the amplitude range. Adding the bit below
-      // the shift after the shift equals adding RND before it, and the sum
-      // cannot wrap because a shifted value is at most 25 bits.
+      // Round half up and clamp
       assign rounded_i = shifted_i_s1 + {{(MRM_CIR_W - 1) {1'b0}}, round_i_s1};
       assign rounded_q = shifted_q_s1 + {{(MRM_CIR_W - 1) {1'b0}}, round_q_s1};
 
@@ -123,29 +135,47 @@ module mrm_fp_energy (
         end
       end
 
-      // Square
-      assign product_i = amp_i_s2 * amp_i_s2;
-      assign product_q = amp_q_s2 * amp_q_s2;
+      // Form the 9 x 9 partial products
+      assign high_i = amp_i_s2[AMP_W-1:PART_W];
+      assign high_q = amp_q_s2[AMP_W-1:PART_W];
+      assign low_i  = {1'b0, amp_i_s2[PART_W-1:0]};
+      assign low_q  = {1'b0, amp_q_s2[PART_W-1:0]};
 
       always @(posedge clk) begin
-        square_i_s3 <= product_i;
-        square_q_s3 <= product_q;
+        high_square_i_s3 <= high_i * high_i;
+        high_square_q_s3 <= high_q * high_q;
+        cross_i_s3       <= high_i * low_i;
+        cross_q_s3       <= high_q * low_q;
+        low_square_i_s3  <= amp_i_s2[PART_W-1:0] * amp_i_s2[PART_W-1:0];
+        low_square_q_s3  <= amp_q_s2[PART_W-1:0] * amp_q_s2[PART_W-1:0];
+      end
+
+      // Join the products with one add. A square is at most 2^34, so its bits
+      // above the low ten fit in 25.
+      assign join_i = {high_square_i_s3, low_square_i_s3[2*PART_W-1:CROSS_SHIFT]} +
+          {{(JOIN_W - 2 * PART_W) {cross_i_s3[2*PART_W-1]}}, cross_i_s3};
+      assign join_q = {high_square_q_s3, low_square_q_s3[2*PART_W-1:CROSS_SHIFT]} +
+          {{(JOIN_W - 2 * PART_W) {cross_q_s3[2*PART_W-1]}}, cross_q_s3};
+
+      always @(posedge clk) begin
+        square_i_s4 <= {1'b0, join_i, low_square_i_s3[CROSS_SHIFT-1:0]};
+        square_q_s4 <= {1'b0, join_q, low_square_q_s3[CROSS_SHIFT-1:0]};
       end
 
       // Add the low halves, then the high halves with the carry
-      assign low_sum  = {1'b0, square_i_s3[HALF_W-1:0]} + {1'b0, square_q_s3[HALF_W-1:0]};
+      assign low_sum  = {1'b0, square_i_s4[HALF_W-1:0]} + {1'b0, square_q_s4[HALF_W-1:0]};
 
-      assign high_sum = high_i_s4 + high_q_s4 + {{(HALF_W - 1) {1'b0}}, carry_s4};
+      assign high_sum = high_i_s5 + high_q_s5 + {{(HALF_W - 1) {1'b0}}, carry_s5};
 
       always @(posedge clk) begin
-        low_s4    <= low_sum[HALF_W-1:0];
-        carry_s4  <= low_sum[HALF_W];
-        high_i_s4 <= square_i_s3[SQ_W-1:HALF_W];
-        high_q_s4 <= square_q_s3[SQ_W-1:HALF_W];
-        energy_s5 <= {high_sum, low_s4};
+        low_s5    <= low_sum[HALF_W-1:0];
+        carry_s5  <= low_sum[HALF_W];
+        high_i_s5 <= square_i_s4[SQ_W-1:HALF_W];
+        high_q_s5 <= square_q_s4[SQ_W-1:HALF_W];
+        energy_s6 <= {high_sum, low_s5};
       end
 
-      assign out_energy[lane*ENERGY_W+:ENERGY_W] = energy_s5;
+      assign out_energy[lane*ENERGY_W+:ENERGY_W] = energy_s6;
     end
   endgenerate
 
