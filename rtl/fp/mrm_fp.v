@@ -242,7 +242,7 @@ module mrm_fp (
     end
   end
 
-  // Hold the row count, so the read request sees no input port
+  // Hold the row count for the reader
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_rows_q <= {(ROW_W + 1) {1'b0}};

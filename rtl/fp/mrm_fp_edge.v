@@ -96,7 +96,7 @@ module mrm_fp_edge (
   wire lead_done;
   wire lead_found;
   wire anchor_done;
-  // The peak's descent bit is always set, so the anchor is always found
+  // Unused, because the peak's own descent bit is always set
   /* verilator lint_off UNUSEDSIGNAL */
   wire anchor_found;
   /* verilator lint_on UNUSEDSIGNAL */

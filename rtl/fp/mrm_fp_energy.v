@@ -150,8 +150,8 @@ module mrm_fp_energy (
         low_square_q_s3  <= amp_q_s2[PART_W-1:0] * amp_q_s2[PART_W-1:0];
       end
 
-      // Join the products with one add. A square is at most 2^34, so its bits
-      // above the low ten fit in 25.
+      // Join the products with one 25-bit add. A square is at most 2^34,
+      // which leaves 25 bits above the low ten.
       assign join_i = {high_square_i_s3, low_square_i_s3[2*PART_W-1:CROSS_SHIFT]} +
           {{(JOIN_W - 2 * PART_W) {cross_i_s3[2*PART_W-1]}}, cross_i_s3};
       assign join_q = {high_square_q_s3, low_square_q_s3[2*PART_W-1:CROSS_SHIFT]} +

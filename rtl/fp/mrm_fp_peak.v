@@ -179,7 +179,7 @@ module mrm_fp_peak (
   end
 
   // Merge the halves of a block. The next block's first word overwrites the
-  // even half at the end of the compare cycle, so both are copied then.
+  // even half at the end of the compare cycle, when both are copied.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       block_end_m1 <= 1'b0;

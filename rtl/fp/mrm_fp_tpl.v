@@ -95,8 +95,8 @@ module mrm_fp_tpl (
     end
   end
 
-  // Commit, build and swap. Lookups read zero until the first swap, so no
-  // RAM content is relied on after reset.
+  // Commit, build and swap. Lookups read zero until the first swap to avoid
+  // relying on RAM contents after reset.
   assign swap = ing_bind && pending_q && !building_q && (seq_fp_gen != gen_active_q);
 
   always @(posedge clk or negedge rst_n) begin
