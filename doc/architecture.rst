@@ -126,8 +126,8 @@ build, the hold of the checker's done. The core's build parameters are:
    * - ``LANES``
      - ``LANES``
      - 128
-     - Row width of the DMA's CIR read port. CONFIG reports 0 lanes when
-       ``VERIFY`` is 1.
+     - Splits the DMA's snapshot beat into row and lane. CONFIG reports 0
+       lanes when ``VERIFY`` is 1.
    * - ``WMAX``
      - ``WMAX``
      - ``WMAX``
@@ -165,12 +165,12 @@ by the unit at the far end.
    * - Correlator
      - out
      - ``mf_`` sample bus, ``sch_c_valid``, ``sch_c_event``, ``dma_rd_req``,
-       ``dma_rd_row``
+       ``dma_rd_row``, ``dma_rd_lane``
      - Unread
    * - Correlator
      - in
-     - ``sch_c_ready``, ``cor_overrun``, ``cor_rd_valid``, ``cor_rd_tag``,
-       ``cor_rd_i``, ``cor_rd_q``
+     - ``sch_c_ready``, ``cor_overrun``, ``cor_lane_valid``, ``cor_lane_i``,
+       ``cor_lane_q``
      - ``sch_c_ready`` tied to 1, the rest to 0
    * - First path
      - out
@@ -534,19 +534,30 @@ Parameters ``LANES`` (128) and ``WMAX`` (1024); rows = WMAX / LANES.
      - in
      - 1, 3
      - Row read request, fp
-   * - ``dma_rd_req``, ``dma_rd_row``
+   * - ``dma_rd_req``, ``dma_rd_row``, ``dma_rd_lane``
      - in
-     - 1, 3
-     - Row read request, DMA. The DMA reads only after fp has finished
+     - 1, 3, 7
+     - Lane read request, DMA. The DMA reads only after fp has finished
        with the CIR, so the two never ask in one cycle
    * - ``cor_rd_valid``, ``cor_rd_tag``, ``cor_rd_row``, ``cor_rd_i``, ``cor_rd_q``
      - out
      - 1, 1, 3, LANES x 26
-     - Read data; tag 0 answers fp and 1 the DMA. A request is answered
-       exactly two cycles later, and the requester must take it. The row is
-       defined only in the cycle that ``cor_rd_valid`` is high. fp and the
-       DMA read only while ``cor_done`` is high, because tasks own the bank
-       read port.
+     - Row read data for fp. A request is answered exactly two cycles
+       later, and fp must take it. A DMA request also raises
+       ``cor_rd_valid``, with tag 1, and fp ignores it. The row is defined
+       only in the cycle that ``cor_rd_valid`` is high
+   * - ``cor_lane_valid``, ``cor_lane_i``, ``cor_lane_q``
+     - out
+     - 1, 26, 26
+     - Lane read data for the DMA, from a register, exactly three cycles
+       after the request. The DMA must take it. The lane is defined only in
+       the cycle that ``cor_lane_valid`` is high
+
+fp and the DMA read only while ``cor_done`` is high, because tasks own the
+bank read port. A DMA request reads the whole row from the banks like an
+fp request. The correlator selects the requested lane from the RAM outputs
+in the cycle that the row arrives and registers it, so the wide row stays
+inside the unit and the DMA's read port is 64 bits wide.
 
 Lane k of a row holds lag 128 j + k in bits 26k+25:26k. Row numbers are
 log2(WMAX / LANES) bits wide. The open-pulse table holds 128 pulses (W / S
@@ -844,11 +855,16 @@ mrm_dma
 
 The DMA takes the record hand-off, ``reg_ring_base``, ``reg_ring_size``,
 ``reg_ring_rd`` and ``reg_ring_clear`` (a pulse with every RING_SIZE write,
-in the cycle the new size appears), drives ``m_axi_*`` and ``dma_ring_wr``, reads the
-CIR through ``dma_rd_*`` and the metrics through ``dma_met_*``, and
-reports ``dma_irq_rec_written``, ``dma_irq_block_done``, ``dma_irq_err``
+in the cycle the new size appears), drives ``m_axi_*`` and ``dma_ring_wr``,
+reads the CIR through ``dma_rd_*`` and ``cor_lane_*`` and the metrics
+through ``dma_met_*``, and reports ``dma_irq_rec_written``, ``dma_irq_block_done``, ``dma_irq_err``
 with ``dma_err_seq`` and ``dma_err_kind``, ``dma_busy``,
 ``dma_src_busy`` and ``dma_ring_free``.
+
+Snapshot beat l is read as lane l mod 128 of row l / 128, one request a
+cycle. A CIR beat enters the beat FIFO five cycles after the fetch issues
+it, and the fetch keeps up to eight beats in flight or queued, so the
+snapshot still leaves at one beat a cycle while the AXI port takes it.
 
 mrm_regs
 ~~~~~~~~
@@ -1101,7 +1117,7 @@ keeps the write, read and forwarding selects inside the wrapper at
 832 loads each. One RAM for all 128 lanes would take 145 macros but would
 put 6,656 loads on each of these selects.
 
-The read port carries the task read and the fp and DMA reads as before.
+The read port carries the task read and the fp and DMA reads.
 The macro read takes 218 ps from the clock, and the sum path from the macro
 output through the wrapper's forward select, the lane's sum select and the
 26-bit add ends in the wrapper's write stage in the same cycle. A task that
@@ -1305,10 +1321,18 @@ unit-level SDC that launches the inputs from a virtual clock with the
 tree's latency would remove these paths. That change applies to every
 unit, so it was not made for this run, and ``mrm_seq`` was not run again.
 
-``mrm_dma`` takes a whole CIR row of 6,656 bits, so its 7,703 pins need a
-die edge twice the one that the default 35% utilization gives, and the
-first run stopped in pin placement. It runs at 8% utilization
-(``PNR_UTIL_mrm_dma``).
+``mrm_dma`` took a whole CIR row of 6,656 bits when this layout ran, so its
+7,703 pins needed a die edge twice the one that the default 35%
+utilization gives, and the first run stopped in pin placement. It ran at
+8% utilization (``PNR_UTIL_mrm_dma``). The DMA now takes one lane from
+the correlator. Synthesized alone (``make synth DESIGN=mrm_dma
+DESIGN_LIST=rtl/inline.f``), it has 1,105 port bits instead of 7,703 and
+11,779 cells (1,690 um2) instead of 25,948 (2,907 um2), because the
+128-to-1 lane select and its lane FIFO moved out. The worst setup slack,
+on the path from ``reg_ring_rd`` to ``dma_ring_free``, is +152.7 ps
+against +158.5 ps before. The layout has not been run again, so the 8%
+setting stays until a run at the default utilization shows that the pins
+fit.
 
 The correlator, the first-path unit and the checker were not started,
 because each of the runs above took one to two hours on two cores of a

@@ -28,6 +28,7 @@ bind mrm_corr mrm_corr_checker #(
     .cor_overrun  (cor_overrun),
     .cor_wb_valid (cor_wb_valid),
     .cor_rd_valid (cor_rd_valid),
+    .cor_lane_valid(cor_lane_valid),
     .fp_rd_req    (fp_rd_req),
     .dma_rd_req   (dma_rd_req),
     .wr_count     (u_issue.wr_count_q),

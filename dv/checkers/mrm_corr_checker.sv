@@ -29,6 +29,7 @@ module mrm_corr_checker #(
     cor_overrun,
     cor_wb_valid,
     cor_rd_valid,
+    cor_lane_valid,
     fp_rd_req,
     dma_rd_req,
     wr_count,
@@ -85,6 +86,7 @@ module mrm_corr_checker #(
   input logic cor_overrun;
   input logic cor_wb_valid;
   input logic cor_rd_valid;
+  input logic cor_lane_valid;
   input logic fp_rd_req;
   input logic dma_rd_req;
   input logic [IDX_W-1:0] wr_count;
@@ -113,7 +115,8 @@ module mrm_corr_checker #(
 
   // Handshakes and bus order
   a_reset_closed :
-  assert property (@(posedge clk) reset_seen && !rst_n |-> !sch_c_ready && !cor_rd_valid && !cor_wb_valid)
+  assert property (@(posedge clk) reset_seen && !rst_n |->
+      !sch_c_ready && !cor_rd_valid && !cor_lane_valid && !cor_wb_valid)
   else $error("mrm_corr %m: port open in reset");
 
   a_event_held :
@@ -163,6 +166,17 @@ module mrm_corr_checker #(
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || seq_end)
       (fp_rd_req || dma_rd_req) && !pipe_busy && table_empty |-> ##2 cor_rd_valid)
   else $error("mrm_corr %m: read not answered two cycles after its request");
+
+  a_lane_latency :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || seq_end)
+      dma_rd_req && !pipe_busy && table_empty |-> ##3 cor_lane_valid)
+  else $error("mrm_corr %m: DMA lane not answered three cycles after its request");
+
+  a_lane_requested :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) cor_lane_valid |-> $past(
+      dma_rd_req, 3
+  ))
+  else $error("mrm_corr %m: DMA lane answered with no request three cycles earlier");
 
   a_done_idle :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) cor_done && run |-> table_empty && !pipe_busy)

@@ -20,6 +20,6 @@ bind mrm_dma mrm_dma_checker dma_checker (
     .reg_ring_clear(reg_ring_clear),
     .beat_push     (fetch.push_valid),
     .beat_room     (fetch.fifo_in_ready),
-    .cir_response  (cor_rd_valid && cor_rd_tag),
-    .lane_known    (fetch.lane_out_valid)
+    .dma_rd_req    (dma_rd_req),
+    .cor_lane_valid(cor_lane_valid)
 );

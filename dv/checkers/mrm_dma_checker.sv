@@ -20,8 +20,8 @@ module mrm_dma_checker (
     input logic        reg_ring_clear,
     input logic        beat_push,
     input logic        beat_room,
-    input logic        cir_response,
-    input logic        lane_known
+    input logic        dma_rd_req,
+    input logic        cor_lane_valid
 );
 
   // Check nothing before the first clock edge that sees reset. From random
@@ -40,6 +40,7 @@ module mrm_dma_checker (
   int unsigned bursts_open;
   int unsigned beats_owed;
   int unsigned awaiting_response;
+  int unsigned lanes_owed;
 
   // Track bursts, data beats and responses
   always_ff @(posedge clk or negedge rst_n) begin
@@ -47,6 +48,7 @@ module mrm_dma_checker (
       bursts_open       <= 0;
       beats_owed        <= 0;
       awaiting_response <= 0;
+      lanes_owed        <= 0;
     end else begin
       bursts_open <= bursts_open + (m_axi_awvalid && m_axi_awready) -
           (m_axi_wvalid && m_axi_wready && m_axi_wlast);
@@ -54,6 +56,7 @@ module mrm_dma_checker (
           (m_axi_wvalid && m_axi_wready);
       awaiting_response <= awaiting_response + (m_axi_awvalid && m_axi_awready) -
           (m_axi_bvalid && m_axi_bready);
+      lanes_owed <= lanes_owed + dma_rd_req - cor_lane_valid;
     end
   end
 
@@ -113,7 +116,11 @@ module mrm_dma_checker (
   mrm_dma_beat_room :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) beat_push |-> beat_room);
 
-  mrm_dma_lane_known :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) cir_response |-> lane_known);
+  // Every CIR lane answers a request, and the credits bound the requests
+  mrm_dma_lane_owed :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) cor_lane_valid |-> lanes_owed != 0);
+
+  mrm_dma_lane_credit :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) lanes_owed <= 8);
 
 endmodule

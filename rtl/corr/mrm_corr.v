@@ -34,11 +34,15 @@ module mrm_corr #(
     fp_rd_row,
     dma_rd_req,
     dma_rd_row,
+    dma_rd_lane,
     cor_rd_valid,
     cor_rd_tag,
     cor_rd_row,
     cor_rd_i,
-    cor_rd_q
+    cor_rd_q,
+    cor_lane_valid,
+    cor_lane_i,
+    cor_lane_q
 );
 
   `include "mrm_defs.vh"
@@ -83,11 +87,15 @@ module mrm_corr #(
   input wire [ROW_W-1:0] fp_rd_row;
   input wire dma_rd_req;
   input wire [ROW_W-1:0] dma_rd_row;
+  input wire [LANE_W-1:0] dma_rd_lane;
   output wire cor_rd_valid;
   output wire cor_rd_tag;
   output wire [ROW_W-1:0] cor_rd_row;
   output wire [LANES*MRM_CIR_W-1:0] cor_rd_i;
   output wire [LANES*MRM_CIR_W-1:0] cor_rd_q;
+  output wire cor_lane_valid;
+  output wire [MRM_CIR_W-1:0] cor_lane_i;
+  output wire [MRM_CIR_W-1:0] cor_lane_q;
 
   reg                               arm_q;
   reg                               run_q;
@@ -126,6 +134,7 @@ module mrm_corr #(
   reg                               ext_valid_q;
   reg                               ext_tag_q;
   reg  [                 ROW_W-1:0] ext_row_q;
+  reg  [                LANE_W-1:0] ext_lane_q;
 
   // Start and end of a job
   assign job_start = seq_arm && !arm_q;
@@ -229,8 +238,9 @@ module mrm_corr #(
   end
 
   always @(posedge clk) begin
-    ext_tag_q <= !fp_rd_req;
-    ext_row_q <= ext_req_row;
+    ext_tag_q  <= !fp_rd_req;
+    ext_row_q  <= ext_req_row;
+    ext_lane_q <= dma_rd_lane;
   end
 
   mrm_corr_lanes #(
@@ -254,6 +264,7 @@ module mrm_corr #(
       .ext_valid    (ext_valid_q),
       .ext_tag      (ext_tag_q),
       .ext_row      (ext_row_q),
+      .ext_lane     (ext_lane_q),
       .wb_valid     (cor_wb_valid),
       .wb_row       (cor_wb_row),
       .wb_i         (cor_wb_i),
@@ -262,7 +273,10 @@ module mrm_corr #(
       .rd_tag       (cor_rd_tag),
       .rd_row       (cor_rd_row),
       .rd_i         (cor_rd_i),
-      .rd_q         (cor_rd_q)
+      .rd_q         (cor_rd_q),
+      .lane_valid   (cor_lane_valid),
+      .lane_i       (cor_lane_i),
+      .lane_q       (cor_lane_q)
   );
 
   // Track the end of the frame

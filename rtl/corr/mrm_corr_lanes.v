@@ -24,6 +24,7 @@ module mrm_corr_lanes #(
     ext_valid,
     ext_tag,
     ext_row,
+    ext_lane,
     wb_valid,
     wb_row,
     wb_i,
@@ -32,11 +33,15 @@ module mrm_corr_lanes #(
     rd_tag,
     rd_row,
     rd_i,
-    rd_q
+    rd_q,
+    lane_valid,
+    lane_i,
+    lane_q
 );
 
   `include "mrm_defs.vh"
 
+  localparam integer LANE_W = $clog2(LANES);
   localparam integer SAMPLE_W = 2 * MRM_MF_W;
   localparam integer SUM_W = 2 * MRM_CIR_W;
   localparam integer GROUP_SIZE = (LANES < GROUP_LANES) ? LANES : GROUP_LANES;
@@ -62,6 +67,7 @@ module mrm_corr_lanes #(
   input wire ext_valid;
   input wire ext_tag;
   input wire [ROW_W-1:0] ext_row;
+  input wire [LANE_W-1:0] ext_lane;
   output reg wb_valid;
   output reg [ROW_W-1:0] wb_row;
   output wire [LANES*MRM_CIR_W-1:0] wb_i;
@@ -71,6 +77,9 @@ module mrm_corr_lanes #(
   output reg [ROW_W-1:0] rd_row;
   output wire [LANES*MRM_CIR_W-1:0] rd_i;
   output wire [LANES*MRM_CIR_W-1:0] rd_q;
+  output reg lane_valid;
+  output reg [MRM_CIR_W-1:0] lane_i;
+  output reg [MRM_CIR_W-1:0] lane_q;
 
   wire [LANES*SUM_W-1:0] bank_rd_data;
   wire [LANES*SUM_W-1:0] sum_s4;
@@ -78,6 +87,8 @@ module mrm_corr_lanes #(
   wire                   task_keep_s2;
   wire                   task_keep_s3;
   wire                   forward_hit_s3;
+  reg  [     LANE_W-1:0] rd_lane;
+  wire [      SUM_W-1:0] lane_sum;
 
   // Sum selects, one copy per lane group
   reg  [     GROUPS-1:0] use_forward_s4;
@@ -197,8 +208,27 @@ module mrm_corr_lanes #(
   end
 
   always @(posedge clk) begin
-    rd_tag <= ext_tag;
-    rd_row <= ext_row;
+    rd_tag  <= ext_tag;
+    rd_row  <= ext_row;
+    rd_lane <= ext_lane;
+  end
+
+  // Register the DMA's lane of the row
+  assign lane_sum = bank_rd_data[SUM_W*rd_lane+:SUM_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_valid <= 1'b0;
+    end else begin
+      lane_valid <= rd_valid && rd_tag;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_valid && rd_tag) begin
+      lane_i <= lane_sum[MRM_CIR_W-1:0];
+      lane_q <= lane_sum[SUM_W-1:MRM_CIR_W];
+    end
   end
 
 endmodule

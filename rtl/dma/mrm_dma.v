@@ -24,10 +24,10 @@ module mrm_dma #(
     dma_ring_free,
     dma_rd_req,
     dma_rd_row,
-    cor_rd_valid,
-    cor_rd_tag,
-    cor_rd_i,
-    cor_rd_q,
+    dma_rd_lane,
+    cor_lane_valid,
+    cor_lane_i,
+    cor_lane_q,
     dma_met_req,
     dma_met_idx,
     chk_met_valid,
@@ -62,6 +62,8 @@ module mrm_dma #(
 
   `include "mrm_defs.vh"
 
+  localparam integer LANE_W = $clog2(LANES);
+
   input wire clk;
   input wire rst_n;
 
@@ -86,10 +88,10 @@ module mrm_dma #(
   // Sources
   output wire dma_rd_req;
   output wire [ROW_W-1:0] dma_rd_row;
-  input wire cor_rd_valid;
-  input wire cor_rd_tag;
-  input wire [LANES*MRM_CIR_W-1:0] cor_rd_i;
-  input wire [LANES*MRM_CIR_W-1:0] cor_rd_q;
+  output wire [LANE_W-1:0] dma_rd_lane;
+  input wire cor_lane_valid;
+  input wire [MRM_CIR_W-1:0] cor_lane_i;
+  input wire [MRM_CIR_W-1:0] cor_lane_q;
   output wire dma_met_req;
   output wire [MRM_MET_IDX_W-1:0] dma_met_idx;
   input wire chk_met_valid;
@@ -422,27 +424,27 @@ module mrm_dma #(
       .LANES(LANES),
       .WMAX (WMAX)
   ) fetch (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .blk_start    (blk_start),
-      .blk_src      (blk_src),
-      .blk_beats    (blk_beats),
-      .blk_record   (record_q),
-      .blk_trailer  (blk_trailer),
-      .fetch_busy   (fetch_busy),
-      .dma_rd_req   (dma_rd_req),
-      .dma_rd_row   (dma_rd_row),
-      .cor_rd_valid (cor_rd_valid),
-      .cor_rd_tag   (cor_rd_tag),
-      .cor_rd_i     (cor_rd_i),
-      .cor_rd_q     (cor_rd_q),
-      .dma_met_req  (dma_met_req),
-      .dma_met_idx  (dma_met_idx),
-      .chk_met_valid(chk_met_valid),
-      .chk_met_data (chk_met_data),
-      .beat_valid   (beat_valid),
-      .beat_ready   (beat_ready),
-      .beat_data    (beat_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .blk_start     (blk_start),
+      .blk_src       (blk_src),
+      .blk_beats     (blk_beats),
+      .blk_record    (record_q),
+      .blk_trailer   (blk_trailer),
+      .fetch_busy    (fetch_busy),
+      .dma_rd_req    (dma_rd_req),
+      .dma_rd_row    (dma_rd_row),
+      .dma_rd_lane   (dma_rd_lane),
+      .cor_lane_valid(cor_lane_valid),
+      .cor_lane_i    (cor_lane_i),
+      .cor_lane_q    (cor_lane_q),
+      .dma_met_req   (dma_met_req),
+      .dma_met_idx   (dma_met_idx),
+      .chk_met_valid (chk_met_valid),
+      .chk_met_data  (chk_met_data),
+      .beat_valid    (beat_valid),
+      .beat_ready    (beat_ready),
+      .beat_data     (beat_data)
   );
 
   mrm_dma_burst burst (

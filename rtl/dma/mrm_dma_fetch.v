@@ -16,10 +16,10 @@ module mrm_dma_fetch #(
     fetch_busy,
     dma_rd_req,
     dma_rd_row,
-    cor_rd_valid,
-    cor_rd_tag,
-    cor_rd_i,
-    cor_rd_q,
+    dma_rd_lane,
+    cor_lane_valid,
+    cor_lane_i,
+    cor_lane_q,
     dma_met_req,
     dma_met_idx,
     chk_met_valid,
@@ -61,10 +61,10 @@ module mrm_dma_fetch #(
   // Correlator read port
   output reg dma_rd_req;
   output reg [ROW_W-1:0] dma_rd_row;
-  input wire cor_rd_valid;
-  input wire cor_rd_tag;
-  input wire [LANES*MRM_CIR_W-1:0] cor_rd_i;
-  input wire [LANES*MRM_CIR_W-1:0] cor_rd_q;
+  output reg [LANE_W-1:0] dma_rd_lane;
+  input wire cor_lane_valid;
+  input wire [MRM_CIR_W-1:0] cor_lane_i;
+  input wire [MRM_CIR_W-1:0] cor_lane_q;
 
   // Checker metrics port
   output reg dma_met_req;
@@ -89,14 +89,8 @@ module mrm_dma_fetch #(
   reg  [      BEAT_W-1:0] push_data;
   wire                    issue;
   wire                    room;
-
-  // Lane of each outstanding CIR request
-  wire                    lane_out_valid;
-  wire [      LANE_W-1:0] lane_out;
   wire [      WORD_W-1:0] cir_i_word;
   wire [      WORD_W-1:0] cir_q_word;
-  wire [   MRM_CIR_W-1:0] cir_i_lane;
-  wire [   MRM_CIR_W-1:0] cir_q_lane;
 
   assign room = ({1'b0, fifo_count} + {1'b0, in_flight_q}) < BEAT_LIMIT;
   assign issue = (beats_left_q != {BEATS_W{1'b0}}) && room;
@@ -127,11 +121,13 @@ module mrm_dma_fetch #(
     if (!rst_n) begin
       dma_rd_req  <= 1'b0;
       dma_rd_row  <= {ROW_W{1'b0}};
+      dma_rd_lane <= {LANE_W{1'b0}};
       dma_met_req <= 1'b0;
       dma_met_idx <= {MRM_MET_IDX_W{1'b0}};
     end else begin
       dma_rd_req  <= issue && (src_q == SRC_CIR);
       dma_rd_row  <= beat_index_q[LANE_W+ROW_W-1:LANE_W];
+      dma_rd_lane <= beat_index_q[LANE_W-1:0];
       dma_met_req <= issue && (src_q == SRC_METRICS);
       dma_met_idx <= beat_index_q[MRM_MET_IDX_W-1:0];
     end
@@ -152,34 +148,16 @@ module mrm_dma_fetch #(
     end
   end
 
-  mrm_fifo #(
-      .DEPTH(BEAT_DEPTH),
-      .WIDTH(LANE_W)
-  ) lane_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (issue && (src_q == SRC_CIR)),
-      .in_ready (),
-      .in_data  (beat_index_q[LANE_W-1:0]),
-      .out_valid(lane_out_valid),
-      .out_ready(cor_rd_valid && cor_rd_tag),
-      .out_data (lane_out),
-      .count    ()
-  );
-
-  // Select the lane of a CIR row
-  assign cir_i_lane = cor_rd_i[lane_out*MRM_CIR_W+:MRM_CIR_W];
-  assign cir_q_lane = cor_rd_q[lane_out*MRM_CIR_W+:MRM_CIR_W];
-  assign cir_i_word = {{(WORD_W - MRM_CIR_W) {cir_i_lane[MRM_CIR_W-1]}}, cir_i_lane};
-  assign cir_q_word = {{(WORD_W - MRM_CIR_W) {cir_q_lane[MRM_CIR_W-1]}}, cir_q_lane};
+  // Sign-extend the CIR lane
+  assign cir_i_word = {{(WORD_W - MRM_CIR_W) {cor_lane_i[MRM_CIR_W-1]}}, cor_lane_i};
+  assign cir_q_word = {{(WORD_W - MRM_CIR_W) {cor_lane_q[MRM_CIR_W-1]}}, cor_lane_q};
 
   // Form the beat to push
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       push_valid <= 1'b0;
       push_data  <= {BEAT_W{1'b0}};
-    end else if (cor_rd_valid && cor_rd_tag) begin
+    end else if (cor_lane_valid) begin
       push_valid <= 1'b1;
       push_data  <= {cir_q_word, cir_i_word};
     end else if (chk_met_valid) begin

@@ -80,10 +80,10 @@ module mrm_core #(
     cor_overrun,
     dma_rd_req,
     dma_rd_row,
-    cor_rd_valid,
-    cor_rd_tag,
-    cor_rd_i,
-    cor_rd_q,
+    dma_rd_lane,
+    cor_lane_valid,
+    cor_lane_i,
+    cor_lane_q,
     reg_fp_tpl_we,
     reg_fp_tpl_idx,
     reg_fp_tpl_wdata,
@@ -112,7 +112,7 @@ module mrm_core #(
   localparam integer CORR_LANES = VERIFY ? 0 : LANES;
   localparam integer ROWS = WMAX / LANES;
   localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam integer ROW_BITS = LANES * MRM_CIR_W;
+  localparam integer LANE_W = $clog2(LANES);
   localparam integer QUEUE_W = 3;
   localparam integer SLOT_W = 3;
   localparam integer TAP_IDX_W = 4;
@@ -216,10 +216,10 @@ module mrm_core #(
   input wire cor_overrun;
   output wire dma_rd_req;
   output wire [ROW_W-1:0] dma_rd_row;
-  input wire cor_rd_valid;
-  input wire cor_rd_tag;
-  input wire [ROW_BITS-1:0] cor_rd_i;
-  input wire [ROW_BITS-1:0] cor_rd_q;
+  output wire [LANE_W-1:0] dma_rd_lane;
+  input wire cor_lane_valid;
+  input wire [MRM_CIR_W-1:0] cor_lane_i;
+  input wire [MRM_CIR_W-1:0] cor_lane_q;
 
   // First path
   output wire reg_fp_tpl_we;
@@ -589,10 +589,10 @@ module mrm_core #(
       .dma_ring_free      (dma_ring_free),
       .dma_rd_req         (dma_rd_req),
       .dma_rd_row         (dma_rd_row),
-      .cor_rd_valid       (cor_rd_valid),
-      .cor_rd_tag         (cor_rd_tag),
-      .cor_rd_i           (cor_rd_i),
-      .cor_rd_q           (cor_rd_q),
+      .dma_rd_lane        (dma_rd_lane),
+      .cor_lane_valid     (cor_lane_valid),
+      .cor_lane_i         (cor_lane_i),
+      .cor_lane_q         (cor_lane_q),
       .dma_met_req        (dma_met_req),
       .dma_met_idx        (dma_met_idx),
       .chk_met_valid      (chk_met_valid),

@@ -58,6 +58,7 @@ module mrm_inline #(
   localparam ROWS = WMAX / LANES;
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam ROW_BITS = LANES * MRM_CIR_W;
+  localparam LANE_W = $clog2(LANES);
   localparam integer TPL_IDX_W = 4;
   localparam integer TABLE_SET_W = 128;
   localparam integer COUNT16_W = 16;
@@ -172,6 +173,10 @@ module mrm_inline #(
   wire [    ROW_BITS-1:0] cor_rd_q;
   wire                    dma_rd_req;
   wire [       ROW_W-1:0] dma_rd_row;
+  wire [      LANE_W-1:0] dma_rd_lane;
+  wire                    cor_lane_valid;
+  wire [   MRM_CIR_W-1:0] cor_lane_i;
+  wire [   MRM_CIR_W-1:0] cor_lane_q;
   wire                    fp_rd_req;
   wire [       ROW_W-1:0] fp_rd_row;
   wire                    reg_fp_tpl_we;
@@ -275,10 +280,10 @@ module mrm_inline #(
       .cor_overrun     (cor_overrun),
       .dma_rd_req      (dma_rd_req),
       .dma_rd_row      (dma_rd_row),
-      .cor_rd_valid    (cor_rd_valid),
-      .cor_rd_tag      (cor_rd_tag),
-      .cor_rd_i        (cor_rd_i),
-      .cor_rd_q        (cor_rd_q),
+      .dma_rd_lane     (dma_rd_lane),
+      .cor_lane_valid  (cor_lane_valid),
+      .cor_lane_i      (cor_lane_i),
+      .cor_lane_q      (cor_lane_q),
       .reg_fp_tpl_we   (reg_fp_tpl_we),
       .reg_fp_tpl_idx  (reg_fp_tpl_idx),
       .reg_fp_tpl_wdata(reg_fp_tpl_wdata),
@@ -340,36 +345,40 @@ module mrm_inline #(
       .LANES(LANES),
       .WMAX (WMAX)
   ) corr (
-      .clk         (clk),
-      .rst_n       (rst_sync_n),
-      .seq_desc    (seq_desc),
-      .seq_arm     (seq_arm),
-      .seq_end     (seq_end),
-      .mf_valid    (mf_valid),
-      .mf_sof      (mf_sof),
-      .mf_idx      (mf_idx),
-      .mf_i0       (mf_i0),
-      .mf_q0       (mf_q0),
-      .mf_i1       (mf_i1),
-      .mf_q1       (mf_q1),
-      .sch_c_valid (sch_c_valid),
-      .sch_c_ready (sch_c_ready),
-      .sch_c_event (sch_c_event),
-      .cor_done    (cor_done),
-      .cor_overrun (cor_overrun),
-      .cor_wb_valid(cor_wb_valid),
-      .cor_wb_row  (cor_wb_row),
-      .cor_wb_i    (cor_wb_i),
-      .cor_wb_q    (cor_wb_q),
-      .fp_rd_req   (fp_rd_req),
-      .fp_rd_row   (fp_rd_row),
-      .dma_rd_req  (dma_rd_req),
-      .dma_rd_row  (dma_rd_row),
-      .cor_rd_valid(cor_rd_valid),
-      .cor_rd_tag  (cor_rd_tag),
-      .cor_rd_row  (cor_rd_row),
-      .cor_rd_i    (cor_rd_i),
-      .cor_rd_q    (cor_rd_q)
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .seq_desc      (seq_desc),
+      .seq_arm       (seq_arm),
+      .seq_end       (seq_end),
+      .mf_valid      (mf_valid),
+      .mf_sof        (mf_sof),
+      .mf_idx        (mf_idx),
+      .mf_i0         (mf_i0),
+      .mf_q0         (mf_q0),
+      .mf_i1         (mf_i1),
+      .mf_q1         (mf_q1),
+      .sch_c_valid   (sch_c_valid),
+      .sch_c_ready   (sch_c_ready),
+      .sch_c_event   (sch_c_event),
+      .cor_done      (cor_done),
+      .cor_overrun   (cor_overrun),
+      .cor_wb_valid  (cor_wb_valid),
+      .cor_wb_row    (cor_wb_row),
+      .cor_wb_i      (cor_wb_i),
+      .cor_wb_q      (cor_wb_q),
+      .fp_rd_req     (fp_rd_req),
+      .fp_rd_row     (fp_rd_row),
+      .dma_rd_req    (dma_rd_req),
+      .dma_rd_row    (dma_rd_row),
+      .dma_rd_lane   (dma_rd_lane),
+      .cor_rd_valid  (cor_rd_valid),
+      .cor_rd_tag    (cor_rd_tag),
+      .cor_rd_row    (cor_rd_row),
+      .cor_rd_i      (cor_rd_i),
+      .cor_rd_q      (cor_rd_q),
+      .cor_lane_valid(cor_lane_valid),
+      .cor_lane_i    (cor_lane_i),
+      .cor_lane_q    (cor_lane_q)
   );
 
   mrm_fp #(

@@ -57,7 +57,7 @@ module mrm_verify #(
   localparam integer SNAP_LANES = 128;
   localparam integer ROWS = WMAX / SNAP_LANES;
   localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam integer ROW_BITS = SNAP_LANES * MRM_CIR_W;
+  localparam integer LANE_W = $clog2(SNAP_LANES);
   localparam integer TPL_IDX_W = 4;
   localparam integer TABLE_SET_W = 128;
   localparam integer COUNT16_W = 16;
@@ -168,6 +168,7 @@ module mrm_verify #(
   wire [   MRM_EV_W-1:0] sch_c_event;
   wire                   dma_rd_req;
   wire [      ROW_W-1:0] dma_rd_row;
+  wire [     LANE_W-1:0] dma_rd_lane;
 
   mrm_core #(
       .VERIFY(1),
@@ -250,11 +251,11 @@ module mrm_verify #(
       .cor_overrun     (1'b0),
       .dma_rd_req      (dma_rd_req),
       .dma_rd_row      (dma_rd_row),
+      .dma_rd_lane     (dma_rd_lane),
       // The sequencer never asks for a snapshot, so the CIR read port stays idle
-      .cor_rd_valid    (1'b0),
-      .cor_rd_tag      (1'b0),
-      .cor_rd_i        ({ROW_BITS{1'b0}}),
-      .cor_rd_q        ({ROW_BITS{1'b0}}),
+      .cor_lane_valid  (1'b0),
+      .cor_lane_i      ({MRM_CIR_W{1'b0}}),
+      .cor_lane_q      ({MRM_CIR_W{1'b0}}),
       .reg_fp_tpl_we   (reg_fp_tpl_we),
       .reg_fp_tpl_idx  (reg_fp_tpl_idx),
       .reg_fp_tpl_wdata(reg_fp_tpl_wdata),

@@ -12,7 +12,9 @@ module mrm_corr_tb #(
 
   localparam int ROWS = WMAX / LANES;
   localparam int ROW_W = $clog2(ROWS);
+  localparam int LANE_W = $clog2(LANES);
   localparam int READ_LATENCY = 2;
+  localparam int LANE_LATENCY = 3;
   localparam int MAX_SAMPLES = 1 << 20;
   localparam int MAX_PULSES = 4096;
   localparam longint ONE = 64'd1 << 30;
@@ -59,11 +61,15 @@ module mrm_corr_tb #(
   logic   [          ROW_W-1:0] fp_rd_row = '0;
   logic                         dma_rd_req = 1'b0;
   logic   [          ROW_W-1:0] dma_rd_row = '0;
+  logic   [         LANE_W-1:0] dma_rd_lane = '0;
   logic                         cor_rd_valid;
   logic                         cor_rd_tag;
   logic   [          ROW_W-1:0] cor_rd_row;
   logic   [LANES*MRM_CIR_W-1:0] cor_rd_i;
   logic   [LANES*MRM_CIR_W-1:0] cor_rd_q;
+  logic                         cor_lane_valid;
+  logic   [      MRM_CIR_W-1:0] cor_lane_i;
+  logic   [      MRM_CIR_W-1:0] cor_lane_q;
 
   // Reference state
   int                           sample_i           [MAX_SAMPLES];
@@ -95,6 +101,9 @@ module mrm_corr_tb #(
   bit                           end_q;
   bit                           wb_closed;
   int                           wb_count;
+  int                           lane_lags          [       $];
+  int                           lane_due           [       $];
+  int                           lane_checks = 0;
 
   always #1 clk = ~clk;
 
@@ -132,11 +141,15 @@ module mrm_corr_tb #(
       .fp_rd_row   (fp_rd_row),
       .dma_rd_req  (dma_rd_req),
       .dma_rd_row  (dma_rd_row),
+      .dma_rd_lane (dma_rd_lane),
       .cor_rd_valid(cor_rd_valid),
       .cor_rd_tag  (cor_rd_tag),
       .cor_rd_row  (cor_rd_row),
       .cor_rd_i    (cor_rd_i),
-      .cor_rd_q    (cor_rd_q)
+      .cor_rd_q    (cor_rd_q),
+      .cor_lane_valid(cor_lane_valid),
+      .cor_lane_i  (cor_lane_i),
+      .cor_lane_q  (cor_lane_q)
   );
 
   function automatic int sext26(logic [MRM_CIR_W-1:0] value);
@@ -339,74 +352,113 @@ module mrm_corr_tb #(
     repeat (count) @(negedge clk);
   endtask
 
-  // Read one row through one requester and compare it
-  task automatic read_row(int row, bit use_dma, bit collide);
-    int waited;
-    int attempts;
-    bit answered;
-    attempts = 0;
-    answered = 1'b0;
-    while (!answered) begin
-      attempts++;
-      @(negedge clk);
-      if (use_dma) begin
-        dma_rd_req <= 1'b1;
-        dma_rd_row <= row[ROW_W-1:0];
-        if (collide && attempts == 1) begin
-          fp_rd_req <= 1'b1;
-          fp_rd_row <= ROW_W'((row + 1) % (frame.window / LANES));
+  // Check every DMA lane answer against the reference sums
+  always @(posedge clk) begin
+    int lag;
+    int due;
+    if (!rst_n) begin
+      lane_lags.delete();
+      lane_due.delete();
+    end else begin
+      if (cor_lane_valid) begin
+        if (lane_lags.size() == 0) begin
+          fail("DMA lane answer with no read outstanding");
+        end else begin
+          lag = lane_lags.pop_front();
+          due = lane_due.pop_front();
+          checks++;
+          lane_checks++;
+          if (cycle != due) fail($sformatf("lag %0d answered %0d cycles late", lag, cycle - due));
+          if (sext26(cor_lane_i) != expect_i[lag] || sext26(cor_lane_q) != expect_q[lag])
+            fail($sformatf(
+                 "DMA lane of lag %0d got (%0d,%0d) expected (%0d,%0d)",
+                 lag,
+                 sext26(cor_lane_i),
+                 sext26(cor_lane_q),
+                 expect_i[lag],
+                 expect_q[lag]
+                 ));
         end
-      end else begin
-        fp_rd_req <= 1'b1;
-        fp_rd_row <= row[ROW_W-1:0];
       end
-      @(negedge clk);
-      fp_rd_req  <= 1'b0;
-      dma_rd_req <= 1'b0;
-      waited = 1;
-      while (!cor_rd_valid && waited < 8) begin
-        @(negedge clk);
-        waited++;
+      if (lane_lags.size() != 0 && cycle > lane_due[0]) begin
+        fail($sformatf("DMA lane of lag %0d not answered", lane_lags[0]));
+        void'(lane_lags.pop_front());
+        void'(lane_due.pop_front());
       end
-      if (!cor_rd_valid) begin
-        fail($sformatf("no read answer for row %0d", row));
-        return;
+      if (dma_rd_req) begin
+        lane_lags.push_back(int'(dma_rd_row) * LANES + int'(dma_rd_lane));
+        lane_due.push_back(cycle + LANE_LATENCY);
       end
+    end
+  end
+
+  // Compare the row that fp reads
+  task automatic check_fp_row(int row);
+    checks++;
+    if (!cor_rd_valid || cor_rd_tag) begin
+      fail($sformatf("no fp answer for row %0d after %0d cycles", row, READ_LATENCY));
+      return;
+    end
+    if (int'(cor_rd_row) != row) fail($sformatf("read row %0d answered %0d", row, cor_rd_row));
+    for (int k = 0; k < LANES; k++) begin
+      int lag;
+      lag = row * LANES + k;
       checks++;
-      if (waited != READ_LATENCY) fail($sformatf("read latency %0d", waited));
-      if (cor_rd_tag != use_dma) begin
-        // The other requester won; it must be fp and the DMA asks again
-        if (!(use_dma && collide && attempts == 1 && cor_rd_tag == 1'b0)) begin
-          fail($sformatf("read answered with tag %0d", cor_rd_tag));
-          return;
-        end
-        continue;
+      if (sext26(
+              cor_rd_i[MRM_CIR_W*k+:MRM_CIR_W]
+          ) != expect_i[lag] || sext26(
+              cor_rd_q[MRM_CIR_W*k+:MRM_CIR_W]
+          ) != expect_q[lag]) begin
+        fail($sformatf(
+             "lag %0d got (%0d,%0d) expected (%0d,%0d)",
+             lag,
+             sext26(
+                 cor_rd_i[MRM_CIR_W*k+:MRM_CIR_W]
+             ),
+             sext26(
+                 cor_rd_q[MRM_CIR_W*k+:MRM_CIR_W]
+             ),
+             expect_i[lag],
+             expect_q[lag]
+             ));
       end
-      answered = 1'b1;
-      if (int'(cor_rd_row) != row) fail($sformatf("read row %0d answered %0d", row, cor_rd_row));
+    end
+  endtask
+
+  // Read one row, through fp whole or through the DMA a lane per cycle. With
+  // adjacent set, an fp read of the next row follows the DMA's last lane in
+  // the next cycle, because the two readers never ask in one cycle.
+  task automatic read_row(int row, bit use_dma, bit adjacent);
+    int next_row;
+    next_row = (row + 1) % (frame.window / LANES);
+    if (use_dma) begin
       for (int k = 0; k < LANES; k++) begin
-        int lag;
-        lag = row * LANES + k;
-        checks++;
-        if (sext26(
-                cor_rd_i[MRM_CIR_W*k+:MRM_CIR_W]
-            ) != expect_i[lag] || sext26(
-                cor_rd_q[MRM_CIR_W*k+:MRM_CIR_W]
-            ) != expect_q[lag]) begin
-          fail($sformatf(
-               "lag %0d got (%0d,%0d) expected (%0d,%0d)",
-               lag,
-               sext26(
-                   cor_rd_i[MRM_CIR_W*k+:MRM_CIR_W]
-               ),
-               sext26(
-                   cor_rd_q[MRM_CIR_W*k+:MRM_CIR_W]
-               ),
-               expect_i[lag],
-               expect_q[lag]
-               ));
-        end
+        @(negedge clk);
+        dma_rd_req  <= 1'b1;
+        dma_rd_row  <= row[ROW_W-1:0];
+        dma_rd_lane <= LANE_W'(k);
       end
+      @(negedge clk);
+      dma_rd_req <= 1'b0;
+      if (adjacent) begin
+        fp_rd_req <= 1'b1;
+        fp_rd_row <= next_row[ROW_W-1:0];
+        @(negedge clk);
+        fp_rd_req <= 1'b0;
+        clock(READ_LATENCY - 1);
+        check_fp_row(next_row);
+      end
+      clock(LANE_LATENCY);
+      checks++;
+      if (lane_lags.size() != 0) fail($sformatf("%0d DMA lanes of row %0d unanswered", lane_lags.size(), row));
+    end else begin
+      @(negedge clk);
+      fp_rd_req <= 1'b1;
+      fp_rd_row <= row[ROW_W-1:0];
+      @(negedge clk);
+      fp_rd_req <= 1'b0;
+      clock(READ_LATENCY - 1);
+      check_fp_row(row);
     end
   endtask
 
@@ -479,7 +531,7 @@ module mrm_corr_tb #(
         if (forward_hits == 0) fail("one-row frame forwarded no sum");
       end
 
-      // Read every row, alternating requesters, with one collision
+      // Read every row, alternating requesters, with fp right after the DMA once
       for (int r = 0; r < rows; r++) begin
         read_row(r, r % 2 == 1, r == 1);
       end
@@ -619,7 +671,8 @@ module mrm_corr_tb #(
       seq_arm = 1'b0;
       clock(2);
       checks++;
-      if (sch_c_ready || cor_done || cor_rd_valid || cor_wb_valid) fail("outputs open in reset");
+      if (sch_c_ready || cor_done || cor_rd_valid || cor_lane_valid || cor_wb_valid)
+        fail("outputs open in reset");
       rst_n = 1'b1;
       $display("reset in mid-frame released");
       frame = default_frame("after reset", WMAX, WMAX / LANES * 2, pulses);
@@ -713,7 +766,9 @@ module mrm_corr_tb #(
       fail($sformatf("unknown scenario %s", scenario));
     end
 
-    $display("mrm_corr_tb: %0d frames, %0d checks, %0d errors", frames_run, checks, errors);
+    if (frames_run > 0 && lane_checks == 0) fail("no DMA lane read was checked");
+    $display("mrm_corr_tb: %0d frames, %0d checks, %0d DMA lanes, %0d errors", frames_run, checks,
+             lane_checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

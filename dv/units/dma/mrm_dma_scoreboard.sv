@@ -23,9 +23,8 @@ module mrm_dma_scoreboard #(
     input logic                            dma_ring_free,
     input logic                            dma_rd_req,
     input logic   [$clog2(WMAX/LANES)-1:0] dma_rd_row,
-    input logic                            cor_rd_valid,
-    input logic                            cor_rd_tag,
-    input logic   [$clog2(WMAX/LANES)-1:0] cor_rd_row,
+    input logic   [     $clog2(LANES)-1:0] dma_rd_lane,
+    input logic                            cor_lane_valid,
     input logic                            dma_met_req,
     input logic   [                   6:0] dma_met_idx,
     input logic                            chk_met_valid,
@@ -82,6 +81,9 @@ module mrm_dma_scoreboard #(
   burst_t                     b_queue                    [       $];
   err_event_t                 err_queue                  [       $];
   longint                     block_done_queue           [       $];
+  int                         lane_requests              [       $];
+  int                         lanes_requested = 0;
+  int                         lanes_seen = 0;
   int                         met_requests               [       $];
   int                         errors = 0;
   logic       [         15:0] sb_slot = '0;
@@ -96,7 +98,6 @@ module mrm_dma_scoreboard #(
   int                         src_hold_max = 0;
   bit                         reset_flagged = 1'b0;
   int                         src_uid = -1;
-  logic       [     ROWS-1:0] rows_seen;
   logic       [MET_BEATS-1:0] met_seen;
   bit                         free_expected_prev = 1'b0;
   int                         free_stable = 0;
@@ -140,7 +141,7 @@ module mrm_dma_scoreboard #(
     dma_job job;
     if (src_uid < 0) return 1'b1;
     job = jobs[src_uid];
-    if (job.snap && rows_seen != ROWS'((1 << (job.window / LANES)) - 1)) return 1'b0;
+    if (job.snap && lanes_seen != job.window) return 1'b0;
     if (job.met && !(&met_seen)) return 1'b0;
     return 1'b1;
   endfunction
@@ -165,6 +166,7 @@ module mrm_dma_scoreboard #(
     b_queue.delete();
     err_queue.delete();
     block_done_queue.delete();
+    lane_requests.delete();
     met_requests.delete();
     src_uid = -1;
     sb_slot = '0;
@@ -477,9 +479,10 @@ module mrm_dma_scoreboard #(
                  job.seq,
                  jobs[src_uid].seq
                  ));
-          src_uid   = job.uid;
-          rows_seen = '0;
-          met_seen  = '0;
+          src_uid         = job.uid;
+          lanes_seen      = 0;
+          lanes_requested = 0;
+          met_seen        = '0;
         end
       end
 
@@ -579,13 +582,22 @@ module mrm_dma_scoreboard #(
 
       // CIR and metrics reads
       if (dma_rd_req) begin
+        int lag;
+        lag = LANES * int'(dma_rd_row) + int'(dma_rd_lane);
         if (src_uid < 0 || !jobs[src_uid].snap)
-          fail($sformatf("CIR row %0d read with no snapshot to write", dma_rd_row));
-        else if (int'(dma_rd_row) >= jobs[src_uid].window / LANES)
-          fail($sformatf(
-               "CIR row %0d read beyond the %0d-lag window", dma_rd_row, jobs[src_uid].window));
+          fail($sformatf("CIR lag %0d read with no snapshot to write", lag));
+        else if (lag >= jobs[src_uid].window)
+          fail($sformatf("CIR lag %0d read beyond the %0d-lag window", lag, jobs[src_uid].window));
+        else if (lag != lanes_requested)
+          fail($sformatf("CIR lag %0d read where lag %0d is next", lag, lanes_requested));
+        lanes_requested++;
+        lane_requests.push_back(lag);
       end
-      if (cor_rd_valid && cor_rd_tag && src_uid >= 0) rows_seen[cor_rd_row] = 1'b1;
+      if (cor_lane_valid) begin
+        if (lane_requests.size() == 0) fail("CIR lane answered with no read outstanding");
+        else void'(lane_requests.pop_front());
+        if (src_uid >= 0) lanes_seen++;
+      end
       if (dma_met_req) begin
         if (src_uid < 0 || !jobs[src_uid].met)
           fail($sformatf("metrics beat %0d read with no metrics block to write", dma_met_idx));

@@ -11,6 +11,7 @@ module mrm_dma_tb #(
 
   localparam int ROWS = WMAX / LANES;
   localparam int ROW_W = $clog2(ROWS);
+  localparam int LANE_W = $clog2(LANES);
   localparam int RESET_HOLD = 5;
   localparam int MAX_FAIL_LINES = 40;
   localparam logic [63:0] RING_REGION = 64'hC000_0000_0000_0000;
@@ -57,11 +58,10 @@ module mrm_dma_tb #(
   logic                 dma_ring_free;
   logic                 dma_rd_req;
   logic [    ROW_W-1:0] dma_rd_row;
-  logic                 cor_rd_valid;
-  logic                 cor_rd_tag;
-  logic [    ROW_W-1:0] cor_rd_row;
-  logic [ LANES*26-1:0] cor_rd_i;
-  logic [ LANES*26-1:0] cor_rd_q;
+  logic [   LANE_W-1:0] dma_rd_lane;
+  logic                 cor_lane_valid;
+  logic [         25:0] cor_lane_i;
+  logic [         25:0] cor_lane_q;
   logic                 dma_met_req;
   logic [          6:0] dma_met_idx;
   logic                 chk_met_valid;
@@ -115,10 +115,10 @@ module mrm_dma_tb #(
       .dma_ring_free      (dma_ring_free),
       .dma_rd_req         (dma_rd_req),
       .dma_rd_row         (dma_rd_row),
-      .cor_rd_valid       (cor_rd_valid),
-      .cor_rd_tag         (cor_rd_tag),
-      .cor_rd_i           (cor_rd_i),
-      .cor_rd_q           (cor_rd_q),
+      .dma_rd_lane        (dma_rd_lane),
+      .cor_lane_valid     (cor_lane_valid),
+      .cor_lane_i         (cor_lane_i),
+      .cor_lane_q         (cor_lane_q),
       .dma_met_req        (dma_met_req),
       .dma_met_idx        (dma_met_idx),
       .chk_met_valid      (chk_met_valid),
@@ -155,24 +155,23 @@ module mrm_dma_tb #(
       .LANES(LANES),
       .ROW_W(ROW_W)
   ) u_stub (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .seq_rec_valid(seq_rec_valid),
-      .dma_rec_ready(dma_rec_ready),
-      .seq_rec_snap (seq_rec_snap),
-      .seq_rec_met  (seq_rec_met),
-      .seq_rec_data (seq_rec_data),
-      .dma_rd_req   (dma_rd_req),
-      .dma_rd_row   (dma_rd_row),
-      .cor_rd_valid (cor_rd_valid),
-      .cor_rd_tag   (cor_rd_tag),
-      .cor_rd_row   (cor_rd_row),
-      .cor_rd_i     (cor_rd_i),
-      .cor_rd_q     (cor_rd_q),
-      .dma_met_req  (dma_met_req),
-      .dma_met_idx  (dma_met_idx),
-      .chk_met_valid(chk_met_valid),
-      .chk_met_data (chk_met_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .seq_rec_valid (seq_rec_valid),
+      .dma_rec_ready (dma_rec_ready),
+      .seq_rec_snap  (seq_rec_snap),
+      .seq_rec_met   (seq_rec_met),
+      .seq_rec_data  (seq_rec_data),
+      .dma_rd_req    (dma_rd_req),
+      .dma_rd_row    (dma_rd_row),
+      .dma_rd_lane   (dma_rd_lane),
+      .cor_lane_valid(cor_lane_valid),
+      .cor_lane_i    (cor_lane_i),
+      .cor_lane_q    (cor_lane_q),
+      .dma_met_req   (dma_met_req),
+      .dma_met_idx   (dma_met_idx),
+      .chk_met_valid (chk_met_valid),
+      .chk_met_data  (chk_met_data)
   );
 
   mrm_dma_axi_mem u_mem (
@@ -223,9 +222,8 @@ module mrm_dma_tb #(
       .dma_ring_free      (dma_ring_free),
       .dma_rd_req         (dma_rd_req),
       .dma_rd_row         (dma_rd_row),
-      .cor_rd_valid       (cor_rd_valid),
-      .cor_rd_tag         (cor_rd_tag),
-      .cor_rd_row         (cor_rd_row),
+      .dma_rd_lane        (dma_rd_lane),
+      .cor_lane_valid     (cor_lane_valid),
       .dma_met_req        (dma_met_req),
       .dma_met_idx        (dma_met_idx),
       .chk_met_valid      (chk_met_valid),
@@ -620,7 +618,7 @@ module mrm_dma_tb #(
     require_cover("records read back by software", sw_reads);
     require_cover("ring clears", ring_clears);
     require_cover("resets in mid-burst", resets_done);
-    require_cover("fp responses ignored", u_stub.fp_responses);
+    require_cover("CIR lanes answered", u_stub.dma_responses);
     require_cover("EXOKAY responses", u_mem.exokay_responses);
     $display("dma tb: most bursts without response: %0d", u_mem.max_outstanding);
     $display("dma tb: %0d bursts, %0d beats, %0d error responses", u_mem.bursts,
