@@ -557,7 +557,9 @@ fp and the DMA read only while ``cor_done`` is high, because tasks own the
 bank read port. A DMA request reads the whole row from the banks like an
 fp request. The correlator selects the requested lane from the RAM outputs
 in the cycle that the row arrives and registers it, so the wide row stays
-inside the unit and the DMA's read port is 64 bits wide.
+inside the unit and the DMA's read port is 64 bits wide. The bound checker
+asserts that the two readers never ask in one cycle (``a_read_exclusive``),
+because fp would win and the DMA's request would be lost.
 
 Lane k of a row holds lag 128 j + k in bits 26k+25:26k. Row numbers are
 log2(WMAX / LANES) bits wide. The open-pulse table holds 128 pulses (W / S

@@ -167,6 +167,10 @@ module mrm_corr_checker #(
       (fp_rd_req || dma_rd_req) && !pipe_busy && table_empty |-> ##2 cor_rd_valid)
   else $error("mrm_corr %m: read not answered two cycles after its request");
 
+  a_read_exclusive :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !(fp_rd_req && dma_rd_req))
+  else $error("mrm_corr %m: fp and the DMA read the CIR in one cycle");
+
   a_lane_latency :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || seq_end)
       dma_rd_req && !pipe_busy && table_empty |-> ##3 cor_lane_valid)
