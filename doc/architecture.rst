@@ -868,6 +868,14 @@ cycle. A CIR beat enters the beat FIFO five cycles after the fetch issues
 it, and the fetch keeps up to eight beats in flight or queued, so the
 snapshot still leaves at one beat a cycle while the AXI port takes it.
 
+``dma_irq_rec_written`` and ``dma_irq_block_done`` are high in the second
+cycle after the write response that completes the record or trailer. They
+are decoded from the block state, not registered, because the register
+slave adds a stage and IRQ_STATUS must show them by the third cycle. RING_WR
+advances at the edge that sets REC_WRITTEN, so software never sees
+REC_WRITTEN before the ring index. ``dma_irq_err`` is registered and is high
+in the cycle after the error response.
+
 mrm_regs
 ~~~~~~~~
 

@@ -98,8 +98,8 @@ module mrm_dma #(
   input wire [MRM_AXI_DATA_W-1:0] chk_met_data;
 
   // Status and interrupts
-  output reg dma_irq_rec_written;
-  output reg dma_irq_block_done;
+  output wire dma_irq_rec_written;
+  output wire dma_irq_block_done;
   output reg dma_irq_err;
   output reg [MRM_SEQ_W-1:0] dma_err_seq;
   output reg [MRM_DMA_KIND_W-1:0] dma_err_kind;
@@ -401,17 +401,20 @@ module mrm_dma #(
   assign err_kind = (state_q == ST_RECORD) ? KIND_RECORD :
       ((state_q == ST_SNAP) || (state_q == ST_SNAP_TRAILER)) ? KIND_SNAP : KIND_METRICS;
 
+  // Decode the record and block pulses from the state, not a flop, because
+  // the register slave adds a stage and IRQ_STATUS must show them by the
+  // third cycle after the write response. REC_WRITTEN then lands at the edge
+  // that advances RING_WR.
+  assign dma_irq_rec_written = (state_q == ST_RECORD) && blk_done;
+  assign dma_irq_block_done = ((state_q == ST_SNAP_TRAILER) || (state_q == ST_METRICS_TRAILER)) &&
+      blk_done;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dma_irq_rec_written <= 1'b0;
-      dma_irq_block_done  <= 1'b0;
-      dma_irq_err         <= 1'b0;
-      dma_err_seq         <= {MRM_SEQ_W{1'b0}};
-      dma_err_kind        <= KIND_RECORD;
+      dma_irq_err  <= 1'b0;
+      dma_err_seq  <= {MRM_SEQ_W{1'b0}};
+      dma_err_kind <= KIND_RECORD;
     end else begin
-      dma_irq_rec_written <= (state_q == ST_RECORD) && blk_done;
-      dma_irq_block_done  <= ((state_q == ST_SNAP_TRAILER) || (state_q == ST_METRICS_TRAILER)) &&
-          blk_done;
       dma_irq_err <= b_err;
       if (b_err) begin
         dma_err_seq  <= seq_number;

@@ -54,6 +54,13 @@ module mrm_dma_scoreboard #(
 
   // Cycles allowed for pulses and status levels to follow their cause
   localparam int PULSE_WINDOW = 4;
+
+  // IRQ_STATUS must show a bit by the third cycle after the write response
+  // that causes it, and the register slave takes the DMA's pulse into
+  // IRQ_STATUS at the next edge
+  localparam int IRQ_STATUS_LIMIT = 3;
+  localparam int IRQ_REGISTER_STAGES = 1;
+  localparam int IRQ_PULSE_LIMIT = IRQ_STATUS_LIMIT - IRQ_REGISTER_STAGES;
   localparam int IDLE_SETTLE = 4;
   localparam int SRC_IDLE_SETTLE = 8;
   localparam int FREE_SETTLE = 2;
@@ -81,6 +88,12 @@ module mrm_dma_scoreboard #(
   burst_t                     b_queue                    [       $];
   err_event_t                 err_queue                  [       $];
   longint                     block_done_queue           [       $];
+  longint                     rec_done_queue             [       $];
+  longint                     rec_pulse_queue            [       $];
+  longint                     rec_advance_queue          [       $];
+  int                         irq_latency_min = 1000;
+  int                         irq_latency_max = -1;
+  int                         irq_latency_checks = 0;
   int                         lane_requests              [       $];
   int                         lanes_requested = 0;
   int                         lanes_seen = 0;
@@ -137,6 +150,23 @@ module mrm_dma_scoreboard #(
     if (fail_kinds[kind] <= FAIL_LINES_PER_KIND) $display("%0t ERROR scoreboard: %s", $time, text);
   endtask
 
+  // Measure a pulse against the write response that caused it
+  task automatic check_irq_latency(string name, longint response_cycle);
+    int latency;
+    latency = int'(cycle - response_cycle);
+    irq_latency_checks++;
+    if (latency < irq_latency_min) irq_latency_min = latency;
+    if (latency > irq_latency_max) irq_latency_max = latency;
+    if (latency > IRQ_PULSE_LIMIT)
+      fail($sformatf(
+           "%s pulse %0d cycles after its write response, so IRQ_STATUS shows it in cycle %0d, limit %0d",
+           name,
+           latency,
+           latency + IRQ_REGISTER_STAGES,
+           IRQ_STATUS_LIMIT
+           ));
+  endtask
+
   function automatic bit src_complete();
     dma_job job;
     if (src_uid < 0) return 1'b1;
@@ -166,6 +196,9 @@ module mrm_dma_scoreboard #(
     b_queue.delete();
     err_queue.delete();
     block_done_queue.delete();
+    rec_done_queue.delete();
+    rec_pulse_queue.delete();
+    rec_advance_queue.delete();
     lane_requests.delete();
     met_requests.delete();
     src_uid = -1;
@@ -358,6 +391,7 @@ module mrm_dma_scoreboard #(
                  ));
           if (job.seg_error[SEG_RECORD]) cov_adv_after_err++;
           rec_written_balance++;
+          rec_advance_queue.push_back(cycle);
         end
         sb_wr_prev = dma_ring_wr;
       end
@@ -375,7 +409,27 @@ module mrm_dma_scoreboard #(
                ));
         end
       end
-      if (dma_irq_rec_written) rec_written_balance--;
+      if (dma_irq_rec_written) begin
+        rec_written_balance--;
+        if (rec_done_queue.size() == 0) fail("REC_WRITTEN pulse with no record answered");
+        else check_irq_latency("REC_WRITTEN", rec_done_queue.pop_front());
+        rec_pulse_queue.push_back(cycle);
+      end
+
+      // A record is in memory when REC_WRITTEN is set, so RING_WR must show
+      // the advance no later than IRQ_STATUS shows the bit
+      while (rec_pulse_queue.size() != 0 && rec_advance_queue.size() != 0) begin
+        longint pulse_cycle;
+        longint advance_cycle;
+        pulse_cycle   = rec_pulse_queue.pop_front();
+        advance_cycle = rec_advance_queue.pop_front();
+        if (advance_cycle > pulse_cycle + longint'(IRQ_REGISTER_STAGES))
+          fail($sformatf(
+               "RING_WR advanced in cycle %0d, after IRQ_STATUS showed REC_WRITTEN in cycle %0d",
+               advance_cycle,
+               pulse_cycle + longint'(IRQ_REGISTER_STAGES)
+               ));
+      end
       if (rec_written_balance != 0) begin
         balance_age++;
         if (balance_age > 1) begin
@@ -426,6 +480,7 @@ module mrm_dma_scoreboard #(
                ));
         end else begin
           event_entry = err_queue.pop_front();
+          check_irq_latency("DMA_ERR", event_entry.cycle);
           if (dma_err_seq != event_entry.seq || dma_err_kind != event_entry.kind)
             fail($sformatf(
                  "DMA_ERR seq %04h kind %0d, expected seq %04h kind %0d",
@@ -446,7 +501,7 @@ module mrm_dma_scoreboard #(
       end
       if (dma_irq_block_done) begin
         if (block_done_queue.size() == 0) fail("BLOCK_DONE pulse with no trailer answered");
-        else void'(block_done_queue.pop_front());
+        else check_irq_latency("BLOCK_DONE", block_done_queue.pop_front());
         cov_block_done++;
       end
       if (block_done_queue.size() != 0 && cycle > block_done_queue[0] + longint'(PULSE_WINDOW)) begin
@@ -561,6 +616,7 @@ module mrm_dma_scoreboard #(
             end
             if (job.all_responded(seg) && job.seg_done_cycle[seg] < 0) begin
               job.seg_done_cycle[seg] = cycle;
+              if (seg == SEG_RECORD) rec_done_queue.push_back(cycle);
               if (seg == SEG_SNAP_TRAILER || seg == SEG_MET_TRAILER)
                 block_done_queue.push_back(cycle);
               if (seg == SEG_SNAP_TRAILER) cov_snapshots++;
@@ -622,8 +678,12 @@ module mrm_dma_scoreboard #(
   task automatic final_checks();
     if (pending.size() != 0) fail($sformatf("%0d records never finished", pending.size()));
     if (w_queue.size() != 0 || b_queue.size() != 0) fail("bursts still open at the end of the run");
-    if (err_queue.size() != 0 || block_done_queue.size() != 0)
+    if (err_queue.size() != 0 || block_done_queue.size() != 0 || rec_done_queue.size() != 0)
       fail("interrupt pulses still owed at the end of the run");
+    $display(
+        "dma tb: REC_WRITTEN, BLOCK_DONE and DMA_ERR pulses %0d to %0d cycles after their write response, IRQ_STATUS limit %0d, %0d measured",
+        irq_latency_min, irq_latency_max, IRQ_STATUS_LIMIT, irq_latency_checks);
+    require_cover("interrupt latencies measured", irq_latency_checks);
     if (advance_queue.size() != 0) fail("RING_WR still owes an advance at the end of the run");
 
     require_cover("records finished", cov_jobs_done);
