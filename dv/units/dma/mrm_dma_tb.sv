@@ -560,6 +560,30 @@ module mrm_dma_tb #(
     end
   end
 
+  // Snapshot throughput. Once a snapshot block has sent its first beat, the
+  // fetch must keep the burst engine fed whenever W is ready and beats remain
+  // to be read, as long as the lane answer comes within the correlator's
+  // three cycles.
+  localparam int CORR_LANE_LATENCY = 3;
+
+  int unsigned snap_beats = 0;
+  int unsigned snap_starved = 0;
+  bit          snap_streaming = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n || u_dma.state_q != u_dma.ST_SNAP) begin
+      snap_streaming = 1'b0;
+    end else begin
+      if (snap_streaming && u_dma.burst.w_active_q && m_axi_wready && !u_dma.beat_valid &&
+          u_dma.fetch.beats_left_q != 0)
+        snap_starved++;
+      if (u_dma.beat_valid && u_dma.beat_ready) begin
+        snap_streaming = 1'b1;
+        snap_beats++;
+      end
+    end
+  end
+
   // End of run
 
   task automatic require_cover(string name, int count);
@@ -619,6 +643,15 @@ module mrm_dma_tb #(
     require_cover("ring clears", ring_clears);
     require_cover("resets in mid-burst", resets_done);
     require_cover("CIR lanes answered", u_stub.dma_responses);
+    require_cover("snapshot beats streamed", snap_beats);
+    $display("dma tb: %0d snapshot beats, %0d cycles with W ready and the fetch empty", snap_beats,
+             snap_starved);
+    if (u_stub.cor_latency <= CORR_LANE_LATENCY && snap_starved != 0)
+      host_fail($sformatf(
+                "snapshot starved for %0d cycles at a lane latency of %0d",
+                snap_starved,
+                u_stub.cor_latency
+                ));
     require_cover("EXOKAY responses", u_mem.exokay_responses);
     $display("dma tb: most bursts without response: %0d", u_mem.max_outstanding);
     $display("dma tb: %0d bursts, %0d beats, %0d error responses", u_mem.bursts,
