@@ -867,9 +867,10 @@ Snapshot beat l is read as lane l mod 128 of row l / 128, one request a
 cycle. A CIR beat enters the beat FIFO five cycles after the fetch issues
 it, and the fetch keeps up to eight beats in flight or queued, so the
 snapshot still leaves at one beat a cycle while the AXI port takes it. The
-DMA tests with a lane latency of three cycles (``dma_small``,
-``dma_full_lat3``) fail on any cycle in which W is ready but the fetch has
-no beat for a snapshot that is still being read.
+DMA tests, whose correlator stub answers in one or three cycles
+(``dma_full_lat1``, ``dma_full_lat3``, ``dma_small``), fail on any cycle in
+which W is ready but the fetch has no beat for a snapshot that is still
+being read.
 
 ``dma_irq_rec_written`` and ``dma_irq_block_done`` are high in the second
 cycle after the write response that completes the record or trailer. They
