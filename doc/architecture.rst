@@ -1176,6 +1176,12 @@ flops. Only ``corr_full`` and the top-level tests run the macro form.
      - 41,308
      - 152
      - 450.9
+   * - 8 RAM banks, DMA lane select inside (commit 610d163)
+     - 325,702
+     - 55,341
+     - 41,375
+     - 152
+     - 450.9
 
 Both runs time the unit alone, so the SDC's 40% input and output budgets
 apply to the unit's ports. In both, the worst path is the same path of the
@@ -1185,6 +1191,11 @@ with their banks go from +516.3 ps to +906.6 ps and the sample window from
 the add to the write stage has +995.3 ps, and the read enable, which one
 gate drives to 25 loads at the wrapper's port, has +906.6 ps. The area
 includes the macros without halos.
+
+The DMA's 128-to-1 lane select and its register add 15,386 cells and
+67 flops to the correlator, while the DMA loses 14,169 cells. The path
+from a bank's read data through the select to the lane register has
++1,358.6 ps, and the unit's worst paths are those of the run before.
 
 The 16 sample-window banks of ``mrm_chk`` (16 samples of 24 bits each)
 read different rows in one cycle, so each bank sets the wrapper parameter
