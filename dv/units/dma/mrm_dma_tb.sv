@@ -11,6 +11,7 @@ module mrm_dma_tb #(
 
   localparam int ROWS = WMAX / LANES;
   localparam int ROW_W = $clog2(ROWS);
+  localparam int LANE_W = $clog2(LANES);
   localparam int RESET_HOLD = 5;
   localparam int MAX_FAIL_LINES = 40;
   localparam logic [63:0] RING_REGION = 64'hC000_0000_0000_0000;
@@ -57,11 +58,10 @@ module mrm_dma_tb #(
   logic                 dma_ring_free;
   logic                 dma_rd_req;
   logic [    ROW_W-1:0] dma_rd_row;
-  logic                 cor_rd_valid;
-  logic                 cor_rd_tag;
-  logic [    ROW_W-1:0] cor_rd_row;
-  logic [ LANES*26-1:0] cor_rd_i;
-  logic [ LANES*26-1:0] cor_rd_q;
+  logic [   LANE_W-1:0] dma_rd_lane;
+  logic                 cor_lane_valid;
+  logic [         25:0] cor_lane_i;
+  logic [         25:0] cor_lane_q;
   logic                 dma_met_req;
   logic [          6:0] dma_met_idx;
   logic                 chk_met_valid;
@@ -115,10 +115,10 @@ module mrm_dma_tb #(
       .dma_ring_free      (dma_ring_free),
       .dma_rd_req         (dma_rd_req),
       .dma_rd_row         (dma_rd_row),
-      .cor_rd_valid       (cor_rd_valid),
-      .cor_rd_tag         (cor_rd_tag),
-      .cor_rd_i           (cor_rd_i),
-      .cor_rd_q           (cor_rd_q),
+      .dma_rd_lane        (dma_rd_lane),
+      .cor_lane_valid     (cor_lane_valid),
+      .cor_lane_i         (cor_lane_i),
+      .cor_lane_q         (cor_lane_q),
       .dma_met_req        (dma_met_req),
       .dma_met_idx        (dma_met_idx),
       .chk_met_valid      (chk_met_valid),
@@ -155,24 +155,23 @@ module mrm_dma_tb #(
       .LANES(LANES),
       .ROW_W(ROW_W)
   ) u_stub (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .seq_rec_valid(seq_rec_valid),
-      .dma_rec_ready(dma_rec_ready),
-      .seq_rec_snap (seq_rec_snap),
-      .seq_rec_met  (seq_rec_met),
-      .seq_rec_data (seq_rec_data),
-      .dma_rd_req   (dma_rd_req),
-      .dma_rd_row   (dma_rd_row),
-      .cor_rd_valid (cor_rd_valid),
-      .cor_rd_tag   (cor_rd_tag),
-      .cor_rd_row   (cor_rd_row),
-      .cor_rd_i     (cor_rd_i),
-      .cor_rd_q     (cor_rd_q),
-      .dma_met_req  (dma_met_req),
-      .dma_met_idx  (dma_met_idx),
-      .chk_met_valid(chk_met_valid),
-      .chk_met_data (chk_met_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .seq_rec_valid (seq_rec_valid),
+      .dma_rec_ready (dma_rec_ready),
+      .seq_rec_snap  (seq_rec_snap),
+      .seq_rec_met   (seq_rec_met),
+      .seq_rec_data  (seq_rec_data),
+      .dma_rd_req    (dma_rd_req),
+      .dma_rd_row    (dma_rd_row),
+      .dma_rd_lane   (dma_rd_lane),
+      .cor_lane_valid(cor_lane_valid),
+      .cor_lane_i    (cor_lane_i),
+      .cor_lane_q    (cor_lane_q),
+      .dma_met_req   (dma_met_req),
+      .dma_met_idx   (dma_met_idx),
+      .chk_met_valid (chk_met_valid),
+      .chk_met_data  (chk_met_data)
   );
 
   mrm_dma_axi_mem u_mem (
@@ -223,9 +222,8 @@ module mrm_dma_tb #(
       .dma_ring_free      (dma_ring_free),
       .dma_rd_req         (dma_rd_req),
       .dma_rd_row         (dma_rd_row),
-      .cor_rd_valid       (cor_rd_valid),
-      .cor_rd_tag         (cor_rd_tag),
-      .cor_rd_row         (cor_rd_row),
+      .dma_rd_lane        (dma_rd_lane),
+      .cor_lane_valid     (cor_lane_valid),
       .dma_met_req        (dma_met_req),
       .dma_met_idx        (dma_met_idx),
       .chk_met_valid      (chk_met_valid),
@@ -562,6 +560,30 @@ module mrm_dma_tb #(
     end
   end
 
+  // Snapshot throughput. Once a snapshot block has sent its first beat, the
+  // fetch must keep the burst engine fed whenever W is ready and beats remain
+  // to be read, as long as the lane answer comes within the correlator's
+  // three cycles.
+  localparam int CORR_LANE_LATENCY = 3;
+
+  int unsigned snap_beats = 0;
+  int unsigned snap_starved = 0;
+  bit          snap_streaming = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n || u_dma.state_q != u_dma.ST_SNAP) begin
+      snap_streaming = 1'b0;
+    end else begin
+      if (snap_streaming && u_dma.burst.w_active_q && m_axi_wready && !u_dma.beat_valid &&
+          u_dma.fetch.beats_left_q != 0)
+        snap_starved++;
+      if (u_dma.beat_valid && u_dma.beat_ready) begin
+        snap_streaming = 1'b1;
+        snap_beats++;
+      end
+    end
+  end
+
   // End of run
 
   task automatic require_cover(string name, int count);
@@ -620,7 +642,16 @@ module mrm_dma_tb #(
     require_cover("records read back by software", sw_reads);
     require_cover("ring clears", ring_clears);
     require_cover("resets in mid-burst", resets_done);
-    require_cover("fp responses ignored", u_stub.fp_responses);
+    require_cover("CIR lanes answered", u_stub.dma_responses);
+    require_cover("snapshot beats streamed", snap_beats);
+    $display("dma tb: %0d snapshot beats, %0d cycles with W ready and the fetch empty", snap_beats,
+             snap_starved);
+    if (u_stub.cor_latency <= CORR_LANE_LATENCY && snap_starved != 0)
+      host_fail($sformatf(
+                "snapshot starved for %0d cycles at a lane latency of %0d",
+                snap_starved,
+                u_stub.cor_latency
+                ));
     require_cover("EXOKAY responses", u_mem.exokay_responses);
     $display("dma tb: most bursts without response: %0d", u_mem.max_outstanding);
     $display("dma tb: %0d bursts, %0d beats, %0d error responses", u_mem.bursts,
