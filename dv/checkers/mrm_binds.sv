@@ -3,6 +3,7 @@
 bind mrm_fifo mrm_fifo_checker #(
     .DEPTH      (DEPTH),
     .WIDTH      (WIDTH),
+    .ADDR_WIDTH (ADDR_WIDTH),
     .COUNT_WIDTH(COUNT_WIDTH)
 ) fifo_checker (
     .clk      (clk),
@@ -14,5 +15,7 @@ bind mrm_fifo mrm_fifo_checker #(
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_data (out_data),
-    .count    (count)
+    .count    (count),
+    .wr_ptr_q (wr_ptr_q),
+    .rd_ptr_q (rd_ptr_q)
 );

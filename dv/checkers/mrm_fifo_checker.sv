@@ -3,6 +3,7 @@
 module mrm_fifo_checker #(
     parameter DEPTH       = 16,
     parameter WIDTH       = 32,
+    parameter ADDR_WIDTH  = $clog2(DEPTH),
     parameter COUNT_WIDTH = $clog2(DEPTH + 1)
 ) (
     input logic                   clk,
@@ -14,7 +15,9 @@ module mrm_fifo_checker #(
     input logic                   out_valid,
     input logic                   out_ready,
     input logic [      WIDTH-1:0] out_data,
-    input logic [COUNT_WIDTH-1:0] count
+    input logic [COUNT_WIDTH-1:0] count,
+    input logic [ ADDR_WIDTH-1:0] wr_ptr_q,
+    input logic [ ADDR_WIDTH-1:0] rd_ptr_q
 );
 
   // Check nothing before the first clock edge that sees reset. From random
@@ -67,6 +70,17 @@ module mrm_fifo_checker #(
   a_flush_empties :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) flush |=> count == 0)
   else $error("mrm_fifo %m: count not zero after flush");
+
+  // Pointers wrap at DEPTH, whether or not it is a power of two
+  a_pointers_in_range :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      wr_ptr_q < DEPTH && rd_ptr_q < DEPTH)
+  else $error("mrm_fifo %m: pointer past depth %0d, write %0d, read %0d", DEPTH, wr_ptr_q, rd_ptr_q);
+
+  a_pointer_distance :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      (int'(wr_ptr_q) - int'(rd_ptr_q) + DEPTH) % DEPTH == int'(count) % DEPTH)
+  else $error("mrm_fifo %m: pointers %0d and %0d do not match count %0d", wr_ptr_q, rd_ptr_q, count);
 
   // Flow control
   a_ready_when_room :

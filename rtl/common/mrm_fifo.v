@@ -20,6 +20,7 @@ module mrm_fifo #(
 
   localparam FLOP_LIMIT = 4096;
   localparam [COUNT_WIDTH-1:0] FULL_COUNT = DEPTH;
+  localparam [ADDR_WIDTH-1:0] LAST_ENTRY = DEPTH - 1;
 
   reg  [ ADDR_WIDTH-1:0] wr_ptr_q;
   reg  [ ADDR_WIDTH-1:0] rd_ptr_q;
@@ -27,6 +28,8 @@ module mrm_fifo #(
   reg                    active_q;
   wire                   push;
   wire                   pop;
+  wire [ ADDR_WIDTH-1:0] wr_ptr_next;
+  wire [ ADDR_WIDTH-1:0] rd_ptr_next;
 
   // Open the input one cycle after reset
   always @(posedge clk or negedge rst_n) begin
@@ -43,6 +46,10 @@ module mrm_fifo #(
   assign pop = out_valid && out_ready;
   assign count = count_q;
 
+  // Wrap pointers at DEPTH, which need not be a power of two
+  assign wr_ptr_next = (wr_ptr_q == LAST_ENTRY) ? {ADDR_WIDTH{1'b0}} : wr_ptr_q + 1'b1;
+  assign rd_ptr_next = (rd_ptr_q == LAST_ENTRY) ? {ADDR_WIDTH{1'b0}} : rd_ptr_q + 1'b1;
+
   // Update pointers and count
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -55,10 +62,10 @@ module mrm_fifo #(
       count_q  <= {COUNT_WIDTH{1'b0}};
     end else begin
       if (push) begin
-        wr_ptr_q <= wr_ptr_q + 1'b1;
+        wr_ptr_q <= wr_ptr_next;
       end
       if (pop) begin
-        rd_ptr_q <= rd_ptr_q + 1'b1;
+        rd_ptr_q <= rd_ptr_next;
       end
       if (push && !pop) begin
         count_q <= count_q + 1'b1;
@@ -97,7 +104,7 @@ module mrm_fifo #(
       end
 
       // Read the next head every cycle, so out_data holds while stalled
-      assign head_addr = pop ? rd_ptr_q + 1'b1 : rd_ptr_q;
+      assign head_addr = pop ? rd_ptr_next : rd_ptr_q;
       assign out_valid = (count_q > {{(COUNT_WIDTH - 1) {1'b0}}, push_q});
 
       mrm_ram_1r1w #(

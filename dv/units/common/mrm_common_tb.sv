@@ -4,7 +4,7 @@
 
 module mrm_common_tb;
 
-  localparam int Harnesses = 12;
+  localparam int Harnesses = 14;
   localparam int TimeoutCycles = 200000;
 
   logic                 clk;
@@ -53,6 +53,31 @@ module mrm_common_tb;
       .done    (done[1]),
       .errors  (errors[1]),
       .complete(complete[1])
+  );
+
+  // FIFOs whose depth is not a power of two, so the pointers wrap early
+  mrm_fifo_harness #(
+      .NAME ("fifo_6x16_flops"),
+      .DEPTH(6),
+      .WIDTH(16),
+      .SEED (13)
+  ) fifo_odd_flops (
+      .clk     (clk),
+      .done    (done[12]),
+      .errors  (errors[12]),
+      .complete(complete[12])
+  );
+
+  mrm_fifo_harness #(
+      .NAME ("fifo_96x48_ram"),
+      .DEPTH(96),
+      .WIDTH(48),
+      .SEED (14)
+  ) fifo_odd_ram (
+      .clk     (clk),
+      .done    (done[13]),
+      .errors  (errors[13]),
+      .complete(complete[13])
   );
 
   // Two-port RAMs on flops and on each register file macro

@@ -93,7 +93,8 @@ module mrm_fifo_harness #(
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
-      if (in_ready || out_valid) begin
+      // Skip the first edge, which still sees the random initial state
+      if (cycle > 0 && (in_ready || out_valid)) begin
         errors <= errors + 1;
         $display("%s: handshake open in reset at cycle %0d", NAME, cycle);
       end
