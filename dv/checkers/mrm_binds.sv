@@ -19,3 +19,50 @@ bind mrm_fifo mrm_fifo_checker #(
     .wr_ptr_q (wr_ptr_q),
     .rd_ptr_q (rd_ptr_q)
 );
+
+bind mrm_ram_1r1w mrm_ram_checker #(
+    .TWO_PORT  (1),
+    .DEPTH     (DEPTH),
+    .WIDTH     (WIDTH),
+    .ADDR_WIDTH(ADDR_WIDTH),
+    .HAS_RESET (1)
+) ram_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .wr_en  (wr_en),
+    .wr_addr(wr_addr),
+    .wr_data(wr_data),
+    .rd_en  (rd_en),
+    .rd_addr(rd_addr),
+    .rd_data(rd_data)
+);
+
+// The single-port wrapper has no reset port
+bind mrm_ram_sp mrm_ram_checker #(
+    .TWO_PORT  (0),
+    .DEPTH     (DEPTH),
+    .WIDTH     (WIDTH),
+    .ADDR_WIDTH(ADDR_WIDTH),
+    .HAS_RESET (0)
+) ram_checker (
+    .clk    (clk),
+    .rst_n  (1'b1),
+    .wr_en  (en && wr_en),
+    .wr_addr(addr),
+    .wr_data(wr_data),
+    .rd_en  (en && !wr_en),
+    .rd_addr(addr),
+    .rd_data(rd_data)
+);
+
+bind mrm_ram_tiles mrm_ram_tiles_checker #(
+    .TWO_PORT (TWO_PORT),
+    .ROWS     (ROWS),
+    .ROW_WIDTH(ROW_WIDTH)
+) tiles_checker (
+    .clk     (clk),
+    .wr_en   (wr_en),
+    .rd_en   (rd_en),
+    .rd_row  (rd_row),
+    .rd_row_q(rd_row_q)
+);

@@ -74,7 +74,7 @@ module mrm_fifo_checker #(
   // Pointers wrap at DEPTH, whether or not it is a power of two
   a_pointers_in_range :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
-      wr_ptr_q < DEPTH && rd_ptr_q < DEPTH)
+      int'(wr_ptr_q) < DEPTH && int'(rd_ptr_q) < DEPTH)
   else $error("mrm_fifo %m: pointer past depth %0d, write %0d, read %0d", DEPTH, wr_ptr_q, rd_ptr_q);
 
   a_pointer_distance :

@@ -20,7 +20,7 @@ module mrm_fifo #(
 
   localparam FLOP_LIMIT = 4096;
   localparam [COUNT_WIDTH-1:0] FULL_COUNT = DEPTH;
-  localparam [ADDR_WIDTH-1:0] LAST_ENTRY = DEPTH - 1;
+  localparam [ADDR_WIDTH-1:0] LAST_ENTRY = DEPTH[ADDR_WIDTH-1:0] - 1'b1;
 
   reg  [ ADDR_WIDTH-1:0] wr_ptr_q;
   reg  [ ADDR_WIDTH-1:0] rd_ptr_q;

@@ -19,7 +19,9 @@ module mrm_ram_1r1w #(
   localparam FLOP_LIMIT = 4096;
 
   // Keep small arrays in flops unless the instance asks for macros. A read
-  // of the address being written returns the old data in both forms.
+  // of the address being written returns the old data in both forms. Read
+  // data is valid only in the cycle after a read. The flop form holds it
+  // longer but the macro form does not, so a consumer must take it then.
   generate
     if (FORCE_MACROS == 0 && DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
       reg [WIDTH-1:0] memory[0:DEPTH-1];

@@ -17,8 +17,9 @@ module mrm_ram_sp #(
   localparam FLOP_LIMIT = 4096;
 
   // Keep small arrays in flops unless the instance asks for macros. An
-  // access is a write when wr_en is high and a read otherwise, with the read
-  // data in the next cycle.
+  // access is a write when wr_en is high and a read otherwise. Read data is
+  // valid only in the cycle after a read. The flop form holds it longer but
+  // the macros do not, so a consumer must take it then.
   generate
     if (FORCE_MACROS == 0 && DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
       reg [WIDTH-1:0] memory[0:DEPTH-1];

@@ -23,6 +23,8 @@ def sources():
     files = file_list("rtl/common/common.f") + file_list("rtl/common/macros_sim/macros_sim.f")
     files += file_list("rtl/chk/mrm_chk.f")
     files += ["dv/checkers/mrm_chk_checker.sv", "dv/checkers/mrm_chk_bind.sv",
+              "dv/checkers/mrm_fifo_checker.sv", "dv/checkers/mrm_ram_checker.sv",
+              "dv/checkers/mrm_ram_tiles_checker.sv", "dv/checkers/mrm_binds.sv",
               "dv/units/chk/tb_chk.sv"]
     return files
 
