@@ -1,10 +1,11 @@
 // Checker early-lag energy
 
 module mrm_chk_early #(
-    parameter integer ENERGY_W = 32,
-    parameter integer OFFSET_W = 6,
-    parameter integer THR_W    = 8,
-    parameter integer SUM_W    = ENERGY_W + OFFSET_W
+    parameter integer ENERGY_W     = 32,
+    parameter integer OFFSET_W     = 6,
+    parameter integer THR_W        = 8,
+    parameter integer SIGNAL_DELAY = 3,
+    parameter integer SUM_W        = ENERGY_W + OFFSET_W
 ) (
     input  wire                clk,
     input  wire                rst_n,
@@ -22,16 +23,28 @@ module mrm_chk_early #(
     output wire [   SUM_W-1:0] sum
 );
 
-  localparam integer EARLY_LOW_W = 19;
+  localparam integer EARLY_LOW_W = SUM_W / 2;
   localparam integer EARLY_HIGH_W = SUM_W - EARLY_LOW_W;
   localparam integer SCALE_SHIFT = 4;
   localparam integer COMPARE_W = SUM_W + SCALE_SHIFT;
   localparam integer HALF_E = ENERGY_W / 2;
   localparam integer RATE_W = ENERGY_W + THR_W;
   localparam integer NOISE_PART_W = HALF_E + OFFSET_W;
-  localparam integer STEP_W = 3;
   localparam integer STATE_W = 3;
-  localparam [STEP_W-1:0] LAST_STEP = {STEP_W{1'b1}};
+  localparam integer ADD_SLICES = 2;
+  localparam integer PRODUCT_STAGES = 1;
+
+  // Count the test steps from the adders the compare waits on. With a zero
+  // span the test starts three cycles after launch, the rate is registered
+  // after the signal, its product and its adder, and the excess after its own
+  // adder from step 0. The result is taken one step after the compare settles.
+  localparam integer TEST_START = 3;
+  localparam integer RATE_STEP = SIGNAL_DELAY + PRODUCT_STAGES + ADD_SLICES + 1 - TEST_START;
+  localparam integer EXCESS_STEP = ADD_SLICES + 1;
+  localparam integer SETTLE_STEP = ((RATE_STEP > EXCESS_STEP) ? RATE_STEP : EXCESS_STEP) + ADD_SLICES;
+  localparam integer LAST_STEP_COUNT = SETTLE_STEP + 1;
+  localparam integer STEP_W = $clog2(LAST_STEP_COUNT + 1);
+  localparam [STEP_W-1:0] LAST_STEP = LAST_STEP_COUNT[STEP_W-1:0];
 
   localparam [STATE_W-1:0] EARLY_IDLE = 3'd0;
   localparam [STATE_W-1:0] EARLY_RUN = 3'd1;
@@ -120,7 +133,7 @@ module mrm_chk_early #(
     early_value_q <= lag_e;
   end
 
-  // Scale the noise energy by the span
+  // Scale noise by the span
   reg  [NOISE_PART_W-1:0] noise_low_q;
   reg  [NOISE_PART_W-1:0] noise_high_q;
   wire [       SUM_W-1:0] noise_sum;
@@ -135,7 +148,7 @@ module mrm_chk_early #(
 
   mrm_chk_add #(
       .WIDTH (SUM_W),
-      .SLICES(2)
+      .SLICES(ADD_SLICES)
   ) noise_add (
       .clk      (clk),
       .a        ({noise_high_q, {HALF_E{1'b0}}}),
@@ -145,14 +158,14 @@ module mrm_chk_early #(
       .carry_out(noise_carry)
   );
 
-  // Remove the noise from the early sum, clamped at zero
+  // Remove noise, clamped at zero
   reg  [SUM_W-1:0] excess_q;
   wire [SUM_W-1:0] excess_sum;
   wire             excess_positive;
 
   mrm_chk_add #(
       .WIDTH (SUM_W),
-      .SLICES(2)
+      .SLICES(ADD_SLICES)
   ) excess_add (
       .clk      (clk),
       .a        (early_sum),
@@ -166,7 +179,7 @@ module mrm_chk_early #(
     excess_q <= excess_positive ? excess_sum : {SUM_W{1'b0}};
   end
 
-  // Scale the signal energy by the bound
+  // Scale signal by the bound
   reg  [HALF_E+THR_W-1:0] rate_low_q;
   reg  [HALF_E+THR_W-1:0] rate_high_q;
   reg  [      RATE_W-1:0] rate_q;
@@ -183,7 +196,7 @@ module mrm_chk_early #(
 
   mrm_chk_add #(
       .WIDTH (RATE_W),
-      .SLICES(2)
+      .SLICES(ADD_SLICES)
   ) rate_add (
       .clk      (clk),
       .a        ({rate_high_q, {HALF_E{1'b0}}}),
@@ -193,7 +206,7 @@ module mrm_chk_early #(
       .carry_out(rate_carry)
   );
 
-  // Compare 16 x excess against EARLY_THR x signal
+  // Compare excess against the rate
   wire                 early_fits;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [COMPARE_W-1:0] compare_sum;
@@ -201,7 +214,7 @@ module mrm_chk_early #(
 
   mrm_chk_add #(
       .WIDTH (COMPARE_W),
-      .SLICES(2)
+      .SLICES(ADD_SLICES)
   ) compare_add (
       .clk      (clk),
       .a        ({{(COMPARE_W - RATE_W) {1'b0}}, rate_q}),
@@ -211,9 +224,7 @@ module mrm_chk_early #(
       .carry_out(early_fits)
   );
 
-  // Take the result at the last test step. The signal energy arrives three
-  // cycles after launch and the rate four cycles later, so with a zero span
-  // the compare settles at step 6.
+  // Take the result
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pass <= 1'b0;

@@ -63,10 +63,10 @@ module mrm_chk_eval #(
   localparam integer LIMIT_W = POWER_W + 8;
   localparam integer LANE_W = $clog2(LANES);
   localparam integer BLOCK_ID_W = $clog2(BLOCKS);
-  localparam integer SHIFT_W = 5;
-  localparam integer LENGTH_W = 5;
+  localparam integer LENGTH_W = $clog2(SUM_W + 1);
+  localparam integer SHIFT_W = LENGTH_W;
   localparam integer POWER_SUM_W = POWER_W + BLOCK_ID_W;
-  localparam integer POWER_LOW_W = 20;
+  localparam integer POWER_LOW_W = POWER_SUM_W / 2;
   localparam integer POWER_HIGH_W = POWER_SUM_W - POWER_LOW_W;
   localparam integer MEAN_W = POWER_SUM_W - BLOCK_ID_W;
   localparam integer HALF_MEAN = MEAN_W / 2;
@@ -75,9 +75,22 @@ module mrm_chk_eval #(
   localparam [LENGTH_W-1:0] TS_BITS = CS_W[LENGTH_W-1:0] - 1'b1;
 
   localparam integer STATE_W = 4;
-  localparam integer STEP_W = 3;
-  localparam [STEP_W-1:0] PREP_LAST = 3'd1;
-  localparam [STEP_W-1:0] SCALE_LAST = 3'd4;
+  localparam integer SIGNAL_SLICES = 2;
+  localparam integer LIMIT_SLICES = 2;
+  localparam integer SIGNAL_DELAY = SIGNAL_SLICES + 1;
+
+  // Count the preparation and scale steps from the stages they wait on. The
+  // shift is registered at step 0. The scale folds the last energy carry at
+  // step 0 and registers the mean's products at step 1, then the limit adders
+  // take LIMIT_SLICES more.
+  localparam integer SHIFT_STAGES = 1;
+  localparam integer CARRY_STAGES = 1;
+  localparam integer PRODUCT_STAGES = 1;
+  localparam integer PREP_STEPS = SHIFT_STAGES;
+  localparam integer SCALE_STEPS = CARRY_STAGES + PRODUCT_STAGES + LIMIT_SLICES;
+  localparam integer STEP_W = $clog2(SCALE_STEPS + 1);
+  localparam [STEP_W-1:0] PREP_LAST = PREP_STEPS[STEP_W-1:0];
+  localparam [STEP_W-1:0] SCALE_LAST = SCALE_STEPS[STEP_W-1:0];
   localparam [REASON_W-1:0] OUTSIDE_REASON = 1 << MRM_RSN_OUTSIDE;
 
   localparam [STATE_W-1:0] ST_IDLE = 4'd0;
@@ -101,7 +114,7 @@ module mrm_chk_eval #(
   reg  [ TALLY_W-1:0] disp_q;
   reg                 issue_active_q;
 
-  // Values at the first path
+  // Hold first-path values
   reg  [   SUM_W-1:0] fp_t_i_q;
   reg  [   SUM_W-1:0] fp_t_q_q;
   reg  [ENERGY_W-1:0] fp_e_q;
@@ -224,9 +237,7 @@ module mrm_chk_eval #(
     end
   end
 
-  // Remove the noise energy at the first path, clamped at zero
-  localparam integer SIGNAL_DELAY = 3;
-
+  // Remove noise, clamped at zero
   reg  [SIGNAL_DELAY-1:0] signal_pipe_q;
   reg  [    ENERGY_W-1:0] signal_q;
   wire [    ENERGY_W-1:0] signal_sum;
@@ -234,7 +245,7 @@ module mrm_chk_eval #(
 
   mrm_chk_add #(
       .WIDTH (ENERGY_W),
-      .SLICES(2)
+      .SLICES(SIGNAL_SLICES)
   ) signal_add (
       .clk      (clk),
       .a        (fp_e_q),
@@ -258,7 +269,7 @@ module mrm_chk_eval #(
     end
   end
 
-  // Coherence
+  // Test coherence
   mrm_chk_coherence #(
       .SUM_W   (SUM_W),
       .ENERGY_W(ENERGY_W),
@@ -291,7 +302,7 @@ module mrm_chk_eval #(
     end
   end
 
-  // Normalize T to 16 bits by its bit length
+  // Normalize T to 16 bits
   function [LENGTH_W-1:0] bit_length;
     input [SUM_W-1:0] value;
     integer index;
@@ -337,7 +348,7 @@ module mrm_chk_eval #(
     end
   end
 
-  // Read block sums at the first-path lane
+  // Read first-path block sums
   reg               blk_rd_valid_q;
   reg [LIMIT_W-1:0] limit_high_q;
   reg [LIMIT_W-1:0] limit_low_q;
@@ -375,7 +386,7 @@ module mrm_chk_eval #(
       .out_low   (blocks_low)
   );
 
-  // Count agreeing and outlying blocks, sum block energy
+  // Count blocks and sum energy
   reg  [ POWER_LOW_W-1:0] power_low_q;
   reg  [POWER_HIGH_W-1:0] power_high_q;
   reg                     power_carry_q;
@@ -410,7 +421,7 @@ module mrm_chk_eval #(
     end
   end
 
-  // Scale the mean block energy by both bounds
+  // Scale mean by both bounds
   // The mean drops the low bits of the sum
   /* verilator lint_off UNUSEDSIGNAL */
   wire [POWER_SUM_W-1:0] power_sum;
@@ -439,7 +450,7 @@ module mrm_chk_eval #(
 
   mrm_chk_add #(
       .WIDTH (LIMIT_W),
-      .SLICES(2)
+      .SLICES(LIMIT_SLICES)
   ) limit_high_add (
       .clk      (clk),
       .a        ({high_high_part_q, {HALF_MEAN{1'b0}}}),
@@ -451,7 +462,7 @@ module mrm_chk_eval #(
 
   mrm_chk_add #(
       .WIDTH (LIMIT_W),
-      .SLICES(2)
+      .SLICES(LIMIT_SLICES)
   ) limit_low_add (
       .clk      (clk),
       .a        ({low_high_part_q, {HALF_MEAN{1'b0}}}),
@@ -461,7 +472,7 @@ module mrm_chk_eval #(
       .carry_out(limit_low_carry)
   );
 
-  // Products enter the adders at step 2 and leave at step 4
+  // Take the limits
   always @(posedge clk) begin
     if (state_q == ST_SCALE && step_q == SCALE_LAST) begin
       limit_high_q <= limit_high_sum;
@@ -469,14 +480,15 @@ module mrm_chk_eval #(
     end
   end
 
-  // Early-lag energy
+  // Test early-lag energy
 
   assign lag_rd = (state_q == ST_LOCATE) ? offset_low : early_lag;
 
   mrm_chk_early #(
-      .ENERGY_W(ENERGY_W),
-      .OFFSET_W(OFFSET_W),
-      .THR_W   (THR_W)
+      .ENERGY_W    (ENERGY_W),
+      .OFFSET_W    (OFFSET_W),
+      .THR_W       (THR_W),
+      .SIGNAL_DELAY(SIGNAL_DELAY)
   ) early_energy (
       .clk       (clk),
       .rst_n     (rst_n),
