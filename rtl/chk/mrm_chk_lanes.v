@@ -44,16 +44,22 @@ module mrm_chk_lanes #(
   localparam integer LAGS = LANES * GROUPS;
   localparam integer HALF_W = ENERGY_W / 2;
   localparam integer SQUARE_W = 2 * SAMPLE_W;
-  localparam [SQUARE_W-1:0] PE_ROUND = 128;
+  localparam integer PE_SHIFT = SQUARE_W - PE_W;
+  localparam signed [SQUARE_W-1:0] PE_ROUND = 1 << (PE_SHIFT - 1);
   localparam [GROUP_W-1:0] LAST_GROUP = {GROUP_W{1'b1}};
 
-  // Task fields per stage
+  // Stage the task fields
+  reg                      valid_s1;
+  reg  [      GROUP_W-1:0] group_s1;
+  reg                      first_s1;
+  reg                      block_start_s1;
+  reg                      block_last_s1;
+  reg  [   BLOCK_ID_W-1:0] block_id_s1;
+  reg                      last_s1;
+
   reg                      valid_s2;
   reg  [      GROUP_W-1:0] group_s2;
   reg                      first_s2;
-  reg                      block_start_s2;
-  reg                      block_last_s2;
-  reg  [   BLOCK_ID_W-1:0] block_id_s2;
   reg                      last_s2;
 
   reg                      valid_s3;
@@ -66,12 +72,7 @@ module mrm_chk_lanes #(
   reg                      first_s4;
   reg                      last_s4;
 
-  reg                      valid_s5;
-  reg  [      GROUP_W-1:0] group_s5;
-  reg                      first_s5;
-  reg                      last_s5;
-
-  // Flat views of every lag, lag j = group * LANES + lane
+  // Flatten every lag
   wire [   LAGS*SUM_W-1:0] all_sum_i;
   wire [   LAGS*SUM_W-1:0] all_sum_q;
   wire [LAGS*ENERGY_W-1:0] all_energy;
@@ -80,34 +81,34 @@ module mrm_chk_lanes #(
   // Register task
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
       valid_s3 <= 1'b0;
       valid_s4 <= 1'b0;
-      valid_s5 <= 1'b0;
     end else begin
-      valid_s2 <= in_valid;
+      valid_s1 <= in_valid;
+      valid_s2 <= valid_s1;
       valid_s3 <= valid_s2;
       valid_s4 <= valid_s3;
-      valid_s5 <= valid_s4;
     end
   end
 
   always @(posedge clk) begin
-    group_s2       <= in_group;
-    first_s2       <= in_first;
-    block_start_s2 <= in_block_start;
-    block_last_s2  <= in_block_last;
-    block_id_s2    <= in_block_id;
-    last_s2        <= in_last;
+    group_s1       <= in_group;
+    first_s1       <= in_first;
+    block_start_s1 <= in_block_start;
+    block_last_s1  <= in_block_last;
+    block_id_s1    <= in_block_id;
+    last_s1        <= in_last;
+    group_s2       <= group_s1;
+    first_s2       <= first_s1;
+    last_s2        <= last_s1;
     group_s3       <= group_s2;
     first_s3       <= first_s2;
     last_s3        <= last_s2;
     group_s4       <= group_s3;
     first_s4       <= first_s3;
     last_s4        <= last_s3;
-    group_s5       <= group_s4;
-    first_s5       <= first_s4;
-    last_s5        <= last_s4;
   end
 
   genvar lane;
@@ -122,57 +123,57 @@ module mrm_chk_lanes #(
       reg  [  HALF_W-1:0] energy_high  [0:GROUPS-1];
       reg  [ COUNT_W-1:0] over_count   [0:GROUPS-1];
 
-      reg  [SAMPLE_W-1:0] v_i;
-      reg  [SAMPLE_W-1:0] v_q;
-      wire [   SUM_W-1:0] v_i_wide;
-      wire [   SUM_W-1:0] v_q_wide;
+      reg  [SAMPLE_W-1:0] v_i_s1;
+      reg  [SAMPLE_W-1:0] v_q_s1;
+      wire [   SUM_W-1:0] v_i_wide_s1;
+      wire [   SUM_W-1:0] v_q_wide_s1;
       wire [   SUM_W-1:0] next_sum_i;
       wire [   SUM_W-1:0] next_sum_q;
       wire [ BLOCK_W-1:0] next_block_i;
       wire [ BLOCK_W-1:0] next_block_q;
-      reg  [SQUARE_W-1:0] square_i_s3;
-      reg  [SQUARE_W-1:0] square_q_s3;
+      reg  [SQUARE_W-1:0] square_i_s2;
+      reg  [SQUARE_W-1:0] square_q_s2;
       // The low byte is dropped by the energy shift
       /* verilator lint_off UNUSEDSIGNAL */
       wire [SQUARE_W-1:0] energy_sum;
       /* verilator lint_on UNUSEDSIGNAL */
-      reg  [    PE_W-1:0] pe_s4;
+      reg  [    PE_W-1:0] pe_s3;
       wire [    HALF_W:0] next_low;
-      reg                 carry_s5;
-      reg                 over_s5;
+      reg                 carry_s4;
+      reg                 over_s4;
 
       // Apply polarity
       always @(posedge clk) begin
         if (in_neg) begin
-          v_i <= -in_data[lane*2*SAMPLE_W+:SAMPLE_W];
-          v_q <= -in_data[lane*2*SAMPLE_W+SAMPLE_W+:SAMPLE_W];
+          v_i_s1 <= -in_data[lane*2*SAMPLE_W+:SAMPLE_W];
+          v_q_s1 <= -in_data[lane*2*SAMPLE_W+SAMPLE_W+:SAMPLE_W];
         end else begin
-          v_i <= in_data[lane*2*SAMPLE_W+:SAMPLE_W];
-          v_q <= in_data[lane*2*SAMPLE_W+SAMPLE_W+:SAMPLE_W];
+          v_i_s1 <= in_data[lane*2*SAMPLE_W+:SAMPLE_W];
+          v_q_s1 <= in_data[lane*2*SAMPLE_W+SAMPLE_W+:SAMPLE_W];
         end
       end
 
-      assign v_i_wide = {{(SUM_W - SAMPLE_W) {v_i[SAMPLE_W-1]}}, v_i};
-      assign v_q_wide = {{(SUM_W - SAMPLE_W) {v_q[SAMPLE_W-1]}}, v_q};
+      assign v_i_wide_s1 = {{(SUM_W - SAMPLE_W) {v_i_s1[SAMPLE_W-1]}}, v_i_s1};
+      assign v_q_wide_s1 = {{(SUM_W - SAMPLE_W) {v_q_s1[SAMPLE_W-1]}}, v_q_s1};
 
       // Accumulate coherent and block sums
-      assign next_sum_i = (first_s2 ? {SUM_W{1'b0}} : sum_i[group_s2]) + v_i_wide;
-      assign next_sum_q = (first_s2 ? {SUM_W{1'b0}} : sum_q[group_s2]) + v_q_wide;
-      assign next_block_i = (block_start_s2 ? {BLOCK_W{1'b0}} : block_i[group_s2]) +
-          v_i_wide[BLOCK_W-1:0];
-      assign next_block_q = (block_start_s2 ? {BLOCK_W{1'b0}} : block_q[group_s2]) +
-          v_q_wide[BLOCK_W-1:0];
+      assign next_sum_i = (first_s1 ? {SUM_W{1'b0}} : sum_i[group_s1]) + v_i_wide_s1;
+      assign next_sum_q = (first_s1 ? {SUM_W{1'b0}} : sum_q[group_s1]) + v_q_wide_s1;
+      assign next_block_i = (block_start_s1 ? {BLOCK_W{1'b0}} : block_i[group_s1]) +
+          v_i_wide_s1[BLOCK_W-1:0];
+      assign next_block_q = (block_start_s1 ? {BLOCK_W{1'b0}} : block_q[group_s1]) +
+          v_q_wide_s1[BLOCK_W-1:0];
 
       always @(posedge clk) begin
-        if (valid_s2) begin
-          sum_i[group_s2]   <= next_sum_i;
-          sum_q[group_s2]   <= next_sum_q;
-          block_i[group_s2] <= next_block_i;
-          block_q[group_s2] <= next_block_q;
+        if (valid_s1) begin
+          sum_i[group_s1]   <= next_sum_i;
+          sum_q[group_s1]   <= next_sum_q;
+          block_i[group_s1] <= next_block_i;
+          block_q[group_s1] <= next_block_q;
         end
       end
 
-      // Hold finished block sum for the RAM
+      // Hold the finished block sum
       reg [2*BLOCK_W-1:0] blk_wr_data_q;
 
       always @(posedge clk) begin
@@ -181,38 +182,39 @@ module mrm_chk_lanes #(
 
       assign blk_wr_data[lane*2*BLOCK_W+:2*BLOCK_W] = blk_wr_data_q;
 
-      // Square components
+      // Square both components. The rounding half joins the I square in the
+      // multiplier, so the energy stage holds a single add.
       always @(posedge clk) begin
-        square_i_s3 <= $signed(v_i) * $signed(v_i);
-        square_q_s3 <= $signed(v_q) * $signed(v_q);
+        square_i_s2 <= $signed(v_i_s1) * $signed(v_i_s1) + PE_ROUND;
+        square_q_s2 <= $signed(v_q_s1) * $signed(v_q_s1);
       end
 
-      // Form pulse energy, rounded to nearest
-      assign energy_sum = square_i_s3 + square_q_s3 + PE_ROUND;
+      // Form rounded pulse energy
+      assign energy_sum = square_i_s2 + square_q_s2;
 
       always @(posedge clk) begin
-        pe_s4 <= energy_sum[8+:PE_W];
+        pe_s3 <= energy_sum[PE_SHIFT+:PE_W];
       end
 
       // Accumulate energy low half
-      assign next_low = {1'b0, (first_s4 ? {HALF_W{1'b0}} : energy_low[group_s4])} +
-          {{(HALF_W + 1 - PE_W) {1'b0}}, pe_s4};
+      assign next_low = {1'b0, (first_s3 ? {HALF_W{1'b0}} : energy_low[group_s3])} +
+          {{(HALF_W + 1 - PE_W) {1'b0}}, pe_s3};
 
       always @(posedge clk) begin
-        carry_s5 <= next_low[HALF_W];
-        over_s5  <= pe_s4 > ovr_thr;
-        if (valid_s4) begin
-          energy_low[group_s4] <= next_low[HALF_W-1:0];
+        carry_s4 <= next_low[HALF_W];
+        over_s4  <= pe_s3 > ovr_thr;
+        if (valid_s3) begin
+          energy_low[group_s3] <= next_low[HALF_W-1:0];
         end
       end
 
-      // Accumulate energy high half and over-energy count
+      // Accumulate high half and count
       always @(posedge clk) begin
-        if (valid_s5) begin
-          energy_high[group_s5] <= (first_s5 ? {HALF_W{1'b0}} : energy_high[group_s5]) +
-              {{(HALF_W - 1) {1'b0}}, carry_s5};
-          over_count[group_s5] <= (first_s5 ? {COUNT_W{1'b0}} : over_count[group_s5]) +
-              {{(COUNT_W - 1) {1'b0}}, over_s5};
+        if (valid_s4) begin
+          energy_high[group_s4] <= (first_s4 ? {HALF_W{1'b0}} : energy_high[group_s4]) +
+              {{(HALF_W - 1) {1'b0}}, carry_s4};
+          over_count[group_s4] <= (first_s4 ? {COUNT_W{1'b0}} : over_count[group_s4]) +
+              {{(COUNT_W - 1) {1'b0}}, over_s4};
         end
       end
 
@@ -232,24 +234,24 @@ module mrm_chk_lanes #(
     if (!rst_n) begin
       blk_wr_en <= 1'b0;
     end else begin
-      blk_wr_en <= valid_s2 && block_last_s2;
+      blk_wr_en <= valid_s1 && block_last_s1;
     end
   end
 
   always @(posedge clk) begin
-    blk_wr_addr <= {block_id_s2, group_s2};
+    blk_wr_addr <= {block_id_s1, group_s1};
   end
 
-  // Flag the frame's last task once it has landed
+  // Flag the last task landed
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_done <= 1'b0;
     end else begin
-      last_done <= valid_s5 && last_s5 && (group_s5 == LAST_GROUP);
+      last_done <= valid_s4 && last_s4 && (group_s4 == LAST_GROUP);
     end
   end
 
-  // Read ports
+  // Drive the read ports
   assign met_t_i  = all_sum_i[met_lag*SUM_W+:SUM_W];
   assign met_t_q  = all_sum_q[met_lag*SUM_W+:SUM_W];
   assign met_e    = all_energy[met_lag*ENERGY_W+:ENERGY_W];
