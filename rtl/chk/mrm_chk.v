@@ -52,7 +52,6 @@ module mrm_chk #(
   localparam integer GROUPS = LAGS / LANES;
   localparam integer GROUP_W = $clog2(GROUPS);
   localparam integer OFFSET_W = $clog2(LAGS);
-  localparam integer MET_INDEX_W = OFFSET_W + 1;
   localparam integer BLOCK_ID_W = MRM_EV_BLOCK_W;
   localparam integer BLK_ADDR_W = BLOCK_ID_W + GROUP_W;
   localparam integer BLK_WORD_W = LANES * 2 * MRM_BLK_W;
@@ -61,11 +60,8 @@ module mrm_chk #(
   localparam integer WINDOW_INDEX_W = $clog2(WINDOW_SAMPLES);
   localparam integer COUNT_W = MRM_IDX_W + 1;
   localparam integer TAG_W = GROUP_W + 5 + BLOCK_ID_W;
-  localparam integer TALLY_W = MRM_D_PHA_MIN_W;
-  localparam integer BYTE_W = 8;
   localparam integer WORD_W = 32;
   localparam integer DELAY_CYCLES = MRM_DELAY_SAMPLES / 2;
-  localparam integer SPAN_W = MRM_D_PRE_OFFSET_W;
   localparam [COUNT_W-1:0] LANE_STEP = LANES[COUNT_W-1:0];
   localparam [COUNT_W-1:0] OVERRUN_LIMIT = WINDOW_SAMPLES[COUNT_W-1:0] - LANE_STEP;
   localparam [GROUP_W-1:0] LAST_GROUP = {GROUP_W{1'b1}};
@@ -115,54 +111,54 @@ module mrm_chk #(
   output wire [MRM_CHECKED_W-1:0] chk_n;
   output wire [MRM_ENERGY_W-1:0] chk_e_fp;
   output wire [MRM_ENERGY_W-1:0] chk_early;
-  output wire [TALLY_W-1:0] chk_agree;
-  output wire [TALLY_W-1:0] chk_disp;
+  output wire [MRM_TALLY_W-1:0] chk_agree;
+  output wire [MRM_TALLY_W-1:0] chk_disp;
   output wire [MRM_CHECKED_W-1:0] chk_cnt;
   output wire [MRM_CIR_W-1:0] chk_t_i;
   output wire [MRM_CIR_W-1:0] chk_t_q;
 
   // Metrics read port
   input wire dma_met_req;
-  input wire [MET_INDEX_W-1:0] dma_met_idx;
+  input wire [MRM_MET_IDX_W-1:0] dma_met_idx;
   output reg chk_met_valid;
   output reg [MRM_AXI_DATA_W-1:0] chk_met_data;
 
-  // Descriptor fields
-  wire                       place;
-  wire [      MRM_LAG_W-1:0] window;
-  wire [      MRM_LAG_W-1:0] place_lag;
-  wire [         SPAN_W-1:0] pre_offset;
-  wire [         SPAN_W-1:0] early_span;
-  wire [       MRM_PE_W-1:0] ovr_thr;
-  wire [  MRM_CHECKED_W-1:0] ovr_max;
-  wire [         BYTE_W-1:0] coh_thr;
-  wire [MRM_D_PHA_TOL_W-1:0] pha_tol;
-  wire [        TALLY_W-1:0] pha_min;
-  wire [   MRM_ENERGY_W-1:0] e_floor;
-  wire [   MRM_ENERGY_W-1:0] e_noise;
-  wire [         BYTE_W-1:0] disp_hi;
-  wire [         BYTE_W-1:0] disp_lo;
-  wire [        TALLY_W-1:0] disp_max;
-  wire [         BYTE_W-1:0] early_thr;
+  // Slice descriptor fields
+  wire                          place;
+  wire [    MRM_D_WINDOW_W-1:0] window;
+  wire [ MRM_D_PLACE_LAG_W-1:0] place_lag;
+  wire [MRM_D_PRE_OFFSET_W-1:0] pre_offset;
+  wire [MRM_D_EARLY_SPAN_W-1:0] early_span;
+  wire [   MRM_D_OVR_THR_W-1:0] ovr_thr;
+  wire [   MRM_D_OVR_MAX_W-1:0] ovr_max;
+  wire [   MRM_D_COH_THR_W-1:0] coh_thr;
+  wire [   MRM_D_PHA_TOL_W-1:0] pha_tol;
+  wire [   MRM_D_PHA_MIN_W-1:0] pha_min;
+  wire [   MRM_D_E_FLOOR_W-1:0] e_floor;
+  wire [   MRM_D_E_NOISE_W-1:0] e_noise;
+  wire [   MRM_D_DISP_HI_W-1:0] disp_hi;
+  wire [   MRM_D_DISP_LO_W-1:0] disp_lo;
+  wire [  MRM_D_DISP_MAX_W-1:0] disp_max;
+  wire [ MRM_D_EARLY_THR_W-1:0] early_thr;
 
   assign place      = seq_desc[MRM_D_PLACE_LSB];
-  assign window     = seq_desc[MRM_D_WINDOW_LSB+:MRM_LAG_W];
-  assign place_lag  = seq_desc[MRM_D_PLACE_LAG_LSB+:MRM_LAG_W];
-  assign pre_offset = seq_desc[MRM_D_PRE_OFFSET_LSB+:SPAN_W];
-  assign early_span = seq_desc[MRM_D_EARLY_SPAN_LSB+:SPAN_W];
-  assign ovr_thr    = seq_desc[MRM_D_OVR_THR_LSB+:MRM_PE_W];
-  assign ovr_max    = seq_desc[MRM_D_OVR_MAX_LSB+:MRM_CHECKED_W];
+  assign window     = seq_desc[MRM_D_WINDOW_LSB+:MRM_D_WINDOW_W];
+  assign place_lag  = seq_desc[MRM_D_PLACE_LAG_LSB+:MRM_D_PLACE_LAG_W];
+  assign pre_offset = seq_desc[MRM_D_PRE_OFFSET_LSB+:MRM_D_PRE_OFFSET_W];
+  assign early_span = seq_desc[MRM_D_EARLY_SPAN_LSB+:MRM_D_EARLY_SPAN_W];
+  assign ovr_thr    = seq_desc[MRM_D_OVR_THR_LSB+:MRM_D_OVR_THR_W];
+  assign ovr_max    = seq_desc[MRM_D_OVR_MAX_LSB+:MRM_D_OVR_MAX_W];
   assign coh_thr    = seq_desc[MRM_D_COH_THR_LSB+:MRM_D_COH_THR_W];
   assign pha_tol    = seq_desc[MRM_D_PHA_TOL_LSB+:MRM_D_PHA_TOL_W];
   assign pha_min    = seq_desc[MRM_D_PHA_MIN_LSB+:MRM_D_PHA_MIN_W];
-  assign e_floor    = seq_desc[MRM_D_E_FLOOR_LSB+:MRM_ENERGY_W];
-  assign e_noise    = seq_desc[MRM_D_E_NOISE_LSB+:MRM_ENERGY_W];
-  assign disp_hi    = seq_desc[MRM_D_DISP_HI_LSB+:BYTE_W];
-  assign disp_lo    = seq_desc[MRM_D_DISP_LO_LSB+:BYTE_W];
+  assign e_floor    = seq_desc[MRM_D_E_FLOOR_LSB+:MRM_D_E_FLOOR_W];
+  assign e_noise    = seq_desc[MRM_D_E_NOISE_LSB+:MRM_D_E_NOISE_W];
+  assign disp_hi    = seq_desc[MRM_D_DISP_HI_LSB+:MRM_D_DISP_HI_W];
+  assign disp_lo    = seq_desc[MRM_D_DISP_LO_LSB+:MRM_D_DISP_LO_W];
   assign disp_max   = seq_desc[MRM_D_DISP_MAX_LSB+:MRM_D_DISP_MAX_W];
-  assign early_thr  = seq_desc[MRM_D_EARLY_THR_LSB+:BYTE_W];
+  assign early_thr  = seq_desc[MRM_D_EARLY_THR_LSB+:MRM_D_EARLY_THR_W];
 
-  // Job state
+  // Track the job
   reg  running_q;
   wire job_start;
 
@@ -203,7 +199,7 @@ module mrm_chk #(
           .out_data (delayed_word)
       );
 
-      // Rebuild the index, which counts up from the frame's first pair
+      // Rebuild the sample index
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           next_index_q <= {MRM_IDX_W{1'b0}};
@@ -224,7 +220,7 @@ module mrm_chk #(
     end
   endgenerate
 
-  // Fill the sample window from the frame's first pair
+  // Fill the sample window
   reg                halted_q;
   reg                got_sof_q;
   reg  [COUNT_W-1:0] written_q;
@@ -256,7 +252,7 @@ module mrm_chk #(
   wire [MRM_LAG_W-1:0] placed_base;
 
   assign place_source = fp_place_found ? fp_place_lag : place_lag;
-  assign place_diff = {1'b0, place_source} - {{(MRM_LAG_W + 1 - SPAN_W) {1'b0}}, pre_offset};
+  assign place_diff = {1'b0, place_source} - {{(MRM_LAG_W + 1 - MRM_D_PRE_OFFSET_W) {1'b0}}, pre_offset};
   assign base_limit = window - LAG_SPAN;
   assign placed_base = place_diff[MRM_LAG_W] ? {MRM_LAG_W{1'b0}} :
       (place_diff[MRM_LAG_W-1:0] > base_limit) ? base_limit : place_diff[MRM_LAG_W-1:0];
@@ -268,7 +264,7 @@ module mrm_chk #(
       base_ready_q <= 1'b0;
       base_need_q  <= {COUNT_W{1'b0}};
     end else if (job_start) begin
-      base_q <= place ? {MRM_LAG_W{1'b0}} : place_lag - {{(MRM_LAG_W - SPAN_W) {1'b0}}, pre_offset};
+      base_q <= place ? {MRM_LAG_W{1'b0}} : place_lag - {{(MRM_LAG_W - MRM_D_PRE_OFFSET_W) {1'b0}}, pre_offset};
       base_valid_q <= !place;
       base_ready_q <= 1'b0;
     end else begin
@@ -338,7 +334,7 @@ module mrm_chk #(
     end
   end
 
-  // Issue one 16-lag task per cycle once its last sample is in
+  // Issue lag-group tasks
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       task_valid_q          <= 1'b0;
@@ -388,7 +384,7 @@ module mrm_chk #(
     end
   end
 
-  // Flag a window overrun or a late event and stop
+  // Halt on window overrun
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       halted_q    <= 1'b0;
@@ -404,7 +400,7 @@ module mrm_chk #(
     end
   end
 
-  // Sample window
+  // Read the sample window
   wire                      lane_valid;
   wire [         TAG_W-1:0] lane_tag;
   wire [LANES*SAMPLE_W-1:0] lane_data;
@@ -437,7 +433,7 @@ module mrm_chk #(
       .out_data(lane_data)
   );
 
-  // Lane accumulators
+  // Accumulate lags in lanes
   wire                     blk_wr_en;
   wire [   BLK_ADDR_W-1:0] blk_wr_addr;
   wire [   BLK_WORD_W-1:0] blk_wr_data;
@@ -510,7 +506,7 @@ module mrm_chk #(
       .rd_data(blk_rd_data)
   );
 
-  // Wait for the last task and the first path
+  // Wait for tasks and path
   reg                  tasks_done_q;
   reg                  fp_seen_q;
   reg                  fp_no_path_q;
@@ -551,8 +547,8 @@ module mrm_chk #(
   end
 
   // Evaluate at the first path
-  wire [TALLY_W-1:0] eval_agree;
-  wire [TALLY_W-1:0] eval_disp;
+  wire [MRM_TALLY_W-1:0] eval_agree;
+  wire [MRM_TALLY_W-1:0] eval_disp;
 
   mrm_chk_eval #(
       .LANES   (LANES),
@@ -563,7 +559,7 @@ module mrm_chk #(
       .ENERGY_W(MRM_ENERGY_W),
       .COUNT_W (MRM_CHECKED_W),
       .LAG_W   (MRM_LAG_W),
-      .THR_W   (BYTE_W),
+      .THR_W   (MRM_D_COH_THR_W),
       .TOL_W   (MRM_D_PHA_TOL_W),
       .REASON_W(MRM_CHK_REASON_W)
   ) eval (
@@ -611,7 +607,7 @@ module mrm_chk #(
   assign chk_base  = base_q;
   assign chk_n     = checked_q;
 
-  // Answer metrics reads two cycles after the request
+  // Answer metrics reads
   reg                met_req_q;
   reg [OFFSET_W-1:0] met_lag_q;
   reg                met_odd_q;

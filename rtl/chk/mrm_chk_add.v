@@ -36,7 +36,7 @@ module mrm_chk_add #(
       assign a_at[0] = a[LOW+:SW];
       assign b_at[0] = b[LOW+:SW];
 
-      // Skew operands to this slice's stage
+      // Skew operands per slice
       for (stage = 0; stage < slice; stage = stage + 1) begin : g_skew
         reg [SW-1:0] a_q;
         reg [SW-1:0] b_q;
@@ -50,8 +50,7 @@ module mrm_chk_add #(
         assign b_at[stage+1] = b_q;
       end
 
-      // Add one slice per cycle. The carry is registered between slices, so
-      // no stage holds more than SLICE_WIDTH bits of carry chain.
+      // Add one slice per cycle
       assign slice_sum = {1'b0, a_at[slice]} + {1'b0, b_at[slice]} + {{SW{1'b0}}, carry[slice]};
 
       always @(posedge clk) begin
@@ -62,7 +61,7 @@ module mrm_chk_add #(
       assign carry[slice+1] = carry_q;
       assign sum_at[0] = sum_q;
 
-      // Deskew result to the last stage
+      // Deskew the result
       for (stage = 0; stage < SLICES - 1 - slice; stage = stage + 1) begin : g_deskew
         reg [SW-1:0] sum_d;
 

@@ -25,14 +25,15 @@ module mrm_chk_coherence #(
   localparam integer HALF_SCALE = SCALE_W / 2;
   localparam integer PART_W = 2 * HALF_SUM;
   localparam integer RATE_W = HALF_SCALE + HALF_E;
-  localparam integer WIDE_W = 58;
+  localparam integer GUARD_W = 2;
+  localparam integer WIDE_W = SCALE_W + ENERGY_W + GUARD_W;
   localparam integer ADD_SLICES = 3;
   localparam integer LATENCY = 4 + 2 * ADD_SLICES;
 
   reg [ LATENCY-1:0] valid_pipe;
   reg [ LATENCY-2:0] floor_pipe;
 
-  // Stage 1: magnitudes, rate scale and floor halves
+  // Take magnitudes and scale
   reg [   SUM_W-1:0] mag_i_s1;
   reg [   SUM_W-1:0] mag_q_s1;
   reg [ SCALE_W-1:0] scale_s1;
@@ -51,7 +52,7 @@ module mrm_chk_coherence #(
     low_gt_s1  <= signal[HALF_E-1:0] > e_floor[HALF_E-1:0];
   end
 
-  // Stage 2: partial products
+  // Form partial products
   reg [PART_W-1:0] i_low_low_s2;
   reg [PART_W-1:0] i_low_high_s2;
   reg [PART_W-1:0] i_high_high_s2;
@@ -76,7 +77,7 @@ module mrm_chk_coherence #(
     rate_11_s2     <= scale_s1[SCALE_W-1:HALF_SCALE] * signal_s1[ENERGY_W-1:HALF_E];
   end
 
-  // Stage 3: column sums of the squares, rate rows compressed to two
+  // Sum square columns
   wire [WIDE_W-1:0] rate_row_0;
   wire [WIDE_W-1:0] rate_row_1;
   wire [WIDE_W-1:0] rate_row_2;
@@ -98,7 +99,7 @@ module mrm_chk_coherence #(
     {(WIDE_W - RATE_W - HALF_SCALE - HALF_E) {1'b0}}, rate_11_s2, {(HALF_SCALE + HALF_E) {1'b0}}
   };
 
-  // Compress four rows into two without carry propagation
+  // Compress rate rows
   assign rate_save_1 = rate_row_0 ^ rate_row_1 ^ rate_row_2;
   assign rate_carry_1 = {
     ((rate_row_0[WIDE_W-2:0] & rate_row_1[WIDE_W-2:0]) |
@@ -122,7 +123,7 @@ module mrm_chk_coherence #(
     rate_carry_s3 <= rate_carry_2;
   end
 
-  // Stage 4: square rows compressed to two
+  // Compress square rows
   wire [WIDE_W-1:0] power_row_0;
   wire [WIDE_W-1:0] power_row_1;
   wire [WIDE_W-1:0] power_row_2;
@@ -198,7 +199,7 @@ module mrm_chk_coherence #(
       .carry_out(not_below)
   );
 
-  // Track valid and the floor test
+  // Track valid and floor
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_pipe <= {LATENCY{1'b0}};

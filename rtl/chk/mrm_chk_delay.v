@@ -46,7 +46,7 @@ module mrm_chk_delay #(
     end
   end
 
-  // Read the oldest word while overwriting it
+  // Read and overwrite the oldest
   mrm_ram_1r1w #(
       .DEPTH(CYCLES),
       .WIDTH(WIDTH + 1)

@@ -47,11 +47,11 @@ module mrm_chk_window #(
 
       wire [SAMPLE_W-1:0] bank_wr_data;
 
-      // Write even banks from sample 0 and odd banks from sample 1
+      // Split the pair over banks
       assign bank_wr_en[bank]               = wr_valid && (wr_pair == BANK[BANK_W-1:1]);
       assign bank_wr_data                   = wr_data[(bank%2)*SAMPLE_W+:SAMPLE_W];
 
-      // Banks below the start bank hold the next row
+      // Advance rows of low banks
       /* verilator lint_off CMPCONST */
       assign bank_rd_row[bank*ROW_W+:ROW_W] = (BANK < rd_rotate) ? rd_row + 1'b1 : rd_row;
       /* verilator lint_on CMPCONST */

@@ -1,6 +1,6 @@
 // Marmande-UWB shared definitions
 //
-// Included inside module bodies, so it carries no include guard: every
+// Included inside module bodies, so it carries no include guard. Every
 // module that includes it gets its own copy of these localparams.
 
 // Sample path widths
@@ -12,6 +12,9 @@ localparam integer MRM_MF_MAX = 2047;
 localparam integer MRM_MF_ACC_W = 22;
 localparam integer MRM_TAP_W = 8;
 localparam integer MRM_TAPS = 16;
+localparam integer MRM_MF_GROUP_TAPS = 4;
+localparam integer MRM_MF_WORD_W = MRM_TAP_W + 2;
+localparam integer MRM_MF_TAP_SUM_W = MRM_TAP_W + 5;
 localparam integer MRM_CIR_W = 26;
 localparam integer MRM_IDX_W = 20;
 localparam integer MRM_TS_W = 48;
@@ -51,8 +54,8 @@ localparam integer MRM_FRAC_W = 30;
 localparam integer MRM_POS_W = 50;
 localparam integer MRM_DRIFT_MAX = 42950;
 
-// Descriptor, 32 words of 32 bits; field LSBs are bit positions in the
-// packed descriptor (word * 32 + bit)
+// Descriptor of 32 words of 32 bits. Field LSBs are bit positions in the
+// packed descriptor (word * 32 + bit).
 localparam integer MRM_DESC_WORDS = 32;
 localparam integer MRM_DESC_W = 1024;
 
@@ -97,7 +100,9 @@ localparam integer MRM_D_TAG_W = 16;
 localparam integer MRM_D_DRIFT_LSB = 192;
 localparam integer MRM_D_DRIFT_W = 32;
 localparam integer MRM_D_NCO_INC_LSB = 224;
+localparam integer MRM_D_NCO_INC_W = 32;
 localparam integer MRM_D_NCO_PHASE0_LSB = 256;
+localparam integer MRM_D_NCO_PHASE0_W = 32;
 
 // Seed words 9..12; word 9 holds counter bytes 0..3, byte 0 in bits 31:24
 localparam integer MRM_D_SEED_LSB = 288;
@@ -114,13 +119,16 @@ localparam integer MRM_D_PK_LOG2_W = 4;
 localparam integer MRM_D_THR_MIN_LSB = 512;
 
 localparam integer MRM_D_PLACE_LAG_LSB = 544;
+localparam integer MRM_D_PLACE_LAG_W = 11;
 localparam integer MRM_D_PRE_OFFSET_LSB = 560;
 localparam integer MRM_D_PRE_OFFSET_W = 6;
 localparam integer MRM_D_EARLY_SPAN_LSB = 568;
 localparam integer MRM_D_EARLY_SPAN_W = 6;
 
 localparam integer MRM_D_OVR_THR_LSB = 576;
+localparam integer MRM_D_OVR_THR_W = 16;
 localparam integer MRM_D_OVR_MAX_LSB = 592;
+localparam integer MRM_D_OVR_MAX_W = 16;
 
 localparam integer MRM_D_COH_THR_LSB = 608;
 localparam integer MRM_D_COH_THR_W = 8;
@@ -130,16 +138,21 @@ localparam integer MRM_D_PHA_MIN_LSB = 624;
 localparam integer MRM_D_PHA_MIN_W = 7;
 
 localparam integer MRM_D_E_FLOOR_LSB = 640;
+localparam integer MRM_D_E_FLOOR_W = 32;
 
 localparam integer MRM_D_DISP_HI_LSB = 672;
+localparam integer MRM_D_DISP_HI_W = 8;
 localparam integer MRM_D_DISP_LO_LSB = 680;
+localparam integer MRM_D_DISP_LO_W = 8;
 localparam integer MRM_D_DISP_MAX_LSB = 688;
 localparam integer MRM_D_DISP_MAX_W = 7;
 localparam integer MRM_D_EARLY_THR_LSB = 696;
+localparam integer MRM_D_EARLY_THR_W = 8;
 
 localparam integer MRM_D_SNAP_ADDR_LSB = 704;
 localparam integer MRM_D_MET_ADDR_LSB = 768;
 localparam integer MRM_D_E_NOISE_LSB = 832;
+localparam integer MRM_D_E_NOISE_W = 32;
 
 // Spacing codes
 localparam [1:0] MRM_SPACING_4 = 2'd0;
