@@ -34,9 +34,9 @@ module mrm_mf (
   `include "mrm_defs.vh"
 
   localparam integer TAP_IDX_W = $clog2(MRM_TAPS);
-  localparam integer GROUP_TAPS = 4;
-  localparam integer TABLE_W = (MRM_TAPS / GROUP_TAPS) * (1 << (GROUP_TAPS - 1)) * (MRM_TAP_W + 2);
-  localparam integer TAP_SUM_W = MRM_TAP_W + 5;
+  localparam integer GROUP_TAPS = MRM_MF_GROUP_TAPS;
+  localparam integer TABLE_W = (MRM_TAPS / GROUP_TAPS) * (1 << (GROUP_TAPS - 1)) * MRM_MF_WORD_W;
+  localparam integer TAP_SUM_W = MRM_MF_TAP_SUM_W;
 
   input wire clk;
   input wire rst_n;
@@ -111,7 +111,7 @@ module mrm_mf (
       .table_tap_sum   (table_tap_sum)
   );
 
-  // Shift the pair into the history, cleared at frame start
+  // Shift pairs into the history
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (position = 0; position < SPAN; position = position + 1) begin
@@ -130,7 +130,7 @@ module mrm_mf (
     end
   end
 
-  // Sample 1 takes taps from window position 0, sample 0 from position 1
+  // Tap the window per sample
   genvar tap;
   generate
     for (tap = 0; tap < MRM_TAPS; tap = tap + 1) begin : g_tap
@@ -177,7 +177,7 @@ module mrm_mf (
       .mf_out       (mf_q1)
   );
 
-  // Carry valid, sof and index past the lanes
+  // Delay valid, sof and index
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (stage = 0; stage < LATENCY; stage = stage + 1) begin

@@ -12,18 +12,20 @@ module mrm_mf_lane (
   `include "mrm_defs.vh"
 
   localparam integer PLANES = MRM_ROT_W;
-  localparam integer GROUP_TAPS = 4;
+  localparam integer GROUP_TAPS = MRM_MF_GROUP_TAPS;
   localparam integer GROUPS = MRM_TAPS / GROUP_TAPS;
   localparam integer ADDR_W = GROUP_TAPS - 1;
   localparam integer WORDS = 1 << ADDR_W;
-  localparam integer WORD_W = MRM_TAP_W + 2;
+  localparam integer WORD_W = MRM_MF_WORD_W;
+  localparam integer INTEGER_W = 32;
   localparam integer LOOKUP_W = WORD_W + 1;
   localparam integer PAIR_W = LOOKUP_W + 1;
   localparam integer PLANE_W = PAIR_W + 1;
   localparam integer UNIT_W = PLANE_W + 2;
   localparam integer UNITS = PLANES / 2;
   localparam integer SUM_W = MRM_MF_ACC_W + 2;
-  localparam integer TAP_SUM_W = MRM_TAP_W + 5;
+  localparam integer TAP_SUM_W = MRM_MF_TAP_SUM_W;
+  localparam integer TOP_UNIT_SHIFT = 2 * (UNITS - 1);
   localparam integer WINDOW_W = MRM_TAPS * MRM_ROT_W;
   localparam integer TABLE_W = GROUPS * WORDS * WORD_W;
 
@@ -37,18 +39,16 @@ module mrm_mf_lane (
   input wire [MRM_D_MF_SHIFT_W-1:0] shift;
   output reg [MRM_MF_W-1:0] mf_out;
 
-  wire [LOOKUP_W-1:0] lookup_s1[0:PLANES*GROUPS-1];
-  wire [ PLANE_W-1:0] plane_s3 [       0:PLANES-1];
-  wire [  UNIT_W-1:0] unit_s4  [        0:UNITS-1];
+  wire [LOOKUP_W-1:0] lookups_s1[0:PLANES*GROUPS-1];
+  wire [ PLANE_W-1:0] planes_s3 [       0:PLANES-1];
+  wire [  UNIT_W-1:0] units_s4  [        0:UNITS-1];
 
-  // Every bit plane of the 16-sample window addresses its own copy of the group
-  // tables, so a whole inner product is formed every cycle. The tables hold the
-  // offset-binary words, which make the sum twice the filter output, and the
-  // final halving is exact. The tables and the Q(0) term follow S. A. White,
-  // "Applications of Distributed Arithmetic to Digital Signal Processing: A
-  // Tutorial Review", section "Technical Overview of Distributed Arithmetic";
-  // the copy per bit plane is the partition of its section "Increasing the
-  // Speed of DA Multiplication".
+  // Every bit plane addresses its own copy of the group tables, so a whole
+  // inner product is formed every cycle. The offset-binary tables and the Q(0)
+  // term follow S. A. White, "Applications of Distributed Arithmetic to Digital
+  // Signal Processing: A Tutorial Review", section "Technical Overview of
+  // Distributed Arithmetic". The copy per bit plane is the partition of its
+  // section "Increasing the Speed of DA Multiplication".
   genvar plane;
   genvar group;
   genvar position;
@@ -58,65 +58,65 @@ module mrm_mf_lane (
         wire                sign_bit;
         wire [  ADDR_W-1:0] address;
         wire [  WORD_W-1:0] word;
-        reg  [LOOKUP_W-1:0] lookup_q;
+        reg  [LOOKUP_W-1:0] lookup_s1;
 
-        // Address the halved table, negating for the other half
+        // Address the halved table
         assign sign_bit = window[(group*GROUP_TAPS)*MRM_ROT_W+plane];
         for (position = 1; position < GROUP_TAPS; position = position + 1) begin : g_address
           assign address[position-1] =
               window[(group*GROUP_TAPS+position)*MRM_ROT_W+plane] ^ !sign_bit;
         end
-        assign word = table_words[(group*WORDS+{{(32-ADDR_W) {1'b0}}, address})*WORD_W+:WORD_W];
+        assign word = table_words[(group*WORDS+{{(INTEGER_W-ADDR_W) {1'b0}}, address})*WORD_W+:WORD_W];
 
         always @(posedge clk) begin
           if (sign_bit) begin
-            lookup_q <= {word[WORD_W-1], word};
+            lookup_s1 <= {word[WORD_W-1], word};
           end else begin
-            lookup_q <= -{word[WORD_W-1], word};
+            lookup_s1 <= -{word[WORD_W-1], word};
           end
         end
 
-        assign lookup_s1[plane*GROUPS+group] = lookup_q;
+        assign lookups_s1[plane*GROUPS+group] = lookup_s1;
       end
 
-      // Sum the groups of one plane
-      reg [ PAIR_W-1:0] pair_low_q;
-      reg [ PAIR_W-1:0] pair_high_q;
-      reg [PLANE_W-1:0] plane_q;
+      // Sum a plane's groups
+      reg [ PAIR_W-1:0] pair_low_s2;
+      reg [ PAIR_W-1:0] pair_high_s2;
+      reg [PLANE_W-1:0] plane_s3;
 
       always @(posedge clk) begin
-        pair_low_q <= {lookup_s1[plane*GROUPS][LOOKUP_W-1], lookup_s1[plane*GROUPS]} +
-            {lookup_s1[plane*GROUPS+1][LOOKUP_W-1], lookup_s1[plane*GROUPS+1]};
-        pair_high_q <= {lookup_s1[plane*GROUPS+2][LOOKUP_W-1], lookup_s1[plane*GROUPS+2]} +
-            {lookup_s1[plane*GROUPS+3][LOOKUP_W-1], lookup_s1[plane*GROUPS+3]};
-        plane_q <= {pair_low_q[PAIR_W-1], pair_low_q} + {pair_high_q[PAIR_W-1], pair_high_q};
+        pair_low_s2 <= {lookups_s1[plane*GROUPS][LOOKUP_W-1], lookups_s1[plane*GROUPS]} +
+            {lookups_s1[plane*GROUPS+1][LOOKUP_W-1], lookups_s1[plane*GROUPS+1]};
+        pair_high_s2 <= {lookups_s1[plane*GROUPS+2][LOOKUP_W-1], lookups_s1[plane*GROUPS+2]} +
+            {lookups_s1[plane*GROUPS+3][LOOKUP_W-1], lookups_s1[plane*GROUPS+3]};
+        plane_s3 <= {pair_low_s2[PAIR_W-1], pair_low_s2} + {pair_high_s2[PAIR_W-1], pair_high_s2};
       end
 
-      assign plane_s3[plane] = plane_q;
+      assign planes_s3[plane] = plane_s3;
     end
 
-    // Weight plane pairs; the top plane is the sign and subtracts
+    // Weight plane pairs
     for (plane = 0; plane < UNITS; plane = plane + 1) begin : g_unit
       wire [UNIT_W-1:0] low_term;
       wire [UNIT_W-1:0] high_term;
-      reg  [UNIT_W-1:0] unit_q;
+      reg  [UNIT_W-1:0] unit_s4;
 
-      assign low_term  = {{2{plane_s3[2*plane][PLANE_W-1]}}, plane_s3[2*plane]};
-      assign high_term = {plane_s3[2*plane+1][PLANE_W-1], plane_s3[2*plane+1], 1'b0};
+      assign low_term  = {{2{planes_s3[2*plane][PLANE_W-1]}}, planes_s3[2*plane]};
+      assign high_term = {planes_s3[2*plane+1][PLANE_W-1], planes_s3[2*plane+1], 1'b0};
 
       always @(posedge clk) begin
         if (plane == UNITS - 1) begin
-          unit_q <= low_term - high_term;
+          unit_s4 <= low_term - high_term;
         end else begin
-          unit_q <= low_term + high_term;
+          unit_s4 <= low_term + high_term;
         end
       end
 
-      assign unit_s4[plane] = unit_q;
+      assign units_s4[plane] = unit_s4;
     end
   endgenerate
 
-  // Combine the weighted units and the Q(0) term
+  // Combine units and Q(0) term
   reg  [SUM_W-1:0] low_s5;
   reg  [SUM_W-1:0] middle_s5;
   reg  [SUM_W-1:0] high_s5;
@@ -125,6 +125,8 @@ module mrm_mf_lane (
   reg  [SUM_W-1:0] acc_s7;
   reg  [SUM_W-1:0] round_s8;
   reg  [SUM_W-1:0] shifted_s9;
+  wire [SUM_W-1:0] top_unit;
+  wire [SUM_W-1:0] tap_sum;
   wire [SUM_W-1:0] twice_sum;
   wire [SUM_W-1:0] round_half;
 
@@ -135,12 +137,13 @@ module mrm_mf_lane (
     end
   endfunction
 
+  assign top_unit = widen(units_s4[UNITS-1]) << TOP_UNIT_SHIFT;
+  assign tap_sum  = {{(SUM_W - TAP_SUM_W) {table_tap_sum[TAP_SUM_W-1]}}, table_tap_sum};
+
   always @(posedge clk) begin
-    low_s5 <= widen(unit_s4[0]) + (widen(unit_s4[1]) << 2);
-    middle_s5 <= widen(unit_s4[2]) + (widen(unit_s4[3]) << 2);
-    high_s5 <= (widen(
-        unit_s4[4]
-    ) << 8) - {{(SUM_W - TAP_SUM_W) {table_tap_sum[TAP_SUM_W-1]}}, table_tap_sum};
+    low_s5    <= widen(units_s4[0]) + (widen(units_s4[1]) << 2);
+    middle_s5 <= widen(units_s4[2]) + (widen(units_s4[3]) << 2);
+    high_s5   <= top_unit - tap_sum;
   end
 
   always @(posedge clk) begin
@@ -155,7 +158,7 @@ module mrm_mf_lane (
     acc_s7 <= {twice_sum[SUM_W-1], twice_sum[SUM_W-1:1]};
   end
 
-  // Round half up, shift and clamp
+  // Round, shift and clamp
   assign round_half = (shift == 4'd0) ? {SUM_W{1'b0}} :
       ({{(SUM_W - 1) {1'b0}}, 1'b1} << (shift - 1'b1));
 

@@ -20,14 +20,15 @@ module mrm_mf_tables (
 
   `include "mrm_defs.vh"
 
-  localparam integer GROUP_TAPS = 4;
+  localparam integer GROUP_TAPS = MRM_MF_GROUP_TAPS;
   localparam integer GROUPS = MRM_TAPS / GROUP_TAPS;
   localparam integer ADDR_W = GROUP_TAPS - 1;
   localparam integer WORDS = 1 << ADDR_W;
-  localparam integer WORD_W = MRM_TAP_W + 2;
+  localparam integer WORD_W = MRM_MF_WORD_W;
   localparam integer TERM_W = MRM_TAP_W + 1;
-  localparam integer PAIR_W = MRM_TAP_W + 2;
-  localparam integer SUM_W = MRM_TAP_W + 5;
+  localparam integer PAIR_W = TERM_W + 1;
+  localparam integer SUM_W = MRM_MF_TAP_SUM_W;
+  localparam integer INTEGER_W = 32;
   localparam integer GROUP_SUM_W = SUM_W - 1;
   localparam [ADDR_W-1:0] LAST_WORD = {ADDR_W{1'b1}};
   localparam integer LAST = WORDS - 1;
@@ -136,7 +137,7 @@ module mrm_mf_tables (
     end
   end
 
-  // Sign each tap by its address bit; the group's first tap is always added
+  // Sign taps by address bit
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_b1 <= 1'b0;
@@ -157,7 +158,7 @@ module mrm_mf_tables (
     end
   end
 
-  // Add pairs
+  // Add tap pairs
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_b2 <= 1'b0;
@@ -186,13 +187,13 @@ module mrm_mf_tables (
       total_b3 <= valid_b2 && (word_b2 == LAST_WORD);
       if (valid_b2) begin
         for (group = 0; group < GROUPS; group = group + 1) begin
-          shadow_word_q[group*WORDS+{{(32-ADDR_W) {1'b0}}, word_b2}] <= pair_b2[2*group] + pair_b2[2*group+1];
+          shadow_word_q[group*WORDS+{{(INTEGER_W-ADDR_W) {1'b0}}, word_b2}] <= pair_b2[2*group] + pair_b2[2*group+1];
         end
       end
     end
   end
 
-  // Sum all taps from the all-added words, for the Q(0) term
+  // Sum all taps for Q(0)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       total_b4       <= 1'b0;
@@ -224,7 +225,7 @@ module mrm_mf_tables (
     end
   end
 
-  // Swap in the shadow set at the binding
+  // Swap in the shadow set
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_sum_q <= {SUM_W{1'b0}};
