@@ -31,7 +31,7 @@ module mrm_fifo #(
   wire [ ADDR_WIDTH-1:0] wr_ptr_next;
   wire [ ADDR_WIDTH-1:0] rd_ptr_next;
 
-  // Open the input one cycle after reset
+  // Open input after reset
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
@@ -46,7 +46,7 @@ module mrm_fifo #(
   assign pop = out_valid && out_ready;
   assign count = count_q;
 
-  // Wrap pointers at DEPTH, which need not be a power of two
+  // Wrap pointers at DEPTH
   assign wr_ptr_next = (wr_ptr_q == LAST_ENTRY) ? {ADDR_WIDTH{1'b0}} : wr_ptr_q + 1'b1;
   assign rd_ptr_next = (rd_ptr_q == LAST_ENTRY) ? {ADDR_WIDTH{1'b0}} : rd_ptr_q + 1'b1;
 
@@ -75,7 +75,7 @@ module mrm_fifo #(
     end
   end
 
-  // Keep small storage in flops with a combinational read
+  // Keep small storage in flops
   generate
     if (DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
       reg [WIDTH-1:0] memory[0:DEPTH-1];
@@ -94,7 +94,7 @@ module mrm_fifo #(
       reg                   push_q;
       wire [ADDR_WIDTH-1:0] head_addr;
 
-      // Note the push whose word the RAM cannot return yet
+      // Track the latest push
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           push_q <= 1'b0;

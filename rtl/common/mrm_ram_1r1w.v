@@ -69,7 +69,7 @@ module mrm_ram_1r1w #(
         end
       end
 
-      // Forward a write that reaches the macro at the read edge
+      // Forward the pending write
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           forward_q <= 1'b0;

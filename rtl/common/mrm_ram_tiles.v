@@ -15,7 +15,8 @@ module mrm_ram_tiles #(
     output wire [     WIDTH-1:0] rd_data
 );
 
-  // Leave the constant functions out of coverage, they run only at elaboration
+  // Leave the constant functions out of coverage, because they run only at
+  // elaboration
   // verilator coverage_off
 
   // Macro tables, area in units of 0.01 um^2 with a 2 um halo on every side.
@@ -106,7 +107,7 @@ module mrm_ram_tiles #(
     end
   endfunction
 
-  // Pick the macro with the smallest tiled area, first one on a tie
+  // Pick the smallest tiled area
   function integer best_macro;
     input integer two_port;
     input integer depth;
@@ -152,7 +153,7 @@ module mrm_ram_tiles #(
   wire [ROWS*PADDED_WIDTH-1:0] rows_rd_data;
   wire [     PADDED_WIDTH-1:0] padded_rd_data;
 
-  // Split addresses into row select and macro address
+  // Split row and macro address
   assign full_wr_addr = {{(FULL_ADDR_WIDTH - ADDR_WIDTH) {1'b0}}, wr_addr};
   assign full_rd_addr = {{(FULL_ADDR_WIDTH - ADDR_WIDTH) {1'b0}}, rd_addr};
   assign wr_row = full_wr_addr[FULL_ADDR_WIDTH-1:MACRO_ADDR_WIDTH];
@@ -168,7 +169,7 @@ module mrm_ram_tiles #(
     end
   endgenerate
 
-  // Remember which row answers the read
+  // Remember the answering row
   always @(posedge clk) begin
     if (rd_en) begin
       rd_row_q <= rd_row;
@@ -197,7 +198,7 @@ module mrm_ram_tiles #(
         assign tile_wr_data = padded_wr_data[column*MACRO_WIDTH+:MACRO_WIDTH];
         assign rows_rd_data[LOW+:MACRO_WIDTH] = tile_rd_data;
 
-        // Place one macro of the chosen type, every bit written
+        // Place one chosen macro
         if (TWO_PORT != 0) begin : g_regfile
           case (MACRO)
             0: begin : g_128x64

@@ -9,7 +9,7 @@ module mrm_rst_sync (
   reg rst_meta_n;
   reg rst_hold_n;
 
-  // Assert at once, release on the second edge
+  // Release on the second edge
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rst_meta_n <= 1'b0;

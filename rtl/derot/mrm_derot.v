@@ -78,7 +78,7 @@ module mrm_derot (
   reg     [  ANGLE_W-1:0] angle0_s3;
   reg     [  ANGLE_W-1:0] angle1_s3;
 
-  // Low phase slice, two steps per pair
+  // Step the low phase slice
   assign low0_next = {1'b0, low0_s1} + {1'b0, nco_step[HALF_W-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
@@ -96,7 +96,7 @@ module mrm_derot (
     end
   end
 
-  // High phase slice one cycle later, with the low carry
+  // Step the high slice
   assign low1_sum = {1'b0, low0_s1} + {1'b0, nco_inc[HALF_W-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
@@ -115,7 +115,7 @@ module mrm_derot (
     carry1_s2 <= low1_sum[HALF_W];
   end
 
-  // Second phase of the pair, only its angle bits are kept
+  // Rebuild the second phase
   assign high1_sum = high0_s2 + nco_inc[MRM_NCO_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, carry1_s2};
 
   always @(posedge clk) begin
@@ -123,7 +123,7 @@ module mrm_derot (
     angle1_s3 <= high1_sum[HALF_W-1-:ANGLE_W];
   end
 
-  // Carry valid, sof and index to the output
+  // Delay valid, sof and index
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (stage = 0; stage < LATENCY - 1; stage = stage + 1) begin
@@ -152,7 +152,7 @@ module mrm_derot (
     rot_idx <= idx_q[LATENCY-2];
   end
 
-  // Hold the samples until their products
+  // Delay the samples
   always @(posedge clk) begin
     samples_q[0] <= {ing_q1, ing_i1, ing_q0, ing_i0};
     for (sample_stage = 1; sample_stage < DELAY; sample_stage = sample_stage + 1) begin

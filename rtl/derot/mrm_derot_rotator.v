@@ -93,7 +93,7 @@ module mrm_derot_rotator (
     endcase
   end
 
-  // Multiply
+  // Form the products
   always @(posedge clk) begin
     ic_s6 <= $signed(sample_i_s5) * cos_s5;
     qs_s6 <= $signed(sample_q_s5) * sin_s5;
@@ -107,7 +107,7 @@ module mrm_derot_rotator (
     sum_q_s7 <= $signed({qc_s6[PRODUCT_W-1], qc_s6}) - $signed({is_s6[PRODUCT_W-1], is_s6});
   end
 
-  // Round half up and drop the fraction
+  // Round and drop the fraction
   assign round_i = sum_i_s7 + $signed(ROUND_HALF);
   assign round_q = sum_q_s7 + $signed(ROUND_HALF);
 
