@@ -1191,6 +1191,39 @@ rows are written (``a_window_read_written``) and that the banks were read
 (``a_window_read_enabled``). Both run in the ``chk_`` unit tests and in
 every top-level test, which bind all the checkers.
 
+Read data of both RAM wrappers is valid only in the cycle after a read. The
+flop form holds it through cycles without a read and the macro form does
+not, so a consumer that samples it later passes every test that builds the
+flop form and fails only with macros. If you add a consumer, take the data
+in the cycle after its read. In the checker, the window passes its bank data
+on only with the read valid, the block statistics take the block RAM data
+one cycle after each read, and the delay line and the FIFO's RAM form read
+every cycle.
+
+The bound checker ``mrm_ram_checker`` is bound to every ``mrm_ram_1r1w``
+and ``mrm_ram_sp`` in every simulation. It mirrors the contents and asserts
+the following:
+
+* the data in the cycle after a read is that of the last write before the
+  read edge, which is the old data when a write of the same edge collides
+  (``a_read_data``);
+* a read of the entry written one edge earlier returns that write, which in
+  the two-port macro form is the forwarded pending write
+  (``a_forward_pending``);
+* every write and read address is below DEPTH, so the row select of the
+  tiles stays in range (``a_write_in_range``, ``a_read_in_range``).
+
+An entry whose write a reset can drop is not checked until it is written
+again. ``mrm_ram_tiles_checker`` adds that a single-port tiling never reads
+and writes in one cycle and that the row held for a read exists. Neither
+checker sees when a consumer samples the data, so a late sample is caught
+only by the consumer's own checks or by a test that builds the macro form.
+
+``mrm_fifo`` wraps its pointers at DEPTH, so DEPTH need not be a power of
+two. ``mrm_fifo_checker`` asserts that both pointers stay below DEPTH and
+that their distance matches the count, and ``common_wrappers`` runs a
+6-deep flop FIFO and a 96-deep RAM FIFO beside the power-of-two sizes.
+
 Layout
 ~~~~~~
 
