@@ -21,7 +21,6 @@ bind mrm_fifo mrm_fifo_checker #(
 );
 
 bind mrm_ram_1r1w mrm_ram_checker #(
-    .TWO_PORT  (1),
     .DEPTH     (DEPTH),
     .WIDTH     (WIDTH),
     .ADDR_WIDTH(ADDR_WIDTH),
@@ -39,7 +38,6 @@ bind mrm_ram_1r1w mrm_ram_checker #(
 
 // The single-port wrapper has no reset port
 bind mrm_ram_sp mrm_ram_checker #(
-    .TWO_PORT  (0),
     .DEPTH     (DEPTH),
     .WIDTH     (WIDTH),
     .ADDR_WIDTH(ADDR_WIDTH),

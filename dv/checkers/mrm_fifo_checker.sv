@@ -75,12 +75,14 @@ module mrm_fifo_checker #(
   a_pointers_in_range :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       int'(wr_ptr_q) < DEPTH && int'(rd_ptr_q) < DEPTH)
-  else $error("mrm_fifo %m: pointer past depth %0d, write %0d, read %0d", DEPTH, wr_ptr_q, rd_ptr_q);
+  else
+    $error("mrm_fifo %m: pointer past depth %0d, write %0d, read %0d", DEPTH, wr_ptr_q, rd_ptr_q);
 
   a_pointer_distance :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       (int'(wr_ptr_q) - int'(rd_ptr_q) + DEPTH) % DEPTH == int'(count) % DEPTH)
-  else $error("mrm_fifo %m: pointers %0d and %0d do not match count %0d", wr_ptr_q, rd_ptr_q, count);
+  else
+    $error("mrm_fifo %m: pointers %0d and %0d do not match count %0d", wr_ptr_q, rd_ptr_q, count);
 
   // Flow control
   a_ready_when_room :

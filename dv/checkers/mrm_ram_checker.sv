@@ -1,7 +1,6 @@
 // RAM wrapper checker
 
 module mrm_ram_checker #(
-    parameter int TWO_PORT   = 1,
     parameter int DEPTH      = 64,
     parameter int WIDTH      = 32,
     parameter int ADDR_WIDTH = $clog2(DEPTH),
@@ -39,15 +38,15 @@ module mrm_ram_checker #(
 
   // Mirror the contents. A read returns the data of earlier edges only, and
   // an entry whose write a reset can drop is unknown until written again.
-  logic [WIDTH-1:0] shadow      [DEPTH];
-  bit               known       [DEPTH];
-  logic             expect_q;
-  logic [WIDTH-1:0] expect_data_q;
-  logic             pending_q;
+  logic [     WIDTH-1:0] shadow         [DEPTH];
+  bit                    known          [DEPTH];
+  logic                  expect_q;
+  logic [     WIDTH-1:0] expect_data_q;
+  logic                  pending_q;
   logic [ADDR_WIDTH-1:0] pending_addr_q;
-  logic [WIDTH-1:0] pending_data_q;
-  logic             forward_q;
-  logic [WIDTH-1:0] forward_data_q;
+  logic [     WIDTH-1:0] pending_data_q;
+  logic                  forward_q;
+  logic [     WIDTH-1:0] forward_data_q;
 
   initial begin
     for (int entry = 0; entry < DEPTH; entry++) known[entry] = 1'b0;
