@@ -969,9 +969,14 @@ module mrm_seq_tb;
 
   task automatic test_reset();
     $display("test: reset with jobs queued, then a push in the first cycle after it");
-    push_job(new_job(SC_OK));
-    push_job(new_job(SC_OK));
-    push_job(new_job(SC_OK));
+
+    // Plan no edges in these jobs, because an edge that the reset swallows is
+    // counted nowhere and would leave the expected CNT_IN_JOB one high
+    for (int k = 0; k < 3; k++) begin
+      Job job = new_job(SC_OK);
+      job.strobes_planned = 0;
+      push_job(job);
+    end
     while (!seq_bound) tick();
     repeat (3) tick();
     rst_n = 1'b0;
