@@ -304,9 +304,16 @@ module mrm_regs_tb;
     end
   end
 
+  // Compare the interrupt level only once reset was seen. From random initial
+  // state the clock can fall at time zero, before the first reset.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   // Interrupt level follows the model
   always @(negedge clk) begin
-    if (rst_n && !write_busy && irq !== |(m_irq_status & m_irq_enable)) begin
+    if (reset_seen && rst_n && !write_busy && irq !== |(m_irq_status & m_irq_enable)) begin
       fail($sformatf("irq %0b with status %0h enable %0h", irq, m_irq_status, m_irq_enable));
     end
   end
@@ -993,6 +1000,7 @@ module mrm_regs_tb;
     test_concurrent();
     test_reset_mid_traffic();
     check_pulses();
+    if (!reset_seen) fail("reset never seen at a clock edge, so irq was never compared");
     $display("mrm_regs_tb: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 1000) $display("TEST PASSED");
     else $display("TEST FAILED");
