@@ -837,7 +837,10 @@ the job signals, ``seq_key_req``, and the record hand-off to the DMA:
 
 ``seq_end`` pulses at every job end, also for INVALID and KEY records and
 for jobs aborted before arming, and ``seq_arm`` is low in that cycle. A job
-counts in ``seq_queue_count`` until its record is offered to the DMA.
+counts in ``seq_queue_count`` from its push until the DMA takes its record
+(``seq_rec_valid`` and ``dma_rec_ready`` both high). A formed record can wait
+for the DMA through a whole snapshot and metrics write-out, and its job
+still counts while it waits.
 
 mrm_dma
 ~~~~~~~

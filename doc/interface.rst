@@ -282,9 +282,10 @@ Jobs
 ----
 
 You describe each frame in a descriptor of 32 words, written to the DESC
-staging registers and pushed with DESC_PUSH. The queue holds four jobs,
-counting the job that is running, until each job's record is formed. A push
-into a full queue gives SLVERR and pushes nothing. Each push takes the
+staging registers and pushed with DESC_PUSH. The queue holds four jobs. A
+job counts from its push until the DMA takes its record, so the running job
+and a job whose record waits for the DMA both count. A push while four jobs
+count gives SLVERR and pushes nothing. Each push takes the
 next 16-bit sequence number (0 after reset) and records the MF and fp
 table generations that were last committed, so a job always runs on the
 taps and templates that were committed before its push.
@@ -1224,7 +1225,8 @@ read first.
      - QUEUE
      - RO
      - 0
-     - 2:0 queued jobs, 31:16 sequence number of the next push
+     - 2:0 jobs in the queue, counted as `Jobs`_ gives, 31:16 sequence
+       number of the next push
    * - 0x080 to 0x0FC
      - DESC0 to DESC31
      - RW
@@ -1317,7 +1319,8 @@ Requests that meet
 
    * - Case
      - Outcome
-   * - Push into a full queue
+   * - Push into a full queue, including while a formed record waits for
+       the DMA
      - SLVERR, nothing pushed, staging unchanged
    * - Tap or template write while a committed set waits
      - SLVERR, nothing written

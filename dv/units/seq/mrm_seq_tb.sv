@@ -887,6 +887,53 @@ module mrm_seq_tb;
     ready_percent = 70;
   endtask
 
+  // A job counts from its push until the DMA takes its record
+  task automatic test_queue_count();
+    logic [15:0] seq_before;
+    int records_before;
+    $display("test: queue count while a formed record waits for the DMA");
+    dma_hold = 1'b1;
+    push_job(new_job(SC_OK));
+    while (!rec_valid) tick();
+    repeat (10) tick();
+    checks++;
+    if (queue_count != 3'd1) begin
+      fail($sformatf("QUEUE %0d while the only record waits, expected 1", queue_count));
+    end
+
+    // Fill the queue behind the waiting record
+    for (int k = 0; k < 3; k++) push_job(new_job(SC_OK));
+    checks++;
+    if (queue_count != 3'd4) fail($sformatf("QUEUE %0d with four jobs, expected 4", queue_count));
+
+    // Push once more, which the sequencer must drop
+    seq_before = next_seq;
+    reg_desc   = {32{random32()}};
+    reg_push   = 1'b1;
+    tick();
+    reg_push = 1'b0;
+    repeat (3) tick();
+    checks++;
+    if (queue_count != 3'd4 || next_seq != seq_before) fail("push into a full queue was taken");
+
+    // Release the DMA and watch the count fall at the handshake
+    records_before = records;
+    dma_hold = 1'b0;
+    while (records == records_before) begin
+      @(negedge clk);
+      #0.1;
+      checks++;
+      if (records == records_before && queue_count != 3'd4) begin
+        fail($sformatf("QUEUE %0d before the DMA took the record, expected 4", queue_count));
+      end
+    end
+    checks++;
+    if (queue_count != 3'd3) begin
+      fail($sformatf("QUEUE %0d after the DMA took the record, expected 3", queue_count));
+    end
+    wait_drained();
+  endtask
+
   task automatic test_strobes_and_ring();
     $display("test: strobes while idle, in a job and while the ring is full");
     repeat (5) tick();
@@ -1071,6 +1118,7 @@ module mrm_seq_tb;
     test_key();
     test_abort();
     test_abort_sweep();
+    test_queue_count();
     test_strobes_and_ring();
     test_generations();
     test_random();
