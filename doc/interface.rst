@@ -554,7 +554,8 @@ zero and clears the staging words. Reads of KEY_STAGE return zero, and no
 register or memory write ever carries key or keystream bits.
 
 A commit to the slot of the armed or running job gives SLVERR and changes
-nothing.
+nothing. A KEY_CMD write with more than one of COMMIT, ZEROIZE and
+ZEROIZE_ALL set also gives SLVERR and does nothing.
 
 Counter range and high-water mark
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1309,7 +1310,9 @@ BUILDING is not admitted until the build ends.
 
 RING_BASE and RING_SIZE writes give SLVERR unless the queue is empty and no
 job is armed, running or being written out. A RING_SIZE write sets RING_WR
-and RING_RD to zero. A RING_RD write of RING_SIZE or more gives SLVERR.
+and RING_RD to zero. A RING_SIZE write below 2 gives SLVERR, because a
+full ring still keeps one slot free. A RING_RD write of RING_SIZE or more
+gives SLVERR. A write that gives SLVERR changes no ring register.
 
 Requests that meet
 ------------------
@@ -1331,6 +1334,10 @@ Requests that meet
    * - Zeroize and key commit
      - The register port takes one write at a time, so they apply in bus
        order; a commit during KEY_STATUS.BUSY gives SLVERR
+   * - Two or more of COMMIT, ZEROIZE and ZEROIZE_ALL in one KEY_CMD write
+     - SLVERR, no command applied, slots and staging unchanged
+   * - RING_SIZE write of 0 or 1
+     - SLVERR, RING_SIZE, RING_WR and RING_RD unchanged
    * - Key commit to the armed or running job's slot
      - SLVERR, nothing written. The job's slot counts as armed from the
        cycle before its key check starts

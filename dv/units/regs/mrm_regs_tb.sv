@@ -516,6 +516,20 @@ module mrm_regs_tb;
     expect_equal($sformatf("bresp of write 0x%08h to 0x%03h", data, addr), got, want);
   endtask
 
+  // Check a write against the model and against the outcome the specification states
+  task automatic check_write_outcome(input logic [11:0] addr, input logic [31:0] data,
+                                     input logic [1:0] specified);
+    logic [1:0] want;
+    logic [1:0] got;
+    write_busy = 1'b1;
+    bus_write(addr, data, 4'hF, random32() % 3, got);
+    model_write(addr, data, 4'hF, want);
+    write_busy = 1'b0;
+    expect_equal($sformatf("bresp of write 0x%08h to 0x%03h", data, addr), got, want);
+    expect_equal($sformatf("specified bresp of write 0x%08h to 0x%03h", data, addr), got,
+                 specified);
+  endtask
+
   task automatic check_read(input logic [11:0] addr);
     logic [31:0] want_data;
     logic [ 1:0] want_resp;
@@ -745,6 +759,27 @@ module mrm_regs_tb;
     ring_wr = 16'd123;
     check_read(AddrRingWr);
     read_all();
+    check_pulses();
+
+    // Refuse a KEY_CMD write with more than one action bit
+    $display("test: KEY_CMD action bits and RING_SIZE below 2");
+    for (int actions = 0; actions < 8; actions++) begin
+      check_write_outcome(AddrKeyCmd, {21'd0, 3'(actions), 5'd0, 3'(random32())}, ($countones(
+                          actions) > 1) ? SlvErr : Okay);
+    end
+    check_write_outcome(AddrKeyCmd, 32'h0000_0700, SlvErr);
+
+    // Refuse a RING_SIZE write below 2 and keep the ring registers
+    check_write_outcome(AddrRingSize, 32'd5, Okay);
+    check_write_outcome(AddrRingRd, 32'd3, Okay);
+    check_write_outcome(AddrRingSize, 32'd1, SlvErr);
+    check_write_outcome(AddrRingSize, 32'd0, SlvErr);
+    check_read(AddrRingSize);
+    check_read(AddrRingRd);
+    expect_equal("ring size after refused writes", ring_size, 16'd5);
+    expect_equal("ring read index after refused writes", ring_rd, 16'd3);
+    check_write_outcome(AddrRingSize, 32'd2, Okay);
+    check_read(AddrRingSize);
     check_pulses();
   endtask
 
