@@ -17,8 +17,8 @@ module mrm_regs_checker (
     input logic [31:0] s_axil_rdata,
     input logic [ 1:0] s_axil_rresp,
     input logic        irq,
-    input logic [ 4:0] irq_status_q,
-    input logic [ 4:0] irq_enable_q,
+    input logic [ 4:0] irq_status,
+    input logic [ 4:0] irq_enable,
     input logic        ar_held_q,
     input logic [ 9:0] ar_word_q,
     input logic        reg_push,
@@ -85,7 +85,7 @@ module mrm_regs_checker (
 
   // Level interrupt
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) irq == |(irq_status_q & irq_enable_q))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) irq == |(irq_status & irq_enable))
   else $error("mrm_regs: irq does not follow status and enable");
 
   // Key staging reads as zero

@@ -82,10 +82,12 @@ module mrm_regs #(
     ing_sat_inc
 );
 
-  // The shared definitions carry every unit's constants
-  /* verilator lint_off UNUSEDPARAM */
   `include "mrm_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
+
+  // AXI4-Lite field widths
+  localparam integer PROT_W = 3;
+  localparam integer RESP_W = 2;
+  localparam integer STRB_W = MRM_REG_W / 8;
 
   input wire clk;
   input wire rst_n;
@@ -94,22 +96,22 @@ module mrm_regs #(
   input wire s_axil_awvalid;
   output wire s_axil_awready;
   input wire [MRM_REG_ADDR_W-1:0] s_axil_awaddr;
-  input wire [2:0] s_axil_awprot;
+  input wire [PROT_W-1:0] s_axil_awprot;
   input wire s_axil_wvalid;
   output wire s_axil_wready;
-  input wire [31:0] s_axil_wdata;
-  input wire [3:0] s_axil_wstrb;
+  input wire [MRM_REG_W-1:0] s_axil_wdata;
+  input wire [STRB_W-1:0] s_axil_wstrb;
   output wire s_axil_bvalid;
   input wire s_axil_bready;
-  output wire [1:0] s_axil_bresp;
+  output wire [RESP_W-1:0] s_axil_bresp;
   input wire s_axil_arvalid;
   output wire s_axil_arready;
   input wire [MRM_REG_ADDR_W-1:0] s_axil_araddr;
-  input wire [2:0] s_axil_arprot;
+  input wire [PROT_W-1:0] s_axil_arprot;
   output wire s_axil_rvalid;
   input wire s_axil_rready;
-  output wire [31:0] s_axil_rdata;
-  output wire [1:0] s_axil_rresp;
+  output wire [MRM_REG_W-1:0] s_axil_rdata;
+  output wire [RESP_W-1:0] s_axil_rresp;
   output wire irq;
 
   // Sequencer
@@ -206,7 +208,7 @@ module mrm_regs #(
   localparam [WORD_W-1:0] W_KEY_CMD = MRM_A_KEY_CMD[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
   localparam [WORD_W-1:0] W_KEY_STATUS = MRM_A_KEY_STATUS[MRM_REG_ADDR_W-1:BYTE_OFFSET_W];
 
-  // Register groups of 2^n words share the upper word-address bits
+  // Match groups on upper bits
   localparam integer DESC_IDX_W = $clog2(MRM_DESC_WORDS);
   localparam integer TAP_IDX_W = $clog2(MRM_TAPS);
   localparam integer TPL_IDX_W = $clog2(MRM_FIT_TAPS);
@@ -233,19 +235,22 @@ module mrm_regs #(
   localparam integer CONFIG_WINDOW_W = 16;
   localparam integer CONFIG_LANES_W = 8;
   localparam integer CONFIG_PAD_W = DATA_W - CONFIG_WINDOW_W - CONFIG_LANES_W - 1;
-  localparam [RING_IDX_W-1:0] RING_SIZE_RESET = 16'd2;
+  localparam [RING_IDX_W-1:0] RING_SIZE_MIN = 2;
+  localparam [RING_IDX_W-1:0] RING_SIZE_RESET = RING_SIZE_MIN;
   localparam [DATA_W-1:0] CONFIG_VALUE = {
     WMAX[CONFIG_WINDOW_W-1:0], LANES[CONFIG_LANES_W-1:0], {CONFIG_PAD_W{1'b0}}, VERIFY[0]
   };
 
   // Read word padding
+  localparam integer STATUS_FLAGS = 6;
+  localparam integer COMMIT_FLAGS = 2;
   localparam integer TAP_PAD_W = DATA_W - MRM_TAP_W;
-  localparam integer STATUS_PAD_W = DATA_W - MRM_QUEUE_COUNT_W - 6;
+  localparam integer STATUS_PAD_W = DATA_W - MRM_QUEUE_COUNT_W - STATUS_FLAGS;
   localparam integer IRQ_PAD_W = DATA_W - MRM_IRQ_W;
   localparam integer ERR_PAD_W = DATA_W - MRM_SEQ_W - 1 - MRM_DMA_KIND_W;
   localparam integer QUEUE_PAD_W = DATA_W - MRM_SEQ_W - MRM_QUEUE_COUNT_W;
   localparam integer RING_PAD_W = DATA_W - RING_IDX_W;
-  localparam integer COMMIT_PAD_W = DATA_W - 2 - 2 * MRM_GEN_W;
+  localparam integer COMMIT_PAD_W = DATA_W - COMMIT_FLAGS - 2 * MRM_GEN_W;
   localparam integer KEY_STATUS_PAD_W = DATA_W - 1 - 2 * MRM_KEY_SLOTS;
   localparam integer KEY_CMD_PAD_W = DATA_W - KEY_CMD_W;
   localparam integer TABLE_PAD_W = MRM_TABLE_IDX_W - KEY_IDX_W;
@@ -256,22 +261,17 @@ module mrm_regs #(
   reg     [         WORD_W-1:0] aw_word_q;
   reg                           w_held_q;
   reg     [         DATA_W-1:0] w_data_q;
-  reg     [                3:0] w_strb_q;
+  reg     [         STRB_W-1:0] w_strb_q;
   reg                           b_valid_q;
-  reg     [                1:0] b_resp_q;
+  reg     [         RESP_W-1:0] b_resp_q;
   reg                           ar_held_q;
   reg     [         WORD_W-1:0] ar_word_q;
   reg                           r_valid_q;
   reg     [         DATA_W-1:0] r_data_q;
-  reg     [                1:0] r_resp_q;
+  reg     [         RESP_W-1:0] r_resp_q;
 
   // Register state
   reg     [         DATA_W-1:0] desc_q         [0:MRM_DESC_WORDS-1];
-  reg     [      MRM_IRQ_W-1:0] irq_status_q;
-  reg     [      MRM_IRQ_W-1:0] irq_enable_q;
-  reg                           err_valid_q;
-  reg     [      MRM_SEQ_W-1:0] err_seq_q;
-  reg     [ MRM_DMA_KIND_W-1:0] err_kind_q;
   reg     [ MRM_AXI_ADDR_W-1:0] ring_base_q;
   reg     [     RING_IDX_W-1:0] ring_size_q;
   reg     [     RING_IDX_W-1:0] ring_rd_q;
@@ -307,9 +307,8 @@ module mrm_regs #(
   wire                          key_cmd_bad;
   reg                           wr_error;
   wire                          wr_ok;
-  wire    [      MRM_IRQ_W-1:0] irq_events;
   wire    [      MRM_IRQ_W-1:0] irq_clear;
-  wire                          err_capture;
+  wire                          irq_enable_we;
 
   // Read decode
   wire                          rd_go;
@@ -323,13 +322,20 @@ module mrm_regs #(
   wire    [  MRM_COUNTER_W-1:0] cnt_sat;
   wire    [      TAP_IDX_W-1:0] tap_idx;
 
+  // Interrupt and error state
+  wire    [      MRM_IRQ_W-1:0] irq_status;
+  wire    [      MRM_IRQ_W-1:0] irq_enable;
+  wire                          err_valid;
+  wire    [      MRM_SEQ_W-1:0] err_seq;
+  wire    [ MRM_DMA_KIND_W-1:0] err_kind;
+
   integer                       word;
 
-  // The protection bits and the byte offset within a word carry no meaning here
+  // Ignore protection and byte offset
   wire                          unused_inputs;
   assign unused_inputs = ^{s_axil_awprot, s_axil_arprot, s_axil_awaddr[BYTE_OFFSET_W-1:0], s_axil_araddr[BYTE_OFFSET_W-1:0]};
 
-  // Open the port one cycle after reset
+  // Open the port after reset
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q <= 1'b0;
@@ -338,7 +344,7 @@ module mrm_regs #(
     end
   end
 
-  // One write and one read in flight
+  // Allow one transfer each way
   assign s_axil_awready = open_q && !aw_held_q && !b_valid_q;
   assign s_axil_wready  = open_q && !w_held_q && !b_valid_q;
   assign s_axil_arready = open_q && !ar_held_q && !r_valid_q;
@@ -358,7 +364,7 @@ module mrm_regs #(
       aw_word_q <= {WORD_W{1'b0}};
       w_held_q  <= 1'b0;
       w_data_q  <= {DATA_W{1'b0}};
-      w_strb_q  <= 4'd0;
+      w_strb_q  <= {STRB_W{1'b0}};
     end else begin
       if (s_axil_awvalid && s_axil_awready) begin
         aw_held_q <= 1'b1;
@@ -372,7 +378,7 @@ module mrm_regs #(
         w_data_q <= s_axil_wdata;
         w_strb_q <= s_axil_wstrb;
       end else if (wr_go) begin
-        // Drop the data once used so no key word lingers in the port
+        // Drop the data once used, so that no key word lingers in the port
         w_held_q <= 1'b0;
         w_data_q <= {DATA_W{1'b0}};
       end
@@ -395,12 +401,12 @@ module mrm_regs #(
   // Decode the write
   assign wr_word = aw_word_q;
   assign wr_data = w_data_q;
-  assign wr_strb_ok = (w_strb_q == 4'hF);
-  assign wr_desc = (wr_word[WORD_W-1:5] == G_DESC);
-  assign wr_mf_tap = (wr_word[WORD_W-1:4] == G_MF_TAP);
-  assign wr_fp_tpl0 = (wr_word[WORD_W-1:3] == G_FP_TPL0);
-  assign wr_fp_tpl1 = (wr_word[WORD_W-1:3] == G_FP_TPL1);
-  assign wr_key_stage = (wr_word[WORD_W-1:2] == G_KEY_STAGE);
+  assign wr_strb_ok = (w_strb_q == {STRB_W{1'b1}});
+  assign wr_desc = (wr_word[WORD_W-1:DESC_IDX_W] == G_DESC);
+  assign wr_mf_tap = (wr_word[WORD_W-1:TAP_IDX_W] == G_MF_TAP);
+  assign wr_fp_tpl0 = (wr_word[WORD_W-1:TPL_IDX_W] == G_FP_TPL0);
+  assign wr_fp_tpl1 = (wr_word[WORD_W-1:TPL_IDX_W] == G_FP_TPL1);
+  assign wr_key_stage = (wr_word[WORD_W-1:KEY_IDX_W] == G_KEY_STAGE);
   assign wr_read_only = (wr_word == W_ID) || (wr_word == W_CONFIG) || (wr_word == W_STATUS) ||
       (wr_word == W_DMA_ERR) || (wr_word == W_CNT_FRAMES) || (wr_word == W_CNT_IGNORED) ||
       (wr_word == W_CNT_IN_JOB) || (wr_word == W_CNT_MISSED) || (wr_word == W_CNT_RECORDS) ||
@@ -412,12 +418,12 @@ module mrm_regs #(
       (wr_word == W_RING_SIZE) || (wr_word == W_RING_RD) || (wr_word == W_MF_COMMIT) ||
       (wr_word == W_FP_COMMIT) || (wr_word == W_KEY_CMD);
 
-  // Ring settings move only with no job in the queue and the DMA idle
+  // Allow ring settings when idle
   assign ring_idle = (seq_queue_count == {MRM_QUEUE_COUNT_W{1'b0}}) && !seq_armed && !seq_running && !dma_busy;
 
+  // Refuse multiple key actions
   assign key_actions = wr_data[KEY_ZEROIZE_ALL_BIT:KEY_COMMIT_BIT];
-  assign key_cmd_bad = (key_actions != 3'b000) && (key_actions != 3'b001) &&
-      (key_actions != 3'b010) && (key_actions != 3'b100);
+  assign key_cmd_bad = |(key_actions & (key_actions - 1'b1));
 
   // Find the SLVERR cases
   always @(*) begin
@@ -442,7 +448,7 @@ module mrm_regs #(
     end else if (((wr_word == W_RING_BASE_LO) || (wr_word == W_RING_BASE_HI) ||
                   (wr_word == W_RING_SIZE)) && !ring_idle) begin
       wr_error = 1'b1;
-    end else if ((wr_word == W_RING_SIZE) && (wr_data[RING_IDX_W-1:0] < RING_SIZE_RESET)) begin
+    end else if ((wr_word == W_RING_SIZE) && (wr_data[RING_IDX_W-1:0] < RING_SIZE_MIN)) begin
       wr_error = 1'b1;
     end else if ((wr_word == W_RING_RD) && (wr_data[RING_IDX_W-1:0] >= ring_size_q)) begin
       wr_error = 1'b1;
@@ -451,7 +457,7 @@ module mrm_regs #(
 
   assign wr_ok = wr_go && !wr_error;
 
-  // Store descriptor staging
+  // Store descriptor words
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (word = 0; word < MRM_DESC_WORDS; word = word + 1) begin
@@ -462,6 +468,7 @@ module mrm_regs #(
     end
   end
 
+  // Flatten the staged descriptor
   genvar g;
   generate
     for (g = 0; g < MRM_DESC_WORDS; g = g + 1) begin : g_desc
@@ -496,50 +503,42 @@ module mrm_regs #(
   assign reg_ring_size = ring_size_q;
   assign reg_ring_rd = ring_rd_q;
 
-  // Interrupt sources
-  assign irq_events[MRM_IRQ_REC_WRITTEN] = dma_irq_rec_written;
-  assign irq_events[MRM_IRQ_VERDICT] = seq_irq_verdict;
-  assign irq_events[MRM_IRQ_DMA_ERR] = dma_irq_err;
-  assign irq_events[MRM_IRQ_MISSED] = seq_irq_missed;
-  assign irq_events[MRM_IRQ_BLOCK_DONE] = dma_irq_block_done;
-
+  // Decode interrupt register writes
   assign irq_clear = (wr_ok && (wr_word == W_IRQ_STATUS)) ? wr_data[MRM_IRQ_W-1:0] :
       {MRM_IRQ_W{1'b0}};
+  assign irq_enable_we = wr_ok && (wr_word == W_IRQ_ENABLE);
 
-  // Set wins over clear so that no event is lost
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_status_q <= {MRM_IRQ_W{1'b0}};
-      irq_enable_q <= {MRM_IRQ_W{1'b0}};
-    end else begin
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_events;
-      if (wr_ok && (wr_word == W_IRQ_ENABLE)) begin
-        irq_enable_q <= wr_data[MRM_IRQ_W-1:0];
-      end
-    end
-  end
-
-  assign irq = |(irq_status_q & irq_enable_q);
-
-  // Capture the first DMA error after the bit was cleared
-  assign err_capture = dma_irq_err &&
-      (!irq_status_q[MRM_IRQ_DMA_ERR] || irq_clear[MRM_IRQ_DMA_ERR]);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_valid_q <= 1'b0;
-      err_seq_q   <= {MRM_SEQ_W{1'b0}};
-      err_kind_q  <= {MRM_DMA_KIND_W{1'b0}};
-    end else if (err_capture) begin
-      err_valid_q <= 1'b1;
-      err_seq_q   <= dma_err_seq;
-      err_kind_q  <= dma_err_kind;
-    end else if (irq_clear[MRM_IRQ_DMA_ERR]) begin
-      err_valid_q <= 1'b0;
-      err_seq_q   <= {MRM_SEQ_W{1'b0}};
-      err_kind_q  <= {MRM_DMA_KIND_W{1'b0}};
-    end
-  end
+  mrm_regs_events events (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .irq_clear          (irq_clear),
+      .irq_enable_we      (irq_enable_we),
+      .irq_enable_wdata   (wr_data[MRM_IRQ_W-1:0]),
+      .irq                (irq),
+      .irq_status         (irq_status),
+      .irq_enable         (irq_enable),
+      .err_valid          (err_valid),
+      .err_seq            (err_seq),
+      .err_kind           (err_kind),
+      .seq_cnt_frames     (seq_cnt_frames),
+      .seq_cnt_ignored    (seq_cnt_ignored),
+      .seq_cnt_in_job     (seq_cnt_in_job),
+      .seq_cnt_missed     (seq_cnt_missed),
+      .seq_irq_verdict    (seq_irq_verdict),
+      .seq_irq_missed     (seq_irq_missed),
+      .dma_irq_rec_written(dma_irq_rec_written),
+      .dma_irq_block_done (dma_irq_block_done),
+      .dma_irq_err        (dma_irq_err),
+      .dma_err_seq        (dma_err_seq),
+      .dma_err_kind       (dma_err_kind),
+      .ing_sat_inc        (ing_sat_inc),
+      .cnt_frames         (cnt_frames),
+      .cnt_ignored        (cnt_ignored),
+      .cnt_in_job         (cnt_in_job),
+      .cnt_missed         (cnt_missed),
+      .cnt_records        (cnt_records),
+      .cnt_sat            (cnt_sat)
+  );
 
   // Issue command pulses
   always @(posedge clk or negedge rst_n) begin
@@ -574,7 +573,7 @@ module mrm_regs #(
         table_idx_q <= {{TABLE_PAD_W{1'b0}}, wr_word[KEY_IDX_W-1:0]};
       end
 
-      // Keep key words only for the cycle they are passed on
+      // Clear key words next cycle
       if (wr_ok && (wr_key_stage || (wr_word == W_KEY_CMD))) begin
         key_data_q <= wr_key_stage ? wr_data : {{KEY_CMD_PAD_W{1'b0}}, wr_data[KEY_CMD_W-1:0]};
       end else begin
@@ -600,61 +599,6 @@ module mrm_regs #(
   assign reg_key_cmd         = key_cmd_we_q ? key_data_q[KEY_CMD_W-1:0] : {KEY_CMD_W{1'b0}};
   assign reg_ring_clear      = ring_clear_q;
 
-  // Event counters
-  mrm_regs_counter #(
-      .INC_W(1)
-  ) frames_counter (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .inc  (seq_cnt_frames),
-      .count(cnt_frames)
-  );
-
-  mrm_regs_counter #(
-      .INC_W(1)
-  ) ignored_counter (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .inc  (seq_cnt_ignored),
-      .count(cnt_ignored)
-  );
-
-  mrm_regs_counter #(
-      .INC_W(1)
-  ) in_job_counter (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .inc  (seq_cnt_in_job),
-      .count(cnt_in_job)
-  );
-
-  mrm_regs_counter #(
-      .INC_W(1)
-  ) missed_counter (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .inc  (seq_cnt_missed),
-      .count(cnt_missed)
-  );
-
-  mrm_regs_counter #(
-      .INC_W(1)
-  ) records_counter (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .inc  (dma_irq_rec_written),
-      .count(cnt_records)
-  );
-
-  mrm_regs_counter #(
-      .INC_W(2)
-  ) sat_counter (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .inc  (ing_sat_inc),
-      .count(cnt_sat)
-  );
-
   // Hold read address
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -674,15 +618,15 @@ module mrm_regs #(
   always @(*) begin
     rd_data  = {DATA_W{1'b0}};
     rd_error = 1'b0;
-    if (ar_word_q[WORD_W-1:5] == G_DESC) begin
+    if (ar_word_q[WORD_W-1:DESC_IDX_W] == G_DESC) begin
       rd_data = desc_q[ar_word_q[DESC_IDX_W-1:0]];
-    end else if (ar_word_q[WORD_W-1:4] == G_MF_TAP) begin
+    end else if (ar_word_q[WORD_W-1:TAP_IDX_W] == G_MF_TAP) begin
       rd_data = {{TAP_PAD_W{1'b0}}, mf_taps[MRM_TAP_W*tap_idx+:MRM_TAP_W]};
-    end else if (ar_word_q[WORD_W-1:3] == G_FP_TPL0) begin
+    end else if (ar_word_q[WORD_W-1:TPL_IDX_W] == G_FP_TPL0) begin
       rd_data = {{TAP_PAD_W{1'b0}}, fp_tpl[MRM_TAP_W*{1'b0, tap_idx[TPL_IDX_W-1:0]}+:MRM_TAP_W]};
-    end else if (ar_word_q[WORD_W-1:3] == G_FP_TPL1) begin
+    end else if (ar_word_q[WORD_W-1:TPL_IDX_W] == G_FP_TPL1) begin
       rd_data = {{TAP_PAD_W{1'b0}}, fp_tpl[MRM_TAP_W*{1'b1, tap_idx[TPL_IDX_W-1:0]}+:MRM_TAP_W]};
-    end else if (ar_word_q[WORD_W-1:2] == G_KEY_STAGE) begin
+    end else if (ar_word_q[WORD_W-1:KEY_IDX_W] == G_KEY_STAGE) begin
       rd_data = {DATA_W{1'b0}};
     end else begin
       case (ar_word_q)
@@ -700,9 +644,9 @@ module mrm_regs #(
           seq_armed,
           seq_queue_count
         };
-        W_IRQ_STATUS: rd_data = {{IRQ_PAD_W{1'b0}}, irq_status_q};
-        W_IRQ_ENABLE: rd_data = {{IRQ_PAD_W{1'b0}}, irq_enable_q};
-        W_DMA_ERR: rd_data = {{ERR_PAD_W{1'b0}}, err_kind_q, err_valid_q, err_seq_q};
+        W_IRQ_STATUS: rd_data = {{IRQ_PAD_W{1'b0}}, irq_status};
+        W_IRQ_ENABLE: rd_data = {{IRQ_PAD_W{1'b0}}, irq_enable};
+        W_DMA_ERR: rd_data = {{ERR_PAD_W{1'b0}}, err_kind, err_valid, err_seq};
         W_CNT_FRAMES: rd_data = cnt_frames;
         W_CNT_IGNORED: rd_data = cnt_ignored;
         W_CNT_IN_JOB: rd_data = cnt_in_job;

@@ -9,9 +9,7 @@ module mrm_regs_counter #(
     count
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "mrm_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer HALF_W = MRM_COUNTER_W / 2;
   localparam [HALF_W:0] HALF_RANGE = 1 << HALF_W;
