@@ -72,10 +72,7 @@ module mrm_seq #(
     dma_ring_free
 );
 
-  // The shared definitions carry every unit's constants
-  /* verilator lint_off UNUSEDPARAM */
   `include "mrm_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -166,15 +163,15 @@ module mrm_seq #(
 
   // Head job states
   localparam integer STATE_W = 4;
-  localparam [STATE_W-1:0] ST_IDLE = 4'd0;
-  localparam [STATE_W-1:0] ST_CHECK = 4'd1;
-  localparam [STATE_W-1:0] ST_ADMIT = 4'd2;
-  localparam [STATE_W-1:0] ST_RESERVE = 4'd3;
-  localparam [STATE_W-1:0] ST_KEY = 4'd4;
-  localparam [STATE_W-1:0] ST_ARMED = 4'd5;
-  localparam [STATE_W-1:0] ST_RUN = 4'd6;
-  localparam [STATE_W-1:0] ST_RESULT = 4'd7;
-  localparam [STATE_W-1:0] ST_HANDOFF = 4'd8;
+  localparam [STATE_W-1:0] ST_IDLE = 0;
+  localparam [STATE_W-1:0] ST_CHECK = 1;
+  localparam [STATE_W-1:0] ST_ADMIT = 2;
+  localparam [STATE_W-1:0] ST_RESERVE = 3;
+  localparam [STATE_W-1:0] ST_KEY = 4;
+  localparam [STATE_W-1:0] ST_ARMED = 5;
+  localparam [STATE_W-1:0] ST_RUN = 6;
+  localparam [STATE_W-1:0] ST_RESULT = 7;
+  localparam [STATE_W-1:0] ST_HANDOFF = 8;
 
   // Queue
   reg     [   MRM_DESC_W-1:0] queue_desc       [0:DEPTH-1];
@@ -258,7 +255,7 @@ module mrm_seq #(
     end
   end
 
-  // Queue pointers
+  // Step queue pointers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_q     <= {PTR_W{1'b0}};
@@ -302,11 +299,11 @@ module mrm_seq #(
     end
   end
 
-  // A record is handed over once offered, so an abort no longer changes it
+  // Mark an offered record
   assign head_offered = (state_q == ST_HANDOFF);
 
-  // Abort covers every job whose record is not yet offered. A record packed
-  // in the abort cycle is itself aborted and leaves the count at once.
+  // Count the jobs an abort still covers. A record packed in the abort cycle
+  // is itself aborted, so it leaves that count at once.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_left_q <= {COUNT_W{1'b0}};
@@ -332,18 +329,18 @@ module mrm_seq #(
 
   assign validate_start = (state_q == ST_IDLE) && (count_q != 0);
 
-  // Admit once the last job's sources are released and the tables are built
+  // Wait for sources and tables
   assign tables_built = !(mf_building && (job_mf_gen_q == mf_gen_committed)) &&
       !(fp_building && (job_fp_gen_q == fp_gen_committed));
   assign admit_go = !dma_src_busy && !fp_busy && dma_ring_free && tables_built;
 
   assign bind_take = (state_q == ST_ARMED) && ing_bind;
 
-  // Results of a bound job
+  // Detect a bound job's results
   assign results_in = (chk_seen_q || chk_done) && sch_resid_valid &&
       ((VERIFY != 0) || fp_seen_q || fp_done);
 
-  // Pick the end of the head job, the most severe cause first
+  // Pick the most severe end
   always @(*) begin
     end_now    = 1'b0;
     end_status = MRM_ST_OK;
@@ -514,7 +511,7 @@ module mrm_seq #(
     end
   end
 
-  // Abort overrides any status until the record is packed
+  // Override status on abort
   assign final_status = marked ? MRM_ST_ABORTED : status_q;
 
   mrm_seq_record #(
@@ -570,7 +567,7 @@ module mrm_seq #(
     end
   end
 
-  // Outputs
+  // Drive outputs
   assign seq_queue_count = count_q;
   assign seq_next_seq = next_seq_q;
   assign seq_armed = arm_q && !bound_q;

@@ -32,10 +32,7 @@ module mrm_seq_record #(
     chk_t_q
 );
 
-  // The shared definitions carry every unit's constants
-  /* verilator lint_off UNUSEDPARAM */
   `include "mrm_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -72,12 +69,12 @@ module mrm_seq_record #(
   input wire [MRM_CIR_W-1:0] chk_t_q;
 
   localparam integer STEP_W = 3;
-  localparam [STEP_W-1:0] STEP_BASE_LOW = 3'd0;
-  localparam [STEP_W-1:0] STEP_BASE_HIGH = 3'd1;
-  localparam [STEP_W-1:0] STEP_SUM_LOW = 3'd2;
-  localparam [STEP_W-1:0] STEP_SUM_MID = 3'd3;
-  localparam [STEP_W-1:0] STEP_SUM_HIGH = 3'd4;
-  localparam [STEP_W-1:0] STEP_PACK = 3'd5;
+  localparam [STEP_W-1:0] STEP_BASE_LOW = 0;
+  localparam [STEP_W-1:0] STEP_BASE_HIGH = 1;
+  localparam [STEP_W-1:0] STEP_SUM_LOW = 2;
+  localparam [STEP_W-1:0] STEP_SUM_MID = 3;
+  localparam [STEP_W-1:0] STEP_SUM_HIGH = 4;
+  localparam [STEP_W-1:0] STEP_PACK = 5;
   localparam integer TS_LOW_W = 24;
   localparam integer TS_HIGH_W = MRM_TS_W - TS_LOW_W;
   localparam integer SUM_LOW_W = 22;
@@ -112,7 +109,7 @@ module mrm_seq_record #(
   wire                    pass;
   wire [     Q6_TS_W-1:0] ts_q6;
 
-  // Walk the steps once per record
+  // Walk steps once per record
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
@@ -138,7 +135,7 @@ module mrm_seq_record #(
   };
   assign diff_wide = {{(Q6_TS_W - DIFF_W) {diff_q[DIFF_W-1]}}, diff_q};
 
-  // Form TS_Q6 one slice per step, carries registered between slices
+  // Form TS_Q6 slice by slice
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_low_q  <= {(TS_LOW_W + 1) {1'b0}};
@@ -177,7 +174,7 @@ module mrm_seq_record #(
 
   assign ts_q6 = {sum_high_q, sum_mid_q[SUM_MID_W-1:0], sum_low_q[SUM_LOW_W-1:0]};
 
-  // Fields each status produces
+  // Select fields by status
   assign status_ok = (job_status == MRM_ST_OK);
   assign status_no_path = (job_status == MRM_ST_NO_PATH);
   assign fp_valid = status_ok && (VERIFY == 0);

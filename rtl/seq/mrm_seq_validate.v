@@ -11,10 +11,7 @@ module mrm_seq_validate #(
     invalid
 );
 
-  // The shared definitions carry every unit's constants
-  /* verilator lint_off UNUSEDPARAM */
   `include "mrm_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -23,25 +20,26 @@ module mrm_seq_validate #(
   output wire done;
   output wire invalid;
 
-  localparam [MRM_D_SEG_LEN_W-1:0] SEG_MIN = 13'd64;
-  localparam [MRM_D_SEG_LEN_W-1:0] SEG_MAX = 13'd4096;
-  localparam [MRM_D_WINDOW_W-1:0] WINDOW_MIN = 11'd256;
-  localparam [MRM_D_WINDOW_W-1:0] WINDOW_MAX = 11'd1024;
-  localparam [MRM_D_WINDOW_W-1:0] WINDOW_MAX_SPACING_4 = 11'd512;
+  localparam [MRM_D_SEG_LEN_W-1:0] SEG_MIN = 64;
+  localparam [MRM_D_SEG_LEN_W-1:0] SEG_MAX = 4096;
+  localparam [MRM_D_WINDOW_W-1:0] WINDOW_MIN = 256;
+  localparam [MRM_D_WINDOW_W-1:0] WINDOW_MAX = 1024;
+  localparam [MRM_D_WINDOW_W-1:0] WINDOW_MAX_SPACING_4 = 512;
   localparam integer LAG_SUM_W = MRM_LAG_W + 1;
   localparam integer SEGMENTS = 4;
   localparam integer DRIFT_HALF_W = MRM_D_DRIFT_W / 2;
   localparam integer WINDOW_ALIGN_W = 7;
-  localparam [MRM_D_SPACING_W-1:0] SPACING_RESERVED = 2'd3;
+  localparam [MRM_D_SPACING_W-1:0] SPACING_RESERVED = 3;
+  localparam [MRM_D_NSEG_W-1:0] NSEG_ONE = 0;
   localparam [DRIFT_HALF_W-1:0] DRIFT_LOW_POS = MRM_DRIFT_MAX[DRIFT_HALF_W-1:0];
-  localparam [DRIFT_HALF_W-1:0] DRIFT_LOW_NEG = 16'd0 - MRM_DRIFT_MAX[DRIFT_HALF_W-1:0];
-  localparam [MRM_D_STS_OFFSET_W-1:0] STS_OFFSET_MIN = 16'd16;
-  localparam [MRM_D_DC_LOG2_W-1:0] DC_LOG2_MIN = 4'd4;
-  localparam [MRM_D_DC_LOG2_W-1:0] DC_LOG2_MAX = 4'd10;
-  localparam [MRM_D_MF_SHIFT_W-1:0] MF_SHIFT_MAX = 4'd12;
-  localparam [MRM_D_FP_SHIFT_W-1:0] FP_SHIFT_MAX = 4'd10;
-  localparam [MRM_D_NF_LOG2_W-1:0] NF_LOG2_MIN = 4'd3;
-  localparam [MRM_D_NF_LOG2_W-1:0] NF_LOG2_MAX = 4'd8;
+  localparam [DRIFT_HALF_W-1:0] DRIFT_LOW_NEG = -MRM_DRIFT_MAX[DRIFT_HALF_W-1:0];
+  localparam [MRM_D_STS_OFFSET_W-1:0] STS_OFFSET_MIN = 16;
+  localparam [MRM_D_DC_LOG2_W-1:0] DC_LOG2_MIN = 4;
+  localparam [MRM_D_DC_LOG2_W-1:0] DC_LOG2_MAX = 10;
+  localparam [MRM_D_MF_SHIFT_W-1:0] MF_SHIFT_MAX = 12;
+  localparam [MRM_D_FP_SHIFT_W-1:0] FP_SHIFT_MAX = 10;
+  localparam [MRM_D_NF_LOG2_W-1:0] NF_LOG2_MIN = 3;
+  localparam [MRM_D_NF_LOG2_W-1:0] NF_LOG2_MAX = 8;
   localparam integer ADDR_ALIGN_W = 3;
 
   // Fields
@@ -116,20 +114,20 @@ module mrm_seq_validate #(
   assign snap_addr_low = desc[MRM_D_SNAP_ADDR_LSB+:ADDR_ALIGN_W];
   assign met_addr_low = desc[MRM_D_MET_ADDR_LSB+:ADDR_ALIGN_W];
 
-  // Window limit of 128 lags per chip of spacing
+  // Limit the window by spacing
   assign window_limit = (spacing == MRM_SPACING_4) ? WINDOW_MAX_SPACING_4 : WINDOW_MAX;
 
-  // Smallest STS offset, 2^DC_LOG2 + 16 with the DC window on
+  // Look up the least STS offset, 2^DC_LOG2 + 16
   assign dc_log2_bad = (dc_log2 < DC_LOG2_MIN) || (dc_log2 > DC_LOG2_MAX);
   always @(*) begin
     case (dc_log2)
-      4'd4: dc_offset_min = 16'd32;
-      4'd5: dc_offset_min = 16'd48;
-      4'd6: dc_offset_min = 16'd80;
-      4'd7: dc_offset_min = 16'd144;
-      4'd8: dc_offset_min = 16'd272;
-      4'd9: dc_offset_min = 16'd528;
-      4'd10: dc_offset_min = 16'd1040;
+      4: dc_offset_min = 32;
+      5: dc_offset_min = 48;
+      6: dc_offset_min = 80;
+      7: dc_offset_min = 144;
+      8: dc_offset_min = 272;
+      9: dc_offset_min = 528;
+      10: dc_offset_min = 1040;
       default: dc_offset_min = STS_OFFSET_MIN;
     endcase
     if (!dc_en) begin
@@ -137,7 +135,7 @@ module mrm_seq_validate #(
     end
   end
 
-  // Flag used segments out of range
+  // Flag bad used segments
   always @(*) begin
     for (segment = 0; segment < SEGMENTS; segment = segment + 1) begin
       seg_bad[segment] = (segment[MRM_D_NSEG_W-1:0] <= nseg) &&
@@ -171,7 +169,7 @@ module mrm_seq_validate #(
         window_bad_s1 <= (window[WINDOW_ALIGN_W-1:0] != {WINDOW_ALIGN_W{1'b0}}) || (window < WINDOW_MIN) ||
             (window > WINDOW_MAX) || (window > window_limit);
 
-        // Compare the drift a half word at a time
+        // Compare drift by half words
         drift_bad_s1 <= drift[MRM_D_DRIFT_W-1] ?
             ((drift[MRM_D_DRIFT_W-1:DRIFT_HALF_W] != {DRIFT_HALF_W{1'b1}}) ||
              (drift[DRIFT_HALF_W-1:0] < DRIFT_LOW_NEG)) :
@@ -183,7 +181,7 @@ module mrm_seq_validate #(
             (nf_log2 < NF_LOG2_MIN) || (nf_log2 > NF_LOG2_MAX);
         early_bad_s1 <= (early_span > pre_offset);
         // The verify build binds only at EARLIEST, so EARLY_EN must be set
-        place_mode_bad_s1 <= (place && ((nseg == 2'd0) || (VERIFY != 0))) ||
+        place_mode_bad_s1 <= (place && ((nseg == NSEG_ONE) || (VERIFY != 0))) ||
             ((VERIFY != 0) && !desc[MRM_D_EARLY_EN_LSB]);
         addr_bad_s1 <= (snap_en && (snap_addr_low != {ADDR_ALIGN_W{1'b0}})) ||
             (met_en && (met_addr_low != {ADDR_ALIGN_W{1'b0}}));
