@@ -862,8 +862,11 @@ It computes every SLVERR case from the status inputs (queue count, MF and
 fp PENDING, key BUSY, the armed job's slot).
 
 The slave itself (``mrm_regs``) holds the handshake, the write decode, the
-staging and ring registers, the command pulses and the read mux.
-IRQ_STATUS, IRQ_ENABLE, DMA_ERR_INFO and the six event counters sit in
+staging and ring registers and the read mux. Two
+modules take the accepted write from it. ``mrm_regs_commands`` turns it
+into the push, abort, commit, table, key and ring-clear pulses one cycle
+later, and holds a key word only for the cycle of its pulse. IRQ_STATUS,
+IRQ_ENABLE, DMA_ERR_INFO and the six event counters sit in
 ``mrm_regs_events``, which takes the decoded IRQ_STATUS clear and
 IRQ_ENABLE write from the slave and the event pulses from the other units.
 Each counter (``mrm_regs_counter``) is split into two 16-bit halves, and

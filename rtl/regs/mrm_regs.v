@@ -229,7 +229,6 @@ module mrm_regs #(
   localparam integer KEY_ZEROIZE_ALL_BIT = 10;
   localparam integer KEY_ACTIONS_W = KEY_ZEROIZE_ALL_BIT - KEY_COMMIT_BIT + 1;
   localparam integer KEY_SLOT_LSB = 0;
-  localparam integer KEY_CMD_W = MRM_KEY_CMD_W;
   localparam integer RING_IDX_W = MRM_RING_IDX_W;
   localparam integer RING_ALIGN = 6;
   localparam integer CONFIG_WINDOW_W = 16;
@@ -252,87 +251,71 @@ module mrm_regs #(
   localparam integer RING_PAD_W = DATA_W - RING_IDX_W;
   localparam integer COMMIT_PAD_W = DATA_W - COMMIT_FLAGS - 2 * MRM_GEN_W;
   localparam integer KEY_STATUS_PAD_W = DATA_W - 1 - 2 * MRM_KEY_SLOTS;
-  localparam integer KEY_CMD_PAD_W = DATA_W - KEY_CMD_W;
-  localparam integer TABLE_PAD_W = MRM_TABLE_IDX_W - KEY_IDX_W;
 
   // Handshake state
-  reg                           open_q;
-  reg                           aw_held_q;
-  reg     [         WORD_W-1:0] aw_word_q;
-  reg                           w_held_q;
-  reg     [         DATA_W-1:0] w_data_q;
-  reg     [         STRB_W-1:0] w_strb_q;
-  reg                           b_valid_q;
-  reg     [         RESP_W-1:0] b_resp_q;
-  reg                           ar_held_q;
-  reg     [         WORD_W-1:0] ar_word_q;
-  reg                           r_valid_q;
-  reg     [         DATA_W-1:0] r_data_q;
-  reg     [         RESP_W-1:0] r_resp_q;
+  reg                          open_q;
+  reg                          aw_held_q;
+  reg     [        WORD_W-1:0] aw_word_q;
+  reg                          w_held_q;
+  reg     [        DATA_W-1:0] w_data_q;
+  reg     [        STRB_W-1:0] w_strb_q;
+  reg                          b_valid_q;
+  reg     [        RESP_W-1:0] b_resp_q;
+  reg                          ar_held_q;
+  reg     [        WORD_W-1:0] ar_word_q;
+  reg                          r_valid_q;
+  reg     [        DATA_W-1:0] r_data_q;
+  reg     [        RESP_W-1:0] r_resp_q;
 
   // Register state
-  reg     [         DATA_W-1:0] desc_q         [0:MRM_DESC_WORDS-1];
-  reg     [ MRM_AXI_ADDR_W-1:0] ring_base_q;
-  reg     [     RING_IDX_W-1:0] ring_size_q;
-  reg     [     RING_IDX_W-1:0] ring_rd_q;
-
-  // Output pulses
-  reg                           push_q;
-  reg                           abort_q;
-  reg                           mf_tap_we_q;
-  reg                           mf_commit_q;
-  reg                           fp_tpl_we_q;
-  reg                           fp_commit_q;
-  reg     [MRM_TABLE_IDX_W-1:0] table_idx_q;
-  reg     [      MRM_TAP_W-1:0] table_data_q;
-  reg                           key_stage_we_q;
-  reg                           key_cmd_we_q;
-  reg     [         DATA_W-1:0] key_data_q;
-  reg                           ring_clear_q;
+  reg     [        DATA_W-1:0] desc_q        [0:MRM_DESC_WORDS-1];
+  reg     [MRM_AXI_ADDR_W-1:0] ring_base_q;
+  reg     [    RING_IDX_W-1:0] ring_size_q;
+  reg     [    RING_IDX_W-1:0] ring_rd_q;
 
   // Write decode
-  wire                          wr_go;
-  wire    [         WORD_W-1:0] wr_word;
-  wire    [         DATA_W-1:0] wr_data;
-  wire                          wr_strb_ok;
-  wire                          wr_desc;
-  wire                          wr_mf_tap;
-  wire                          wr_fp_tpl0;
-  wire                          wr_fp_tpl1;
-  wire                          wr_key_stage;
-  wire                          wr_read_only;
-  wire                          wr_mapped;
-  wire                          ring_idle;
-  wire    [  KEY_ACTIONS_W-1:0] key_actions;
-  wire                          key_cmd_bad;
-  reg                           wr_error;
-  wire                          wr_ok;
-  wire    [      MRM_IRQ_W-1:0] irq_clear;
-  wire                          irq_enable_we;
+  wire                         wr_go;
+  wire    [        WORD_W-1:0] wr_word;
+  wire    [        DATA_W-1:0] wr_data;
+  wire                         wr_strb_ok;
+  wire                         wr_desc;
+  wire                         wr_mf_tap;
+  wire                         wr_fp_tpl0;
+  wire                         wr_fp_tpl1;
+  wire                         wr_key_stage;
+  wire                         wr_read_only;
+  wire                         wr_mapped;
+  wire                         ring_idle;
+  wire    [ KEY_ACTIONS_W-1:0] key_actions;
+  wire                         key_cmd_bad;
+  reg                          wr_error;
+  wire                         wr_ok;
+  wire    [     MRM_IRQ_W-1:0] irq_clear;
+  wire                         irq_enable_we;
 
   // Read decode
-  wire                          rd_go;
-  reg     [         DATA_W-1:0] rd_data;
-  reg                           rd_error;
-  wire    [  MRM_COUNTER_W-1:0] cnt_frames;
-  wire    [  MRM_COUNTER_W-1:0] cnt_ignored;
-  wire    [  MRM_COUNTER_W-1:0] cnt_in_job;
-  wire    [  MRM_COUNTER_W-1:0] cnt_missed;
-  wire    [  MRM_COUNTER_W-1:0] cnt_records;
-  wire    [  MRM_COUNTER_W-1:0] cnt_sat;
-  wire    [      TAP_IDX_W-1:0] tap_idx;
+  wire                         rd_go;
+  reg     [        DATA_W-1:0] rd_data;
+  reg                          rd_error;
+  wire    [ MRM_COUNTER_W-1:0] cnt_frames;
+  wire    [ MRM_COUNTER_W-1:0] cnt_ignored;
+  wire    [ MRM_COUNTER_W-1:0] cnt_in_job;
+  wire    [ MRM_COUNTER_W-1:0] cnt_missed;
+  wire    [ MRM_COUNTER_W-1:0] cnt_records;
+  wire    [ MRM_COUNTER_W-1:0] cnt_sat;
+  wire    [     TAP_IDX_W-1:0] tap_idx;
 
   // Interrupt and error state
-  wire    [      MRM_IRQ_W-1:0] irq_status;
-  wire    [      MRM_IRQ_W-1:0] irq_enable;
-  wire                          err_valid;
-  wire    [      MRM_SEQ_W-1:0] err_seq;
-  wire    [ MRM_DMA_KIND_W-1:0] err_kind;
+  wire    [     MRM_IRQ_W-1:0] irq_status;
+  wire    [     MRM_IRQ_W-1:0] irq_enable;
+  wire                         err_valid;
+  wire    [     MRM_SEQ_W-1:0] err_seq;
+  wire    [MRM_DMA_KIND_W-1:0] err_kind;
 
-  integer                       word;
+  integer                      word;
 
   // Ignore protection and byte offset
-  wire                          unused_inputs;
+  wire                         unused_inputs;
   assign unused_inputs = ^{s_axil_awprot, s_axil_arprot, s_axil_awaddr[BYTE_OFFSET_W-1:0], s_axil_araddr[BYTE_OFFSET_W-1:0]};
 
   // Open the port after reset
@@ -540,64 +523,33 @@ module mrm_regs #(
       .cnt_sat            (cnt_sat)
   );
 
-  // Issue command pulses
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      push_q         <= 1'b0;
-      abort_q        <= 1'b0;
-      mf_tap_we_q    <= 1'b0;
-      mf_commit_q    <= 1'b0;
-      fp_tpl_we_q    <= 1'b0;
-      fp_commit_q    <= 1'b0;
-      table_idx_q    <= {MRM_TABLE_IDX_W{1'b0}};
-      table_data_q   <= {MRM_TAP_W{1'b0}};
-      key_stage_we_q <= 1'b0;
-      key_cmd_we_q   <= 1'b0;
-      key_data_q     <= {DATA_W{1'b0}};
-      ring_clear_q   <= 1'b0;
-    end else begin
-      push_q         <= wr_ok && (wr_word == W_DESC_PUSH);
-      abort_q        <= wr_ok && (wr_word == W_CTRL) && wr_data[0];
-      mf_tap_we_q    <= wr_ok && wr_mf_tap;
-      mf_commit_q    <= wr_ok && (wr_word == W_MF_COMMIT) && wr_data[0];
-      fp_tpl_we_q    <= wr_ok && (wr_fp_tpl0 || wr_fp_tpl1);
-      fp_commit_q    <= wr_ok && (wr_word == W_FP_COMMIT) && wr_data[0];
-      key_stage_we_q <= wr_ok && wr_key_stage;
-      key_cmd_we_q   <= wr_ok && (wr_word == W_KEY_CMD);
-      ring_clear_q   <= wr_ok && (wr_word == W_RING_SIZE);
-
-      if (wr_ok && (wr_mf_tap || wr_fp_tpl0 || wr_fp_tpl1)) begin
-        table_idx_q  <= wr_mf_tap ? wr_word[TAP_IDX_W-1:0] : {wr_fp_tpl1, wr_word[TPL_IDX_W-1:0]};
-        table_data_q <= wr_data[MRM_TAP_W-1:0];
-      end else if (wr_ok && wr_key_stage) begin
-        table_idx_q <= {{TABLE_PAD_W{1'b0}}, wr_word[KEY_IDX_W-1:0]};
-      end
-
-      // Clear key words next cycle
-      if (wr_ok && (wr_key_stage || (wr_word == W_KEY_CMD))) begin
-        key_data_q <= wr_key_stage ? wr_data : {{KEY_CMD_PAD_W{1'b0}}, wr_data[KEY_CMD_W-1:0]};
-      end else begin
-        key_data_q <= {DATA_W{1'b0}};
-      end
-    end
-  end
-
-  assign reg_push            = push_q;
-  assign reg_abort           = abort_q;
-  assign reg_mf_tap_we       = mf_tap_we_q;
-  assign reg_mf_tap_idx      = table_idx_q;
-  assign reg_mf_tap_wdata    = table_data_q;
-  assign reg_mf_commit       = mf_commit_q;
-  assign reg_fp_tpl_we       = fp_tpl_we_q;
-  assign reg_fp_tpl_idx      = table_idx_q;
-  assign reg_fp_tpl_wdata    = table_data_q;
-  assign reg_fp_commit       = fp_commit_q;
-  assign reg_key_stage_we    = key_stage_we_q;
-  assign reg_key_stage_idx   = table_idx_q[KEY_IDX_W-1:0];
-  assign reg_key_stage_wdata = key_stage_we_q ? key_data_q : {DATA_W{1'b0}};
-  assign reg_key_cmd_we      = key_cmd_we_q;
-  assign reg_key_cmd         = key_cmd_we_q ? key_data_q[KEY_CMD_W-1:0] : {KEY_CMD_W{1'b0}};
-  assign reg_ring_clear      = ring_clear_q;
+  mrm_regs_commands commands (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .wr_ok              (wr_ok),
+      .wr_word            (wr_word),
+      .wr_data            (wr_data),
+      .wr_mf_tap          (wr_mf_tap),
+      .wr_fp_tpl0         (wr_fp_tpl0),
+      .wr_fp_tpl1         (wr_fp_tpl1),
+      .wr_key_stage       (wr_key_stage),
+      .reg_push           (reg_push),
+      .reg_abort          (reg_abort),
+      .reg_mf_tap_we      (reg_mf_tap_we),
+      .reg_mf_tap_idx     (reg_mf_tap_idx),
+      .reg_mf_tap_wdata   (reg_mf_tap_wdata),
+      .reg_mf_commit      (reg_mf_commit),
+      .reg_fp_tpl_we      (reg_fp_tpl_we),
+      .reg_fp_tpl_idx     (reg_fp_tpl_idx),
+      .reg_fp_tpl_wdata   (reg_fp_tpl_wdata),
+      .reg_fp_commit      (reg_fp_commit),
+      .reg_key_stage_we   (reg_key_stage_we),
+      .reg_key_stage_idx  (reg_key_stage_idx),
+      .reg_key_stage_wdata(reg_key_stage_wdata),
+      .reg_key_cmd_we     (reg_key_cmd_we),
+      .reg_key_cmd        (reg_key_cmd),
+      .reg_ring_clear     (reg_ring_clear)
+  );
 
   // Hold read address
   always @(posedge clk or negedge rst_n) begin
