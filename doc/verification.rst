@@ -1272,47 +1272,47 @@ The rows of m041 to m050 are these:
      - ``stsgen_unit``
      - Killed
    * - m042
-     - ``mrm_corr_lanes.v`` 129
+     - ``mrm_corr_lanes.v`` 140
      - ``&&`` to ``||`` in the forward select
      - ``corr_sweep``
      - Killed (``a_lag_sum``)
    * - m043
-     - ``mrm_seq_validate.v`` 179
+     - ``mrm_seq_validate.v`` 177
      - ``>`` to ``>=`` in the positive drift limit, low half
      - ``seq_unit``
      - Killed
    * - m044
-     - ``mrm_dma.v`` 234
+     - ``mrm_dma.v`` 236
      - ``+`` to ``-`` in the ring index wrap
      - ``dma_small``
      - Killed (``mrm_dma_ring_range``)
    * - m045
-     - ``mrm_seq_validate.v`` 178
+     - ``mrm_seq_validate.v`` 176
      - ``!=`` to ``==`` in the positive drift limit, high half
      - ``seq_unit``
      - Killed
    * - m046
-     - ``mrm_seq_record.v`` 134
+     - ``mrm_seq_record.v`` 131
      - One bit less of zero padding in TS_Q6
      - ``seq_unit``
      - Survived, proved equivalent with eqy
    * - m047
-     - ``mrm_corr_lanes.v`` 158
+     - ``mrm_corr_lanes.v`` 169
      - ``&`` to ``|`` in the bank read select
      - ``corr_sweep``
      - Killed (``a_lag_sum``)
    * - m048
-     - ``mrm_dma_fetch.v`` 175
+     - ``mrm_dma_fetch.v`` 153
      - Wider sign extension of a CIR word
      - ``dma_small``
      - Survived, proved equivalent with eqy
    * - m049
-     - ``mrm_regs.v`` 238
+     - ``mrm_regs.v`` 240
      - ``VERIFY[0]`` to ``VERIFY[1]`` in CONFIG
      - ``regs_unit_verify``
      - Killed
    * - m050
-     - ``mrm_dma.v`` 339
+     - ``mrm_dma.v`` 341
      - Wider zero padding of the block beat count
      - ``dma_small``
      - Survived, proved equivalent with Yosys equivalence passes
@@ -1339,12 +1339,12 @@ The rows of m062 to m119 are these:
      - Test
      - Result
    * - m062
-     - ``mrm_regs.v`` 705
+     - ``mrm_regs.v`` 601
      - DMA_ERR read with its valid bit stuck at 1
      - ``regs_unit``
      - Killed
    * - m063
-     - ``mrm_seq_validate.v`` 177
+     - ``mrm_seq_validate.v`` 175
      - ``<`` to ``<=`` in the negative drift limit, low half
      - ``seq_unit``
      - Killed
@@ -1354,27 +1354,27 @@ The rows of m062 to m119 are these:
      - ``dma_small``
      - Killed
    * - m065
-     - ``mrm_seq_validate.v`` 176
+     - ``mrm_seq_validate.v`` 174
      - ``!=`` to ``==`` in the negative drift limit, high half
      - ``seq_unit``
      - Killed
    * - m066
-     - ``mrm_dma_fetch.v`` 102
+     - ``mrm_dma_fetch.v`` 96
      - ``&&`` to ``||`` in the fetch issue, so the room is ignored
      - ``dma_small``
      - Killed
    * - m067
-     - ``mrm_dma_fetch.v`` 103
+     - ``mrm_dma_fetch.v`` 97
      - ``!=`` to ``==`` in the fetch busy flag
      - ``dma_small``
      - Killed
    * - m068
-     - ``mrm_seq_validate.v`` 189
+     - ``mrm_seq_validate.v`` 187
      - MET_EN stuck at 1 in the address rule
      - ``seq_unit``
      - Killed by the unaligned address case
    * - m069
-     - ``mrm_dma.v`` 269
+     - ``mrm_dma.v`` 271
      - Record take condition inverted
      - ``dma_small``
      - Killed
@@ -1384,32 +1384,32 @@ The rows of m062 to m119 are these:
      - ``stsgen_unit``
      - Killed
    * - m071
-     - ``mrm_seq.v`` 598
+     - ``mrm_seq.v`` 595
      - ``&&`` to ``||`` in the snapshot request
      - ``seq_unit``
      - Killed
    * - m072
-     - ``mrm_seq_validate.v`` 170
+     - ``mrm_seq_validate.v`` 168
      - ``==`` to ``!=`` in the spacing rule
      - ``seq_unit``
      - Killed
    * - m073
-     - ``mrm_seq_validate.v`` 142
+     - ``mrm_seq_validate.v`` 140
      - Segment length rule skips segment 0
      - ``seq_unit``
      - Killed
    * - m074
-     - ``mrm_dma.v`` 389
+     - ``mrm_dma.v`` 391
      - ``==`` to ``!=`` in the second ring index after a clear
      - ``dma_small``
      - Killed
    * - m075
-     - ``mrm_seq.v`` 505
+     - ``mrm_seq.v`` 502
      - Strobe count condition inverted
      - ``seq_unit``
      - Killed
    * - m076
-     - ``mrm_seq_record.v`` 170
+     - ``mrm_seq_record.v`` 167
      - ``+`` to ``-`` in the high slice of TS_Q6
      - ``seq_unit``
      - Killed
@@ -1419,17 +1419,17 @@ The rows of m062 to m119 are these:
      - ``dma_small``
      - Killed
    * - m078
-     - ``mrm_seq_validate.v`` 187
+     - ``mrm_seq_validate.v`` 185
      - ``&&`` to ``||`` in the EARLY_EN rule
      - ``seq_unit``
      - Killed
    * - m079
-     - ``mrm_seq.v`` 337
+     - ``mrm_seq.v`` 334
      - Inversion dropped from the FP table build wait
      - ``seq_unit``
      - Killed
    * - m080
-     - ``mrm_seq_validate.v`` 186
+     - ``mrm_seq_validate.v`` 184
      - ``==`` to ``!=`` in the PLACE rule's segment count
      - ``seq_unit``
      - Killed
@@ -1444,42 +1444,42 @@ The rows of m062 to m119 are these:
      - ``stsgen_unit``
      - Killed
    * - m083
-     - ``mrm_seq_validate.v`` 171
+     - ``mrm_seq_validate.v`` 169
      - ``<`` to ``<=`` in the window minimum
      - ``seq_unit``
      - Killed
    * - m084
-     - ``mrm_seq_validate.v`` 188
+     - ``mrm_seq_validate.v`` 186
      - SNAP_EN stuck at 0 in the address rule
      - ``seq_unit``
      - Killed
    * - m085
-     - ``mrm_dma.v`` 206
+     - ``mrm_dma.v`` 208
      - Reset of the record port's ready flop inverted
      - ``dma_small``
      - Killed
    * - m086
-     - ``mrm_regs.v`` 416
+     - ``mrm_regs.v`` 405
      - ``&&`` to ``||`` in the ring idle flag
      - ``regs_unit``
      - Killed
    * - m087
-     - ``mrm_regs.v`` 440
+     - ``mrm_regs.v`` 429
      - ``||`` to ``&&`` in the key commit refusal
      - ``regs_unit``
      - Killed
    * - m088
-     - ``mrm_seq.v`` 599
+     - ``mrm_seq.v`` 596
      - ``&&`` to ``||`` in the metrics request
      - ``seq_unit``
      - Killed
    * - m089
-     - ``mrm_dma.v`` 213
+     - ``mrm_dma.v`` 215
      - ``&&`` to ``||`` in the record port ready
      - ``dma_small``
      - Killed
    * - m090
-     - ``mrm_seq.v`` 292
+     - ``mrm_seq.v`` 289
      - Reset of the running job's descriptor copy inverted
      - ``seq_unit``
      - Killed
@@ -1489,7 +1489,7 @@ The rows of m062 to m119 are these:
      - ``dma_small``
      - Survived, proved equivalent with Yosys equivalence passes
    * - m092
-     - ``mrm_seq.v`` 336
+     - ``mrm_seq.v`` 333
      - ``&&`` to ``||`` in the MF table build wait
      - ``seq_unit``
      - Killed
@@ -1514,7 +1514,7 @@ The rows of m062 to m119 are these:
      - ``stsgen_unit``
      - Removed, does not build
    * - m097
-     - ``mrm_regs.v`` 704
+     - ``mrm_regs.v`` 600
      - IRQ_ENABLE read as 1
      - ``regs_unit``
      - Killed
@@ -1524,7 +1524,7 @@ The rows of m062 to m119 are these:
      - ``sched_unit``
      - Killed
    * - m099
-     - ``mrm_dma.v`` 240
+     - ``mrm_dma.v`` 242
      - ``==`` to ``!=`` in the trailer's beat count select
      - ``dma_small``
      - Killed
@@ -1539,12 +1539,12 @@ The rows of m062 to m119 are these:
      - ``stsgen_unit``
      - Killed
    * - m102
-     - ``mrm_seq_validate.v`` 209
+     - ``mrm_seq_validate.v`` 207
      - Wider zero padding of PRE_OFFSET in the PLACE_LAG rule
      - ``seq_unit``
      - Survived, proved equivalent with Yosys equivalence passes
    * - m103
-     - ``mrm_dma_fetch.v`` 101
+     - ``mrm_dma_fetch.v`` 95
      - ``+`` to ``-`` in the fetch room sum
      - ``dma_small``
      - Killed
@@ -1554,7 +1554,7 @@ The rows of m062 to m119 are these:
      - ``stsgen_unit``
      - Killed
    * - m105
-     - ``mrm_dma.v`` 289
+     - ``mrm_dma.v`` 291
      - Wider zero padding of the slot offset
      - ``dma_small``
      - Survived, proved equivalent with Yosys equivalence passes
@@ -1564,37 +1564,37 @@ The rows of m062 to m119 are these:
      - ``dma_small``
      - Survived, proved equivalent with Yosys equivalence passes
    * - m107
-     - ``mrm_seq_record.v`` 225
+     - ``mrm_seq_record.v`` 222
      - Wider sign extension of T_Q
      - ``seq_unit``
      - Survived, proved equivalent with Yosys equivalence passes
    * - m108
-     - ``mrm_dma.v`` 300
+     - ``mrm_dma.v`` 302
      - ``+`` to ``-`` in the carry into the top slice of the slot address
      - ``dma_small``
      - Killed by the ring across a 2^52 boundary
    * - m109
-     - ``mrm_dma_fetch.v`` 174
+     - ``mrm_dma_fetch.v`` 152
      - Wider sign extension of a CIR I word
      - ``dma_small``
      - Survived, proved equivalent with Yosys equivalence passes
    * - m110
-     - ``mrm_seq_record.v`` 156
+     - ``mrm_seq_record.v`` 153
      - Wider sign extension of RESID_Q6 in the TS_Q6 difference
      - ``seq_unit``
      - Survived, proved equivalent with Yosys equivalence passes
    * - m111
-     - ``mrm_seq_record.v`` 207
+     - ``mrm_seq_record.v`` 204
      - Wider sign extension of FP_Q6
      - ``seq_unit``
      - Survived, proved equivalent with Yosys equivalence passes
    * - m112
-     - ``mrm_dma.v`` 235
+     - ``mrm_dma.v`` 237
      - ``+`` to ``-`` in the ring index after the next
      - ``dma_small``
      - Killed
    * - m113
-     - ``mrm_seq_record.v`` 139
+     - ``mrm_seq_record.v`` 136
      - Wider sign extension of the TS_Q6 difference
      - ``seq_unit``
      - Survived, proved equivalent with Yosys equivalence passes
@@ -1609,22 +1609,22 @@ The rows of m062 to m119 are these:
      - ``dma_small``
      - Survived, proved equivalent with Yosys equivalence passes
    * - m116
-     - ``mrm_dma.v`` 364
+     - ``mrm_dma.v`` 366
      - One bit less of zero padding in the metrics trailer's beat count
      - ``dma_small``
      - Survived, proved equivalent with Yosys equivalence passes
    * - m117
-     - ``mrm_seq_record.v`` 213
+     - ``mrm_seq_record.v`` 210
      - Wider zero padding of PEAK_LAG
      - ``seq_unit``
      - Survived, proved equivalent with Yosys equivalence passes
    * - m118
-     - ``mrm_seq_record.v`` 224
+     - ``mrm_seq_record.v`` 221
      - Wider sign extension of T_I
      - ``seq_unit``
      - Survived, proved equivalent with Yosys equivalence passes
    * - m119
-     - ``mrm_seq_record.v`` 154
+     - ``mrm_seq_record.v`` 151
      - Shorter zero padding of STS_OFFSET in the frame time sum
      - ``seq_unit``
      - Survived, proved equivalent with Yosys equivalence passes
