@@ -861,7 +861,10 @@ the job signals, ``seq_key_req``, and the record hand-off to the DMA:
 
 ``seq_end`` pulses at every job end, also for INVALID and KEY records and
 for jobs aborted before arming, and ``seq_arm`` is low in that cycle. A job
-counts in ``seq_queue_count`` until its record is offered to the DMA.
+counts in ``seq_queue_count`` from its push until the DMA takes its record
+(``seq_rec_valid`` and ``dma_rec_ready`` both high). A formed record can wait
+for the DMA through a whole snapshot and metrics write-out, and its job
+still counts while it waits.
 
 mrm_dma
 ~~~~~~~
@@ -898,6 +901,18 @@ The register slave owns the AXI4-Lite port, the register map, the
 interrupt logic and the counters, and drives the ``reg_*`` signals above.
 It computes every SLVERR case from the status inputs (queue count, MF and
 fp PENDING, key BUSY, the armed job's slot).
+
+The slave itself (``mrm_regs``) holds the handshake, the write decode, the
+staging and ring registers and the read mux. Two
+modules take the accepted write from it. ``mrm_regs_commands`` turns it
+into the push, abort, commit, table, key and ring-clear pulses one cycle
+later, and holds a key word only for the cycle of its pulse. IRQ_STATUS,
+IRQ_ENABLE, DMA_ERR_INFO and the six event counters sit in
+``mrm_regs_events``, which takes the decoded IRQ_STATUS clear and
+IRQ_ENABLE write from the slave and the event pulses from the other units.
+Each counter (``mrm_regs_counter``) is split into two 16-bit halves, and
+the upper half steps on a compare of the lower half, so no path holds a
+32-bit add.
 
 Memories
 --------

@@ -282,9 +282,10 @@ Jobs
 ----
 
 You describe each frame in a descriptor of 32 words, written to the DESC
-staging registers and pushed with DESC_PUSH. The queue holds four jobs,
-counting the job that is running, until each job's record is formed. A push
-into a full queue gives SLVERR and pushes nothing. Each push takes the
+staging registers and pushed with DESC_PUSH. The queue holds four jobs. A
+job counts from its push until the DMA takes its record, so the running job
+and a job whose record waits for the DMA both count. A push while four jobs
+count gives SLVERR and pushes nothing. Each push takes the
 next 16-bit sequence number (0 after reset) and records the MF and fp
 table generations that were last committed, so a job always runs on the
 taps and templates that were committed before its push.
@@ -553,7 +554,8 @@ zero and clears the staging words. Reads of KEY_STAGE return zero, and no
 register or memory write ever carries key or keystream bits.
 
 A commit to the slot of the armed or running job gives SLVERR and changes
-nothing.
+nothing. A KEY_CMD write with more than one of COMMIT, ZEROIZE and
+ZEROIZE_ALL set also gives SLVERR and does nothing.
 
 Counter range and high-water mark
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1224,7 +1226,8 @@ read first.
      - QUEUE
      - RO
      - 0
-     - 2:0 queued jobs, 31:16 sequence number of the next push
+     - 2:0 jobs in the queue, counted as `Jobs`_ gives, 31:16 sequence
+       number of the next push
    * - 0x080 to 0x0FC
      - DESC0 to DESC31
      - RW
@@ -1307,7 +1310,9 @@ BUILDING is not admitted until the build ends.
 
 RING_BASE and RING_SIZE writes give SLVERR unless the queue is empty and no
 job is armed, running or being written out. A RING_SIZE write sets RING_WR
-and RING_RD to zero. A RING_RD write of RING_SIZE or more gives SLVERR.
+and RING_RD to zero. A RING_SIZE write below 2 gives SLVERR, because a
+full ring still keeps one slot free. A RING_RD write of RING_SIZE or more
+gives SLVERR. A write that gives SLVERR changes no ring register.
 
 Requests that meet
 ------------------
@@ -1317,7 +1322,8 @@ Requests that meet
 
    * - Case
      - Outcome
-   * - Push into a full queue
+   * - Push into a full queue, including while a formed record waits for
+       the DMA
      - SLVERR, nothing pushed, staging unchanged
    * - Tap or template write while a committed set waits
      - SLVERR, nothing written
@@ -1328,6 +1334,10 @@ Requests that meet
    * - Zeroize and key commit
      - The register port takes one write at a time, so they apply in bus
        order; a commit during KEY_STATUS.BUSY gives SLVERR
+   * - Two or more of COMMIT, ZEROIZE and ZEROIZE_ALL in one KEY_CMD write
+     - SLVERR, no command applied, slots and staging unchanged
+   * - RING_SIZE write of 0 or 1
+     - SLVERR, RING_SIZE, RING_WR and RING_RD unchanged
    * - Key commit to the armed or running job's slot
      - SLVERR, nothing written. The job's slot counts as armed from the
        cycle before its key check starts

@@ -304,9 +304,16 @@ module mrm_regs_tb;
     end
   end
 
+  // Compare the interrupt level only once reset was seen. From random initial
+  // state the clock can fall at time zero, before the first reset.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   // Interrupt level follows the model
   always @(negedge clk) begin
-    if (rst_n && !write_busy && irq !== |(m_irq_status & m_irq_enable)) begin
+    if (reset_seen && rst_n && !write_busy && irq !== |(m_irq_status & m_irq_enable)) begin
       fail($sformatf("irq %0b with status %0h enable %0h", irq, m_irq_status, m_irq_enable));
     end
   end
@@ -507,6 +514,20 @@ module mrm_regs_tb;
     model_write(addr, data, strb, want);
     write_busy = 1'b0;
     expect_equal($sformatf("bresp of write 0x%08h to 0x%03h", data, addr), got, want);
+  endtask
+
+  // Check a write against the model and against the outcome the specification states
+  task automatic check_write_outcome(input logic [11:0] addr, input logic [31:0] data,
+                                     input logic [1:0] specified);
+    logic [1:0] want;
+    logic [1:0] got;
+    write_busy = 1'b1;
+    bus_write(addr, data, 4'hF, random32() % 3, got);
+    model_write(addr, data, 4'hF, want);
+    write_busy = 1'b0;
+    expect_equal($sformatf("bresp of write 0x%08h to 0x%03h", data, addr), got, want);
+    expect_equal($sformatf("specified bresp of write 0x%08h to 0x%03h", data, addr), got,
+                 specified);
   endtask
 
   task automatic check_read(input logic [11:0] addr);
@@ -738,6 +759,27 @@ module mrm_regs_tb;
     ring_wr = 16'd123;
     check_read(AddrRingWr);
     read_all();
+    check_pulses();
+
+    // Refuse a KEY_CMD write with more than one action bit
+    $display("test: KEY_CMD action bits and RING_SIZE below 2");
+    for (int actions = 0; actions < 8; actions++) begin
+      check_write_outcome(AddrKeyCmd, {21'd0, 3'(actions), 5'd0, 3'(random32())}, ($countones(
+                          actions) > 1) ? SlvErr : Okay);
+    end
+    check_write_outcome(AddrKeyCmd, 32'h0000_0700, SlvErr);
+
+    // Refuse a RING_SIZE write below 2 and keep the ring registers
+    check_write_outcome(AddrRingSize, 32'd5, Okay);
+    check_write_outcome(AddrRingRd, 32'd3, Okay);
+    check_write_outcome(AddrRingSize, 32'd1, SlvErr);
+    check_write_outcome(AddrRingSize, 32'd0, SlvErr);
+    check_read(AddrRingSize);
+    check_read(AddrRingRd);
+    expect_equal("ring size after refused writes", ring_size, 16'd5);
+    expect_equal("ring read index after refused writes", ring_rd, 16'd3);
+    check_write_outcome(AddrRingSize, 32'd2, Okay);
+    check_read(AddrRingSize);
     check_pulses();
   endtask
 
@@ -993,6 +1035,7 @@ module mrm_regs_tb;
     test_concurrent();
     test_reset_mid_traffic();
     check_pulses();
+    if (!reset_seen) fail("reset never seen at a clock edge, so irq was never compared");
     $display("mrm_regs_tb: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 1000) $display("TEST PASSED");
     else $display("TEST FAILED");
