@@ -1063,6 +1063,30 @@ module mrm_seq_tb;
     wait_drained();
   endtask
 
+  // Both sides of the least STS offset of every DC length
+  task automatic test_dc_offsets();
+    $display("test: least STS offset at each DC_LOG2 and without DC removal");
+    for (int dc_log2 = 3; dc_log2 <= 10; dc_log2++) begin
+      for (int above = 0; above < 2; above++) begin
+        Job job = new_job(SC_OK);
+        logic [1023:0] desc = job.desc;
+        int least = (dc_log2 < 4) ? 16 : (1 << dc_log2) + 16;
+        put(desc, 0, 10, 1, dc_log2 >= 4);
+        put(desc, 0, 12, 4, dc_log2);
+        put(desc, 1, 16, 16, least - 1 + above);
+        job.desc = desc;
+        job.invalid = rules_broken(desc);
+        checks++;
+        if (job.invalid != !above) begin
+          fail($sformatf("STS_OFFSET %0d at DC_LOG2 %0d planned as %s", least - 1 + above, dc_log2,
+                         job.invalid ? "invalid" : "valid"));
+        end
+        push_job(job);
+      end
+    end
+    wait_drained();
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1124,6 +1148,7 @@ module mrm_seq_tb;
     test_random();
     test_reset();
     test_block_addresses();
+    test_dc_offsets();
     repeat (20) tick();
 
     // Totals
