@@ -1255,6 +1255,18 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
      - 0
      - 0
      - 0
+   * - m233 to m269 and m297 to m304 (37 rows)
+     - Lines of ``rtl/chk``, ``rtl/mf``, ``rtl/corr`` and ``rtl/dma`` changed by the review fixes, and the FIFO's pointer wrap (m267 to m269 by hand, m297 to m304 in place of removed rows)
+     - 34
+     - 3
+     - 0
+     - 8
+   * - m270 to m296
+     - Lines of ``rtl/regs`` and ``rtl/seq`` changed by the review fixes
+     - 27
+     - 0
+     - 0
+     - 0
 
 The rows of m041 to m050 are these:
 
@@ -1712,6 +1724,78 @@ an endless generate loop that Verilator refuses, so it was removed as well.
 m042 and m047 were moved to their new lines and are still killed. The two
 draws were run with ``scripts/mutants.py -j 2 m042 m047 m150 m151 m152``
 and ``scripts/mutants.py -j 1 m042 m047 m153 m154 m155``.
+
+
+Rows m233 to m266 were drawn over the lines of ``rtl/chk``, ``rtl/mf``,
+``rtl/corr`` and ``rtl/dma`` that the review fixes changed, and m270 to
+m296 over those of ``rtl/regs`` and ``rtl/seq``:
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw.py --changed-since d301ac9 --exclude rtl/fp --count 42
+
+m267 to m269 are written by hand over the FIFO's pointer wrap, because the
+draw leaves out ``rtl/common``. The wrapper test ``common_wrappers`` runs
+them, because its 6-deep flop FIFO and 96-deep RAM FIFO are the only FIFOs
+whose depth is not a power of two. m267 drops the wrap of the write pointer
+and m268 wraps the read pointer at the all-ones address, and the assertion
+``a_pointers_in_range`` of ``mrm_fifo_checker`` fails for both. m269 reads
+the next head at the read pointer plus one, which ``a_read_in_range`` of
+``mrm_ram_checker`` catches when the 96-deep FIFO wraps. Rows m233 to m298
+were run with ``scripts/mutants.py -j 2`` in one run of 30 minutes and
+2,820 s of CPU time on a machine shared with other jobs. A ``chk_random_1``
+row took 54 to 76 s, nearly all of it the testbench build, a ``regs_unit``
+row 23 to 45 s, a ``seq_unit`` row 97 to 108 s and the other rows 7 to
+32 s. The rows that replace removed ones were run in the same way after
+them.
+
+Every row was also read by slang as ``make lint`` runs it, on both builds.
+slang rejects eight rows, which were removed. m238 and m261 change the lane
+offset of a sample select from ``lane*2`` to ``lane*3``, so the selects of
+the upper lanes fall outside the sample word. m256, m258, m260, m262, m263
+and m266 widen a zero or sign padding past its target, which slang reports
+as a truncation (``-Wwidth-trunc``). Where the draw has a next operator for
+the line, that operator replaces the row: m299 adds PRE_OFFSET in the
+placement difference instead of subtracting it, and m300 gives the scaled
+power one bit less of zero padding. The other six lines have hand-written
+rows. m297 takes the I sample of a lane of positive polarity from the Q
+half of its word, m298 drops the negation of the Q sample of a lane of
+negative polarity, m301 zero-extends the matched filter's tap sum, m302
+zero-extends the checker's I sample, m303 pads the pulse energy with ones
+in the low half sum, and m304 zero-extends the low plane term of a matched
+filter unit. Note that the stuck-at rows m233 and m240 also fail
+Verilator's ``-Wall`` (for an input that the fault leaves unread), but they
+build and slang accepts them, so they were kept. Verilator ``-Wall`` was
+run only on m233 to m248.
+
+``chk_random_1`` kills m297, m298, m302 and m303, and ``mf_unit`` kills
+m301 and m304. m299 survives ``chk_random_1``, whose jobs all place by
+register, so the placement difference is never read, and ``chk_place1``
+kills it. The replacement rows were run with ``scripts/mutants.py -j 1
+m299 ... m304`` and again with ``-j 2 m299 m300`` after m299 was given
+``chk_place1``, each row in 8 to 57 s.
+
+Three rows survived their tests and were proved equivalent with
+``scripts/mutants_eqy.py --method equiv``. m259 and m264 give the energy
+carry and the over-threshold flag one bit less of zero padding, which the
+add extends back, and m300 does the same for the scaled power, which its
+wire extends back. The proofs took 51 s for m259, 35 s for m264 and 8 s
+for m300. Before it was removed, m256 was tried with both methods and
+proved by neither. The equiv method left 1,680 signal pairs unproven after
+7 minutes, because ``equiv_induct`` has no model for the memories of the
+sample window's macro models, and eqy was stopped after 7.5 minutes while
+it still partitioned ``mrm_chk``.
+
+Five of the sequencer rows (m291 to m295) survived ``seq_unit`` at first.
+Each raises the least STS offset of one DC_LOG2 by one, and the random
+validation jobs of the test put STS_OFFSET at that limit for only some of
+the DC lengths. ``seq_unit`` now ends with two jobs at every DC_LOG2 from
+4 to 10 and two without DC removal, with STS_OFFSET one below the least
+offset and at it. Their outcome comes from the test's own copy of the
+validation rules of the specification. The seven rows over the DC offset
+table (m288 and m291 to m296) were then run again with
+``scripts/mutants.py -j 1``, and the test kills all of them, in 90 to
+121 s each.
 
 Gate-level simulation
 ---------------------
