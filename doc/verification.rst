@@ -1255,8 +1255,8 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
      - 0
      - 0
      - 0
-   * - m233 to m269 and m297 to m304 (37 rows)
-     - Lines of ``rtl/chk``, ``rtl/mf``, ``rtl/corr`` and ``rtl/dma`` changed by the review fixes, and the FIFO's pointer wrap (m267 to m269 by hand, m297 to m304 in place of removed rows)
+   * - m233 to m269 and m330 to m337 (37 rows)
+     - Lines of ``rtl/chk``, ``rtl/mf``, ``rtl/corr`` and ``rtl/dma`` changed by the review fixes, and the FIFO's pointer wrap (m267 to m269 by hand, m330 to m337 in place of removed rows)
      - 34
      - 3
      - 0
@@ -1741,8 +1741,8 @@ whose depth is not a power of two. m267 drops the wrap of the write pointer
 and m268 wraps the read pointer at the all-ones address, and the assertion
 ``a_pointers_in_range`` of ``mrm_fifo_checker`` fails for both. m269 reads
 the next head at the read pointer plus one, which ``a_read_in_range`` of
-``mrm_ram_checker`` catches when the 96-deep FIFO wraps. Rows m233 to m298
-were run with ``scripts/mutants.py -j 2`` in one run of 30 minutes and
+``mrm_ram_checker`` catches when the 96-deep FIFO wraps. Rows m233 to m296,
+m330 and m331 were run with ``scripts/mutants.py -j 2`` in one run of 30 minutes and
 2,820 s of CPU time on a machine shared with other jobs. A ``chk_random_1``
 row took 54 to 76 s, nearly all of it the testbench build, a ``regs_unit``
 row 23 to 45 s, a ``seq_unit`` row 97 to 108 s and the other rows 7 to
@@ -1755,32 +1755,33 @@ offset of a sample select from ``lane*2`` to ``lane*3``, so the selects of
 the upper lanes fall outside the sample word. m256, m258, m260, m262, m263
 and m266 widen a zero or sign padding past its target, which slang reports
 as a truncation (``-Wwidth-trunc``). Where the draw has a next operator for
-the line, that operator replaces the row: m299 adds PRE_OFFSET in the
-placement difference instead of subtracting it, and m300 gives the scaled
+the line, that operator replaces the row: m332 adds PRE_OFFSET in the
+placement difference instead of subtracting it, and m333 gives the scaled
 power one bit less of zero padding. The other six lines have hand-written
-rows. m297 takes the I sample of a lane of positive polarity from the Q
-half of its word, m298 drops the negation of the Q sample of a lane of
-negative polarity, m301 zero-extends the matched filter's tap sum, m302
-zero-extends the checker's I sample, m303 pads the pulse energy with ones
-in the low half sum, and m304 zero-extends the low plane term of a matched
+rows. m330 takes the I sample of a lane of positive polarity from the Q
+half of its word, m331 drops the negation of the Q sample of a lane of
+negative polarity, m334 zero-extends the matched filter's tap sum, m335
+zero-extends the checker's I sample, m336 pads the pulse energy with ones
+in the low half sum, and m337 zero-extends the low plane term of a matched
 filter unit. Note that the stuck-at rows m233 and m240 also fail
 Verilator's ``-Wall`` (for an input that the fault leaves unread), but they
 build and slang accepts them, so they were kept. Verilator ``-Wall`` was
 run only on m233 to m248.
 
-``chk_random_1`` kills m297, m298, m302 and m303, and ``mf_unit`` kills
-m301 and m304. m299 survives ``chk_random_1``, whose jobs all place by
+``chk_random_1`` kills m330, m331, m335 and m336, and ``mf_unit`` kills
+m334 and m337. m332 survives ``chk_random_1``, whose jobs all place by
 register, so the placement difference is never read, and ``chk_place1``
 kills it. The replacement rows were run with ``scripts/mutants.py -j 1
-m299 ... m304`` and again with ``-j 2 m299 m300`` after m299 was given
-``chk_place1``, each row in 8 to 57 s.
+m332 ... m337`` and again with ``-j 2 m332 m333`` after m332 was given
+``chk_place1``, each row in 8 to 57 s. They ran as m297 to m304 and were
+renumbered afterwards, because other rows of the table hold those ids.
 
 Three rows survived their tests and were proved equivalent with
 ``scripts/mutants_eqy.py --method equiv``. m259 and m264 give the energy
 carry and the over-threshold flag one bit less of zero padding, which the
-add extends back, and m300 does the same for the scaled power, which its
+add extends back, and m333 does the same for the scaled power, which its
 wire extends back. The proofs took 51 s for m259, 35 s for m264 and 8 s
-for m300. Before it was removed, m256 was tried with both methods and
+for m333. Before it was removed, m256 was tried with both methods and
 proved by neither. The equiv method left 1,680 signal pairs unproven after
 7 minutes, because ``equiv_induct`` has no model for the memories of the
 sample window's macro models, and eqy was stopped after 7.5 minutes while
