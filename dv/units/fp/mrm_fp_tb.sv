@@ -195,6 +195,31 @@ module mrm_fp_tb #(
     end
   end
 
+  // Hold fp_busy over the final pass's reads. The sequencer admits the next
+  // job when fp_busy falls, so fp_busy must stay high from the first row
+  // request until the last row of the window has been returned.
+  int rows_requested;
+  int rows_returned;
+  int busy_errors;
+
+  always @(posedge clk) begin
+    if (!serving) begin
+      rows_requested <= 0;
+      rows_returned  <= 0;
+    end else begin
+      if (fp_rd_req) rows_requested <= rows_requested + 1;
+      if (cor_rd_valid && !cor_rd_tag) rows_returned <= rows_returned + 1;
+      if (rows_requested > 0 && rows_returned < cur.window / Lanes && !fp_busy) begin
+        errors++;
+        busy_errors++;
+        if (busy_errors <= 5) begin
+          $display("  %s: fp_busy low with %0d of %0d rows returned", cur.name, rows_returned,
+                   cur.window / Lanes);
+        end
+      end
+    end
+  end
+
   // CIR generators
   task automatic fill_noise(ref int ci[Wmax], ref int cq[Wmax], input int amplitude);
     for (int l = 0; l < Wmax; l++) begin
@@ -468,6 +493,7 @@ module mrm_fp_tb #(
     string jobs_path;
     int check_status;
     errors = 0;
+    busy_errors = 0;
     cycle = 0;
     worst_budget = 0;
     worst_place = 0;
@@ -852,6 +878,17 @@ module mrm_fp_tb #(
       run_job(j);
     end
 
+    // Keep THR_MIN unsigned with its top bit set
+    fill_noise(final_i, final_q, 20000);
+    add_path(final_i, final_q, 640, 2000000);
+    j = default_job("thr_min_top_bit");
+    j.fp_shift = 0;
+    j.thr_factor = 16;
+    j.thr_min = 64'h9000_0000;
+    j.gen = int'(fp_gen_committed);
+    run_job(j);
+
+    $display("fp busy: %0d cycles low while rows of a final pass remained", busy_errors);
     $display("fp placement: worst %0d cycles from the last row to fp_place_valid", worst_place);
     $display("fp final pass at W = 1,024: worst %0d cycles from cor_done to fp_done (target %0d)",
              worst_budget, BudgetCycles);
