@@ -1179,6 +1179,135 @@ without ``FORCE_MACROS`` and checks, through a probe bound into the macro
 tiles, that each instance takes flops up to 4,096 bits and macros above
 that or whenever ``FORCE_MACROS`` is set. It kills both.
 
+Rows m201 to m232 were drawn over the lines of ``rtl/fp`` that the review
+fixes changed: the row reader's move to ``mrm_fp_reader.v``, the split of
+the lag-energy squares over two stages and the job-end clear of the fit,
+its divider and the searches.
+
+.. code-block:: sh
+
+   python3 scripts/mutants_draw.py --changed-since d301ac9 --count 37
+
+Of the 37 lines that can be drawn, 23 are control and 14 are data, so the
+draw took 18 control lines and every data line. Five control lines have no
+row (``mrm_fp.v`` 247, ``mrm_fp_edge.v`` 192 and ``mrm_fp_reader.v`` 91, 111
+and 131). Every row runs ``fp_unit``, and the rows were run with
+``scripts/mutants.py -j 2``. The test of a row that builds took 17 to
+148 s, and the run of the 32 drawn rows took 11 min 23 s and 17.5
+CPU-minutes in all.
+
+Eleven rows were removed. m206, m219 and m228 do not build, because they
+put a part-select on a literal, assign to a literal and give a replication
+a negative count. The other eight fail ``make lint`` on the inline build,
+run on a copy with the row applied, although the simulation build accepts
+them. m202 raises the bound of the ``g_magnitude`` loop past the last tap,
+which Verilator ``-Wall`` reports as an out-of-range select. m220, m222,
+m226, m227, m229, m230 and m232 widen or shorten a zero or sign padding so
+that it no longer matches its target, which Verilator ``-Wall`` reports as
+a width mismatch. Rows m233 to m243 replace them. m234 and m243 take the
+draw's next operator for their lines. The others are written by hand,
+because every operator that the draw gives their lines fails to build or
+lint. m233 reverses the taps in the body of the ``g_magnitude`` loop, since
+no one-line change of the loop header both lints and changes the netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Replaces
+     - Line
+     - Fault
+     - Result
+   * - m233
+     - m202
+     - ``mrm_fp_fit.v`` 181
+     - Tap magnitudes in reverse order (by hand)
+     - Killed
+   * - m234
+     - m206
+     - ``mrm_fp_peak.v`` 191
+     - ``&&`` to ``||`` in the block end, so an invalid word can end a block
+     - Survived, open
+   * - m235
+     - m219
+     - ``mrm_fp_energy.v`` 178
+     - Energy lanes in reverse order (by hand)
+     - Killed
+   * - m236
+     - m220
+     - ``mrm_fp.v`` 248
+     - Row count reset to all ones (by hand)
+     - Survived, open
+   * - m237
+     - m222
+     - ``mrm_fp_energy.v`` 158
+     - Q cross product extended with the sign of the I product (by hand)
+     - Killed
+   * - m238
+     - m226
+     - ``mrm_fp_floor.v`` 157
+     - THR_MIN sign-extended instead of zero-extended (by hand)
+     - Killed by the THR_MIN case
+   * - m239
+     - m227
+     - ``mrm_fp_reader.v`` 96
+     - Next row reset to all ones (by hand)
+     - Survived, open
+   * - m240
+     - m228
+     - ``mrm_fp_energy.v`` 156
+     - I cross product zero-extended (by hand)
+     - Killed
+   * - m241
+     - m229
+     - ``mrm_fp_reader.v`` 102
+     - Row count cleared to 1 (by hand)
+     - Killed by the ``fp_busy`` check
+   * - m242
+     - m230
+     - ``mrm_fp_reader.v`` 100
+     - Next row cleared to 1 (by hand)
+     - Killed
+   * - m243
+     - m232
+     - ``mrm_fp_fit.v`` 389
+     - One bit less of zero padding of the anchor in FP_Q6
+     - Survived, proved equivalent with Yosys equivalence passes
+
+m201 and m214 survived ``fp_unit`` at first. m201 counts the reader's rows
+in every cycle without a row instead of every cycle with one, and m214
+inverts the compare that ends ``fp_busy``. The test checked ``fp_busy``
+only after ``fp_done`` and after a job end. It now checks in every cycle of
+a final pass that ``fp_busy`` stays high from the first row request until
+the last row of the window has been returned, because the sequencer admits
+the next job once ``fp_busy`` falls. The check kills m201, m214 and m241,
+which had also survived without it.
+m238 sign-extends THR_MIN, and every THR_MIN of the test lay below 2^31,
+so the test ends with a job whose THR_MIN is 0x90000000, where the model
+puts the threshold at THR_MIN and finds the path. Both additions run after
+every earlier job and leave the earlier stimulus unchanged, so the rows
+killed before them were not run again. m243 shortens a zero padding that
+the add extends back to the FP_Q6 width, and ``scripts/mutants_eqy.py
+--method equiv m243`` proved it equivalent in 79 s (48 s of CPU time),
+with 3,475 matched signal pairs.
+
+Three rows survive, and no test of the unit's ports can reach them. m236 and
+m239 change the reset value of the window's row count and of the next row to
+request. A job's start loads the row count and clears the next row before
+either is read, so only ``fp_rd_row`` shows m239, in the cycles after reset
+while ``fp_rd_req`` is low. m234 lets a word that is not valid end a block.
+An idle reader presents group 0, so such a word can only be one that a job
+end or a pass clear left in the energy pipeline, and it writes the block
+maximum of a block that the next pass writes again before the edge search
+reads it. ``scripts/mutants_eqy.py --method equiv`` proved neither m234 nor
+m239, because each changes a register's next value in states that the proof
+cannot rule out. For m234 one signal pair stayed unproven after
+``equiv_simple``, and ``equiv_induct`` stopped at a memory that it cannot
+model. For m239 the next row and ``fp_rd_row`` stayed unproven, because they
+differ after reset. No proof was tried for m236, whose row count sits in
+``mrm_fp``, where eqy did not finish before. The three rows are listed here
+until a proof or a test that reaches them is found.
+
 Every mutant copy builds its testbench without optimization and shares
 compiled objects with the other copies through ccache, because the build
 takes nearly all of a unit test's time. The figures above for m062 to
@@ -1255,6 +1384,12 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
      - 0
      - 0
      - 0
+   * - m201 to m243 (32 drawn, 11 replacing removed rows)
+     - ``rtl/fp`` lines changed by the review fixes
+     - 28
+     - 1
+     - 0
+     - 11
 
 The rows of m041 to m050 are these:
 
