@@ -1204,10 +1204,10 @@ them. m202 raises the bound of the ``g_magnitude`` loop past the last tap,
 which Verilator ``-Wall`` reports as an out-of-range select. m220, m222,
 m226, m227, m229, m230 and m232 widen or shorten a zero or sign padding so
 that it no longer matches its target, which Verilator ``-Wall`` reports as
-a width mismatch. Rows m233 to m243 replace them. m234 and m243 take the
+a width mismatch. Rows m301 to m311 replace them. m302 and m311 take the
 draw's next operator for their lines. The others are written by hand,
 because every operator that the draw gives their lines fails to build or
-lint. m233 reverses the taps in the body of the ``g_magnitude`` loop, since
+lint. m301 reverses the taps in the body of the ``g_magnitude`` loop, since
 no one-line change of the loop header both lints and changes the netlist.
 
 .. list-table::
@@ -1218,57 +1218,57 @@ no one-line change of the loop header both lints and changes the netlist.
      - Line
      - Fault
      - Result
-   * - m233
+   * - m301
      - m202
      - ``mrm_fp_fit.v`` 181
      - Tap magnitudes in reverse order (by hand)
      - Killed
-   * - m234
+   * - m302
      - m206
      - ``mrm_fp_peak.v`` 191
      - ``&&`` to ``||`` in the block end, so an invalid word can end a block
      - Survived, open
-   * - m235
+   * - m303
      - m219
      - ``mrm_fp_energy.v`` 178
      - Energy lanes in reverse order (by hand)
      - Killed
-   * - m236
+   * - m304
      - m220
      - ``mrm_fp.v`` 248
      - Row count reset to all ones (by hand)
      - Survived, open
-   * - m237
+   * - m305
      - m222
      - ``mrm_fp_energy.v`` 158
      - Q cross product extended with the sign of the I product (by hand)
      - Killed
-   * - m238
+   * - m306
      - m226
      - ``mrm_fp_floor.v`` 157
      - THR_MIN sign-extended instead of zero-extended (by hand)
      - Killed by the THR_MIN case
-   * - m239
+   * - m307
      - m227
      - ``mrm_fp_reader.v`` 96
      - Next row reset to all ones (by hand)
      - Survived, open
-   * - m240
+   * - m308
      - m228
      - ``mrm_fp_energy.v`` 156
      - I cross product zero-extended (by hand)
      - Killed
-   * - m241
+   * - m309
      - m229
      - ``mrm_fp_reader.v`` 102
      - Row count cleared to 1 (by hand)
      - Killed by the ``fp_busy`` check
-   * - m242
+   * - m310
      - m230
      - ``mrm_fp_reader.v`` 100
      - Next row cleared to 1 (by hand)
      - Killed
-   * - m243
+   * - m311
      - m232
      - ``mrm_fp_fit.v`` 389
      - One bit less of zero padding of the anchor in FP_Q6
@@ -1280,31 +1280,31 @@ inverts the compare that ends ``fp_busy``. The test checked ``fp_busy``
 only after ``fp_done`` and after a job end. It now checks in every cycle of
 a final pass that ``fp_busy`` stays high from the first row request until
 the last row of the window has been returned, because the sequencer admits
-the next job once ``fp_busy`` falls. The check kills m201, m214 and m241,
+the next job once ``fp_busy`` falls. The check kills m201, m214 and m309,
 which had also survived without it.
-m238 sign-extends THR_MIN, and every THR_MIN of the test lay below 2^31,
+m306 sign-extends THR_MIN, and every THR_MIN of the test lay below 2^31,
 so the test ends with a job whose THR_MIN is 0x90000000, where the model
 puts the threshold at THR_MIN and finds the path. Both additions run after
 every earlier job and leave the earlier stimulus unchanged, so the rows
-killed before them were not run again. m243 shortens a zero padding that
+killed before them were not run again. m311 shortens a zero padding that
 the add extends back to the FP_Q6 width, and ``scripts/mutants_eqy.py
---method equiv m243`` proved it equivalent in 79 s (48 s of CPU time),
+--method equiv m311`` proved it equivalent in 79 s (48 s of CPU time),
 with 3,475 matched signal pairs.
 
-Three rows survive, and no test of the unit's ports can reach them. m236 and
-m239 change the reset value of the window's row count and of the next row to
+Three rows survive, and no test of the unit's ports can reach them. m304 and
+m307 change the reset value of the window's row count and of the next row to
 request. A job's start loads the row count and clears the next row before
-either is read, so only ``fp_rd_row`` shows m239, in the cycles after reset
-while ``fp_rd_req`` is low. m234 lets a word that is not valid end a block.
+either is read, so only ``fp_rd_row`` shows m307, in the cycles after reset
+while ``fp_rd_req`` is low. m302 lets a word that is not valid end a block.
 An idle reader presents group 0, so such a word can only be one that a job
 end or a pass clear left in the energy pipeline, and it writes the block
 maximum of a block that the next pass writes again before the edge search
-reads it. ``scripts/mutants_eqy.py --method equiv`` proved neither m234 nor
-m239, because each changes a register's next value in states that the proof
-cannot rule out. For m234 one signal pair stayed unproven after
+reads it. ``scripts/mutants_eqy.py --method equiv`` proved neither m302 nor
+m307, because each changes a register's next value in states that the proof
+cannot rule out. For m302 one signal pair stayed unproven after
 ``equiv_simple``, and ``equiv_induct`` stopped at a memory that it cannot
-model. For m239 the next row and ``fp_rd_row`` stayed unproven, because they
-differ after reset. No proof was tried for m236, whose row count sits in
+model. For m307 the next row and ``fp_rd_row`` stayed unproven, because they
+differ after reset. No proof was tried for m304, whose row count sits in
 ``mrm_fp``, where eqy did not finish before. The three rows are listed here
 until a proof or a test that reaches them is found.
 
@@ -1384,7 +1384,7 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
      - 0
      - 0
      - 0
-   * - m201 to m243 (32 drawn, 11 replacing removed rows)
+   * - m201 to m311 (32 drawn, 11 replacing removed rows)
      - ``rtl/fp`` lines changed by the review fixes
      - 28
      - 1
