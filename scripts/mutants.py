@@ -144,6 +144,9 @@ def main():
             return verdict, reason
         if row["waiver"].startswith("equivalent"):
             return "equivalent", row["waiver"]
+        # A survivor that no test reaches yet is listed as a known issue
+        if row["waiver"].startswith("open"):
+            return "open", row["waiver"]
         if row["waiver"]:
             return "waived", row["waiver"]
         return "survived", "test still passes"
@@ -205,9 +208,13 @@ def main():
         if verdict == "not run" and row not in runnable:
             print(f"mutants: {row['id']} not run: {quiet(reason)}")
     summary = ", ".join(f"{counts.get(v, 0)} {v}" for v in
-                        ("killed", "equivalent", "survived", "waived", "build error", "timed out",
-                         "not run"))
+                        ("killed", "equivalent", "survived", "open", "waived", "build error",
+                         "timed out", "not run"))
     print(f"mutants: {summary}")
+    for row in rows:
+        if results[row["id"]][0] == "open":
+            print(f"mutants: {row['id']} survives and is listed as a known issue: "
+                  f"{quiet(row['waiver'])}")
     bad = sum(counts.get(v, 0) for v in ("survived", "build error", "timed out", "not run"))
     return 1 if bad else 0
 
