@@ -8,6 +8,7 @@ import os
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -66,6 +67,16 @@ def judge(exit_code, log_text):
 
 def run_one(name, command, log_dir, timeout, cwd=ROOT, env=None):
     """Run one test command; return (reason or None, seconds, started)."""
+    reason, seconds, _, started = run_measured(name, command, log_dir, timeout, cwd, env)
+    return reason, seconds, started
+
+
+def run_measured(name, command, log_dir, timeout, cwd=ROOT, env=None):
+    """Run one test command; return (reason or None, seconds, CPU seconds, started).
+
+    The CPU time is user plus system time of the command and of every process
+    below it that was waited for, as wait4 reports it when the command ends.
+    """
     log_path = os.path.join(log_dir, name + ".log")
     start = time.monotonic()
     try:
@@ -75,17 +86,41 @@ def run_one(name, command, log_dir, timeout, cwd=ROOT, env=None):
             process = subprocess.Popen(command, shell=True, cwd=cwd, env=env, stdout=log,
                                        stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                                        start_new_session=True)
+            expired = threading.Event()
+
+            # Stop the whole process group at the limit
+            def stop():
+                expired.set()
+                try:
+                    os.killpg(process.pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+
+            timer = threading.Timer(timeout, stop) if timeout else None
+            if timer:
+                timer.start()
             try:
-                exit_code = process.wait(timeout=timeout)
-            except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                return f"time-out after {timeout} s", time.monotonic() - start, True
+                _, status, usage = os.wait4(process.pid, 0)
+            finally:
+                if timer:
+                    timer.cancel()
+            process.returncode = os.waitstatus_to_exitcode(status)
+            cpu = usage.ru_utime + usage.ru_stime
+            if expired.is_set() and process.returncode == -signal.SIGKILL:
+                # A killed shell never waits for its children, so their time is lost
+                return f"time-out after {timeout} s", time.monotonic() - start, cpu, True
     except OSError as error:
-        return f"could not start: {error}", time.monotonic() - start, False
+        return f"could not start: {error}", time.monotonic() - start, 0.0, False
     with open(log_path, encoding="utf-8", errors="replace") as log:
-        reason = judge(exit_code, log.read())
-    return reason, time.monotonic() - start, True
+        reason = judge(process.returncode, log.read())
+    return reason, time.monotonic() - start, cpu, True
+
+
+def cpu_label(cpu, reason):
+    """CPU time of one test as printed; a killed test's is only a lower bound."""
+    if reason and reason.startswith("time-out"):
+        return f"CPU at least {cpu:.1f} s"
+    return f"CPU {cpu:.1f} s"
 
 
 def main():
@@ -130,8 +165,9 @@ def main():
             waiting.setdefault(after, []).append(job)
         else:
             ready.append(job)
+    cpu_total = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_one, name, command, args.log_dir, limit): name
+        futures = {pool.submit(run_measured, name, command, args.log_dir, limit): name
                    for name, command, limit in ready}
         while futures:
             done, _ = concurrent.futures.wait(futures,
@@ -139,25 +175,28 @@ def main():
             future = done.pop()
             name = futures.pop(future)
             for job_name, command, limit in waiting.pop(name, []):
-                futures[pool.submit(run_one, job_name, command, args.log_dir, limit)] = job_name
-            reason, seconds, started = future.result()
+                futures[pool.submit(run_measured, job_name, command, args.log_dir,
+                                    limit)] = job_name
+            reason, seconds, cpu, started = future.result()
+            cpu_total += cpu
+            cpu_text = cpu_label(cpu, reason)
             if not started:
                 not_started.append(name)
             if reason is None:
                 passed.append(name)
                 if name in known:
                     known_passed.append(name)
-                    print(f"PASS   {name} ({seconds:.1f} s) but it is listed as a known issue",
-                          flush=True)
+                    print(f"PASS   {name} ({seconds:.1f} s) {cpu_text} but it is listed as a "
+                          "known issue", flush=True)
                 else:
-                    print(f"PASS   {name} ({seconds:.1f} s)", flush=True)
+                    print(f"PASS   {name} ({seconds:.1f} s) {cpu_text}", flush=True)
             elif name in known and started:
                 known_failed.append(name)
-                print(f"KNOWN  {name} ({seconds:.1f} s): {reason}; known issue: {known[name]}",
-                      flush=True)
+                print(f"KNOWN  {name} ({seconds:.1f} s): {reason}, {cpu_text}; "
+                      f"known issue: {known[name]}", flush=True)
             else:
                 failed.append(name)
-                print(f"FAIL   {name} ({seconds:.1f} s): {reason}", flush=True)
+                print(f"FAIL   {name} ({seconds:.1f} s): {reason}, {cpu_text}", flush=True)
 
     for name in known_passed:
         print(f"*** known issue '{name}' now passes: remove it from dv/known_issues.txt ***")
@@ -167,6 +206,8 @@ def main():
         print(f"failed: {', '.join(sorted(failed))}")
     if not tests:
         print("no test was run")
+    print(f"CPU time of the run {cpu_total / 60:.1f} min ({cpu_total:.0f} s, user and system "
+          "time of every test's processes)")
     print(f"{len(passed)} passed, {len(failed)} failed", flush=True)
     return 1 if failed or not_started or not tests else 0
 
