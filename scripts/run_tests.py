@@ -98,6 +98,7 @@ def run_measured(name, command, log_dir, timeout, cwd=ROOT, env=None):
 
             timer = threading.Timer(timeout, stop) if timeout else None
             if timer:
+                timer.daemon = True
                 timer.start()
             try:
                 _, status, usage = os.wait4(process.pid, 0)
