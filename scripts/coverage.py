@@ -33,23 +33,27 @@ EXCLUDED_BINS.update({
 })
 
 
-# Code points that no test can reach, as (file, kind, source line), each with
-# its reason. They stay in the figures and are reported apart from the misses.
+# Code points that no test can reach, as (file, kind, arm, source line), each
+# with its reason. The arm is Verilator's comment for the point (if, else or
+# case), so an exclusion never covers the other arm of the same line. They
+# stay in the figures and are reported apart from the misses.
 UNREACHABLE = ("after reset the state register only holds the named states, so the arm is "
                "reached only from random initial state before the first reset, in some builds")
 CODE_EXCLUSIONS = {
-    ("rtl/chk/mrm_chk_eval.v", "branch", "if (coherence_done_q && early_done) begin"):
+    ("rtl/chk/mrm_chk_eval.v", "branch", "else", "if (coherence_done_q && early_done) begin"):
         "the coherence test and the early-lag sum start at ST_FETCH and end within about "
         "80 cycles, while the two block passes before ST_WAIT take over 128, so ST_WAIT "
         "never waits",
-    ("rtl/stsgen/mrm_stsgen_check.v", "branch", "if (step_q < STEP_DECIDE) begin"):
+    ("rtl/stsgen/mrm_stsgen_check.v", "branch", "else", "if (step_q < STEP_DECIDE) begin"):
         "after reset the step register counts up to STEP_DECIDE and never past it",
-    ("rtl/fp/mrm_fp_divider.v", "line", "default: begin"): UNREACHABLE,
-    ("rtl/dma/mrm_dma.v", "line", "default: state_q <= ST_IDLE;"): UNREACHABLE,
-    ("rtl/seq/mrm_seq.v", "line", "default: state_q <= ST_IDLE;"): UNREACHABLE,
-    ("rtl/derot/mrm_derot_cos_table.v", "line", "default: value = 8'd0;"):
+    ("rtl/fp/mrm_fp_divider.v", "line", "case", "default: begin"): UNREACHABLE,
+    ("rtl/fp/mrm_fp_edge.v", "line", "case", "default: begin"): UNREACHABLE,
+    ("rtl/fp/mrm_fp_fit.v", "line", "case", "default: begin"): UNREACHABLE,
+    ("rtl/dma/mrm_dma.v", "line", "case", "default: state_q <= ST_IDLE;"): UNREACHABLE,
+    ("rtl/seq/mrm_seq.v", "line", "case", "default: state_q <= ST_IDLE;"): UNREACHABLE,
+    ("rtl/derot/mrm_derot_cos_table.v", "line", "case", "default: value = 8'd0;"):
         "the table index never exceeds 256",
-    ("rtl/stsgen/mrm_stsgen_aes.v", "line", "default: rcon = 8'h00;"):
+    ("rtl/stsgen/mrm_stsgen_aes.v", "line", "case", "default: rcon = 8'h00;"):
         "after reset the round constant is only looked up for rounds 1 to 10",
 }
 
@@ -128,7 +132,7 @@ def code_coverage(points, goal, misses_path):
             counts[kind + "_hit"] += 1
             continue
         text = f"{source}:{line}:{column} {kind} {comment}"
-        reason = CODE_EXCLUSIONS.get((source, kind, source_line(source, line)))
+        reason = CODE_EXCLUSIONS.get((source, kind, comment, source_line(source, line)))
         if reason is None:
             misses.append(text)
         else:
@@ -167,6 +171,17 @@ def code_coverage(points, goal, misses_path):
             status = 1
         else:
             print(f"coverage: {source} has no always or initial block, so no points")
+    # Fail an exclusion whose line is gone, so the list follows the RTL
+    for source, kind, arm, text in sorted(CODE_EXCLUSIONS):
+        try:
+            with open(source, encoding="utf-8") as handle:
+                found = any(line.strip() == text for line in handle)
+        except OSError:
+            found = False
+        if not found:
+            print(f"coverage: FAIL, the exclusion of {source} {kind} {arm} '{text}' "
+                  "matches no line of the file")
+            status |= 1
     for text in excluded:
         print(f"coverage: excluded {text}")
     for text in misses:
@@ -197,6 +212,9 @@ def functional_coverage(bins, missed_path):
         groups[group][0 if count else 1] += 1
         if not count:
             missed.append(f"{group}.{point}.{name}")
+    # Fail a covergroup that no test sampled, since its bins cannot be counted
+    for group in sorted({key[0] for key in EXCLUDED_BINS if key[0]} - set(groups)):
+        missed.append(f"{group}, no bins in the coverage file")
     print(f"{'covergroup':16} {'hit':>5} {'missed':>7} {'excluded':>9}")
     for group, (hit, lost, excluded) in sorted(groups.items()):
         print(f"{group:16} {hit:>5} {lost:>7} {excluded:>9}")
@@ -241,10 +259,10 @@ def main():
             print(f"coverage: {expected - len(results)} of {expected} tests have no result")
             status = 1
         for name, (verdict, reason) in sorted(results.items()):
+            # A known issue fails too, because its coverage file is just as partial
             if verdict != "PASS":
                 print(f"coverage: test {name} {verdict} under coverage: {reason}")
-                if verdict == "FAIL":
-                    status = 1
+                status = 1
         print(f"coverage: {sum(v == 'PASS' for v, _ in results.values())} of {len(results)} "
               "tests passed under coverage")
 
