@@ -58,6 +58,17 @@ CODE_EXCLUSIONS = {
 }
 
 
+# Cover properties of the bound checkers that no test can reach, as (file,
+# name), each with its reason
+COVER_EXCLUSIONS = {
+    ("dv/checkers/mrm_fp_checker.sv", "c_read_back_to_back"):
+        "no row loads while the previous one still shifts out, because segment 1's rows "
+        "are written back about 64 cycles apart (128 lags a row at two samples a cycle) "
+        "and a row leaves the buffer in 32, and a row read is requested on the last "
+        "group at the earliest, so its data arrives after the buffer has emptied",
+}
+
+
 def source_line(source, line):
     """Text of one line of an RTL file, stripped, or an empty string."""
     try:
@@ -80,6 +91,7 @@ def read_points(path):
     and per covergroup bin over the whole run."""
     points = collections.Counter()
     bins = collections.Counter()
+    covers = collections.Counter()
     with open(path, encoding="utf-8", errors="replace") as handle:
         for line in handle:
             if not line.startswith("C '"):
@@ -92,12 +104,15 @@ def read_points(path):
                 bins[(group, point, name)] += int(count)
                 continue
             source = fields.get("f", "")
+            if kind == "user" and source.startswith("dv/checkers/"):
+                covers[(source, fields.get("o", ""))] += int(count)
+                continue
             # Measure shipped RTL only, not macro models or testbenches
             if not source.startswith("rtl/") or source.startswith("rtl/common/macros_sim/"):
                 continue
             point = (kind, source, fields.get("l"), fields.get("n"), fields.get("o", ""))
             points[point] += int(count)
-    return points, bins
+    return points, bins, covers
 
 
 def read_results(path):
@@ -228,6 +243,27 @@ def functional_coverage(bins, missed_path):
     return 1 if missed else 0
 
 
+def cover_properties(covers):
+    """Print the cover properties of the bound checkers; return 1 on a miss."""
+    status = 0
+    hit = sum(1 for count in covers.values() if count)
+    print(f"covers: {hit} of {len(covers)} cover properties hit")
+    for (source, name), count in sorted(covers.items()):
+        reason = COVER_EXCLUSIONS.get((source, name))
+        if reason is not None and count:
+            print(f"covers: FAIL, {source} {name} hit {count} times but listed as excluded")
+            status = 1
+        elif reason is not None:
+            print(f"covers: excluded {source} {name}: {reason}")
+        elif not count:
+            print(f"covers: missed {source} {name}")
+            status = 1
+    if not covers:
+        print("covers: FAIL, no cover properties in the coverage file")
+        status = 1
+    return status
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("merged", help="coverage file written by verilator_coverage --write")
@@ -242,7 +278,7 @@ def main():
     if not os.path.exists(args.merged):
         print(f"coverage: FAIL, {args.merged} does not exist")
         return 1
-    points, bins = read_points(args.merged)
+    points, bins, covers = read_points(args.merged)
     if not points and not args.functional_only:
         print("coverage: FAIL, no RTL coverage points found")
         return 1
@@ -269,6 +305,8 @@ def main():
     if not args.functional_only:
         print("coverage: line and branch coverage of the RTL per unit")
         status |= code_coverage(points, args.goal, args.misses)
+        print("covers: cover properties of the bound checkers")
+        status |= cover_properties(covers)
     print("functional: covergroup bins of the top-level testbenches")
     status |= functional_coverage(bins, args.missed_bins)
     print("coverage: PASS" if status == 0 else "coverage: FAIL")
