@@ -679,10 +679,16 @@ coverage below. To collect them alone, run
    make coverage COVERAGE_MODE=functional
 
 which runs only the top-level tests, built with ``--coverage-user`` and no
-line or branch coverage, at nearly the plain speed.
+line or branch coverage, at nearly the plain speed. Run it after the code
+coverage and any ``TESTS=`` rerun, because it writes over the coverage
+files of the top-level tests. A later ``make coverage TESTS=<glob>`` would
+merge top-level files that have no line or branch points.
 
-With the 63 top-level tests, all passing, ``make coverage
-COVERAGE_MODE=functional`` hits every bin that is not excluded:
+On the RTL of commit 786ab24, ``nice -n 5 make coverage
+COVERAGE_MODE=functional COVERAGE_JOBS=3`` ran the 68 top-level tests and
+their two testbench builds, all passing, and hit every bin that is not
+excluded. The code coverage run of the next section, which also collects the
+covergroups, gave the same bins.
 
 .. list-table::
    :header-rows: 1
@@ -700,8 +706,29 @@ COVERAGE_MODE=functional`` hits every bin that is not excluded:
      - 0
      - 6
 
-Two tests reach bins that no other test reached. ``top_cover_mix`` runs
-an inline job that fails block phase agreement (PHA_MIN = 64 at -8 dB), one
+Many bins are hit by one test alone, so removing a test can lose them.
+In the run above these were the tests with such bins:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Bins hit by no other test
+   * - ``top_random40``
+     - 14, most of the W and spacing-by-W bins and three segments with
+       PLACE = 0
+   * - ``top_verify_random40``
+     - 18, most of the W and spacing-by-W bins, three segments, the EARLY
+       reason and the short and long gaps at nonzero drift
+   * - ``top_cover_mix``, ``top_verify_cover_mix``
+     - 7 each, the phase and dispersion rejects and drift crossed with the
+       gap
+   * - ``top_attack_seg1``, ``top_base448_reg``, ``top_latency_sweep``,
+       ``top_verify_long_gaps``, ``top_verify_queued``,
+       ``top_verify_sample_gap``, ``top_verify_zeroize_mid_frame``
+     - 1 each
+
+``top_cover_mix`` runs an inline job that fails block phase agreement (PHA_MIN = 64 at -8 dB), one
 that fails dispersion (DISP_MAX = 0) and seven two-segment jobs over drift
 (-20, 0, +25 and +40 ppm) and the gap after segment 1 (0, 100 and 600
 chips). ``top_verify_cover_mix`` does the same in the verify build with a
@@ -720,10 +747,11 @@ and branch coverage, except the tests that simulate no RTL (``lint``,
 ``COVERAGE_TIMEOUT`` seconds (5,400 by default) instead of
 ``TEST_TIMEOUT``, because the instrumented inline build takes far longer to
 compile and run than the plain one. ``COVERAGE_JOBS`` sets the number
-of tests run at once. A test that fails or times out under coverage is
-named in the report and fails the run, because its coverage file is
-missing or partial. ``make coverage TESTS=<glob>`` runs only the named
-tests and merges their files with those left by the last full run.
+of tests run at once. A test that fails, times out or fails as a known
+issue under coverage is named in the report and fails the run, because its
+coverage file is missing or partial. ``make coverage TESTS=<glob>`` runs
+only the named tests and merges their files with those left by the last
+full run.
 
 ``scripts/coverage.py`` sums every point over instances and reports each
 unit (one folder of ``rtl/``, with ``common`` for the shared wrappers and
@@ -734,8 +762,13 @@ are smaller than the line counts of the files. The annotated sources are
 written to ``build/coverage/annotated`` and the uncovered points to
 ``build/coverage/misses.txt``.
 
-The figures below were measured with ``make coverage JOBS=3`` on the RTL of
-main at commit 9cb179a. All 103 tests passed under coverage.
+The figures below were measured with ``nice -n 5 make coverage
+COVERAGE_JOBS=3`` on the RTL of commit 786ab24. All 110 tests passed under
+coverage, and the run took 1 hour 29 minutes on three cores of a shared
+machine. Most of that time is the coverage build of the inline testbench
+(``top_build``), which took 5,003.5 s of its 5,400 s limit. On a busier
+machine you should raise ``COVERAGE_TIMEOUT`` on the command line, because
+every inline test waits for that build.
 
 .. list-table::
    :header-rows: 1
@@ -756,9 +789,9 @@ main at commit 9cb179a. All 103 tests passed under coverage.
      - 38 of 38
      - 100.0%
    * - corr
-     - 35 of 35
+     - 36 of 36
      - 100.0%
-     - 70 of 70
+     - 72 of 72
      - 100.0%
    * - derot
      - 280 of 281
@@ -771,9 +804,9 @@ main at commit 9cb179a. All 103 tests passed under coverage.
      - 66 of 66
      - 100.0%
    * - fp
-     - 128 of 128
-     - 100.0%
-     - 200 of 200
+     - 191 of 194
+     - 98.5%
+     - 258 of 258
      - 100.0%
    * - ingress
      - 95 of 95
@@ -803,21 +836,22 @@ main at commit 9cb179a. All 103 tests passed under coverage.
    * - stsgen
      - 326 of 327
      - 99.7%
-     - 52 of 52
-     - 100.0%
+     - 51 of 52
+     - 98.1%
    * - top
      - 3 of 3
      - 100.0%
      - 2 of 2
      - 100.0%
    * - Total
-     - 1,307 of 1,311
-     - 99.7%
-     - 971 of 972
-     - 99.9%
+     - 1,371 of 1,378
+     - 99.5%
+     - 1,030 of 1,032
+     - 99.8%
 
-Every unit meets the goal. Three tests were added for the points that the
-other tests missed:
+Every unit meets the goal, and every point is hit except the excluded
+points below. These tests were added for points that the rest of the list
+missed:
 
 .. list-table::
    :header-rows: 1
@@ -839,12 +873,12 @@ other tests missed:
      - Abort one cycle after the key request, checked against the unit
        test's own record model
 
-The remaining points cannot be reached after reset. They stay in the
+The excluded points cannot be reached after reset. They stay in the
 figures, and ``scripts/coverage.py`` reports them apart from the misses.
 Every test starts from random initial state, so a default arm of a state
 register can run once before the first reset when the register starts at
 an unused value. Whether it does depends on the build, so such an arm can
-be hit in one run and missed in the next. The run above missed these:
+be hit in one run and missed in the next. The run above missed all nine:
 
 .. list-table::
    :header-rows: 1
@@ -855,20 +889,43 @@ be hit in one run and missed in the next. The run above missed these:
      - The coherence test and the early-lag sum start at ST_FETCH and end
        within about 80 cycles, while the two block passes before ST_WAIT
        take over 128, so ST_WAIT never waits
-   * - ``mrm_dma`` and ``mrm_seq``, the default state
+   * - ``mrm_dma``, ``mrm_seq``, ``mrm_fp_divider``, ``mrm_fp_edge`` and
+       ``mrm_fp_fit``, the default state
      - After reset the state register only holds the named states
+   * - ``mrm_stsgen_check``, the step branch past STEP_DECIDE
+     - After reset the step register counts up to STEP_DECIDE and never
+       past it
    * - ``mrm_derot_cos_table``, the default entry
      - The table index never exceeds 256
    * - ``mrm_stsgen_aes``, the default round constant
      - After reset the round constant is only looked up for rounds 1 to 10
 
-For the same reason the script also excludes the default state of
-``mrm_fp_divider`` and the step branch of ``mrm_stsgen_check`` past
-STEP_DECIDE. The run above hit both, but other builds of the same RTL miss
-them.
+Each exclusion in ``scripts/coverage.py`` names the file, the kind of point,
+the arm (``if``, ``else`` or ``case``) and the text of the line, so it never
+hides the other arm of the same line. The run fails when an excluded line is
+no longer in its file. The lines of the nine points were checked against
+the RTL of commit 786ab24.
 
-The files ``mrm_inline.v`` and ``mrm_ingress.v`` hold instances and
-assigns alone, so they have no line or branch points.
+The files ``mrm_inline.v``, ``mrm_verify.v``, ``mrm_core.v`` and
+``mrm_ingress.v`` hold instances and assigns alone, so they have no line or
+branch points. The ``top`` unit is the span hold block of
+``mrm_core_frame.v``, which only the verify build has.
+
+The script also counts the cover properties of the bound checkers, summed
+over instances, and fails the run when one is never hit. The run above hit
+8 of the 9. The one left is excluded:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover property
+     - Reason
+   * - ``mrm_fp_checker``, ``c_read_back_to_back`` (a row loads into the
+       row buffer while the previous row still shifts out)
+     - Segment 1's rows are written back about 64 cycles apart (128 lags a
+       row at two samples a cycle) and a row leaves the buffer in 32 cycles.
+       A row read is requested on the last group at the earliest, so its
+       data arrives after the buffer has emptied.
 
 Measured targets
 ----------------
