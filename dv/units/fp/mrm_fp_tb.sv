@@ -26,6 +26,7 @@ module mrm_fp_tb;
     int    rd_latency;
     int    reset_after;
     bit    keep_done;
+    int    wb_gap;
   } job_t;
 
   logic                    clk;
@@ -319,7 +320,7 @@ module mrm_fp_tb;
 
     if (j.place) begin
       for (int r = 0; r < j.window / Lanes; r++) begin
-        repeat (63 + $urandom % 20) @(posedge clk);
+        repeat (j.wb_gap >= 0 ? j.wb_gap : 63 + $urandom % 20) @(posedge clk);
         cor_wb_valid <= 1'b1;
         cor_wb_row   <= r[2:0];
         cor_wb_i     <= pack_row(seg1_i, r);
@@ -424,6 +425,7 @@ module mrm_fp_tb;
     j.rd_latency = 2;
     j.reset_after = -1;
     j.keep_done = 0;
+    j.wb_gap = -1;
     return j;
   endfunction
 
@@ -805,6 +807,19 @@ module mrm_fp_tb;
       j.rd_latency = 1 + $urandom % 4;
       run_job(j);
     end
+
+    // Send segment 1's rows at the row buffer's full rate, so each row loads
+    // in the cycle that the last group of the row before it leaves
+    fill_noise(seg1_i, seg1_q, 400);
+    add_shaped(seg1_i, seg1_q, 600, 150000);
+    add_shaped(seg1_i, seg1_q, 570, 30000);
+    fill_noise(final_i, final_q, 400);
+    add_shaped(final_i, final_q, 610, 150000);
+    j = default_job("placement_full_rate");
+    j.place = 1;
+    j.wb_gap = Lanes / 4 - 1;
+    j.gen = int'(fp_gen_committed);
+    run_job(j);
 
     $display("fp placement: worst %0d cycles from the last row to fp_place_valid", worst_place);
     $display("fp final pass at W = 1,024: worst %0d cycles from cor_done to fp_done (target %0d)",
