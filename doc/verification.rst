@@ -763,12 +763,15 @@ written to ``build/coverage/annotated`` and the uncovered points to
 ``build/coverage/misses.txt``.
 
 The figures below were measured with ``nice -n 5 make coverage
-COVERAGE_JOBS=3`` on the RTL of commit 786ab24. All 110 tests passed under
-coverage, and the run took 1 hour 29 minutes on three cores of a shared
-machine. Most of that time is the coverage build of the inline testbench
-(``top_build``), which took 5,003.5 s of its 5,400 s limit. On a busier
-machine you should raise ``COVERAGE_TIMEOUT`` on the command line, because
-every inline test waits for that build.
+COVERAGE_JOBS=3`` on the RTL of commit 786ab24, and all 110 tests passed
+under coverage. The first run, from an empty build folder, took 1 hour 29
+minutes on three cores of a shared machine. Most of that time is the
+coverage build of the inline testbench (``top_build``), which took
+5,003.5 s of its 5,400 s limit. On a busier machine you should raise
+``COVERAGE_TIMEOUT`` on the command line, because every inline test waits
+for that build. A second run after the new ``fp_unit`` case below reused
+the cached builds, took 14 minutes and gave the same line and branch
+figures.
 
 .. list-table::
    :header-rows: 1
@@ -872,6 +875,12 @@ missed:
      - ``mrm_seq``, an abort while the key check is in flight
      - Abort one cycle after the key request, checked against the unit
        test's own record model
+   * - ``fp_unit`` (new case ``placement_full_rate``)
+     - ``mrm_fp_checker`` cover property ``c_read_back_to_back``, a row
+       loaded while the row before it still shifts out
+     - Segment 1's rows of a placed job at W = 1,024 written back every 32
+       cycles, the row buffer's full rate, placement and final first path
+       compared with the model
 
 The excluded points cannot be reached after reset. They stay in the
 figures, and ``scripts/coverage.py`` reports them apart from the misses.
@@ -913,19 +922,12 @@ branch points. The ``top`` unit is the span hold block of
 
 The script also counts the cover properties of the bound checkers, summed
 over instances, and fails the run when one is never hit. The run above hit
-8 of the 9. The one left is excluded:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cover property
-     - Reason
-   * - ``mrm_fp_checker``, ``c_read_back_to_back`` (a row loads into the
-       row buffer while the previous row still shifts out)
-     - Segment 1's rows are written back about 64 cycles apart (128 lags a
-       row at two samples a cycle) and a row leaves the buffer in 32 cycles.
-       A row read is requested on the last group at the earliest, so its
-       data arrives after the buffer has emptied.
+all 9. No top-level test hits ``c_read_back_to_back``, because in the
+inline build segment 1's rows are written back about 64 cycles apart (128
+lags a row at two samples a cycle) and a row leaves the buffer in 32
+cycles, and a row read is requested on the last group at the earliest, so
+its data arrives after the buffer has emptied. The ``fp_unit`` case above
+reaches it.
 
 Measured targets
 ----------------

@@ -60,13 +60,7 @@ CODE_EXCLUSIONS = {
 
 # Cover properties of the bound checkers that no test can reach, as (file,
 # name), each with its reason
-COVER_EXCLUSIONS = {
-    ("dv/checkers/mrm_fp_checker.sv", "c_read_back_to_back"):
-        "no row loads while the previous one still shifts out, because segment 1's rows "
-        "are written back about 64 cycles apart (128 lags a row at two samples a cycle) "
-        "and a row leaves the buffer in 32, and a row read is requested on the last "
-        "group at the earliest, so its data arrives after the buffer has emptied",
-}
+COVER_EXCLUSIONS = {}
 
 
 def source_line(source, line):
