@@ -29,6 +29,7 @@ module mrm_fp_tb #(
     int    reset_after;
     int    abort_in_fit;
     bit    keep_done;
+    int    wb_gap;
   } job_t;
 
   logic                    clk;
@@ -348,7 +349,7 @@ module mrm_fp_tb #(
 
     if (j.place) begin
       for (int r = 0; r < j.window / Lanes; r++) begin
-        repeat (63 + $urandom % 20) @(posedge clk);
+        repeat (j.wb_gap >= 0 ? j.wb_gap : 63 + $urandom % 20) @(posedge clk);
         cor_wb_valid <= 1'b1;
         cor_wb_row   <= RowW'(r);
         cor_wb_i     <= pack_row(seg1_i, r);
@@ -480,6 +481,7 @@ module mrm_fp_tb #(
     j.reset_after = -1;
     j.abort_in_fit = -1;
     j.keep_done = 0;
+    j.wb_gap = -1;
     return j;
   endfunction
 
@@ -877,6 +879,19 @@ module mrm_fp_tb #(
       j.rd_latency = 1 + $urandom % 4;
       run_job(j);
     end
+
+    // Send segment 1's rows at the row buffer's full rate, so each row loads
+    // in the cycle that the last group of the row before it leaves
+    fill_noise(seg1_i, seg1_q, 400);
+    add_shaped(seg1_i, seg1_q, 600, 150000);
+    add_shaped(seg1_i, seg1_q, 570, 30000);
+    fill_noise(final_i, final_q, 400);
+    add_shaped(final_i, final_q, 610, 150000);
+    j = default_job("placement_full_rate");
+    j.place = 1;
+    j.wb_gap = Lanes / 4 - 1;
+    j.gen = int'(fp_gen_committed);
+    run_job(j);
 
     // Keep THR_MIN unsigned with its top bit set
     fill_noise(final_i, final_q, 20000);
