@@ -480,7 +480,7 @@ at +20 and +28 dB fails with SPAN) came out right and have no row.
        2 frames (30 ppb passes on the margin). The rate runs assume exact
        NCO_INC and DRIFT.
      - moderate
-     - Add a limit term proportional to N |T|^2 sized from a stated
+     - Add a limit term proportional to ``N |T|^2`` sized from a stated
        frequency-offset budget, state the host's tracking accuracy, and
        measure with drawn residual errors.
      - Not yet covered

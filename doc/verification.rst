@@ -484,7 +484,7 @@ into an ordinary frame unnoticed. Fields not named are those of the host policy 
        peak
 
 Note that the shipped templates never give a negative FP_Q6. At A = 0
-the fit takes u_-1 = -THR, which is at most u_1, so NUM is not negative,
+the fit takes ``u[-1] = -THR``, which is at most ``u[1]``, so NUM is not negative,
 and a negative FP_Q6 needs templates of your own. Note also that lag 0 is
 a floor lag, so F is at least e[0] / 2^NF_LOG2. With THR_FACTOR 0xC0 a
 first path at lag 0 therefore needs NF_LOG2 of 4 or more, and
