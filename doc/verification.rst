@@ -1449,6 +1449,12 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
      - 1
      - 0
      - 11
+   * - m312 to m316 (by hand)
+     - The five changed ``rtl/fp`` control lines for which the draw found no operator
+     - 5
+     - 0
+     - 0
+     - 0
 
 The rows of m041 to m050 are these:
 
