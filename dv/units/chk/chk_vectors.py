@@ -43,7 +43,7 @@ def base_config(rng, spacing, seg_len, window):
         disp_max=0, early_thr=0, e_noise=0, noise_mode=None,
         noise=rng.choice([40, 150, 400]), paths=[], attack=False,
         delay=1, fp_no_path=0, fp_lag=None, place_found=1, place_p=None,
-        abort_at=None, hold_events=0, expect_overrun=0)
+        abort_at=None, hold_events=0, expect_overrun=0, zero_blocks={})
 
 
 E_NOISE_MAX = 0xFFFFFFFF
@@ -106,6 +106,44 @@ def choose_thresholds(cfg, rng, result, acc, first):
         cfg["early_thr"] = rng.randint(0, 255)
 
 
+def zero_block_sums(cfg, pulses, signs, checked, y_i, y_q, first):
+    """Set the first-path samples of the named blocks so each C_b >>> 4 is zero."""
+    n = len(checked)
+    for blk, mode in cfg["zero_blocks"].items():
+        members = [p for k, p in enumerate(checked) if model.block_of(k, n) == blk]
+        index = [pulses[p][0] + first for p in members]
+        if mode == "zero":
+            for m in index:
+                y_i[m] = y_q[m] = 0
+            continue
+
+        # Pair the pulses so each second product cancels the first, and zero a leftover
+        for a, b in zip(members[0::2], members[1::2]):
+            ma, mb = pulses[a][0] + first, pulses[b][0] + first
+            y_i[mb] = -signs[a] * signs[b] * y_i[ma]
+            y_q[mb] = -signs[a] * signs[b] * y_q[ma]
+        if len(members) % 2:
+            y_i[index[-1]] = y_q[index[-1]] = 0
+
+        # Leave a residue under 16 on the last pulse, which the shift by 4 drops
+        if mode == "residue":
+            last = index[-1]
+            y_i[last] += signs[members[-1]] * 13
+            y_q[last] += signs[members[-1]] * 6
+            if max(abs(y_i[last]), abs(y_q[last])) > model.MF_MAX:
+                raise SystemExit("block %d residue leaves the sample range" % blk)
+
+
+def check_zero_blocks(cfg, acc, base, first):
+    """Stop when a named block does not reach the checker with a zero sum."""
+    i = first - base
+    for blk, mode in cfg["zero_blocks"].items():
+        c_i, c_q = acc["c_i"][blk][i], acc["c_q"][blk][i]
+        wanted = (13, 6) if mode == "residue" else (0, 0)
+        if (c_i, c_q) != wanted or c_i >> 4 or c_q >> 4:
+            raise SystemExit("block %d has sum (%d, %d), not %s" % (blk, c_i, c_q, wanted))
+
+
 def build_job(cfg, rng):
     pulses = model.positions(cfg)
     signs = [rng.choice([1, -1]) for _ in pulses]
@@ -123,7 +161,9 @@ def build_job(cfg, rng):
     else:
         base = max(0, min(window - 64, cfg["place_p"] - cfg["pre_offset"]))
     first = cfg["place_lag"] if cfg["delay"] == 0 or cfg["fp_lag"] is None else cfg["fp_lag"]
+    zero_block_sums(cfg, pulses, signs, checked, y_i, y_q, first)
     acc = model.reference(cfg, pulses, signs, checked, y_i, y_q, base)
+    check_zero_blocks(cfg, acc, base, first)
     result = model.metrics(cfg, acc, base, first, cfg["fp_no_path"])
     choose_noise(cfg, rng, result, acc, first)
     result = model.metrics(cfg, acc, base, first, cfg["fp_no_path"])
@@ -375,6 +415,20 @@ def scenario(name, seed):
             cfg["noise"] = 6000
             place_register(cfg, rng, 63)
             cfg["noise_mode"] = mode
+            jobs.append(cfg)
+    elif name == "zero_block":
+        # Blocks at F whose sum shifts to zero, so z_r = 0 and the block must not agree
+        cases = ((64, {5: "zero"}), (128, {0: "cancel", 63: "residue"}),
+                 (200, {2: "cancel", 40: "zero", 41: "residue"}),
+                 (96, {b: "zero" for b in range(64)}))
+        for count, blocks in cases:
+            cfg = base_config(rng, 16, [count], 512)
+            cfg["noise"] = 40
+            place_register(cfg, rng)
+
+            # Keep one path, so no other pulse adds a product at F
+            cfg["paths"] = cfg["paths"][:1]
+            cfg["zero_blocks"] = blocks
             jobs.append(cfg)
     elif name.startswith("random"):
         noise_rng = random.Random(seed + 7919)
