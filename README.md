@@ -59,7 +59,8 @@ known-issues list says otherwise.
 - Correlator (inline): 128 sign-add lanes over eight CIR banks of 16
   lanes, each a two-port RAM of 152 register-file macros in all, row tasks
   that start as samples arrive, 26-bit complex sums, windows of 256 to
-  1,024 lags.
+  1,024 lags. The first-path unit reads whole rows, and the DMA reads one
+  lane that the correlator selects and registers.
 - First path (inline): rounded 18-bit lag amplitudes and 36-bit energies,
   noise floor, threshold with an absolute minimum and a peak-relative term
   (PK_LOG2), peak, search-back, and a fit anchored on the first local
@@ -333,3 +334,19 @@ two tops with the shared core 1,617 and shared wrappers 560.
 - The span candidate's alias predictor now removes the sequence's
   correlation sidelobes, and the candidate counts over-energy pulses at
   every span lag (model only).
+- Fixes from a read of every unit before tape-out. The first-path unit
+  takes its row count from the lane count, splits each lag-energy square
+  over two stages, requests rows from registers alone and clears its fit
+  and searches at a job end. The DMA takes one registered 52-bit CIR lane
+  from the correlator instead of a 6,656-bit row, and raises REC_WRITTEN
+  and BLOCK_DONE in the third cycle after the write response. The FIFO
+  takes any depth, the register unit is split into three modules, and the
+  specification states the queue count and two more SLVERR cases as the
+  RTL has them. New bound checkers cover the RAM wrappers, the CIR read
+  exclusion, the fp row reader and the fp job-end clear.
+- Top-level tests of every attack kind and variant in both builds and of
+  aliased multipath at spacing 4, and unit cases for a zero block sum in
+  the checker and for rows at the fp row buffer's full rate.
+- The test runner reports the CPU time of every test and of the run, and
+  unit tests that run briefly compile without optimization or share one
+  build.
