@@ -262,16 +262,26 @@ two tops with the shared core 1,617 and shared wrappers 560.
   first-path unit was measured again over the first-path tests only. The
   shared core holds instances and wiring, with one generated block that
   only the verify build has.
-- Every RTL line changed since the earlier draws has a mutant row except
-  two: line 75 of `mrm_stsgen_keystore.v`, where the draw script's only
-  operator for the line (m096) does not build, and the RAM wrapper's
-  `FORCE_MACROS` condition, because the draw leaves out `rtl/common`. m185
-  is killed only by the correlator unit test, because no top-level test
-  ends a placed job while segment 1's write-back is in flight. m022 is proved equivalent with Yosys' equivalence passes
-  (`mutants_eqy.py --method equiv`), because eqy did not finish on the
-  revised `mrm_fp`. Two mutants are waived, which is the limit: m015 and
-  m036 each hang the simulation inside one time step, where no cycle
-  watchdog can act.
+- Four mutants survive every test and no proof reaches them, so the
+  sign-off rule (every mutant killed or proved equivalent) is not met for
+  them. They are listed in the table as open, reported apart by
+  `make mutants` and do not fail it. m302 acts only on a word that a job
+  end leaves in the fp energy pipeline, m304 and m307 change reset values
+  of fp row counters that every job overwrites before use, and m404 loads
+  the DMA's lane register on the first-path unit's reads, which the DMA
+  never takes. `mutants_eqy.py` compares every output in every cycle from
+  an arbitrary state, so it cannot prove faults that differ only in
+  unqualified outputs or before the first job. m022 is proved equivalent
+  with Yosys' equivalence passes (`mutants_eqy.py --method equiv`),
+  because eqy did not finish on the revised `mrm_fp`. Two mutants are
+  waived, which is the limit: m015 and m036 each hang the simulation
+  inside one time step, where no cycle watchdog can act.
+- The top-level attack tests show the detection misses above frame by
+  frame. In `top_attack_variants` the checks pass five of twelve attacked
+  frames (Cicada at 0 dB, the raised commit at -10 dB and all three
+  commit-only frames), and in `top_alias_s4` they reject two legitimate
+  spacing-4 frames whose late paths alias onto the checked lags, which
+  makes heavy aliasing a false-alarm source.
 - `make rates-full` has not been run on the current model (its last run,
   before the first-path revision and the causal attack model, gave 0.51%
   false alarms and 89.0% Cicada detection on 200 frames of each kind).
@@ -297,6 +307,17 @@ two tops with the shared core 1,617 and shared wrappers 560.
   lanes) and of its proof (2 lanes) stay in flops, because each bank is
   below the RAM wrapper's limit there. Only `corr_full` and the top-level
   tests run the macro form, and no proof covers it.
+- Items of the read before tape-out that were not changed. After a
+  zeroize the event buffer and the scheduler's pipeline still hold up to
+  256 polarities of the job; no port can read them. Each DMA lane read
+  reads all eight CIR banks. The checker's worst path before placement
+  runs from descriptor fields that it does not register locally, and so
+  takes the 40% input budget of a unit-level layout. The fp placement pass
+  needs write-back rows at least 32 cycles apart and gets them 43 or more
+  apart, which the assertion `a_row_free` checks in simulation only. The
+  RAM wrappers' rule that read data is valid only in the cycle after a
+  read is checked by a bound checker on the wrappers, but a consumer that
+  samples later would pass every test that builds the flop form.
 - The verify build was last synthesized before the RAM move of the
   checker's sample window (366,317 cells, +555.4 ps).
 
