@@ -46,7 +46,8 @@ def build(delay_en):
 
 
 def compile_testbench(delay_en, obj, files):
-    print("building testbench with DELAY_EN=%d%s" % (delay_en, ", coverage" if COVERAGE else ""),
+    # Use the markers of scripts/vsim.mk, so a failed build never counts as a failed test
+    print("vsim: building tb_chk with DELAY_EN=%d%s" % (delay_en, ", coverage" if COVERAGE else ""),
           flush=True)
     cmd = ["verilator", "--binary", "--timing", "--assert", "-j", "2", "-Wno-fatal",
            "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
@@ -56,6 +57,7 @@ def compile_testbench(delay_en, obj, files):
         cmd += ["--coverage-line", "--coverage-user"]
     cmd += files
     subprocess.run(cmd, cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
+    print("vsim: build of tb_chk done", flush=True)
 
 
 def main():
