@@ -135,7 +135,7 @@ requirement's targets are given beside them.
 | Detection, Cicada frames that moved the first path 1 m or more | 1,733 of 2,000 (86.65%), 37,195 drawn | at least 99% | `make rates` |
 | Detection, causal early-detect/late-commit frames that moved the first path 1 m or more | 1,455 of 2,000 (72.75%), 47,683 drawn | at least 99% | `make rates` |
 | Formal proofs | 11 proofs in 22 tasks, all pass (depths below) | all pass | `make formal` |
-| Mutants (deliberate one-line faults, applied to copies) | 135 rows: 109 killed, 24 proved equivalent, 2 waived, none survived | every mutant killed or proved equivalent, at most two waived | `make mutants` |
+| Mutants (deliberate one-line faults, applied to copies) | 257 rows: 223 killed, 28 proved equivalent, 2 waived, 4 open (survive, listed in the known issues) | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 | Line and branch coverage, every test of `dv/tests.txt` that simulates RTL, on the RTL before the first-path revision | 99.7% of lines (1,307 of 1,311) and 99.9% of branches (971 of 972), every unit at 98% or more, 5 points excluded with reasons | 90% per unit | `make coverage` |
 | Coverage of the revised first-path unit over the first-path tests (`fp_unit`, `top_random40` and the seven first-path scenarios) | 98.5% of lines (191 of 194) and 100% of branches (258 of 258); the uncovered lines are the default arms of two state machines | 90% per unit | `make coverage TESTS="fp_unit top_build top_random40 top_worst_place_pk1 ..."` |
 | Coverage of the units that moved storage to RAM macros (correlator, checker, RAM wrappers) over their unit tests, after the move | correlator 100% of lines (36 of 36) and branches (72 of 72), checker 100% of lines (130 of 130) and 99.2% of branches (129 of 130, 1 excluded with its reason), wrappers 100% and 100%; the run reports FAIL for functional coverage because it runs no top-level test | 90% per unit | `make coverage COVERAGE_TESTS="corr_* chk_* common_wrappers"` |
