@@ -123,6 +123,7 @@ requirement's targets are given beside them.
 | Checks in CI (lint and elab of both builds, the unit and top-level tests, the mutants, the proofs and the model's measurements in their CI form) | 120 passed, 0 failed, 1 known issue (`model_rates`), 32 min 24 s and 194 CPU-minutes on 8 cores while four unit layouts and a synthesis ran beside it | all pass | `make ci` (`.ci/run` on a clean clone with an empty HOME) |
 | Bit-exact frames against the model, inline | 40 of 40 random frames, 8,919 words | 40 frames | test `top_random40` |
 | Bit-exact frames against the model, verify | 40 of 40 random frames, 2,384 words | 40 frames | test `top_verify_random40` |
+| Bit-exact attacked frames, Cicada and the three early-detect/late-commit variants at spacings 4, 8 and 16, -10 to +20 dB, 64 to 4,096 pulses | 12 of 12 frames in each build (9,720 words inline, 1,644 verify), and 3 of 3 aliased spacing-4 multipath frames (1,438 words) | every kind and variant | tests `top_attack_variants`, `top_verify_attack_variants`, `top_alias_s4` |
 | Verdict latency, inline, worst of a sweep over spacing, segments, W, placement, checker base, snapshot and metrics with AXI backpressure | 1,356 cycles at spacing 16, W = 1,024, four segments, checker base 960 | at most 2,048 | tests `top_latency_sweep`, `top_latency_sweep_fp` (the same sweep with PK_LOG2 = 1 and SB_SPAN = 1,023, plus placements at both ends of the window) |
 | Verdict latency, verify, worst of a sweep | 204 cycles at spacing 4, W = 512, checker base 448, 16,384 pulses | at most 2,048 | test `top_verify_latency_sweep` |
 | Longest STS, 16,384 pulses at +40 and -40 ppm, slip at a gap | 6 of 6 configurations bit-exact (spacing 4 at W = 512, 8 and 16 at W = 1,024) | all | tests `top_long_*` |
