@@ -170,11 +170,12 @@ def main():
 
         # Run every named test, so each one's verdict is reported. A mutant
         # that hangs the simulation is stopped at three times the unchanged
-        # run, so one such row cannot hold the whole table up.
+        # run, and never before ten minutes, because a loaded machine can slow
+        # one build that much, so one such row cannot hold the whole table up.
         verdicts = {}
         total = 0.0
         for name in row["tests"]:
-            limit = min(args.timeout, max(180.0, 3.0 * baseline[name][2]))
+            limit = min(args.timeout, max(600.0, 3.0 * baseline[name][2]))
             log_name = row["id"] if len(row["tests"]) == 1 else f"{row['id']}_{name}"
             verdict, reason, seconds = run_in_copy(log_name, tree, tests[name], limit)
             verdicts[name] = (verdict, reason, seconds)
