@@ -1177,6 +1177,18 @@ kill, and the cycle watchdog of a testbench is one. A survivor needs a new
 test or an equivalence proof with ``scripts/mutants_eqy.py``, and at most
 two rows can be waived.
 
+The seventh column of a row holds its note. A row proved equivalent reads
+``equivalent:`` with the proof, and a waived row gives its reason. A
+survivor that no test reaches and no proof decides reads ``open:`` with the
+reason. It is reported apart and does not fail the run, and the README
+lists every open row as a known issue, because each one breaks the
+sign-off rule. A run of the whole table skips the test of every row with a
+note, because that test cannot change the row's outcome. Naming the rows
+(``scripts/mutants.py m259 m302``) runs their tests, which is how a proof
+or a listing is checked again. A mutant whose simulation hangs is stopped
+at three times the unchanged run of its test, and never before ten
+minutes.
+
 The first 30 rows were drawn across the units, 8 more over the verify-only
 stream front end, and rows m041 to m050 over the RTL lines changed since
 that draw (``mutants_draw.py --changed-since 4df8a6c``). That last draw
