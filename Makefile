@@ -185,7 +185,9 @@ pnr:
 	@echo "pnr: PASS, routed with no DRC error and no negative setup or hold slack"
 
 # Each unit gets its own work folder, log and metadata check. A failing unit
-# does not stop the others, and the table decides the result.
+# does not stop the others, and the table decides the result. A unit that is
+# routed but fails a rule still gets its corner report, so that the table
+# gives its slacks and corners.log its worst paths.
 pnr-units:
 	@$(call need,openroad yosys $(PYTHON))
 	@$(need_flow)
@@ -206,9 +208,14 @@ pnr-units:
 	    $${util:+CORE_UTILIZATION=$$util}"; \
 	  $$flow VERILOG_TOP_PARAMS="$$params" RULES_JSON=$(CURDIR)/syn/pnr/rules.json \
 	    metadata > $$work/flow.log 2>&1 \
-	    && $$flow VERILOG_TOP_PARAMS="$$params" RUN_SCRIPT=$(CURDIR)/syn/pnr/corners.tcl \
-	    RUN_LOG_NAME_STEM=corners run > $$work/corners.log 2>&1 \
-	    || { echo "pnr-units: $$unit stopped, see $$work/flow.log"; failed="$$failed $$unit"; }; \
+	    || { echo "pnr-units: $$unit stopped or failed a rule, see $$work/flow.log"; \
+	      failed="$$failed $$unit"; }; \
+	  if [ $$work/results/asap7/$$unit/base/6_final.odb -nt $$work/params.txt ]; then \
+	    $$flow VERILOG_TOP_PARAMS="$$params" RUN_SCRIPT=$(CURDIR)/syn/pnr/corners.tcl \
+	      RUN_LOG_NAME_STEM=corners run > $$work/corners.log 2>&1 \
+	      || { echo "pnr-units: $$unit corner report failed, see $$work/corners.log"; \
+	        failed="$$failed $$unit"; }; \
+	  fi; \
 	  echo "pnr-units: $$unit done"; \
 	done; \
 	$(PYTHON) scripts/pnr_table.py --dir $(PNR_UNITS_DIR) $(UNITS) || failed="$$failed table"; \
