@@ -70,9 +70,7 @@ PNR_UNITS := mrm_ingress mrm_derot mrm_regs mrm_sched mrm_dma mrm_seq mrm_stsgen
 	mrm_fp mrm_chk mrm_corr
 UNITS ?= $(PNR_UNITS)
 PNR_PARAMS_mrm_corr ?= LANES 8 WMAX 32 SWIN 32 OPEN 16
-# Core utilization of a unit whose pins need a longer die edge than the
-# default 35% gives (the DMA unit takes a whole CIR row of 6,656 bits)
-PNR_UTIL_mrm_dma ?= 8
+# PNR_UTIL_<unit> sets another core utilization for one unit (35% otherwise)
 PNR_UNITS_DIR ?= build/pnr
 RTL_COMMIT ?= $(shell git rev-parse --short HEAD 2>/dev/null)$(shell \
 	test -z "$$(git status --porcelain rtl 2>/dev/null)" || echo +changes)
