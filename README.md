@@ -137,9 +137,7 @@ requirement's targets are given beside them.
 | Detection, causal early-detect/late-commit frames that moved the first path 1 m or more | 1,455 of 2,000 (72.75%), 47,683 drawn | at least 99% | `make rates` |
 | Formal proofs | 11 proofs in 22 tasks, all pass (depths below) | all pass | `make formal` |
 | Mutants (deliberate one-line faults, applied to copies) | 257 rows: 223 killed, 28 proved equivalent, 2 waived, 4 open (survive, listed in the known issues) | every mutant killed or proved equivalent, at most two waived | `make mutants` |
-| Line and branch coverage, every test of `dv/tests.txt` that simulates RTL, on the RTL before the first-path revision | 99.7% of lines (1,307 of 1,311) and 99.9% of branches (971 of 972), every unit at 98% or more, 5 points excluded with reasons | 90% per unit | `make coverage` |
-| Coverage of the revised first-path unit over the first-path tests (`fp_unit`, `top_random40` and the seven first-path scenarios) | 98.5% of lines (191 of 194) and 100% of branches (258 of 258); the uncovered lines are the default arms of two state machines | 90% per unit | `make coverage TESTS="fp_unit top_build top_random40 top_worst_place_pk1 ..."` |
-| Coverage of the units that moved storage to RAM macros (correlator, checker, RAM wrappers) over their unit tests, after the move | correlator 100% of lines (36 of 36) and branches (72 of 72), checker 100% of lines (130 of 130) and 99.2% of branches (129 of 130, 1 excluded with its reason), wrappers 100% and 100%; the run reports FAIL for functional coverage because it runs no top-level test | 90% per unit | `make coverage COVERAGE_TESTS="corr_* chk_* common_wrappers"` |
+| Line and branch coverage, every test of `dv/tests.txt` that simulates RTL (110 tests), at commit 786ab24, before the fixes of the read before tape-out | 99.5% of lines (1,371 of 1,378) and 99.8% of branches (1,030 of 1,032), every unit at 98% or more, 9 points excluded with reasons and none uncovered, 9 of 9 checker cover properties hit | 90% per unit | `make coverage` |
 | Functional coverage of the top-level testbenches | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
 | Full-size synthesis, inline, release RTL | 762,334 cells, 127,723 um2 with 186 RAM macros, worst setup slack +432.4 ps before placement (data pins only) | 2.003 ns at the slow corner | `make synth` |
 | First-path unit after its revision, synthesized alone | 116,103 cells, worst register-to-register slack +568.6 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_fp` with a file list of the unit |
@@ -258,11 +256,16 @@ two tops with the shared core 1,617 and shared wrappers 560.
 - The scheduler position proof is bounded at depth 13 at reduced sizes,
   with the event buffer and the gap multiplier cut (the multiplier has its
   own unbounded proof). An inductive proof did not finish.
-- Line and branch coverage over the whole test list was measured on the
-  RTL before the first-path revision and the shared core. The revised
-  first-path unit was measured again over the first-path tests only. The
-  shared core holds instances and wiring, with one generated block that
-  only the verify build has.
+- Line and branch coverage over the whole test list was measured at
+  commit 786ab24. The fixes of the read before tape-out changed the RTL of
+  the first-path unit, the correlator's read port, the DMA, the checker,
+  the matched filter, the register unit, the sequencer and the FIFO after
+  that, and a second run on the final RTL was not finished (its coverage
+  build of the inline testbench alone takes well over an hour on a loaded
+  machine). The unit and top-level tests of every
+  changed unit pass on the final RTL. Verilator's line and branch points
+  leave out continuous assignments, and toggle and expression coverage are
+  not collected.
 - Four mutants survive every test and no proof reaches them, so the
   sign-off rule (every mutant killed or proved equivalent) is not met for
   them. They are listed in the table as open, reported apart by
