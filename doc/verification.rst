@@ -791,9 +791,10 @@ COVERAGE_JOBS=3`` on the RTL of commit 786ab24, and all 110 tests passed
 under coverage. The fixes that followed a read of every unit before
 tape-out changed the first-path unit, the correlator's read port, the DMA,
 the checker, the matched filter, the register unit, the sequencer and the
-FIFO after that commit. A second whole-list run on the changed RTL was
-started with ``COVERAGE_TIMEOUT=7200`` but had not finished when these
-figures were written, so the figures are those of commit 786ab24. The first run, from an empty build folder, took 1 hour 29
+FIFO after that commit. A second whole-list run on the changed RTL, with
+``COVERAGE_TIMEOUT=7200``, failed when the coverage build of the inline
+testbench passed that limit on a machine with a load of about 25, so the
+figures are those of commit 786ab24. The first run, from an empty build folder, took 1 hour 29
 minutes on three cores of a shared machine. Most of that time is the
 coverage build of the inline testbench (``top_build``), which took
 5,003.5 s of its 5,400 s limit. On a busier machine you should raise

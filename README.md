@@ -260,9 +260,9 @@ two tops with the shared core 1,617 and shared wrappers 560.
   commit 786ab24. The fixes of the read before tape-out changed the RTL of
   the first-path unit, the correlator's read port, the DMA, the checker,
   the matched filter, the register unit, the sequencer and the FIFO after
-  that, and a second run on the final RTL was not finished (its coverage
-  build of the inline testbench alone takes well over an hour on a loaded
-  machine). The unit and top-level tests of every
+  that, and a second run on the final RTL failed when the coverage build
+  of the inline testbench passed its two-hour limit on a heavily loaded
+  machine. The unit and top-level tests of every
   changed unit pass on the final RTL. Verilator's line and branch points
   leave out continuous assignments, and toggle and expression coverage are
   not collected.
