@@ -1296,15 +1296,22 @@ Layout
 
 The whole inline build (762,334 cells) is far past the 60,000 cells that
 one layout run routes in 18 GB, so every unit is laid out on its own from
-the same configuration and SDC, with the unit as the top. Every unit runs
-at its full size except the correlator, which runs at reduced size
-(``PNR_PARAMS_mrm_corr``). A unit
-passes when it is routed with no DRC error or antenna violation and has no
+the same configuration and SDC, with the unit as the top. A unit passes
+when it is routed with no DRC error or antenna violation and has no
 negative setup or hold slack at either corner. The slacks are read from
 the routed database with the extracted parasitics of the finish step
 (``syn/pnr/corners.tcl``).
 
-.. list-table:: Unit layouts (``make pnr-units``, ``make pnr-table``), ``mrm_derot`` at commit 9cb179a and the others at commit 35fdea1, whose RTL of these units is that of the release apart from the RAM wrappers' new FORCE_MACROS parameter, which the units leave at its default
+The SDC times every port against a virtual clock, ``io_clk``, whose source
+latency of 250 ps (``MRM_IO_LATENCY``) stands for the clock tree of the
+neighbouring units, because the flops that drive and take a unit's ports
+sit on the same tree as its own. Inputs have a maximum delay of 40% of the
+period and a minimum of 5%, and outputs 40% and 2%. Hold is repaired before
+detailed routing with a margin of 40 ps (``HOLD_SLACK_MARGIN`` in
+``syn/pnr/config.mk``). ``make synth`` times the ports with no latency,
+because its clocks are ideal.
+
+.. list-table:: Unit layouts (``make pnr-units``, ``make pnr-table``) of the latest run of each unit
    :header-rows: 1
 
    * - Unit
@@ -1313,119 +1320,124 @@ the routed database with the extracted parasitics of the finish step
      - WC setup, hold (ps)
      - BC setup, hold (ps)
      - DRC errors
-     - Power WC, BC (mW)
      - Result
-   * - ``mrm_ingress``
-     - 4,001
-     - 561, 39.6%
-     - +547.0, +11.3
-     - +903.6, +27.3
+   * - ``mrm_ingress`` (commit bfe625c, margin 40 ps)
+     - 5,482
+     - 667, 47.2%
+     - +352.7, +79.6
+     - +686.5, +17.1
      - 0
-     - 0.79, 1.26
-     - Pass, peak memory 1.9 GB
-   * - ``mrm_derot``
-     - 7,769
-     - 1,005, 37.0%
-     - +432.1, +22.9
-     - +854.9, +28.6
+     - Pass, peak memory 2.0 GB, power 0.89 and 1.43 mW
+   * - ``mrm_sched`` (bfe625c, margin 20 ps)
+     - 13,202
+     - 2,179, 37.8%
+     - +182.8, +77.9
+     - +314.1, -6.0
      - 0
-     - 7.06, 11.80
-     - Pass, peak memory 3.1 GB
-   * - ``mrm_regs``
-     - 12,823
-     - 1,468, 41.9%
-     - +388.5, +24.5
-     - +780.7, +37.4
+     - Fail, hold at BC on output ports (below)
+   * - ``mrm_derot`` (786ab24, margin 20 ps)
+     - 8,056
+     - 1,026, 37.8%
+     - +204.8, +64.0
+     - +616.5, -3.6
      - 0
-     - 1.96, 3.10
-     - Pass, peak memory 4.0 GB (an earlier run was stopped in detailed routing)
-   * - ``mrm_sched``
-     - 13,725
-     - 2,217, 38.6%
-     - +202.1, +26.2
-     - +309.5, -6.7
-     - 0
-     - 8.82, 10.80
-     - Fail, hold at BC (below)
-   * - ``mrm_dma`` at 8% utilization
-     - 21,083 after synthesis
+     - Fail, hold at BC on two output ports. A second run with the 40 ps
+       margin was in detailed routing when this table was written
+   * - ``mrm_dma`` (bfe625c)
+     - 14,639 after global routing
+     - Not routed
+     - +47.5 setup, +20.0 hold after global routing
      - Not routed
      - Not routed
+     - Not finished, in detailed routing when this table was written
+   * - ``mrm_regs`` (bfe625c)
+     - 19,071 after global routing
+     - Not routed
+     - +289.0 setup, +20.0 hold after global routing
      - Not routed
      - Not routed
+     - Not finished, stopped before detailed routing for lack of time
+   * - ``mrm_seq`` (786ab24)
+     - 39,191 after global routing
      - Not routed
-     - Not finished, stopped in global routing, 1.0 GB so far
-   * - ``mrm_seq``
-     - 28,819 after synthesis
-     - Not routed
-     - Not routed
-     - Not routed
+     - +510.4 setup, +19.9 hold after global routing
      - Not routed
      - Not routed
-     - Fail in clock tree synthesis (below)
-   * - ``mrm_stsgen``
-     - 28,119 after synthesis
+     - Not finished, stopped before detailed routing for lack of memory
+       and time
+   * - ``mrm_stsgen`` (786ab24)
+     - 31,244 after global routing
+     - Not routed
+     - +271.0 setup, +20.1 hold after global routing
      - Not routed
      - Not routed
-     - Not routed
-     - Not routed
-     - Not routed
-     - Not finished, stopped in the first detailed-routing iteration with about 4,000 violations, 8.4 GB so far
+     - Not finished, stopped before detailed routing for lack of memory
+       and time
    * - ``mrm_mf``
-     - 81,233 after the flow's synthesis
+     - 81,233 after synthesis
      - Not routed
      - Not routed
      - Not routed
      - Not routed
-     - Not routed
-     - Not finished, stopped in global routing after 70 minutes, 2.9 GB so far
+     - Stopped in synthesis, about 24 GB expected
+   * - ``mrm_fp``
+     - 116,287 after synthesis
+     - Not run
+     - Not run
+     - Not run
+     - Not run
+     - Not run, about 35 GB expected
+   * - ``mrm_chk``
+     - 160,615 after synthesis
+     - Not run
+     - Not run
+     - Not run
+     - Not run
+     - Not run, about 48 GB expected
+   * - ``mrm_corr`` at LANES 8
+     - 28,495 after synthesis
+     - Not run
+     - Not run
+     - Not run
+     - Not run
+     - Not run
 
-The cell counts of the routed units include tap cells, clock buffers and
-the buffers that timing repair added. Power is the flow's estimate at its
-default switching activity, not from a simulation.
+The RTL of ``mrm_ingress``, ``mrm_regs``, ``mrm_seq`` and ``mrm_stsgen``
+is the same at commits 786ab24 and bfe625c and in the release apart from
+names and comments, and ``mrm_derot`` changed in comments only. The DMA and
+the scheduler's FIFO changed at bfe625c, and the runs above use that RTL.
+The cell counts of routed units include tap cells, clock buffers and the
+buffers that timing repair added. Power is the flow's estimate at its
+default switching activity, not from a simulation. The expected memory of
+a unit that was not run follows from the 60,000 cells per 18 GB above.
 
-``mrm_sched`` routes clean and meets setup at both corners but misses hold
-by 6.7 ps at the fast corner. The path runs from the event buffer's write
-address register to the write enable of one of its register-file macros,
-whose clock pin sits at the end of a 67 ps clock wire while the register's
-clock arrives through the buffered tree, and the macro's 50 ps hold time
-is not covered. Hold repair after routing would add a delay cell on that
-net. The run was resumed once from global routing after the disk of the
-machine filled, and the unit was not run again.
+The virtual clock keeps its 250 ps latency at the fast corner, where a
+unit's own tree is only about 70 ps long. Hold repair must therefore delay
+every output by about 100 ps at BC, which a chip would not need, because
+there the neighbour's tree is as fast as the unit's own. The routed wires
+take about 24 ps of slack from these buffer chains. With a 20 ps margin
+``mrm_derot`` missed hold on two outputs by 3.6 ps and ``mrm_sched`` on
+its ``sch_n_checked`` outputs by 6.0 ps (a flop at 109 ps of clock
+insertion, 95 ps of buffers, required at 210 ps). With the 40 ps margin
+``mrm_ingress`` ends at +17.1 ps on the same kind of path. The chains cost
+area, and ``mrm_regs`` takes 2,925 hold buffers against 9,177 cells after
+synthesis. A latency that follows the corner would remove them, but
+``set_clock_latency`` has no per-corner form in OpenSTA. The hold miss of
+the event buffer's macro write enable in the earlier ``mrm_sched`` run is
+gone (+16.5 ps).
 
-``mrm_seq`` stopped in clock tree synthesis. Hold repair found 4,869
-endpoints with hold violations of up to 168 ps and reached the flow's
-buffer limit after inserting 7,685 buffers. Nearly all the endpoints are
-bits of the descriptor queue, which input ports load through no logic.
-The SDC gives inputs a minimum delay of 5% of the period from an ideal
-clock, while the unit's own clock tree of five buffer levels puts its
-flops about 270 ps later, so every such path fails hold by the tree's
-insertion delay. In a chip the driving flops sit behind the same tree. A
-unit-level SDC that launches the inputs from a virtual clock with the
-tree's latency would remove these paths. That change applies to every
-unit, so it was not made for this run, and ``mrm_seq`` was not run again.
-
-``mrm_dma`` took a whole CIR row of 6,656 bits when this layout ran, so its
-7,703 pins needed a die edge twice the one that the default 35%
-utilization gives, and the first run stopped in pin placement. It ran at
-8% utilization (``PNR_UTIL_mrm_dma``). The DMA now takes one lane from
-the correlator. Synthesized alone (``make synth DESIGN=mrm_dma
-DESIGN_LIST=rtl/inline.f``), it has 1,105 port bits instead of 7,703 and
-11,779 cells (1,690 um2) instead of 25,948 (2,907 um2), because the
-128-to-1 lane select and its lane FIFO moved out. The worst setup slack,
-on the path from ``reg_ring_rd`` to ``dma_ring_free``, is +152.7 ps
-against +158.5 ps before. The layout has not been run again, so the 8%
-setting stays until a run at the default utilization shows that the pins
-fit.
-
-The correlator, the first-path unit and the checker were not started,
-because each of the runs above took one to two hours on two cores of a
-shared machine. Their sizes in the release run of ``make synth`` are
-``mrm_fp`` 116,287 cells, ``mrm_chk`` 160,615 and the full-size
-``mrm_corr`` 310,124 with 152 macros. The earlier run of the correlator at
-LANES 8, WMAX 32, SWIN 32 and OPEN 16 (28,495 cells) was stopped in
-global routing after 36 minutes at 0.8 GB.
-
+``mrm_seq`` and ``mrm_stsgen`` now pass clock tree synthesis with no hold
+violation, so the 4,869 failing input paths of the earlier ``mrm_seq`` run
+are gone. Both reached detailed routing, which needs about 9 GB and
+several hours for 28,000 cells on this machine, and neither was finished.
+Five runs of this round were stopped together in their first hours,
+because they shared one process group with a run of the DMA's earlier RTL
+that was stopped when the DMA changed; ``mrm_seq`` and ``mrm_stsgen``
+were resumed from their saved results and ``mrm_sched`` was started
+again. The first-path unit, the checker and the full-size correlator
+(325,702 cells) cannot be routed in the 24 GB of one machine. The
+correlator's unit tests use 4, 8 and 128 lanes only, so LANES 8, WMAX 32,
+SWIN 32 and OPEN 16 is the largest tested size below full size.
 
 Run the layouts and print the table as follows:
 

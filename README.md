@@ -11,7 +11,7 @@ over AXI4-Stream with the host modem's first-path candidate.
 
 This is version 1.0. The changes it brings are listed under
 [Changes in 1.0](#changes-in-10). The layout that a release also needs is
-done for three units of eleven, as the known issues say.
+done for one unit of eleven, as the known issues say.
 
 ```
  inline:  ADC ──> ingress ──┐                    ┌──> corr ──rows──> fp ──┐ first path
@@ -144,7 +144,7 @@ requirement's targets are given beside them.
 | Correlator alone at full size, CIR sums in eight RAM banks | 310,316 cells (547,020 with flop banks), 54,041 um2 with 152 register-file macros, worst setup slack +450.9 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_corr` |
 | Checker alone at full size, sample window in 16 macros | 160,910 cells (191,128 with flop banks), 31,582 um2, worst setup slack +164.8 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_chk` |
 | Full-size synthesis, verify, with the shared core, before the checker window moved to macros | 366,317 cells, worst setup slack +555.4 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f` |
-| Unit layouts in the stock flow, WC and BC corners | `mrm_ingress`, `mrm_derot` and `mrm_regs` routed clean (for example `mrm_regs`: 12,823 cells, 1,468 um2 at 41.9%, setup +388.5 and +780.7 ps, hold +24.5 and +37.4 ps at WC and BC, 0 DRC errors); `mrm_sched` routed with 0 DRC errors but hold -6.7 ps at BC; `mrm_seq` stopped in clock tree synthesis; `mrm_dma`, `mrm_stsgen` and `mrm_mf` not finished; `mrm_fp`, `mrm_chk` and `mrm_corr` not started (known issues, architecture section "Layout") | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-table` |
+| Unit layouts in the stock flow, WC and BC corners, ports timed against a virtual clock with the neighbours' tree latency | `mrm_ingress` routed clean (5,482 cells, 667 um2 at 47.2%, setup +352.7 and +686.5 ps, hold +79.6 and +17.1 ps at WC and BC, 0 DRC errors); `mrm_sched` and `mrm_derot` routed with 0 DRC errors but hold -6.0 and -3.6 ps at BC on output ports; `mrm_dma`, `mrm_regs`, `mrm_seq` and `mrm_stsgen` through global routing with positive slack, not finished; `mrm_mf` stopped in synthesis; `mrm_fp`, `mrm_chk` and `mrm_corr` not run (known issues, architecture section "Layout") | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-table` |
 | Routed netlist against its unit testbench | `mrm_derot`: 27 frames, 1,472,280 samples, 0 errors from random initial state; every output known two cycles after reset from X in Icarus | pass | `make gls UNIT=mrm_derot` |
 
 The rate, timestamp and first-path figures, the host policy that produced
@@ -292,21 +292,25 @@ two tops with the shared core 1,617 and shared wrappers 560.
 - The checker's unit tests compare against a Python reference kept beside
   its testbench and written with the RTL, so they are not independent. The
   top-level tests compare the checker with the independent model.
-- Layout meets the release criteria for three units of eleven: `make pnr-units`
-  routed `mrm_ingress`, `mrm_derot` and `mrm_regs` clean at both corners.
-  `mrm_sched` routes with no DRC error but misses hold by 6.7 ps at the
-  fast corner, on the write enable of an event-buffer macro whose clock pin
-  sits at the end of a long clock wire. `mrm_seq` stopped in clock tree
-  synthesis, where hold repair reached the flow's buffer limit on 4,869
-  endpoints, nearly all descriptor-queue flops that input ports load
-  through no logic, because
-  the SDC launches inputs from an ideal clock while the unit's own tree
-  puts its flops about 270 ps later. `mrm_dma` (at 8% utilization for its
-  7,703 pins), `mrm_stsgen` and `mrm_mf` had not finished routing, and
-  `mrm_fp`, `mrm_chk` and the correlator were not started. `make pnr` on a
-  whole build has never run, and the gate-level run covers `mrm_derot`
-  only, because the other unit testbenches read internal signals. The
-  layout that a release needs is therefore not met.
+- Layout meets the release criteria for one unit of eleven. In the
+  latest round, with the ports timed against a virtual clock that carries
+  the neighbouring units' clock tree (250 ps), `make pnr-units` routed
+  `mrm_ingress` clean at both corners. `mrm_sched` (second attempt) and
+  `mrm_derot` routed with no DRC error but miss hold at the fast corner by
+  6.0 and 3.6 ps on output ports, because the virtual clock keeps its
+  latency there while the unit's own tree is faster, and they ran with a
+  20 ps hold margin where `mrm_ingress` passed with the 40 ps of the
+  current configuration. `mrm_dma`, `mrm_regs`, `mrm_seq` and
+  `mrm_stsgen` reached global routing with positive slack at the slow
+  corner and were not finished (detailed routing needs several hours
+  each here), and `mrm_mf` stopped in synthesis. `mrm_fp`, `mrm_chk` and
+  the correlator were not run: by the measure of 60,000 cells per 18 GB,
+  the first two and the full-size correlator (325,702 cells) need more
+  than the 24 GB of one machine. The earlier round routed `mrm_regs` and
+  `mrm_derot` clean with the old SDC. `make pnr` on a whole build has
+  never run, and the gate-level run covers `mrm_derot` only, because the
+  other unit testbenches read internal signals. The layout that a release
+  needs is therefore not met.
 - The correlator's CIR banks at the sizes of its unit tests (4 and 8
   lanes) and of its proof (2 lanes) stay in flops, because each bank is
   below the RAM wrapper's limit there. Only `corr_full` and the top-level
