@@ -202,9 +202,10 @@ every gap.
 | `mrm_fifo` | Shared FIFO handshakes | BMC depth 24 |
 
 The sizes of the units, in lines of RTL without blank and comment lines,
-are: ingress 1,297 (both front ends), derot 515, mf 541, stsgen 1,076,
-sched 804, corr 863, fp 2,289, chk 2,061, seq 921, regs 684, dma 851, the
-two tops with the shared core 1,617 and shared wrappers 560.
+are: ingress 1,297 (both front ends), derot 515, mf 546, stsgen 1,076,
+sched 804, corr 960, fp 2,387 (and 28 in its include), chk 2,081, seq 916,
+regs 883, dma 831, the two tops with the shared core 1,627 and shared
+wrappers 567.
 
 ## Known issues
 
