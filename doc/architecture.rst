@@ -1342,7 +1342,7 @@ because its clocks are ideal.
      - +616.5, -3.6
      - 0
      - Fail, hold at BC on two output ports. A second run with the 40 ps
-       margin was in detailed routing when this table was written
+       margin was stopped in detailed routing with one violation left
    * - ``mrm_dma`` (bfe625c)
      - 14,639 after global routing
      - Not routed
