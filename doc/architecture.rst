@@ -1343,13 +1343,14 @@ because its clocks are ideal.
      - 0
      - Fail, hold at BC on two output ports. A second run with the 40 ps
        margin was stopped in detailed routing with one violation left
-   * - ``mrm_dma`` (bfe625c)
-     - 14,639 after global routing
-     - Not routed
-     - +47.5 setup, +20.0 hold after global routing
-     - Not routed
-     - Not routed
-     - Not finished, in detailed routing when this table was written
+   * - ``mrm_dma`` (bfe625c, margin 20 ps)
+     - 14,639
+     - 1,860, 41.0%
+     - +55.4, +72.6
+     - +246.9, -8.3
+     - 0
+     - Fail, hold at BC on output ports (``dma_ring_wr``,
+       ``dma_irq_block_done``)
    * - ``mrm_regs`` (bfe625c)
      - 19,071 after global routing
      - Not routed
@@ -1416,8 +1417,9 @@ unit's own tree is only about 70 ps long. Hold repair must therefore delay
 every output by about 100 ps at BC, which a chip would not need, because
 there the neighbour's tree is as fast as the unit's own. The routed wires
 take about 24 ps of slack from these buffer chains. With a 20 ps margin
-``mrm_derot`` missed hold on two outputs by 3.6 ps and ``mrm_sched`` on
-its ``sch_n_checked`` outputs by 6.0 ps (a flop at 109 ps of clock
+``mrm_derot`` missed hold on two outputs by 3.6 ps, ``mrm_dma`` on its
+ring index and interrupt outputs by 8.3 ps and ``mrm_sched`` on its
+``sch_n_checked`` outputs by 6.0 ps (a flop at 109 ps of clock
 insertion, 95 ps of buffers, required at 210 ps). With the 40 ps margin
 ``mrm_ingress`` ends at +17.1 ps on the same kind of path. The chains cost
 area, and ``mrm_regs`` takes 2,925 hold buffers against 9,177 cells after

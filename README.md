@@ -145,7 +145,7 @@ requirement's targets are given beside them.
 | DMA alone, one 52-bit CIR lane at its port | 11,779 cells, 1,690 um2 and 1,105 port bits (25,948 cells and 7,703 port bits with the whole row), worst setup slack +152.7 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_dma` |
 | Checker alone at full size, sample window in 16 macros | 160,910 cells (191,128 with flop banks), 31,582 um2, worst setup slack +164.8 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_chk` |
 | Full-size synthesis, verify, with the shared core, before the checker window moved to macros | 366,317 cells, worst setup slack +555.4 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f` |
-| Unit layouts in the stock flow, WC and BC corners, ports timed against a virtual clock with the neighbours' tree latency | `mrm_ingress` routed clean (5,482 cells, 667 um2 at 47.2%, setup +352.7 and +686.5 ps, hold +79.6 and +17.1 ps at WC and BC, 0 DRC errors); `mrm_sched` and `mrm_derot` routed with 0 DRC errors but hold -6.0 and -3.6 ps at BC on output ports; `mrm_dma`, `mrm_regs`, `mrm_seq` and `mrm_stsgen` through global routing with positive slack, not finished; `mrm_mf` stopped in synthesis; `mrm_fp`, `mrm_chk` and `mrm_corr` not run (known issues, architecture section "Layout") | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-table` |
+| Unit layouts in the stock flow, WC and BC corners, ports timed against a virtual clock with the neighbours' tree latency | `mrm_ingress` routed clean (5,482 cells, 667 um2 at 47.2%, setup +352.7 and +686.5 ps, hold +79.6 and +17.1 ps at WC and BC, 0 DRC errors); `mrm_sched`, `mrm_dma` and `mrm_derot` routed with 0 DRC errors but hold -6.0, -8.3 and -3.6 ps at BC on output ports; `mrm_regs`, `mrm_seq` and `mrm_stsgen` through global routing with positive slack, not finished; `mrm_mf` stopped in synthesis; `mrm_fp`, `mrm_chk` and `mrm_corr` not run (known issues, architecture section "Layout") | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-table` |
 | Routed netlist against its unit testbench | `mrm_derot`: 27 frames, 1,472,280 samples, 0 errors from random initial state; every output known two cycles after reset from X in Icarus | pass | `make gls UNIT=mrm_derot` |
 
 The rate, timestamp and first-path figures, the host policy that produced
@@ -297,14 +297,14 @@ wrappers 567.
 - Layout meets the release criteria for one unit of eleven. In the
   latest round, with the ports timed against a virtual clock that carries
   the neighbouring units' clock tree (250 ps), `make pnr-units` routed
-  `mrm_ingress` clean at both corners. `mrm_sched` (second attempt) and
-  `mrm_derot` routed with no DRC error but miss hold at the fast corner by
-  6.0 and 3.6 ps on output ports, because the virtual clock keeps its
-  latency there while the unit's own tree is faster, and they ran with a
-  20 ps hold margin where `mrm_ingress` passed with the 40 ps of the
-  current configuration. `mrm_dma`, `mrm_regs`, `mrm_seq` and
-  `mrm_stsgen` reached global routing with positive slack at the slow
-  corner and were not finished (detailed routing needs several hours
+  `mrm_ingress` clean at both corners. `mrm_sched` (second attempt),
+  `mrm_dma` (now 1,105 pins at the default utilization) and `mrm_derot`
+  routed with no DRC error but miss hold at the fast corner by 6.0, 8.3
+  and 3.6 ps on output ports, because the virtual clock keeps its latency
+  there while the unit's own tree is faster, and they ran with a 20 ps
+  hold margin where `mrm_ingress` passed with the 40 ps of the current
+  configuration. `mrm_regs`, `mrm_seq` and `mrm_stsgen` reached global
+  routing with positive slack at the slow corner and were not finished (detailed routing needs several hours
   each here), and `mrm_mf` stopped in synthesis. `mrm_fp`, `mrm_chk` and
   the correlator were not run: by the measure of 60,000 cells per 18 GB,
   the first two and the full-size correlator (325,702 cells) need more
