@@ -120,7 +120,7 @@ requirement's targets are given beside them.
 
 | Measure | Result | Target | Measured by |
 |---|---|---|---|
-| Checks in CI (lint and elab of both builds, the unit and top-level tests, the mutants, the proofs and the model's measurements in their CI form) | 120 passed, 0 failed, 1 known issue (`model_rates`), 32 min 24 s and 194 CPU-minutes on 8 cores while four unit layouts and a synthesis ran beside it | all pass | `make ci` (`.ci/run` on a clean clone with an empty HOME) |
+| Checks in CI (lint and elab of both builds, the unit and top-level tests, the mutants, the proofs and the model's measurements in their CI form) | 126 passed, 0 failed, 1 known issue (`model_rates`), 44 min 50 s and 235 CPU-minutes (the mutants 144) on 8 cores while unit layouts and a synthesis ran beside it, at commit fceb1f3 | all pass | `make ci` (`.ci/run` on a clean clone with an empty HOME) |
 | Bit-exact frames against the model, inline | 40 of 40 random frames, 8,919 words | 40 frames | test `top_random40` |
 | Bit-exact frames against the model, verify | 40 of 40 random frames, 2,384 words | 40 frames | test `top_verify_random40` |
 | Bit-exact attacked frames, Cicada and the three early-detect/late-commit variants at spacings 4, 8 and 16, -10 to +20 dB, 64 to 4,096 pulses | 12 of 12 frames in each build (9,720 words inline, 1,644 verify), and 3 of 3 aliased spacing-4 multipath frames (1,438 words) | every kind and variant | tests `top_attack_variants`, `top_verify_attack_variants`, `top_alias_s4` |
@@ -268,6 +268,12 @@ wrappers 567.
   changed unit pass on the final RTL. Verilator's line and branch points
   leave out continuous assignments, and toggle and expression coverage are
   not collected.
+- The CI run takes 235 CPU-minutes against a budget of about 200, and the
+  mutant run alone 144 (8,616 s for 223 rows whose tests run, each a fresh
+  unoptimized build of its testbench). On a two-core machine the run would
+  come close to its 120-minute limit. The mutant run skips the tests of
+  rows that a proof or a listing decides, and brief unit tests compile
+  without optimization, but the row builds were not made cheaper.
 - Four mutants survive every test and no proof reaches them, so the
   sign-off rule (every mutant killed or proved equivalent) is not met for
   them. They are listed in the table as open, reported apart by
