@@ -121,9 +121,15 @@ def main():
         else:
             runnable.append(row)
 
+    # A row that a proof, a listing or a waiver decides gives the same outcome
+    # whatever its test does, so a run of the whole table skips its test;
+    # naming the row runs it
+    def decided(row):
+        return bool(row["waiver"]) and not args.ids
+
     # Each named test must pass on an unchanged copy, or its kills mean nothing
     baseline = {}
-    names = sorted({name for r in runnable if args.ids or not r["waiver"] for name in r["tests"]})
+    names = sorted({name for r in runnable if not decided(r) for name in r["tests"]})
     if names:
         tree = os.path.join(OUT, "baseline")
         print(f"mutants: baseline run of {', '.join(names)}", flush=True)
@@ -152,10 +158,7 @@ def main():
         return "survived", "test still passes"
 
     def evaluate(row):
-        # A row that a proof, a listing or a waiver decides gives the same
-        # outcome whatever its test does, so a run of the whole table skips
-        # its test; naming the row runs it
-        if row["waiver"] and not args.ids:
+        if decided(row):
             outcome, reason = judge(row, "passed", "")
             return outcome, reason + " (test not run, the row is decided by its note)", 0.0
         for name in row["tests"]:

@@ -49,9 +49,10 @@ def main():
             lost.append(f"{cells[0]}: '{old}' no longer stands in {cells[1]}")
             continue
         nearest = min(matches, key=lambda candidate: abs(candidate - at))
-        if len(matches) > 1 and sorted(abs(m - at) for m in matches)[:2].count(abs(nearest - at)) > 1:
+        distances = sorted(abs(candidate - at) for candidate in matches)
+        if len(distances) > 1 and distances[0] == distances[1]:
             lost.append(f"{cells[0]}: '{old}' stands at lines {matches} of {cells[1]}, "
-                        "equally near line {at}")
+                        f"equally near line {at}")
             continue
         print(f"relocate: {cells[0]} {cells[1]} line {at} -> {nearest}"
               + (f" (nearest of {len(matches)})" if len(matches) > 1 else ""))
