@@ -1,11 +1,37 @@
 #!/usr/bin/env python3
-"""Write checker test vectors and expected results for one named test."""
+"""Write checker test vectors, with expected results from the reference model."""
 
 import math
 import random
 import sys
+from pathlib import Path
 
-import chk_model as model
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT))
+
+from dv.model import core  # noqa: E402
+from dv.model import fields as fd  # noqa: E402
+
+LAGS = 64
+MASK26 = (1 << 26) - 1
+U32 = (1 << 32) - 1
+
+# Pulse event fields
+EV_PULSE = 0
+EV_POS = 14
+EV_NEG = 34
+EV_SEG = 35
+EV_BLOCK = 37
+EV_CIR = 43
+EV_CIR_FIRST = 44
+EV_CHECKED = 45
+EV_CHK_FIRST = 46
+EV_BLOCK_LAST = 47
+EV_SEG1_LAST = 48
+EV_LAST = 49
+EV_SEG_FIRST = 50
 
 SPACING_CODE = {8: 0, 16: 1, 32: 2}
 
@@ -49,13 +75,139 @@ def base_config(rng, spacing, seg_len, window):
 E_NOISE_MAX = 0xFFFFFFFF
 
 
-def choose_noise(cfg, rng, result, acc, first):
+def pulse_list(cfg):
+    """Position, segment and index in its segment of every pulse, from the model."""
+    desc = fd.unpack_desc(descriptor(cfg))
+    pos, _, segment = core.pulse_positions(desc)
+    result = []
+    for p in range(len(pos)):
+        k = 0 if p == 0 or segment[p] != segment[p - 1] else result[-1][2] + 1
+        result.append((int(pos[p]), int(segment[p]), k))
+    return result
+
+
+def build_events(cfg, pulses, signs):
+    """Scheduler events of the job, with the checked pulses' block fields."""
+    events = []
+    checked_list = [p for p, (_, seg, _) in enumerate(pulses) if cfg["place"] == 0 or seg >= 1]
+    n = len(checked_list)
+    blocks = core.block_index(n)
+    order = {p: k for k, p in enumerate(checked_list)}
+    nseg = len(cfg["seg_len"])
+    for p, (pos, seg, k) in enumerate(pulses):
+        word = p << EV_PULSE | pos << EV_POS | (signs[p] < 0) << EV_NEG | seg << EV_SEG
+        cir = cfg["place"] == 0 or seg >= 1
+        word |= cir << EV_CIR
+        word |= (p == 0 or (cfg["place"] == 1 and seg == 1 and k == 0)) << EV_CIR_FIRST
+        if p in order:
+            kk = order[p]
+            blk = int(blocks[kk])
+            last_in_block = kk == n - 1 or blocks[kk + 1] != blk
+            word |= 1 << EV_CHECKED | blk << EV_BLOCK
+            word |= (kk == 0) << EV_CHK_FIRST | int(last_in_block) << EV_BLOCK_LAST
+        word |= (seg == 0 and k == cfg["seg_len"][0] - 1 and nseg > 1) << EV_SEG1_LAST
+        word |= (p == len(pulses) - 1) << EV_LAST
+        word |= (k == 0) << EV_SEG_FIRST
+        events.append(word)
+    return events, checked_list
+
+
+def make_samples(cfg, pulses, signs, rng, count):
+    """Noise plus a few coherent paths, clamped to the MF range."""
+    y_i = [0] * count
+    y_q = [0] * count
+    sigma = cfg["noise"]
+    for n in range(count):
+        y_i[n] = int(round(rng.gauss(0, sigma)))
+        y_q[n] = int(round(rng.gauss(0, sigma)))
+    for lag, amp, phase in cfg["paths"]:
+        ci = amp * math.cos(phase)
+        cq = amp * math.sin(phase)
+        for p, (pos, _, _) in enumerate(pulses):
+            n = pos + lag
+            if 0 <= n < count:
+                flip = signs[p]
+                if cfg.get("attack") and rng.random() < 0.5:
+                    flip = -flip
+                y_i[n] += int(round(flip * ci))
+                y_q[n] += int(round(flip * cq))
+    clamp = lambda v: max(-core.MF_MAX, min(core.MF_MAX, v))
+    return [clamp(v) for v in y_i], [clamp(v) for v in y_q]
+
+
+def checker_base(desc, place_found, place_lag):
+    """Base B of the checked lags, from the specification's Checker section."""
+    if desc["PLACE"] == 0:
+        return desc["PLACE_LAG"] - desc["PRE_OFFSET"]
+    lag = place_lag if place_found else desc["PLACE_LAG"]
+    return min(max(lag - desc["PRE_OFFSET"], 0), desc["WINDOW"] - LAGS)
+
+
+def model_sums(cfg, signs, y_i, y_q):
+    """Per-lag and block sums of the model over the checked pulses."""
+    desc = fd.unpack_desc(descriptor(cfg))
+    pos, _, segment = core.pulse_positions(desc)
+    used = segment >= 1 if desc["PLACE"] else np.ones(len(pos), dtype=bool)
+    pol = np.array(signs, dtype=np.int64)
+    base = checker_base(desc, cfg["place_found"], cfg["place_p"] or 0)
+    acc = core.checker_accumulate(np.array(y_i, dtype=np.int64), np.array(y_q, dtype=np.int64),
+                                  pos[used], pol[used], base, desc["OVR_THR"])
+    return dict(acc=acc, base=base, n=int(np.count_nonzero(used)))
+
+
+def model_result(cfg, sums, first, no_path):
+    """Record fields at the checker's ports, from the model's checker and record packing."""
+    desc = fd.unpack_desc(descriptor(cfg))
+    acc = sums["acc"]
+    count = sums["n"]
+
+    # Form the record as the model does, then read the checker's fields back from its beats
+    if no_path:
+        met = None
+        rec = {"STATUS": fd.ST_NO_PATH, "REASON": 1 << fd.RSN_NO_PATH}
+    else:
+        met = core.checker_metrics(acc, desc, first, sums["base"], count)
+        rec = {"STATUS": fd.ST_OK, "N": count}
+        rec.update(met)
+    beats = fd.pack_record(rec)
+    out = dict(
+        base=sums["base"],
+        n=count,
+        reason=(beats[0] >> 32) & 0x3F,
+        e_fp=beats[5] & U32,
+        early=beats[5] >> 32,
+        agree=(beats[6] >> 16) & 0x7F,
+        disp=(beats[6] >> 24) & 0x7F,
+        cnt=(beats[6] >> 32) & 0xFFFF,
+        t_i=beats[7] & MASK26,
+        t_q=(beats[7] >> 32) & MASK26)
+
+    # Keep the exact values that place the thresholds at their boundaries
+    met = met or {"E_F": 0, "EARLY": 0, "T_I": 0, "T_Q": 0}
+    e_noise = desc["E_NOISE"]
+    out["early_exact"] = met["EARLY"]
+    out["lhs"] = met["T_I"] ** 2 + met["T_Q"] ** 2
+    out["signal"] = max(met["E_F"] - e_noise, 0)
+    out["excess"] = max(met["EARLY"] - desc["EARLY_SPAN"] * e_noise, 0)
+    return out
+
+
+def metrics_beats(acc):
+    """The 128 beats of the metrics block."""
+    beats = []
+    for j in range(LAGS):
+        beats.append(core.word32(int(acc["T_I"][j])) | core.word32(int(acc["T_Q"][j])) << 32)
+        beats.append(int(acc["E"][j]) | int(acc["CNT"][j]) << 32)
+    return beats
+
+
+def choose_noise(cfg, rng, result, sums, first):
     """Set E_NOISE at the clamp boundaries that the test names."""
     mode = cfg["noise_mode"]
     i = first - result["base"]
-    if mode is None or result["reason"] & (1 << 5) or cfg["fp_no_path"]:
+    if mode is None or result["reason"] & (1 << fd.RSN_OUTSIDE) or cfg["fp_no_path"]:
         return
-    e = acc["e"][i]
+    e = int(sums["acc"]["E"][i])
     early = result["early_exact"]
     span = cfg["early_span"]
     # Smallest noise that leaves no early excess
@@ -81,13 +233,11 @@ def choose_noise(cfg, rng, result, acc, first):
         raise SystemExit("unknown noise mode " + mode)
 
 
-def choose_thresholds(cfg, rng, result, acc, first):
+def choose_thresholds(cfg, rng, result, sums):
     """Put each pass/fail threshold at or next to its boundary."""
-    i = first - result["base"]
-    if result["reason"] & (1 << 5) or cfg["fp_no_path"]:
+    if result["reason"] & (1 << fd.RSN_OUTSIDE) or cfg["fp_no_path"]:
         return
-    e = acc["e"][i]
-    n = acc["n"]
+    n = sums["n"]
     lhs = result["lhs"]
     signal = result["signal"]
     coh = lhs // (n * signal) if signal else rng.randint(0, 255)
@@ -108,9 +258,9 @@ def choose_thresholds(cfg, rng, result, acc, first):
 
 def zero_block_sums(cfg, pulses, signs, checked, y_i, y_q, first):
     """Set the first-path samples of the named blocks so each C_b >>> 4 is zero."""
-    n = len(checked)
+    blocks = core.block_index(len(checked))
     for blk, mode in cfg["zero_blocks"].items():
-        members = [p for k, p in enumerate(checked) if model.block_of(k, n) == blk]
+        members = [p for k, p in zip(blocks, checked) if k == blk]
         index = [pulses[p][0] + first for p in members]
         if mode == "zero":
             for m in index:
@@ -130,45 +280,43 @@ def zero_block_sums(cfg, pulses, signs, checked, y_i, y_q, first):
             last = index[-1]
             y_i[last] += signs[members[-1]] * 13
             y_q[last] += signs[members[-1]] * 6
-            if max(abs(y_i[last]), abs(y_q[last])) > model.MF_MAX:
+            if max(abs(y_i[last]), abs(y_q[last])) > core.MF_MAX:
                 raise SystemExit("block %d residue leaves the sample range" % blk)
 
 
-def check_zero_blocks(cfg, acc, base, first):
+def check_zero_blocks(cfg, sums, first):
     """Stop when a named block does not reach the checker with a zero sum."""
-    i = first - base
+    i = first - sums["base"]
     for blk, mode in cfg["zero_blocks"].items():
-        c_i, c_q = acc["c_i"][blk][i], acc["c_q"][blk][i]
+        c_i, c_q = int(sums["acc"]["C_I"][blk][i]), int(sums["acc"]["C_Q"][blk][i])
         wanted = (13, 6) if mode == "residue" else (0, 0)
         if (c_i, c_q) != wanted or c_i >> 4 or c_q >> 4:
             raise SystemExit("block %d has sum (%d, %d), not %s" % (blk, c_i, c_q, wanted))
 
 
 def build_job(cfg, rng):
-    pulses = model.positions(cfg)
+    pulses = pulse_list(cfg)
     signs = [rng.choice([1, -1]) for _ in pulses]
-    events, checked = model.build_events(cfg, pulses, signs)
+    events, checked = build_events(cfg, pulses, signs)
     window = cfg["window"]
     count = pulses[-1][0] + window
     count += count % 2
-    y_i, y_q = model.make_samples(cfg, pulses, signs, rng, count)
+    y_i, y_q = make_samples(cfg, pulses, signs, rng, count)
 
-    # Place the checked lags
-    if cfg["place"] == 0:
-        base = cfg["place_lag"] - cfg["pre_offset"]
-    elif not cfg["place_found"]:
-        base = max(0, min(window - 64, cfg["place_lag"] - cfg["pre_offset"]))
-    else:
-        base = max(0, min(window - 64, cfg["place_p"] - cfg["pre_offset"]))
+    # Shape the samples at the first path, then sum them in the model
     first = cfg["place_lag"] if cfg["delay"] == 0 or cfg["fp_lag"] is None else cfg["fp_lag"]
     zero_block_sums(cfg, pulses, signs, checked, y_i, y_q, first)
-    acc = model.reference(cfg, pulses, signs, checked, y_i, y_q, base)
-    check_zero_blocks(cfg, acc, base, first)
-    result = model.metrics(cfg, acc, base, first, cfg["fp_no_path"])
-    choose_noise(cfg, rng, result, acc, first)
-    result = model.metrics(cfg, acc, base, first, cfg["fp_no_path"])
-    choose_thresholds(cfg, rng, result, acc, first)
-    result = model.metrics(cfg, acc, base, first, cfg["fp_no_path"])
+    sums = model_sums(cfg, signs, y_i, y_q)
+    base = sums["base"]
+    check_zero_blocks(cfg, sums, first)
+
+    # Set noise and thresholds from the model's metrics, then take its final result
+    no_path = cfg["fp_no_path"]
+    result = model_result(cfg, sums, first, no_path)
+    choose_noise(cfg, rng, result, sums, first)
+    result = model_result(cfg, sums, first, no_path)
+    choose_thresholds(cfg, rng, result, sums)
+    result = model_result(cfg, sums, first, no_path)
 
     # Timing of fp strobes, in cycles after the frame's first pair
     seg1_last = pulses[cfg["seg_len"][0] - 1][0]
@@ -192,7 +340,7 @@ def build_job(cfg, rng):
         delay = 641 if cfg["delay"] else 0
         cfg["hold_events"] = delay + (first_checked + base + 64) // 2 + 200
     return dict(cfg=cfg, events=events, y_i=y_i, y_q=y_q, result=result,
-                beats=model.metrics_block(acc), place_cycle=place_cycle,
+                beats=metrics_beats(sums["acc"]), place_cycle=place_cycle,
                 done_cycle=done_cycle, last_sample=last_checked + base + 63,
                 first_lag=first)
 
@@ -453,10 +601,11 @@ def main():
     name, seed, path = sys.argv[1], int(sys.argv[2]), sys.argv[3]
     jobs = scenario(name, seed)
     write_jobs(path, jobs)
+    print("wrote %d jobs of %s, seed %d, expected values from dv/model" % (len(jobs), name, seed))
     for k, job in enumerate(jobs):
         res = job["result"]
-        print("job %d: N=%d base=%d reason=%02x agree=%d disp=%d cnt=%d E=%d E_NOISE=%d "
-              "signal=%d early=%d excess=%d" %
+        print("job %d: model expects N=%d base=%d reason=%02x agree=%d disp=%d cnt=%d E=%d "
+              "E_NOISE=%d signal=%d early=%d excess=%d" %
               (k, res["n"], res["base"], res["reason"], res["agree"], res["disp"], res["cnt"],
                res["e_fp"], job["cfg"]["e_noise"], res["signal"], res["early_exact"],
                res["excess"]))

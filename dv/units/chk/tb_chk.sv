@@ -89,17 +89,22 @@ module tb_chk;
   );
 
   // Job vectors
-  int unsigned        head         [        12];
-  logic        [31:0] desc_words   [        32];
+  int unsigned        head             [        12];
+  logic        [31:0] desc_words       [        32];
   int                 pairs;
   int                 event_count;
-  logic        [11:0] pair_data    [ MAX_PAIRS] [4];
-  logic        [51:0] events       [MAX_EVENTS];
-  logic        [31:0] expect_fields[        10];
-  logic        [63:0] expect_beats [       128];
+  logic        [11:0] pair_data        [ MAX_PAIRS] [4];
+  logic        [51:0] events           [MAX_EVENTS];
+  logic        [31:0] expect_fields    [        10];
+  logic        [63:0] expect_beats     [       128];
 
   int                 errors;
   int                 checks;
+  int                 fields_compared;
+  int                 field_mismatches;
+  int                 job_fields;
+  int                 job_beats;
+  int                 job_mismatches;
   int                 cycle;
   int                 fd;
 
@@ -130,11 +135,15 @@ module tb_chk;
     end
     if (rst_n && req_pipe[MET_LATENCY-1]) begin
       checks++;
+      fields_compared++;
+      job_beats++;
       answers <= answers + 1;
       if (chk_met_data !== expect_beats[idx_pipe[MET_LATENCY-1]]) begin
         $display("TEST FAILED: metrics beat %0d is %h, expected %h", idx_pipe[MET_LATENCY-1],
                  chk_met_data, expect_beats[idx_pipe[MET_LATENCY-1]]);
         errors++;
+        field_mismatches++;
+        job_mismatches++;
       end
     end
   end
@@ -178,9 +187,13 @@ module tb_chk;
 
   task automatic compare(string name, logic [31:0] got, logic [31:0] want);
     checks++;
+    fields_compared++;
+    job_fields++;
     if (got !== want) begin
       $display("TEST FAILED: %s is %h, expected %h", name, got, want);
       errors++;
+      field_mismatches++;
+      job_mismatches++;
     end
   endtask
 
@@ -223,6 +236,9 @@ module tb_chk;
     for (int k = 0; k < 32; k++) seq_desc[32*k+:32] = desc_words[k];
     events_taken   = 0;
     max_lead       = 0;
+    job_fields     = 0;
+    job_beats      = 0;
+    job_mismatches = 0;
     done_pulses    = 0;
     overrun_pulses = 0;
     @(negedge clk);
@@ -378,8 +394,9 @@ module tb_chk;
     end
     seq_arm = 1'b0;
     if (!by_reset) repeat ($urandom_range(1, 20)) @(negedge clk);
-    $display("job %0d: checked, largest window lead %0d samples, %0d errors so far", job, max_lead,
-             errors);
+    $display("job %0d: checked, %0d record field and %0d metrics beat comparisons, %0d mismatches",
+             job, job_fields, job_beats, job_mismatches);
+    $display("job %0d: largest window lead %0d samples, %0d errors so far", job, max_lead, errors);
   endtask
 
   initial begin
@@ -388,6 +405,8 @@ module tb_chk;
     int code;
     errors = 0;
     checks = 0;
+    fields_compared = 0;
+    field_mismatches = 0;
     cycle = 0;
     rst_n = 1'b1;
     seq_desc = '0;
@@ -419,8 +438,10 @@ module tb_chk;
       read_job();
       run_job(job);
     end
+    $display("%0d fields compared with the model, %0d mismatches", fields_compared,
+             field_mismatches);
     $display("%0d checks, %0d errors", checks, errors);
-    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    if (errors == 0 && checks > 0 && fields_compared > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end
