@@ -503,6 +503,104 @@ segments, PLACE = 0 and a checker base of 960, the same as
 same frames, and on them PK_LOG2 = 1 and SB_SPAN = 1,023 add at most
 8 cycles.
 
+Checker unit tests
+~~~~~~~~~~~~~~~~~~
+
+The ``chk_`` tests run ``mrm_chk`` alone in ``dv/units/chk/tb_chk.sv``.
+For each test, ``dv/units/chk/chk_vectors.py`` writes a few jobs, each with
+its descriptor, matched-filter samples, scheduler pulse events and
+first-path strobes, and ``dv/units/chk/run.py`` builds the testbench and
+replays them. The testbench drives the events with random stalls and reads
+the metrics block in random order with random gaps.
+
+The expected values come from the reference model. The pulse positions,
+the block split, the per-lag and block sums and the metrics and tests are
+computed by ``core.pulse_positions``, ``core.block_index``,
+``core.checker_accumulate`` and ``core.checker_metrics``. The record fields
+are then read back from the model's record packing (``fields.pack_record``)
+at the widths of the checker's ports, so EARLY saturates as in the record
+and T is compared in its 26 bits. The test itself adds only the checker base
+of the specification's Checker section and the beat layout of the metrics
+block. The noise energy and the thresholds of a job are placed at or next
+to their boundaries from the model's metrics of that job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``chk_seg64_sp4``
+     - One segment of 64 pulses at spacing 4, W = 512, one clean job and
+       one whose path polarities are flipped at random
+   * - ``chk_sp8_4096``, ``chk_sp4_4096``
+     - 4,096 pulses at spacing 8 (W = 1,024) and at spacing 4 with
+       -40 ppm drift (W = 512), the checker base at W - 64
+   * - ``chk_n_odd``
+     - 177 and 195 checked pulses in two and three segments at +-40 ppm,
+       so the blocks differ in size
+   * - ``chk_outside``
+     - First path at offsets 64, 70, -3, -1, EARLY_SPAN - 1, EARLY_SPAN
+       and 63 from the base
+   * - ``chk_efloor``
+     - Weak paths with E_FLOOR equal to ES, one below it and 0xFFFF either
+       side of it
+   * - ``chk_place1``
+     - PLACE = 1 with the placing lag inside the window, below PRE_OFFSET,
+       near W and after the first checked pulse has reached the checker,
+       and with segment 1 without a path
+   * - ``chk_noise``, ``chk_noise_max``
+     - E_NOISE at the clamp boundaries of ES and EX, a strong path inside
+       the early span, EARLY_SPAN = 0 with the correction on, and clipped
+       noise over 4,096 pulses with EARLY_SPAN = 63, so the exact EARLY is
+       above 2^32 - 1 and E_NOISE reaches 2^32 - 1
+   * - ``chk_zero_block``
+     - Blocks whose sum at F shifts to zero, so z_r = 0 and the block must
+       not agree
+   * - ``chk_no_path``
+     - ``fp_no_path`` set with ``fp_done``
+   * - ``chk_verify``
+     - DELAY_EN = 0 at spacings 4, 8 and 16, with F = PLACE_LAG
+   * - ``chk_seq_end``, ``chk_reset``
+     - Jobs ended by ``seq_end`` or by reset while samples arrive, while the
+       metrics are evaluated and in the middle of a lag group, each followed
+       by a normal job, armed in the first cycle after a reset
+   * - ``chk_overrun``
+     - Events held until the checked samples have left the window, then a
+       normal job
+   * - ``chk_random_1`` to ``chk_random_3``
+     - Four jobs each with random spacing, W, one to three segments,
+       attacks and noise correction
+
+Every job that completes is checked for one ``chk_done`` pulse and for its
+ten record fields against the model, once at ``chk_done`` and again after
+the metrics read, and every metrics beat is compared with the model. An
+ended job must give neither ``chk_done`` nor ``chk_overrun``. Each job prints
+its comparisons and mismatches, and the test ends with the count of fields
+compared with the model and of mismatches before TEST PASSED or TEST FAILED.
+A test that compares no field fails.
+
+For a NO_PATH job, ``chk_n`` is compared with the number of checked
+pulses, ``chk_base`` with the base and the other fields with zero, because
+the specification has the checker sum every checked pulse whatever the
+first path. The model's NO_PATH record has N zero, and that record is
+compared at the top level.
+
+All 18 tests pass (``python3 scripts/run_tests.py -j 2 'chk_*'``), with
+1,300 record field and 8,320 metrics beat comparisons over 65 completed
+jobs and no mismatch. The vector files, expected values included, are the
+same byte for byte as those written before the tests took the model, when
+a separate Python reference in ``dv/units/chk`` gave the expected values.
+The two also agreed on seeds 4 to 43 of the random scenario and on seeds 2
+to 4 of ``outside``, ``efloor``, ``place1``, ``noise``, ``noise_max`` and
+``zero_block``, a comparison that was run once and is not in the suite.
+
+The 35 rows of ``dv/mutants/mutants.tsv`` whose test is a ``chk_`` test
+were run with the model's expected values (``make mutants MUTANT_JOBS=2
+MUTANT_IDS="..."``). 31 are killed and 4 are equivalent by eqy (m032, m259,
+m264 and m333, whose tests pass), and none survives. 25 of the kills fail
+on field or beat mismatches against the model, and 6 (m012, m233, m236,
+m240, m250 and m403) stop first at an assertion of the bound checker.
+
 Verify build testbench
 ----------------------
 

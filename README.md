@@ -297,9 +297,6 @@ wrappers 567.
 - `make rates-full` has not been run on the current model (its last run,
   before the first-path revision and the causal attack model, gave 0.51%
   false alarms and 89.0% Cicada detection on 200 frames of each kind).
-- The checker's unit tests compare against a Python reference kept beside
-  its testbench and written with the RTL, so they are not independent. The
-  top-level tests compare the checker with the independent model.
 - Layout meets the release criteria for one unit of eleven. In the
   latest round, with the ports timed against a virtual clock that carries
   the neighbouring units' clock tree (250 ps), `make pnr-units` routed
