@@ -596,9 +596,11 @@ to 4 of ``outside``, ``efloor``, ``place1``, ``noise``, ``noise_max`` and
 
 The 35 rows of ``dv/mutants/mutants.tsv`` whose test is a ``chk_`` test
 were run with the model's expected values (``make mutants MUTANT_JOBS=2
-MUTANT_IDS="..."``). 31 are killed and 4 are equivalent by eqy (m032, m259,
-m264 and m333, whose tests pass), and none survives. 25 of the kills fail
-on field or beat mismatches against the model, and 6 (m012, m233, m236,
+MUTANT_IDS="..."``). 31 are killed and none survives. The other 4 (m032,
+m259, m264 and m333) pass their test and stay equivalent by the eqy proofs
+named in the table, which were not run again. 25 of the kills fail
+on field or beat mismatches against the model (m173 and m174 also reach
+the testbench's job time-out), and 6 (m012, m233, m236,
 m240, m250 and m403) stop first at an assertion of the bound checker.
 
 Verify build testbench
