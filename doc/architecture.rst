@@ -497,6 +497,36 @@ never delays the correlator. The scheduler's unit test measures the lead
 with sample-timed readers (smallest lead 246 samples at spacing 4,
 W = 512 and base 448 over 16,384 pulses at -40 ppm).
 
+No polarity outlives its job in the scheduler. ``seq_end`` clears the held
+keystream block, the NEG bit of the issue stage and the packed event of the
+write stage, and the read queues (``mrm_fifo`` with ``CLEAR_DATA``) zero
+their entries on the flush. The buffer RAM is too large to clear at once,
+so a scrub pointer then writes zero to one entry a cycle through the
+wrapper's write port. The next job may start at once. Its writes keep the
+port, and when the next job writes the entry that the scrub pointer
+addresses, the pointer steps past it together with the job's write
+pointer. The scrub pointer therefore never falls behind the job's write
+pointer, never overwrites a new event, and finishes within 256 + N cycles,
+where N is the number of events the next job writes meanwhile (at most
+512 cycles). In cycles that neither reader uses the scrub also reads back
+the entry two behind its pointer, which overwrites the read registers with
+zero. It lags by two because the macro form commits a write one cycle late.
+The read of entry 0, two cycles after the job end, always finds the port
+free because the next job cannot write an event that early, so the
+wrapper's read register holds zero from the fourth cycle after the job end.
+The output register of a macro row is overwritten only when a later read of
+that row finds the port free.
+
+The scrub runs after every job end and every reset rather than only after
+a zeroize. The scheduler sees ``seq_end`` but not the end reason, and the
+scrub costs the next job no cycle, only 256 RAM writes. A second job end
+during a scrub restarts it from entry 0. The bound checkers
+``mrm_sched_evbuf_checker`` and ``mrm_sched_checker`` keep a shadow of
+which entries still hold an event of an ended job and assert that none is
+left at the bound, that the read register, the queues and the pipeline
+registers hold zero, and that the scrub never writes an entry of the
+running job.
+
 mrm_corr
 ~~~~~~~~
 

@@ -328,7 +328,9 @@ Job end
 
 At every job end, for any reason, the keystream FIFO is flushed, an AES
 block in flight is squashed and the pulse event buffer is emptied, so the
-next job never sees this job's polarities.
+next job never sees this job's polarities. The scheduler clears its
+pipeline and scrubs the event buffer RAM after every job end as described
+in `Zeroization`_, and it runs the same scrub from cycle 0 after a reset.
 
 Descriptor
 ----------
@@ -588,10 +590,18 @@ zero within 16 cycles of the KEY_CMD write handshake; KEY_STATUS.BUSY is
 high until then.
 
 When the zeroize covers the slot of the armed or running job, the job ends
-with a ZEROIZED record. The AES state, round keys and keystream FIFO are
-cleared and the pulse event buffer is emptied within the same bound, so no
-polarity of the job can be read afterwards. A zeroize of any
-other slot leaves the running job alone, and it completes normally.
+with a ZEROIZED record. Within the same bound the AES state, round keys and
+keystream FIFO are cleared, the pulse event buffer is emptied, and the
+scheduler's keystream block, event pipeline and both event read queues hold
+zero. The RAM of the event buffer is then overwritten with zero, one entry
+a cycle. Every entry holds zero or an event of the next job within
+272 + N cycles of the KEY_CMD write handshake, where N is the number of
+events that the next job writes in that time, so within 528 cycles in every
+case. KEY_STATUS.BUSY does not cover this scrub. The next job is not
+delayed by it, because its events are written ahead of the scrub. After the
+scrub neither the RAM entries nor the scheduler's registers nor the read
+register of the RAM wrapper hold a polarity of the ended job. A zeroize of
+any other slot leaves the running job alone, and it completes normally.
 
 Sample path arithmetic
 ----------------------

@@ -18,5 +18,8 @@ bind mrm_sched mrm_sched_checker sched_checker (
     .sch_resid_q6   (sch_resid_q6),
     .wr_en          (event_write),
     .inflight       (evbuf.inflight_q),
-    .queue_ready    (evbuf.queue_ready)
+    .queue_ready    (evbuf.queue_ready),
+    .blk            (blk_q),
+    .neg_s1         (neg_s1),
+    .event_s2       (event_s2)
 );

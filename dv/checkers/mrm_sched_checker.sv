@@ -22,7 +22,10 @@ module mrm_sched_checker #(
     input logic [    15:0] sch_resid_q6,
     input logic            wr_en,
     input logic [     1:0] inflight,
-    input logic [     1:0] queue_ready
+    input logic [     1:0] queue_ready,
+    input logic [   127:0] blk,
+    input logic            neg_s1,
+    input logic [EV_W-1:0] event_s2
 );
 
   // Check nothing before the first clock edge that sees reset. From random
@@ -125,6 +128,16 @@ module mrm_sched_checker #(
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !seq_arm |-> !wr_en && !sts_blk_ready)
   else $error("mrm_sched %m: activity without an armed job");
+
+  // No polarity stays in the pipeline after a job end or reset
+  logic cleared_q;
+
+  always @(posedge clk) cleared_q <= seq_end || !rst_n;
+
+  a_end_clear :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      cleared_q |-> blk == '0 && !neg_s1 && event_s2 == '0)
+  else $error("mrm_sched %m: keystream or event data kept after the job end");
 
   // The mean residual stays in its range
   a_resid_range :

@@ -4,15 +4,21 @@ bind mrm_sched_evbuf mrm_sched_evbuf_checker #(
     .DEPTH(DEPTH),
     .EV_W (MRM_EV_W)
 ) evbuf_checker (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .flush  (flush),
-    .wr_en  (wr_en),
-    .wr_data(wr_data),
-    .c_valid(c_valid),
-    .c_ready(c_ready),
-    .c_event(c_event),
-    .k_valid(k_valid),
-    .k_ready(k_ready),
-    .k_event(k_event)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (flush),
+    .wr_en         (wr_en),
+    .wr_data       (wr_data),
+    .c_valid       (c_valid),
+    .c_ready       (c_ready),
+    .c_event       (c_event),
+    .k_valid       (k_valid),
+    .k_ready       (k_ready),
+    .k_event       (k_event),
+    .ram_wr_en     (ram_wr_en),
+    .ram_wr_addr   (ram_wr_addr),
+    .ram_wr_data   (ram_wr_data),
+    .ram_rd_data   (rd_data),
+    .c_queue_memory(g_reader[0].queue.g_flops.memory),
+    .k_queue_memory(g_reader[1].queue.g_flops.memory)
 );

@@ -3,19 +3,26 @@
 module mrm_sched_evbuf_checker #(
     parameter int DEPTH = 256,
     parameter int EV_W = 52,
-    parameter int WAIT_LIMIT = 4
+    parameter int WAIT_LIMIT = 4,
+    parameter int QUEUE_DEPTH = 4
 ) (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            flush,
-    input logic            wr_en,
-    input logic [EV_W-1:0] wr_data,
-    input logic            c_valid,
-    input logic            c_ready,
-    input logic [EV_W-1:0] c_event,
-    input logic            k_valid,
-    input logic            k_ready,
-    input logic [EV_W-1:0] k_event
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     flush,
+    input logic                     wr_en,
+    input logic [         EV_W-1:0] wr_data,
+    input logic                     c_valid,
+    input logic                     c_ready,
+    input logic [         EV_W-1:0] c_event,
+    input logic                     k_valid,
+    input logic                     k_ready,
+    input logic [         EV_W-1:0] k_event,
+    input logic                     ram_wr_en,
+    input logic [$clog2(DEPTH)-1:0] ram_wr_addr,
+    input logic [         EV_W-1:0] ram_wr_data,
+    input logic [         EV_W-1:0] ram_rd_data,
+    input logic [         EV_W-1:0] c_queue_memory[QUEUE_DEPTH],
+    input logic [         EV_W-1:0] k_queue_memory[QUEUE_DEPTH]
 );
 
   // Check nothing before the first clock edge that sees reset. From random
@@ -41,7 +48,7 @@ module mrm_sched_evbuf_checker #(
   int              k_taken_q;
   int              c_wait_q;
   int              k_wait_q;
-  logic [EV_W-1:0] shadow_q    [SHADOW];
+  logic [EV_W-1:0] shadow_q  [SHADOW];
 
   assign write  = wr_en && !flush;
   assign c_take = c_valid && c_ready;
@@ -111,6 +118,89 @@ module mrm_sched_evbuf_checker #(
   a_k_offered :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) k_wait_q < WAIT_LIMIT)
   else $error("mrm_sched_evbuf %m: checker event waits %0d cycles", k_wait_q);
+
+  // Mark every entry stale at a job end or reset. A write of the next job or
+  // of zero makes an entry clean again, and the scrub must leave none stale
+  // within DEPTH cycles plus one for each event written by the next job.
+  localparam int SINCE_LIMIT = 4 * DEPTH;
+
+  logic             job_write;
+  logic [DEPTH-1:0] stale_q;
+  logic [DEPTH-1:0] stale_next;
+  int               since_q;
+
+  assign job_write = wr_en && !flush;
+
+  always_comb begin
+    stale_next = flush ? '1 : stale_q;
+    if (ram_wr_en) stale_next[ram_wr_addr] = !job_write && (ram_wr_data != '0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q <= '1;
+      since_q <= 0;
+    end else begin
+      stale_q <= stale_next;
+      since_q <= flush ? 0 : (since_q < SINCE_LIMIT ? since_q + 1 : since_q);
+    end
+  end
+
+  // Scrub writes zero and never an entry that the next job has written
+  a_scrub_zero :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      ram_wr_en && !job_write |-> ram_wr_data == '0)
+  else $error("mrm_sched_evbuf %m: scrub wrote %h", ram_wr_data);
+
+  a_scrub_ahead :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      ram_wr_en && !job_write && !flush |-> int'(ram_wr_addr) >= written_q)
+  else
+    $error(
+        "mrm_sched_evbuf %m: scrub wrote entry %0d below the %0d events of the job",
+        ram_wr_addr,
+        written_q
+    );
+
+  // No stale entry after the bound
+  a_scrub_done :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      since_q >= DEPTH + written_q || since_q >= 2 * DEPTH |-> stale_q == '0)
+  else
+    $error(
+        "mrm_sched_evbuf %m: %0d entries stale %0d cycles after the job end",
+        $countones(
+            stale_q
+        ),
+        since_q
+    );
+
+  // The read data register holds zero after the first scrub read
+  a_scrub_read :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      since_q == 3 && written_q == 0 |-> ram_rd_data == '0)
+  else $error("mrm_sched_evbuf %m: read data %h after the job end", ram_rd_data);
+
+  // Both queues hold only zero after a job end or reset
+  logic queue_clear;
+  logic cleared_q;
+
+  always_comb begin
+    queue_clear = 1'b1;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if (c_queue_memory[entry] != '0 || k_queue_memory[entry] != '0) queue_clear = 1'b0;
+    end
+  end
+
+  always @(posedge clk) cleared_q <= flush || !rst_n;
+
+  a_queue_clear :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) cleared_q |-> queue_clear)
+  else $error("mrm_sched_evbuf %m: a read queue keeps an event after the job end");
+
+  c_scrub_done :
+  cover property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      since_q == DEPTH + written_q && written_q > 0 && stale_q == '0);
 
   c_full :
   cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) written_q - k_taken_q == DEPTH);

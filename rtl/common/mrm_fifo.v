@@ -4,7 +4,8 @@ module mrm_fifo #(
     parameter DEPTH       = 16,
     parameter WIDTH       = 32,
     parameter ADDR_WIDTH  = $clog2(DEPTH),
-    parameter COUNT_WIDTH = $clog2(DEPTH + 1)
+    parameter COUNT_WIDTH = $clog2(DEPTH + 1),
+    parameter CLEAR_DATA  = 0
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -80,9 +81,17 @@ module mrm_fifo #(
     if (DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
       reg [WIDTH-1:0] memory[0:DEPTH-1];
 
-      // Store pushed word
+      integer entry;
+
+      // Store pushed word. With CLEAR_DATA set, every entry is zeroed in
+      // reset and on a flush, so no word outlives its data stream. Only this
+      // flop form can do so.
       always @(posedge clk) begin
-        if (push) begin
+        if (CLEAR_DATA != 0 && (flush || !active_q)) begin
+          for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+            memory[entry] <= {WIDTH{1'b0}};
+          end
+        end else if (push) begin
           memory[wr_ptr_q] <= in_data;
         end
       end

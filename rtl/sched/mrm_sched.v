@@ -357,11 +357,21 @@ module mrm_sched (
     end
   end
 
+  // Keep a polarity no longer than its job
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      neg_s1 <= 1'b0;
+    end else if (seq_end) begin
+      neg_s1 <= 1'b0;
+    end else if (issue) begin
+      neg_s1 <= blk_q[BLK_W-1];
+    end
+  end
+
   always @(posedge clk) begin
     if (issue) begin
       pos_s1 <= {acc_high_q, acc_low_q};
       pulse_s1 <= pulse_q;
-      neg_s1 <= blk_q[BLK_W-1];
       seg_s1 <= seg_q;
       block_s1 <= checked ? block_q : {MRM_EV_BLOCK_W{1'b0}};
       cir_s1 <= checked;
@@ -388,8 +398,12 @@ module mrm_sched (
     end
   end
 
-  always @(posedge clk) begin
-    if (valid_s1) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_s2 <= {MRM_EV_W{1'b0}};
+    end else if (seq_end) begin
+      event_s2 <= {MRM_EV_W{1'b0}};
+    end else if (valid_s1) begin
       event_s2                                   <= {MRM_EV_W{1'b0}};
       event_s2[MRM_EV_PULSE_LSB+:MRM_EV_PULSE_W] <= pulse_s1;
       event_s2[MRM_EV_POS_LSB+:MRM_IDX_W]        <= pos_round;
@@ -404,10 +418,15 @@ module mrm_sched (
       event_s2[MRM_EV_SEG1_LAST_LSB]             <= seg1_last_s1;
       event_s2[MRM_EV_LAST_LSB]                  <= last_s1;
       event_s2[MRM_EV_SEG_FIRST_LSB]             <= seg_first_s1;
-      resid_s2                                   <= pos_s1[MRM_FRAC_W-1:0];
-      cir_s2                                     <= cir_s1;
-      last_s2                                    <= last_s1;
-      pos_s2                                     <= pos_round;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_s1) begin
+      resid_s2 <= pos_s1[MRM_FRAC_W-1:0];
+      cir_s2   <= cir_s1;
+      last_s2  <= last_s1;
+      pos_s2   <= pos_round;
     end
   end
 

@@ -28,6 +28,7 @@ module mrm_sched_evbuf #(
   localparam integer READERS = 2;
   localparam integer CORR = 0;
   localparam integer CHK = 1;
+  localparam [ADDR_W-1:0] SCRUB_READ_LAG = 2;
 
   input wire clk;
   input wire rst_n;
@@ -44,8 +45,8 @@ module mrm_sched_evbuf #(
   output wire [MRM_EV_W-1:0] k_event;
 
   reg  [        PTR_W-1:0] wr_ptr_q;
-  reg  [        PTR_W-1:0] fetch_ptr_q  [0:READERS-1];
-  reg  [        PTR_W-1:0] consume_ptr_q[0:READERS-1];
+  reg  [        PTR_W-1:0] fetch_ptr_q     [0:READERS-1];
+  reg  [        PTR_W-1:0] consume_ptr_q   [0:READERS-1];
   reg  [      READERS-1:0] inflight_q;
   reg                      priority_q;
   wire [      READERS-1:0] want;
@@ -56,12 +57,23 @@ module mrm_sched_evbuf #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [      READERS-1:0] queue_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [     MRM_EV_W-1:0] out_event    [0:READERS-1];
-  wire [QUEUE_COUNT_W-1:0] queue_count  [0:READERS-1];
-  wire [        PTR_W-1:0] behind       [0:READERS-1];
+  wire [     MRM_EV_W-1:0] out_event       [0:READERS-1];
+  wire [QUEUE_COUNT_W-1:0] queue_count     [0:READERS-1];
+  wire [        PTR_W-1:0] behind          [0:READERS-1];
   wire                     rd_en;
   wire [       ADDR_W-1:0] rd_addr;
   wire [     MRM_EV_W-1:0] rd_data;
+  wire                     job_write;
+  wire                     ram_wr_en;
+  wire [       ADDR_W-1:0] ram_wr_addr;
+  wire [     MRM_EV_W-1:0] ram_wr_data;
+
+  // Scrub state
+  reg  [        PTR_W-1:0] scrub_ptr_q;
+  wire                     scrub_active;
+  wire                     scrub_step;
+  wire                     scrub_read;
+  wire [       ADDR_W-1:0] scrub_read_addr;
 
   assign out_ready[CORR] = c_ready;
   assign out_ready[CHK]  = k_ready;
@@ -98,8 +110,9 @@ module mrm_sched_evbuf #(
       end
 
       mrm_fifo #(
-          .DEPTH(QUEUE_DEPTH),
-          .WIDTH(MRM_EV_W)
+          .DEPTH     (QUEUE_DEPTH),
+          .WIDTH     (MRM_EV_W),
+          .CLEAR_DATA(1)
       ) queue (
           .clk      (clk),
           .rst_n    (rst_n),
@@ -118,8 +131,9 @@ module mrm_sched_evbuf #(
   // Alternate the read port when both readers want it
   assign grant[CORR] = !flush && want[CORR] && (!want[CHK] || !priority_q);
   assign grant[CHK] = !flush && want[CHK] && (!want[CORR] || priority_q);
-  assign rd_en = |grant;
-  assign rd_addr = grant[CORR] ? fetch_ptr_q[CORR][ADDR_W-1:0] : fetch_ptr_q[CHK][ADDR_W-1:0];
+  assign rd_en = (|grant) || scrub_read;
+  assign rd_addr = grant[CORR] ? fetch_ptr_q[CORR][ADDR_W-1:0] :
+      want[CHK] ? fetch_ptr_q[CHK][ADDR_W-1:0] : scrub_read_addr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,15 +154,43 @@ module mrm_sched_evbuf #(
     end
   end
 
+  // Zero the whole RAM after every job end and reset, one entry a cycle.
+  // Job writes keep the port and the scrub steps over the entries they fill,
+  // so the scrub never overwrites an event of the job that follows.
+  assign job_write = wr_en && !flush;
+  assign scrub_active = !scrub_ptr_q[ADDR_W];
+  assign scrub_step = scrub_active && (!job_write || scrub_ptr_q == wr_ptr_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_ptr_q <= {PTR_W{1'b0}};
+    end else if (flush) begin
+      scrub_ptr_q <= {PTR_W{1'b0}};
+    end else if (scrub_step) begin
+      scrub_ptr_q <= scrub_ptr_q + 1'b1;
+    end
+  end
+
+  // Read back a zeroed entry whenever neither reader wants the port, so the
+  // read data registers of the wrapper and macros are overwritten too. The
+  // entry lags by two because the macro form commits a write one cycle late.
+  assign scrub_read = scrub_active && !(|want);
+  assign scrub_read_addr = scrub_ptr_q[ADDR_W-1:0] - SCRUB_READ_LAG;
+
+  // Share the write port
+  assign ram_wr_en = job_write || scrub_active;
+  assign ram_wr_addr = job_write ? wr_ptr_q[ADDR_W-1:0] : scrub_ptr_q[ADDR_W-1:0];
+  assign ram_wr_data = wr_data & {MRM_EV_W{job_write}};
+
   mrm_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(MRM_EV_W)
   ) ram (
       .clk    (clk),
       .rst_n  (rst_n),
-      .wr_en  (wr_en && !flush),
-      .wr_addr(wr_ptr_q[ADDR_W-1:0]),
-      .wr_data(wr_data),
+      .wr_en  (ram_wr_en),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_data),
       .rd_en  (rd_en),
       .rd_addr(rd_addr),
       .rd_data(rd_data)

@@ -26,6 +26,8 @@ module mrm_sched_tb;
     int    k_hold;
     int    abort_after;
     bit    abort_by_reset;
+    bit    next_at_once;
+    bit    check_scrub;
     bit    check_rate;
     int    chk_lag;
   } job_t;
@@ -75,6 +77,130 @@ module mrm_sched_tb;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  // A second event buffer on its own, fed by a producer that issues from the
+  // first cycle after a flush and in back-to-back cycles, which the scheduler
+  // never does. Its jobs catch up with the scrub.
+  localparam int EbJobs = 60;
+
+  logic                eb_flush;
+  logic                eb_req;
+  logic                eb_room;
+  logic                eb_issue;
+  logic [         8:0] eb_issue_ptr;
+  logic                eb_valid_s1;
+  logic                eb_valid_s2;
+  logic [MRM_EV_W-1:0] eb_data_s1;
+  logic [MRM_EV_W-1:0] eb_data_s2;
+  logic                eb_c_valid;
+  logic                eb_c_ready;
+  logic [MRM_EV_W-1:0] eb_c_event;
+  logic                eb_k_valid;
+  logic                eb_k_ready;
+  logic [MRM_EV_W-1:0] eb_k_event;
+  logic [MRM_EV_W-1:0] eb_written   [$];
+  int                  eb_c_idx;
+  int                  eb_k_idx;
+  int                  eb_caught;
+
+  assign eb_issue = eb_req && eb_room && !eb_flush;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eb_issue_ptr <= '0;
+      eb_valid_s1  <= 1'b0;
+      eb_valid_s2  <= 1'b0;
+    end else begin
+      if (eb_flush) eb_issue_ptr <= '0;
+      else if (eb_issue) eb_issue_ptr <= eb_issue_ptr + 1'b1;
+      eb_valid_s1 <= eb_issue;
+      eb_valid_s2 <= eb_valid_s1 && !eb_flush;
+    end
+  end
+
+  // Spread a cycle count over all event bits, leaving the random stream of
+  // the scheduler jobs as it was
+  always @(posedge clk) begin
+    eb_data_s1 <= MRM_EV_W'(64'(cycle + 1) * 64'h9e37_79b9_7f4a_7c15);
+    eb_data_s2 <= eb_data_s1;
+  end
+
+  mrm_sched_evbuf evbuf_alone (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (eb_flush),
+      .issue_ptr(eb_issue_ptr),
+      .room     (eb_room),
+      .wr_en    (eb_valid_s2),
+      .wr_data  (eb_data_s2),
+      .c_valid  (eb_c_valid),
+      .c_ready  (eb_c_ready),
+      .c_event  (eb_c_event),
+      .k_valid  (eb_k_valid),
+      .k_ready  (eb_k_ready),
+      .k_event  (eb_k_event)
+  );
+
+  // Score the second buffer against the written events of its job
+  always @(posedge clk) begin
+    if (eb_flush) begin
+      eb_written = {};
+      eb_c_idx   = 0;
+      eb_k_idx   = 0;
+    end else begin
+      if (eb_c_valid && eb_c_ready) begin
+        if (eb_c_idx >= eb_written.size() || eb_c_event !== eb_written[eb_c_idx]) begin
+          errors++;
+          $display("  evbuf_alone: correlator event %0d is %013h", eb_c_idx, eb_c_event);
+        end
+        eb_c_idx++;
+      end
+      if (eb_k_valid && eb_k_ready) begin
+        if (eb_k_idx >= eb_written.size() || eb_k_event !== eb_written[eb_k_idx]) begin
+          errors++;
+          $display("  evbuf_alone: checker event %0d is %013h", eb_k_idx, eb_k_event);
+        end
+        eb_k_idx++;
+      end
+      if (eb_valid_s2) eb_written.push_back(eb_data_s2);
+      if (eb_valid_s2 && evbuf_alone.scrub_active && evbuf_alone.scrub_ptr_q == evbuf_alone.wr_ptr_q)
+        eb_caught++;
+    end
+  end
+
+  // Run short jobs with random producer and reader rates, each ended by a
+  // flush in mid-traffic
+  task automatic run_evbuf_alone();
+    int length;
+    int req_pct;
+    int c_pct;
+    int k_pct;
+    eb_caught = 0;
+    for (int job = 0; job < EbJobs; job++) begin
+      length  = 20 + $urandom % 700;
+      req_pct = 40 + $urandom % 61;
+      c_pct   = 30 + $urandom % 71;
+      k_pct   = 30 + $urandom % 71;
+      for (int step = 0; step < length; step++) begin
+        eb_req     <= ($urandom % 100) < req_pct;
+        eb_c_ready <= ($urandom % 100) < c_pct;
+        eb_k_ready <= ($urandom % 100) < k_pct;
+        @(posedge clk);
+      end
+      eb_req   <= 1'b0;
+      eb_flush <= 1'b1;
+      @(posedge clk);
+      eb_flush <= 1'b0;
+    end
+    eb_req     <= 1'b0;
+    eb_c_ready <= 1'b0;
+    eb_k_ready <= 1'b0;
+    $display("evbuf_alone: %0d jobs, %0d writes that met the scrub pointer", EbJobs, eb_caught);
+    if (eb_caught == 0) begin
+      errors++;
+      $display("  evbuf_alone: no job caught up with the scrub");
+    end
+  endtask
+
   // Reference results for the current job
   logic [ MRM_EV_W-1:0] expected      [$];
   logic [BlockBits-1:0] blocks        [$];
@@ -93,6 +219,7 @@ module mrm_sched_tb;
   int                   c_last_cycle;
   int                   cycle;
   int                   stall_cycles;
+  int                   end_cycle;
   bit                   running;
   job_t                 cur;
 
@@ -275,6 +402,8 @@ module mrm_sched_tb;
     j.k_hold = 0;
     j.abort_after = -1;
     j.abort_by_reset = 0;
+    j.next_at_once = 0;
+    j.check_scrub = 0;
     j.check_rate = 0;
     j.chk_lag = 0;
     return j;
@@ -381,6 +510,43 @@ module mrm_sched_tb;
     end
   end
 
+  // Read one event buffer entry from the RAM model. The 256 x 52 buffer maps
+  // to two rows of the 128 x 64 register file macro.
+  function automatic logic [MRM_EV_W-1:0] ram_entry(int idx);
+    logic [63:0] word;
+    if (idx < 128) begin
+      word = dut.evbuf.ram.g_macros.tiles.g_row[0].g_column[0].g_regfile.g_128x64.macro.model.memory[idx];
+    end else begin
+      word = dut.evbuf.ram.g_macros.tiles.g_row[1].g_column[0].g_regfile.g_128x64.macro.model.memory[idx-128];
+    end
+    return word[MRM_EV_W-1:0];
+  endfunction
+
+  // Check that the buffer holds this job's events and zero elsewhere, once
+  // the scrub after the last job end has had its longest time
+  task automatic check_scrubbed(int np);
+    int bad;
+    while (cycle - end_cycle < 2 * BufferDepth + 4) @(posedge clk);
+    bad = 0;
+    for (int idx = 0; idx < BufferDepth; idx++) begin
+      logic [MRM_EV_W-1:0] exp;
+      exp = (idx < np) ? expected[idx] : '0;
+      if (ram_entry(idx) !== exp) begin
+        bad++;
+        if (bad < 5)
+          $display("  %s: buffer entry %0d holds %013h, expected %013h", cur.name, idx,
+                   ram_entry(idx), exp);
+      end
+    end
+    if (bad > 0) begin
+      errors++;
+      $display("  %s: %0d buffer entries not scrubbed", cur.name, bad);
+    end else begin
+      $display("job %s: %0d buffer entries hold the job, %0d are zero", cur.name, np,
+               BufferDepth - np);
+    end
+  endtask
+
   // Run one job to its end, or abort it after some events
   task automatic run_job(job_t j);
     int nblocks;
@@ -429,8 +595,22 @@ module mrm_sched_tb;
         $display("job %s: reset after %0d corr and %0d chk events", j.name, c_idx, k_idx);
         return;
       end
+      // End as the sequencer does, with seq_arm low in the seq_end cycle, and
+      // go straight on to the next job when asked
+      if (j.next_at_once) begin
+        seq_end <= 1'b1;
+        seq_arm <= 1'b0;
+        @(posedge clk);
+        end_cycle = cycle;
+        seq_end <= 1'b0;
+        running = 1'b0;
+        $display("job %s: ended after %0d corr and %0d chk events, next job at once", j.name,
+                 c_idx, k_idx);
+        return;
+      end
       seq_end <= 1'b1;
       @(posedge clk);
+      end_cycle = cycle;
       seq_end <= 1'b0;
       seq_arm <= 1'b0;
       running = 1'b0;
@@ -495,8 +675,10 @@ module mrm_sched_tb;
     end
     $display("job %s: RESID_Q6 %0d, N %0d, span end %0d, %0d full-buffer cycles, %0d cycles",
              j.name, exp_resid, exp_n, exp_span, stall_cycles, waited);
+    if (j.check_scrub) check_scrubbed(np);
     seq_end <= 1'b1;
     @(posedge clk);
+    end_cycle = cycle;
     seq_end <= 1'b0;
     seq_arm <= 1'b0;
     running = 1'b0;
@@ -531,6 +713,10 @@ module mrm_sched_tb;
     sts_blk_valid = 1'b0;
     sch_c_ready = 1'b0;
     sch_k_ready = 1'b0;
+    eb_flush = 1'b0;
+    eb_req = 1'b0;
+    eb_c_ready = 1'b0;
+    eb_k_ready = 1'b0;
     void'($urandom(32'd7));
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -679,6 +865,33 @@ module mrm_sched_tb;
       j.blk_pct = 30 + $urandom % 71;
       run_job(j);
     end
+
+    // Zeroize with a full buffer, the next job at once and zeroized in turn
+    // while the scrub runs, then a short job that leaves most entries to the
+    // scrub
+    j = default_job("zeroize_full_buffer");
+    j.spacing = 0;
+    j.seg_len[0] = 1000;
+    j.k_ready_pct = 30;
+    j.k_hold = 300;
+    j.abort_after = 300;
+    j.next_at_once = 1;
+    run_job(j);
+    j = default_job("zeroize_in_scrub");
+    j.spacing = 0;
+    j.seg_len[0] = 600;
+    j.abort_after = 20;
+    j.next_at_once = 1;
+    run_job(j);
+    j = default_job("after_zeroize");
+    j.spacing = 0;
+    j.seg_len[0] = 100;
+    j.drift = 4321;
+    j.check_scrub = 1;
+    run_job(j);
+
+    // Event buffer alone with a faster producer
+    run_evbuf_alone();
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

@@ -323,9 +323,15 @@ wrappers 567.
   lanes) and of its proof (2 lanes) stay in flops, because each bank is
   below the RAM wrapper's limit there. Only `corr_full` and the top-level
   tests run the macro form, and no proof covers it.
-- Items of the read before tape-out that were not changed. After a
-  zeroize the event buffer and the scheduler's pipeline still hold up to
-  256 polarities of the job; no port can read them. Each DMA lane read
+- After a job end the event buffer scrub reads zeroed entries back only in
+  cycles that neither reader uses. When the next job's readers take the
+  read port in every cycle of the scrub and that job has not yet written
+  the second half of the buffer, the output register of the macro row that
+  holds the second half can keep the last event read from it before the job
+  end. The RAM model treats that output as undefined after a cycle without
+  a read, so no test can show it. The wrapper's own read register is always
+  cleared.
+- Items of the read before tape-out that were not changed. Each DMA lane read
   reads all eight CIR banks. The checker's worst path before placement
   runs from descriptor fields that it does not register locally, and so
   takes the 40% input budget of a unit-level layout. The fp placement pass
