@@ -1,6 +1,7 @@
 # The event buffer gives every written event exactly once and in order to
 # each of its two readers, never overwrites an event that a reader still
-# needs, and offers a written event to each reader within four cycles.
+# needs, and offers a written event to each reader within four cycles. The
+# scrub that zeroes the RAM after a flush never falls behind the job's writes.
 # Small configuration: the buffer is 8 events deep (DEPTH = 8), jobs have
 # fewer than 200 events, and the producer issues when it sees room and
 # writes two cycles later, as the scheduler does. The solver watches one

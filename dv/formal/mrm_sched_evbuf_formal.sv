@@ -186,6 +186,7 @@ module mrm_sched_evbuf_formal #(
     if (rst_n && running_q) begin
       a_issue_count : assert (issue_ptr_q == PtrW'(written_q) + PtrW'(valid_s1) + PtrW'(valid_s2));
       a_write_ptr : assert (dut.wr_ptr_q == PtrW'(written_q));
+      a_scrub_ahead : assert (dut.scrub_ptr_q[PtrW-1] || CountW'(dut.scrub_ptr_q) >= written_q);
       a_c_consume_ptr : assert (dut.consume_ptr_q[0] == PtrW'(c_taken_q));
       a_k_consume_ptr : assert (dut.consume_ptr_q[1] == PtrW'(k_taken_q));
       a_c_ahead : assert (c_taken_q <= written_q && c_ahead <= CountW'(Depth));
