@@ -195,7 +195,7 @@ every gap.
 | `mrm_mf_swap` | The MF tables swap only at the binding of a job that needs the new generation, taps hold while a set waits, a build ends within 16 cycles | k-induction depth 4, unbounded |
 | `mrm_fp_swap` | The fp templates change only at a swap at a binding, the shadow templates hold while a set waits, a build ends within 130 cycles | k-induction depth 4, unbounded |
 | `mrm_seq_desc` | The job descriptor and table generations that every unit reads hold from the key request until the job's record is taken | PDR, unbounded |
-| `mrm_sched_evbuf` | The event buffer gives every event exactly once and in order to each of its two readers and never overwrites one a reader still needs | DEPTH = 8, k-induction depth 4, unbounded |
+| `mrm_sched_evbuf` | The event buffer gives every event exactly once and in order to each of its two readers and never overwrites one a reader still needs, and its RAM scrub never falls behind the job's writes | DEPTH = 8, k-induction depth 4, unbounded |
 | `mrm_sched_pos` | Pulse positions follow the specification's Q.30 accumulator, in pulse order inside the frame, each step the drifted spacing plus gap within one sample | segments of one or two pulses, gaps below 16 chips, drift up to 2^25, event buffer and gap multiplier cut, BMC depth 13 (two whole segments with a slip at the gap) |
 | `mrm_sched_gapmul` | The gap step multiplier gives S * R + 2 * GAP * R of its operands whenever it is ready | gaps below 16 chips, k-induction depth 1, unbounded |
 | `mrm_seq_order` | Every job yields one record, in push order, within a bound | BMC depth 40 |
@@ -203,9 +203,9 @@ every gap.
 
 The sizes of the units, in lines of RTL without blank and comment lines,
 are: ingress 1,297 (both front ends), derot 515, mf 546, stsgen 1,076,
-sched 804, corr 960, fp 2,387 (and 28 in its include), chk 2,081, seq 916,
+sched 849, corr 960, fp 2,387 (and 28 in its include), chk 2,081, seq 916,
 regs 883, dma 831, the two tops with the shared core 1,627 and shared
-wrappers 567.
+wrappers 573.
 
 ## Known issues
 
