@@ -195,7 +195,7 @@ every gap.
 | `mrm_mf_swap` | The MF tables swap only at the binding of a job that needs the new generation, taps hold while a set waits, a build ends within 16 cycles | k-induction depth 4, unbounded |
 | `mrm_fp_swap` | The fp templates change only at a swap at a binding, the shadow templates hold while a set waits, a build ends within 130 cycles | k-induction depth 4, unbounded |
 | `mrm_seq_desc` | The job descriptor and table generations that every unit reads hold from the key request until the job's record is taken | PDR, unbounded |
-| `mrm_sched_evbuf` | The event buffer gives every event exactly once and in order to each of its two readers and never overwrites one a reader still needs | DEPTH = 8, k-induction depth 4, unbounded |
+| `mrm_sched_evbuf` | The event buffer gives every event exactly once and in order to each of its two readers and never overwrites one a reader still needs, and its RAM scrub never falls behind the job's writes | DEPTH = 8, k-induction depth 4, unbounded |
 | `mrm_sched_pos` | Pulse positions follow the specification's Q.30 accumulator, in pulse order inside the frame, each step the drifted spacing plus gap within one sample | segments of one or two pulses, gaps below 16 chips, drift up to 2^25, event buffer and gap multiplier cut, BMC depth 13 (two whole segments with a slip at the gap) |
 | `mrm_sched_gapmul` | The gap step multiplier gives S * R + 2 * GAP * R of its operands whenever it is ready | gaps below 16 chips, k-induction depth 1, unbounded |
 | `mrm_seq_order` | Every job yields one record, in push order, within a bound | BMC depth 40 |
@@ -203,9 +203,9 @@ every gap.
 
 The sizes of the units, in lines of RTL without blank and comment lines,
 are: ingress 1,297 (both front ends), derot 515, mf 546, stsgen 1,076,
-sched 804, corr 960, fp 2,387 (and 28 in its include), chk 2,081, seq 916,
+sched 849, corr 960, fp 2,387 (and 28 in its include), chk 2,081, seq 916,
 regs 883, dma 831, the two tops with the shared core 1,627 and shared
-wrappers 567.
+wrappers 573.
 
 ## Known issues
 
@@ -320,9 +320,15 @@ wrappers 567.
   lanes) and of its proof (2 lanes) stay in flops, because each bank is
   below the RAM wrapper's limit there. Only `corr_full` and the top-level
   tests run the macro form, and no proof covers it.
-- Items of the read before tape-out that were not changed. After a
-  zeroize the event buffer and the scheduler's pipeline still hold up to
-  256 polarities of the job; no port can read them. Each DMA lane read
+- After a job end the event buffer scrub reads zeroed entries back only in
+  cycles that neither reader uses. When the next job's readers take the
+  read port in every cycle of the scrub and that job has not yet written
+  the second half of the buffer, the output register of the macro row that
+  holds the second half can keep the last event read from it before the job
+  end. The RAM model treats that output as undefined after a cycle without
+  a read, so no test can show it. The wrapper's own read register is always
+  cleared.
+- Items of the read before tape-out that were not changed. Each DMA lane read
   reads all eight CIR banks. The checker's worst path before placement
   runs from descriptor fields that it does not register locally, and so
   takes the 40% input budget of a unit-level layout. The fp placement pass
