@@ -559,7 +559,9 @@ fp request. The correlator selects the requested lane from the RAM outputs
 in the cycle that the row arrives and registers it, so the wide row stays
 inside the unit and the DMA's read port is 64 bits wide. The bound checker
 asserts that the two readers never ask in one cycle (``a_read_exclusive``),
-because fp would win and the DMA's request would be lost.
+because fp would win and the DMA's request would be lost. The lane register
+loads only for a DMA request and holds its value between DMA answers, so
+the row reads of fp do not toggle its 52 flops (``a_lane_held``).
 
 Lane k of a row holds lag 128 j + k in bits 26k+25:26k. Row numbers are
 log2(WMAX / LANES) bits wide. The open-pulse table holds 128 pulses (W / S
@@ -668,7 +670,11 @@ even words and one for odd words. Words arrive in order, so each maximum
 sees a new word at most every other cycle and its split compare has a
 registered cycle before the update. The two are merged after the last word.
 The same scheme keeps the maximum of every block of 32 lags (eight words),
-32 registers of 36 bits at WMAX = 1,024.
+32 registers of 36 bits at WMAX = 1,024. A block maximum is written only
+when the last valid word of its block leaves the tracker's pipeline. Words
+that a reset, a job end or a pass clear leaves in the pipeline have lost
+their valid bit and write nothing. The bound checker asserts this for every
+block (``a_block_written``).
 
 THR has a term in the peak energy, so it is complete only after the pass.
 Five steps then form THR_P, THR and the no-path compare. When there is a

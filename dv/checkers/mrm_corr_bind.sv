@@ -29,6 +29,8 @@ bind mrm_corr mrm_corr_checker #(
     .cor_wb_valid  (cor_wb_valid),
     .cor_rd_valid  (cor_rd_valid),
     .cor_lane_valid(cor_lane_valid),
+    .cor_lane_i    (cor_lane_i),
+    .cor_lane_q    (cor_lane_q),
     .fp_rd_req     (fp_rd_req),
     .dma_rd_req    (dma_rd_req),
     .wr_count      (u_issue.wr_count_q),

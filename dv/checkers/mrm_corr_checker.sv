@@ -30,6 +30,8 @@ module mrm_corr_checker #(
     cor_wb_valid,
     cor_rd_valid,
     cor_lane_valid,
+    cor_lane_i,
+    cor_lane_q,
     fp_rd_req,
     dma_rd_req,
     wr_count,
@@ -87,6 +89,8 @@ module mrm_corr_checker #(
   input logic cor_wb_valid;
   input logic cor_rd_valid;
   input logic cor_lane_valid;
+  input logic [MRM_CIR_W-1:0] cor_lane_i;
+  input logic [MRM_CIR_W-1:0] cor_lane_q;
   input logic fp_rd_req;
   input logic dma_rd_req;
   input logic [IDX_W-1:0] wr_count;
@@ -181,6 +185,13 @@ module mrm_corr_checker #(
       dma_rd_req, 3
   ))
   else $error("mrm_corr %m: DMA lane answered with no request three cycles earlier");
+
+  // The lane register loads only for a DMA answer, so fp row reads leave it alone
+  a_lane_held :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !cor_lane_valid |-> $stable(
+      {cor_lane_i, cor_lane_q}
+  ))
+  else $error("mrm_corr %m: DMA lane register changed with no DMA answer");
 
   a_done_idle :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) cor_done && run |-> table_empty && !pipe_busy)
