@@ -127,6 +127,21 @@ def main():
     def decided(row):
         return bool(row["waiver"]) and not args.ids
 
+    # A miter proof takes about a minute, so every run proves its rows again
+    # instead of trusting the note
+    def miter_row(row):
+        return row["waiver"].startswith("equivalent") and "--method miter" in row["waiver"]
+
+    def prove(row):
+        """Run a row's miter proof; return (outcome, reason, seconds)."""
+        command = (f"{sys.executable} scripts/mutants_eqy.py --method miter {row['id']}"
+                   " && echo TEST PASSED")
+        reason, seconds, _ = run_tests.run_one(row["id"] + "_miter", command, OUT, args.timeout)
+        if reason is None:
+            return "equivalent", row["waiver"] + f" (proved again in {seconds:.0f} s)", seconds
+        log = os.path.relpath(os.path.join(OUT, row["id"] + "_miter.log"), ROOT)
+        return "survived", f"miter proof failed: {reason} (log {log})", seconds
+
     # Each named test must pass on an unchanged copy, or its kills mean nothing
     baseline = {}
     names = sorted({name for r in runnable if not decided(r) for name in r["tests"]})
@@ -159,6 +174,8 @@ def main():
 
     def evaluate(row):
         if decided(row):
+            if miter_row(row):
+                return prove(row)
             outcome, reason = judge(row, "passed", "")
             return outcome, reason + " (test not run, the row is decided by its note)", 0.0
         for name in row["tests"]:
@@ -192,6 +209,9 @@ def main():
             others = [result for result in verdicts.values() if result[0] != "passed"]
             verdict, reason = (others[0][0], others[0][1]) if others else ("passed", "")
         outcome, reason = judge(row, verdict, reason)
+        if outcome == "equivalent" and miter_row(row):
+            outcome, reason, proof_seconds = prove(row)
+            seconds += proof_seconds
         if len(row["tests"]) > 1:
             reason = "; ".join(f"{name} {result[0]} in {result[2]:.0f} s"
                                for name, result in verdicts.items()) + \

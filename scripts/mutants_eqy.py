@@ -6,9 +6,23 @@ tree and once from a copy with the row's new text, and eqy compares them.
 With --method equiv, Yosys' own equivalence passes compare the two flattened
 modules instead, which is much faster on a large module whose netlist the
 mutant leaves unchanged.
+
+Both compare every output in every cycle from any state, so neither can
+prove a fault that shows only before the first job or in an output that its
+valid strobe does not qualify. With --method miter, SymbiYosys proves by
+induction, from reset, a miter of the original and the mutated module that
+the rules file dv/mutants/miter/<id>.sv describes. Its header lines name the
+top module (top:), parameter overrides (parameters:), submodules that are cut
+out (cut:) and registers or outputs that are left to the file's own
+assertions (free:). Every other register pair must stay equal, and so must
+every other output and the inputs of each cut submodule, whose outputs both
+copies share. The file's remaining lines are assertions over gold_<name> and
+gate_<name>, with the dots of a register's instance path as double
+underscores.
 """
 
 import argparse
+import json
 import os
 import re
 import shutil
@@ -21,6 +35,7 @@ import mutants
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 MACROS = "rtl/common/macros_sim/macros_sim.f"
+RULES = os.path.join(ROOT, "dv", "mutants", "miter")
 
 
 def load_row(ident):
@@ -72,11 +87,147 @@ def equiv_proof(ident, row, top, reader, work):
     return proved
 
 
+def read_rules(ident):
+    """Header fields and assertion lines of a row's miter rules."""
+    path = os.path.join(RULES, f"{ident}.sv")
+    if not os.path.exists(path):
+        sys.exit(f"mutants_eqy: {ident}: no miter rules in {os.path.relpath(path, ROOT)}")
+    fields = {"top": "", "parameters": "", "cut": "", "free": ""}
+    body = []
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            match = re.match(r"\s*//\s*(top|parameters|cut|free):(.*)", line)
+            if match:
+                fields[match.group(1)] = match.group(2).strip()
+            elif line.strip() and not line.lstrip().startswith("//"):
+                body.append(line.rstrip())
+    if not fields["top"] or not body:
+        sys.exit(f"mutants_eqy: {ident}: the miter rules need a top and at least one assertion")
+    return fields, body
+
+
+def flat_name(port):
+    return re.sub(r"\W", "_", port.replace(".", "__"))
+
+
+def miter_proof(ident, row, work):
+    """Prove the mutant equivalent from reset with a SymbiYosys miter."""
+    fields, body = read_rules(ident)
+    top = fields["top"]
+    cut = fields["cut"].split()
+    free = set(fields["free"].split())
+    params = " ".join(f"-G {item}" for item in fields["parameters"].split())
+    blackboxes = " ".join(f"--blackboxed-module {name}" for name in cut)
+    print(f"mutants_eqy: {ident} ({row['file']}:{row['line']}, module {top}, SymbiYosys miter"
+          f"{', ' + fields['parameters'] if fields['parameters'] else ''})", flush=True)
+
+    # Cut the named submodules out of each copy and make every register an output
+    prepare = os.path.join(work, "prepare.ys")
+    with open(prepare, "w", encoding="utf-8") as handle:
+        for name, tree in (("gold", ROOT), ("gate", os.path.join(work, "gate"))):
+            files = " ".join(os.path.join(tree, path) for path in sources(row["file"]))
+            if os.path.dirname(row["file"]) != os.path.dirname(rtl_file(top)):
+                files += " " + " ".join(os.path.join(tree, path) for path in sources(rtl_file(top)))
+            handle.write(f"read_slang --std 1364-2005 -I {tree}/rtl/include "
+                         f"-I {tree}/{os.path.dirname(rtl_file(top))} {params} {blackboxes} "
+                         f"--top {top} {files}\n"
+                         f"hierarchy -top {top}\nproc\n"
+                         f"cd {top}\nexpose -evert t:*\ncd ..\n"
+                         f"memory_map\nopt_clean\nwrite_json {name}_ports.json\n"
+                         "expose -dff\nasync2sync\nopt_clean\n"
+                         f"rename {top} {name}\n"
+                         f"write_rtlil {name}.il\n"
+                         f"write_json {name}.json\n"
+                         "design -reset\n")
+    log = os.path.join(work, "prepare.log")
+    with open(log, "w", encoding="utf-8") as handle:
+        code = subprocess.call(["yosys", "-q", "-s", prepare], cwd=work, stdout=handle,
+                               stderr=subprocess.STDOUT)
+    if code != 0:
+        print(f"mutants_eqy: {ident} NOT proved, the miter did not build"
+              f" (log {os.path.relpath(log, ROOT)})", flush=True)
+        return False
+
+    with open(os.path.join(work, "gold.json"), encoding="utf-8") as handle:
+        ports = json.load(handle)["modules"]["gold"]["ports"]
+    with open(os.path.join(work, "gate.json"), encoding="utf-8") as handle:
+        gate_ports = json.load(handle)["modules"]["gate"]["ports"]
+    if {k: len(v["bits"]) for k, v in ports.items()} != \
+            {k: len(v["bits"]) for k, v in gate_ports.items()}:
+        print(f"mutants_eqy: {ident} NOT proved, the copies have different ports", flush=True)
+        return False
+    unknown = sorted(name for name in free if name.replace("__", ".") not in ports)
+    if unknown:
+        sys.exit(f"mutants_eqy: {ident}: free names not in the module: {', '.join(unknown)}")
+
+    # Sort the ports: design inputs, outputs of cut submodules (shared by both
+    # copies), and outputs, which are ports, registers or cut submodule inputs
+    shared = [name for name, port in ports.items() if port["direction"] == "input"]
+    compared = [name for name, port in ports.items() if port["direction"] == "output"]
+    lines = ["// Miter of " + ident + ", generated by scripts/mutants_eqy.py", "",
+             "module miter ("]
+    lines += [f"    input wire [{len(ports[name]['bits']) - 1}:0] {flat_name(name)},"
+              for name in shared]
+    lines[-1] = lines[-1].rstrip(",")
+    lines += [");", ""]
+    for side in ("gold", "gate"):
+        lines += [f"  wire [{len(ports[name]['bits']) - 1}:0] {side}_{flat_name(name)};"
+                  for name in compared]
+    for side in ("gold", "gate"):
+        connections = [f"      .\\{name} ({flat_name(name)})" for name in shared]
+        connections += [f"      .\\{name} ({side}_{flat_name(name)})" for name in compared]
+        lines += ["", f"  {side} {side}_copy (", ",\n".join(connections), "  );"]
+    checked = [name for name in compared if name.replace(".", "__") not in free]
+    with open(os.path.join(work, "gold_ports.json"), encoding="utf-8") as handle:
+        before = json.load(handle)["modules"][top]["ports"]
+    registers = [name for name in compared if name not in before]
+    lines += ["", "  reg init = 1'b1;", "", "  always @(posedge clk) init <= 1'b0;", "",
+              "  // Start both copies in reset from one state", "  always @* begin",
+              "    if (init) begin", "      assume (!rst_n);"]
+    lines += [f"      assume (gold_{flat_name(name)} == gate_{flat_name(name)});"
+              for name in registers if name.replace(".", "__") not in free]
+    lines += ["    end else begin"]
+    lines += [f"      assert (gold_{flat_name(name)} == gate_{flat_name(name)});"
+              for name in checked]
+    lines += ["      " + line.strip() for line in body]
+    lines += ["    end", "  end", "", "endmodule", ""]
+    with open(os.path.join(work, "miter.sv"), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines))
+
+    with open(os.path.join(work, "miter.sby"), "w", encoding="utf-8") as handle:
+        handle.write("[options]\nmode prove\ndepth 2\n\n[engines]\nsmtbmc yices\n\n"
+                     "[script]\nread_rtlil gold.il\nread_rtlil gate.il\n"
+                     "read_verilog -sv -formal miter.sv\nprep -top miter\n\n"
+                     "[files]\ngold.il\ngate.il\nmiter.sv\n")
+    log = os.path.join(work, "miter.log")
+    with open(log, "w", encoding="utf-8") as handle:
+        code = subprocess.call(["sby", "-f", "-d", "run", "miter.sby"], cwd=work, stdout=handle,
+                               stderr=subprocess.STDOUT)
+    status = ""
+    if os.path.exists(os.path.join(work, "run", "status")):
+        with open(os.path.join(work, "run", "status"), encoding="utf-8") as handle:
+            status = (handle.read().split() or [""])[0]
+    proved = code == 0 and status == "PASS"
+    print(f"mutants_eqy: {ident} {len(registers)} register pairs, {len(checked)} signals compared,"
+          f" {len(body)} rules", flush=True)
+    print(f"mutants_eqy: {ident} {'equivalent' if proved else 'NOT proved'}"
+          f" (sby status '{status}', log {os.path.relpath(log, ROOT)})", flush=True)
+    return proved
+
+
+def rtl_file(module):
+    """Source file of a module, found by name in rtl/."""
+    for folder, _, names in os.walk(os.path.join(ROOT, "rtl")):
+        if f"{module}.v" in names:
+            return os.path.relpath(os.path.join(folder, f"{module}.v"), ROOT)
+    sys.exit(f"mutants_eqy: no file rtl/**/{module}.v")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("ids", nargs="+")
     parser.add_argument("-j", "--jobs", type=int, default=6, help="eqy partitions at a time")
-    parser.add_argument("--method", choices=("eqy", "equiv"), default="eqy")
+    parser.add_argument("--method", choices=("eqy", "equiv", "miter"), default="eqy")
     args = parser.parse_args()
     failed = []
     for ident in args.ids:
@@ -99,6 +250,11 @@ def main():
             files = " ".join(os.path.join(tree, name) for name in sources(row["file"]))
             return (f"read_slang --std 1364-2005 -I {tree}/rtl/include -I {tree}/rtl/stsgen "
                     f"--top {top} {files}\nprep -top {top}\n")
+
+        if args.method == "miter":
+            if not miter_proof(ident, row, work):
+                failed.append(ident)
+            continue
 
         if args.method == "equiv":
             if not equiv_proof(ident, row, top, reader, work):
