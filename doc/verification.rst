@@ -1191,7 +1191,10 @@ lists every open row as a known issue, because each one breaks the
 sign-off rule. A run of the whole table skips the test of every row with a
 note, because that test cannot change the row's outcome. Naming the rows
 (``scripts/mutants.py m259 m302``) runs their tests, which is how a proof
-or a listing is checked again. A mutant whose simulation hangs is stopped
+or a listing is checked again. A row proved with a miter
+(``--method miter``, below) is proved again in every run, whole or named,
+and counts as equivalent only when that proof passes, because the proof
+takes about a minute and a later change of the RTL can break it. A mutant whose simulation hangs is stopped
 at three times the unchanged run of its test, and never before ten
 minutes.
 
@@ -1303,8 +1306,8 @@ no one-line change of the loop header both lints and changes the netlist.
    * - m302
      - m206
      - ``mrm_fp_peak.v`` 191
-     - ``&&`` to ``||`` in the block end, so an invalid word can end a block
-     - Survived, open
+     - ``&&`` to ``||`` in the block end, so every valid word ends a block
+     - Killed by ``a_block_written``
    * - m303
      - m219
      - ``mrm_fp_energy.v`` 178
@@ -1314,7 +1317,7 @@ no one-line change of the loop header both lints and changes the netlist.
      - m220
      - ``mrm_fp.v`` 248
      - Row count reset to all ones (by hand)
-     - Survived, open
+     - Survived, proved equivalent with a miter
    * - m305
      - m222
      - ``mrm_fp_energy.v`` 158
@@ -1329,7 +1332,7 @@ no one-line change of the loop header both lints and changes the netlist.
      - m227
      - ``mrm_fp_reader.v`` 96
      - Next row reset to all ones (by hand)
-     - Survived, open
+     - Survived, proved equivalent with a miter
    * - m308
      - m228
      - ``mrm_fp_energy.v`` 156
@@ -1368,22 +1371,74 @@ the add extends back to the FP_Q6 width, and ``scripts/mutants_eqy.py
 --method equiv m311`` proved it equivalent in 79 s (48 s of CPU time),
 with 3,475 matched signal pairs.
 
-Three rows survive, and no test of the unit's ports can reach them. m304 and
-m307 change the reset value of the window's row count and of the next row to
-request. A job's start loads the row count and clears the next row before
-either is read, so only ``fp_rd_row`` shows m307, in the cycles after reset
-while ``fp_rd_req`` is low. m302 lets a word that is not valid end a block.
-An idle reader presents group 0, so such a word can only be one that a job
-end or a pass clear left in the energy pipeline, and it writes the block
-maximum of a block that the next pass writes again before the edge search
-reads it. ``scripts/mutants_eqy.py --method equiv`` proved neither m302 nor
-m307, because each changes a register's next value in states that the proof
-cannot rule out. For m302 one signal pair stayed unproven after
+Three more rows survived, and no check of the unit's ports could reach
+them. m302 makes every valid word end a block, and every invalid word in
+the last slot of a block too, because ``==`` binds tighter than ``||``. The
+peak tracker then writes a partial maximum after each word of a block and
+the full one after its last word, before the edge search reads it, so no
+result of the test changed. The peak tracker's checker now asserts that a
+block maximum changes only three cycles after the last valid word of its
+block leaves stage 5 (``a_block_written``), a rule that the architecture
+states, and ``fp_unit`` kills m302 with it 59 ns into the test, at a valid
+word of block 0 before its last. m304 and m307 change the reset value of the
+window's row count and of the next row to request. A job's start loads the
+row count and clears the next row before either is read, so no port shows
+m304, and only ``fp_rd_row`` shows m307, in the cycles after reset while
+``fp_rd_req`` is low. ``scripts/mutants_eqy.py --method equiv`` proved
+neither m302 nor m307. For m302 one signal pair stayed unproven after
 ``equiv_simple``, and ``equiv_induct`` stopped at a memory that it cannot
-model. For m307 the next row and ``fp_rd_row`` stayed unproven, because they
-differ after reset. No proof was tried for m304, whose row count sits in
-``mrm_fp``, where eqy did not finish before. The three rows are listed here
-until a proof or a test that reaches them is found.
+model. For m307 the next row and ``fp_rd_row`` stayed unproven, because
+they differ after reset, and both methods of the script compare every
+output in every cycle from any state. m304 and m307 are now proved
+equivalent from reset with a miter.
+
+The miter method (``scripts/mutants_eqy.py --method miter <id>``) reads the
+top module that the rules file ``dv/mutants/miter/<id>.sv`` names twice,
+once from the source tree and once from a copy with the row applied, at the
+parameters that the file gives. The submodules that the file lists are cut
+out: both copies share their outputs, and their inputs are compared like
+outputs. This is sound because a cut submodule that sees equal inputs from
+one state gives equal outputs, and ``make elab`` finds no combinational
+loop through it. Yosys makes every remaining register an output
+(``expose -dff``), and the generated miter starts both copies in reset
+from one arbitrary state. In every later cycle it asserts that every
+register pair, every output and every input of a cut submodule are equal,
+except the registers and outputs that the file frees. For those the file
+gives its own assertions, which tie the mutated register to the control
+state or compare an output only while its valid strobe is high. SymbiYosys
+proves the miter by k-induction at depth 2 with Yices. The pairwise
+assertions make the induction close, so the proof holds for every cycle
+from reset and is not a bounded check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Miter
+     - Rules
+     - Result
+   * - m304
+     - ``mrm_fp`` at LANES = 8, with the energy lanes, the energy RAM, the
+       floor, the peak tracker, the edge search, the fit and the templates
+       cut out, 33 register pairs and 118 compared signals
+     - The row counts are equal, or the unit is idle
+     - Proved in 47 s, 18 s of it process time in ``sby``
+   * - m307
+     - The same, with 117 compared signals
+     - The next rows are equal, or the unit is idle, and ``fp_rd_row`` is
+       equal while ``fp_rd_req`` is high
+     - Proved in 53 s, 23 s of it process time in ``sby``
+
+The times are those of ``make mutants MUTANT_IDS="m302 m304 m307 m404"``,
+on a machine shared with other jobs. WMAX stays at 1,024, because
+``mrm_fp`` needs at least ten lag bits for the search-back span, and
+LANES = 8 narrows the row buffer of the reader. Neither rule depends on the
+size. Three runs show that the proofs are not vacuous.
+With the row-count rule replaced by plain equality, the m304 miter fails in
+step 1 of the base case, and so does the m307 miter when ``fp_rd_row`` is
+compared in every cycle. m310, which ``fp_unit`` kills, is not proved by
+the same miter. SymbiYosys also checks in every step of the base case that
+the assumptions can be met.
 
 Every mutant copy builds its testbench without optimization and shares
 compiled objects with the other copies through ccache, because the build
@@ -1463,8 +1518,8 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
      - 0
    * - m201 to m311 (32 drawn, 11 replacing removed rows)
      - ``rtl/fp`` lines changed by the review fixes
-     - 28
-     - 1
+     - 29
+     - 3
      - 0
      - 11
    * - m312 to m316 (by hand)
@@ -2015,6 +2070,13 @@ validation rules of the specification. The seven rows over the DC offset
 table (m288 and m291 to m296) were then run again with
 ``scripts/mutants.py -j 1``, and the test kills all of them, in 90 to
 121 s each.
+
+m404 loads the correlator's DMA lane register on the row reads of fp too.
+The DMA takes the lane only while ``cor_lane_valid`` is high, which the
+fault leaves alone, so no test result differed. The architecture states
+that the lane register holds its value between DMA answers, and the
+correlator's checker asserts it (``a_lane_held``). ``corr_sweep`` kills
+m404 with it in its first frame, at an fp row read that follows DMA reads.
 
 Gate-level simulation
 ---------------------

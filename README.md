@@ -136,7 +136,7 @@ requirement's targets are given beside them.
 | Detection, Cicada frames that moved the first path 1 m or more | 1,733 of 2,000 (86.65%), 37,195 drawn | at least 99% | `make rates` |
 | Detection, causal early-detect/late-commit frames that moved the first path 1 m or more | 1,455 of 2,000 (72.75%), 47,683 drawn | at least 99% | `make rates` |
 | Formal proofs | 11 proofs in 22 tasks, all pass (depths below) | all pass | `make formal` |
-| Mutants (deliberate one-line faults, applied to copies) | 257 rows: 223 killed, 28 proved equivalent, 2 waived, 4 open (survive, listed in the known issues) | every mutant killed or proved equivalent, at most two waived | `make mutants` |
+| Mutants (deliberate one-line faults, applied to copies) | 257 rows: 225 killed, 30 proved equivalent, 2 waived, none open (m302, m304, m307 and m404 decided last, by `make mutants MUTANT_IDS="m302 m304 m307 m404"`) | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 | Line and branch coverage, every test of `dv/tests.txt` that simulates RTL (110 tests), at commit 786ab24, before the fixes of the read before tape-out | 99.5% of lines (1,371 of 1,378) and 99.8% of branches (1,030 of 1,032), every unit at 98% or more, 9 points excluded with reasons and none uncovered, 9 of 9 checker cover properties hit | 90% per unit | `make coverage` |
 | Functional coverage of the top-level testbenches | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
 | Full-size synthesis, inline, RTL before the fixes of the read before tape-out | 762,334 cells, 127,723 um2 with 186 RAM macros, worst setup slack +432.4 ps before placement (data pins only) | 2.003 ns at the slow corner | `make synth` |
@@ -272,22 +272,22 @@ wrappers 567.
   mutant run alone 144 (8,616 s for 223 rows whose tests run, each a fresh
   unoptimized build of its testbench). On a two-core machine the run would
   come close to its 120-minute limit. The mutant run skips the tests of
-  rows that a proof or a listing decides, and brief unit tests compile
+  rows that a proof or a listing decides (it proves the two miter rows
+  again instead, in about a minute each), and brief unit tests compile
   without optimization, but the row builds were not made cheaper.
-- Four mutants survive every test and no proof reaches them, so the
-  sign-off rule (every mutant killed or proved equivalent) is not met for
-  them. They are listed in the table as open, reported apart by
-  `make mutants` and do not fail it. m302 acts only on a word that a job
-  end leaves in the fp energy pipeline, m304 and m307 change reset values
-  of fp row counters that every job overwrites before use, and m404 loads
-  the DMA's lane register on the first-path unit's reads, which the DMA
-  never takes. `mutants_eqy.py` compares every output in every cycle from
-  an arbitrary state, so it cannot prove faults that differ only in
-  unqualified outputs or before the first job. m022 is proved equivalent
-  with Yosys' equivalence passes (`mutants_eqy.py --method equiv`),
-  because eqy did not finish on the revised `mrm_fp`. Two mutants are
-  waived, which is the limit: m015 and m036 each hang the simulation
-  inside one time step, where no cycle watchdog can act.
+- Two mutants are waived, which is the limit: m015 and m036 each hang the
+  simulation inside one time step, where no cycle watchdog can act. m022
+  is proved equivalent with Yosys' equivalence passes
+  (`mutants_eqy.py --method equiv`), because eqy did not finish on the
+  revised `mrm_fp`. m304 and m307 differ
+  only before the first job or in `fp_rd_row` while `fp_rd_req` is low,
+  and are proved from reset with a SymbiYosys miter
+  (`mutants_eqy.py --method miter`) of `mrm_fp` at LANES = 8 with its data
+  path cut out. Every mutant run proves the two again. m302 and m404 are
+  killed only by bound-checker assertions on internal rules (a block
+  maximum is written only by the last valid word of its block, and the
+  correlator's DMA lane register holds between DMA answers), because no
+  port result of their tests differs.
 - The top-level attack tests show the detection misses above frame by
   frame. In `top_attack_variants` the checks pass five of twelve attacked
   frames (Cicada at 0 dB, the raised commit at -10 dB and all three
