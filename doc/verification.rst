@@ -1187,16 +1187,16 @@ The seventh column of a row holds its note. A row proved equivalent reads
 ``equivalent:`` with the proof, and a waived row gives its reason. A
 survivor that no test reaches and no proof decides reads ``open:`` with the
 reason. It is reported apart and does not fail the run, and the README
-lists every open row as a known issue, because each one breaks the
-sign-off rule. A run of the whole table skips the test of every row with a
-note, because that test cannot change the row's outcome. Naming the rows
+lists every open row as a known issue, because each one breaks the sign-off
+rule. A run of the whole table skips the test of every row with a note,
+because that test cannot change the row's outcome. Naming the rows
 (``scripts/mutants.py m259 m302``) runs their tests, which is how a proof
 or a listing is checked again. A row proved with a miter
-(``--method miter``, below) is proved again in every run, whole or named,
-and counts as equivalent only when that proof passes, because the proof
-takes about a minute and a later change of the RTL can break it. A mutant whose simulation hangs is stopped
-at three times the unchanged run of its test, and never before ten
-minutes.
+(``--method miter``, below) is proved again in every run, whole or named, and counts as
+equivalent only when that proof passes, because the proof takes about a
+minute and a later change of the RTL can break it. A mutant whose
+simulation hangs is stopped at three times the unchanged run of its test,
+and never before ten minutes.
 
 The first 30 rows were drawn across the units, 8 more over the verify-only
 stream front end, and rows m041 to m050 over the RTL lines changed since
@@ -1432,13 +1432,13 @@ from reset and is not a bounded check.
 The times are those of ``make mutants MUTANT_IDS="m302 m304 m307 m404"``,
 on a machine shared with other jobs. WMAX stays at 1,024, because
 ``mrm_fp`` needs at least ten lag bits for the search-back span, and
-LANES = 8 narrows the row buffer of the reader. Neither rule depends on the
-size. Three runs show that the proofs are not vacuous.
-With the row-count rule replaced by plain equality, the m304 miter fails in
-step 1 of the base case, and so does the m307 miter when ``fp_rd_row`` is
-compared in every cycle. m310, which ``fp_unit`` kills, is not proved by
-the same miter. SymbiYosys also checks in every step of the base case that
-the assumptions can be met.
+LANES = 8 narrows the row buffer of the reader. Neither rule depends on the size.
+Three runs show that the proofs are not vacuous. With the row-count rule
+replaced by plain equality, the m304 miter fails in step 1 of the base
+case, and so does the m307 miter when ``fp_rd_row`` is compared in every
+cycle. m310, which ``fp_unit`` kills, is not proved by the same miter with
+no register freed. SymbiYosys also checks in every step of the base case
+that the assumptions can be met.
 
 Every mutant copy builds its testbench without optimization and shares
 compiled objects with the other copies through ccache, because the build
