@@ -33,11 +33,15 @@ def read_table(path):
 
 
 def split_timeout(command, default):
-    """A command may start with timeout=<seconds> to set its own limit."""
+    """A command may start with timeout=<seconds> to raise its own limit.
+
+    The run's limit stays the floor, so a longer --timeout, as the coverage
+    run gives, also reaches the tests that set their own.
+    """
     command, _ = split_after(command)
     if command.startswith("timeout="):
         value, rest = command.split(None, 1)
-        return rest, float(value.split("=", 1)[1])
+        return rest, max(default, float(value.split("=", 1)[1]))
     return command, default
 
 

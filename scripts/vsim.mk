@@ -31,8 +31,9 @@ ifneq ($(OBJECT_CACHE),)
   export CCACHE_DIR ?= $(CURDIR)/build/ccache
 endif
 
-# Mutant runs and unit tests (QUICK=1) simulate for a few seconds at most,
-# far less than an optimized build takes, so they compile without optimization
+# Mutant runs, unit tests and the line coverage builds of the top-level
+# testbenches (QUICK=1) simulate for far less time than an optimized build
+# takes, so they compile without optimization
 ifneq ($(MRM_QUICK_BUILD)$(filter 1,$(QUICK)),)
   BUILD_OPT := OPT_FAST=-O0 OPT_GLOBAL=-O0
 endif

@@ -39,6 +39,11 @@ def build_testbench(binary):
         print("building the testbench against %s" % FILE_LIST, flush=True)
         make = ["make", "-s", "-f", "scripts/vsim.mk", "NAME=" + name, "TOP=mrm_tb_top",
                 "FILES=" + files, "build"]
+        # Compile the line and branch coverage build without optimization.
+        # At -Os it took over 80 minutes, many times the run time of every
+        # test on it, and the optimization level changes no coverage point.
+        if COVERAGE and not FUNCTIONAL:
+            make.insert(-1, "QUICK=1")
         if subprocess.call(make) != 0:
             return False
         if binary is not None:

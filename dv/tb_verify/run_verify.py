@@ -68,6 +68,10 @@ def main():
         print("building the testbench against %s" % FILE_LIST, flush=True)
         make = ["make", "-s", "-f", "scripts/vsim.mk", "NAME=" + SIM_NAME, "SIM_DIR=" + sim_dir,
                 "TOP=" + TOP, "FILES=" + files, "COVERAGE=%d" % (mode == "1"), "build"]
+        # Compile the line and branch coverage build without optimization,
+        # as the inline one is, because the level changes no coverage point
+        if mode == "1":
+            make.insert(-1, "QUICK=1")
         if subprocess.call(make) != 0:
             return fail("testbench build failed")
         shutil.copy2(os.path.join(sim_dir, "obj", TOP), binary)
