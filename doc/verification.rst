@@ -769,8 +769,13 @@ and branch coverage, except the tests that simulate no RTL (``lint``,
 ``elab``, ``formal``, ``regs_header`` and the model tests ``model_*``) and
 ``mutants``, whose runs simulate changed copies of the RTL. Each test gets
 ``COVERAGE_TIMEOUT`` seconds (5,400 by default) instead of
-``TEST_TIMEOUT``, because the instrumented inline build takes far longer to
-compile and run than the plain one. ``COVERAGE_JOBS`` sets the number
+``TEST_TIMEOUT``, because the instrumented top-level tests run far longer
+than the plain ones. A limit that a test sets in ``dv/tests.txt`` only
+raises this one, so the 30-minute limit of the two testbench builds does
+not apply. The line coverage builds of the two top-level testbenches are
+compiled without optimization, because the compiler's optimization level
+changes no coverage point and the instrumented inline build at ``-Os``
+took 5,003.5 s at commit 786ab24. ``COVERAGE_JOBS`` sets the number
 of tests run at once. A test that fails, times out or fails as a known
 issue under coverage is named in the report and fails the run, because its
 coverage file is missing or partial. ``make coverage TESTS=<glob>`` runs
@@ -786,22 +791,13 @@ are smaller than the line counts of the files. The annotated sources are
 written to ``build/coverage/annotated`` and the uncovered points to
 ``build/coverage/misses.txt``.
 
-The figures below were measured with ``nice -n 5 make coverage
-COVERAGE_JOBS=3`` on the RTL of commit 786ab24, and all 110 tests passed
-under coverage. The fixes that followed a read of every unit before
-tape-out changed the first-path unit, the correlator's read port, the DMA,
-the checker, the matched filter, the register unit, the sequencer and the
-FIFO after that commit. A second whole-list run on the changed RTL, with
-``COVERAGE_TIMEOUT=7200``, failed when the coverage build of the inline
-testbench passed that limit on a machine with a load of about 25, so the
-figures are those of commit 786ab24. The first run, from an empty build folder, took 1 hour 29
-minutes on three cores of a shared machine. Most of that time is the
-coverage build of the inline testbench (``top_build``), which took
-5,003.5 s of its 5,400 s limit. On a busier machine you should raise
-``COVERAGE_TIMEOUT`` on the command line, because every inline test waits
-for that build. A second run after the new ``fp_unit`` case below reused
-the cached builds, took 14 minutes and gave the same line and branch
-figures.
+The figures below were measured with ``make coverage COVERAGE_JOBS=3
+COVERAGE_TIMEOUT=12000`` on the RTL of commit 350082a, and all 116 tests
+passed under coverage. The run started from an empty build folder and took
+1 hour 26 minutes on three cores of a machine shared with layout and
+synthesis runs, at a load of 15 to 50 on eight cores. Its tests used 114
+CPU-minutes. The inline coverage build (``top_build``) took 522 s at
+``-O0``, and the longest test, ``top_latency_sweep``, 985 s.
 
 .. list-table::
    :header-rows: 1
@@ -819,12 +815,12 @@ figures.
    * - common
      - 19 of 19
      - 100.0%
-     - 38 of 38
+     - 42 of 42
      - 100.0%
    * - corr
-     - 36 of 36
+     - 38 of 38
      - 100.0%
-     - 72 of 72
+     - 76 of 76
      - 100.0%
    * - derot
      - 280 of 281
@@ -837,9 +833,9 @@ figures.
      - 66 of 66
      - 100.0%
    * - fp
-     - 191 of 194
-     - 98.5%
-     - 258 of 258
+     - 202 of 206
+     - 98.1%
+     - 252 of 252
      - 100.0%
    * - ingress
      - 95 of 95
@@ -877,14 +873,14 @@ figures.
      - 2 of 2
      - 100.0%
    * - Total
-     - 1,371 of 1,378
-     - 99.5%
-     - 1,030 of 1,032
+     - 1,384 of 1,392
+     - 99.4%
+     - 1,032 of 1,034
      - 99.8%
 
-Every unit meets the goal, and every point is hit except the excluded
-points below. These tests were added for points that the rest of the list
-missed:
+Every unit meets the goal. Every point is hit except the nine excluded
+points and the one uncovered point below. These tests were added for
+points that the rest of the list missed:
 
 .. list-table::
    :header-rows: 1
@@ -906,7 +902,7 @@ missed:
      - Abort one cycle after the key request, checked against the unit
        test's own record model
    * - ``fp_unit`` (new case ``placement_full_rate``)
-     - ``mrm_fp_checker`` cover property ``c_read_back_to_back``, a row
+     - ``mrm_fp_reader_checker`` cover property ``c_read_back_to_back``, a row
        loaded while the row before it still shifts out
      - Segment 1's rows of a placed job at W = 1,024 written back every 32
        cycles, the row buffer's full rate, placement and final first path
@@ -939,11 +935,31 @@ be hit in one run and missed in the next. The run above missed all nine:
    * - ``mrm_stsgen_aes``, the default round constant
      - After reset the round constant is only looked up for rounds 1 to 10
 
+One line point is uncovered and not excluded, so the run lists it in
+``build/coverage/misses.txt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Reason
+     - Reachable by a test
+   * - ``rtl/fp/mrm_fp.v:334``, the default arm of the first-path
+       sequence's state case
+     - The sequence has seven named states in a 3-bit register, and the
+       default arm sends the unused code back to ST_IDLE. No transition
+       after reset leads to the unused code.
+     - No. Like the excluded default arms above, it can only run from
+       random initial state before the first reset.
+
+At commit 786ab24 this arm also held ST_IDLE and ST_HOLD, so it was hit.
+Those states now have their own arm.
+
 Each exclusion in ``scripts/coverage.py`` names the file, the kind of point,
 the arm (``if``, ``else`` or ``case``) and the text of the line, so it never
 hides the other arm of the same line. The run fails when an excluded line is
-no longer in its file. The lines of the nine points were checked against
-the RTL of commit 786ab24.
+no longer in its file, and the run above found all nine lines in the RTL
+of commit 350082a.
 
 The files ``mrm_inline.v``, ``mrm_verify.v``, ``mrm_core.v`` and
 ``mrm_ingress.v`` hold instances and assigns alone, so they have no line or
@@ -952,7 +968,11 @@ branch points. The ``top`` unit is the span hold block of
 
 The script also counts the cover properties of the bound checkers, summed
 over instances, and fails the run when one is never hit. The run above hit
-all 9. No top-level test hits ``c_read_back_to_back``, because in the
+all 10. Two of them are hit by ``fp_unit`` alone. ``c_clear_busy`` of
+``mrm_fp_clear_checker``, bound to the fit, its divider and the search, is
+a clear at a job end that finds one of them busy. That test forces it by
+ending two jobs inside the fit. No
+top-level test hits ``c_read_back_to_back``, because in the
 inline build segment 1's rows are written back about 64 cycles apart (128
 lags a row at two samples a cycle) and a row leaves the buffer in 32
 cycles, and a row read is requested on the last group at the earliest, so

@@ -137,7 +137,7 @@ requirement's targets are given beside them.
 | Detection, causal early-detect/late-commit frames that moved the first path 1 m or more | 1,455 of 2,000 (72.75%), 47,683 drawn | at least 99% | `make rates` |
 | Formal proofs | 11 proofs in 22 tasks, all pass (depths below) | all pass | `make formal` |
 | Mutants (deliberate one-line faults, applied to copies) | 257 rows: 223 killed, 28 proved equivalent, 2 waived, 4 open (survive, listed in the known issues) | every mutant killed or proved equivalent, at most two waived | `make mutants` |
-| Line and branch coverage, every test of `dv/tests.txt` that simulates RTL (110 tests), at commit 786ab24, before the fixes of the read before tape-out | 99.5% of lines (1,371 of 1,378) and 99.8% of branches (1,030 of 1,032), every unit at 98% or more, 9 points excluded with reasons and none uncovered, 9 of 9 checker cover properties hit | 90% per unit | `make coverage` |
+| Line and branch coverage, every test of `dv/tests.txt` that simulates RTL (116 tests), at commit 350082a | 99.4% of lines (1,384 of 1,392) and 99.8% of branches (1,032 of 1,034), every unit at 98% or more, 9 points excluded with reasons, 1 line point uncovered (unreachable after reset, listed in the known issues), 10 of 10 checker cover properties hit | 90% per unit | `make coverage COVERAGE_JOBS=3 COVERAGE_TIMEOUT=12000` |
 | Functional coverage of the top-level testbenches | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
 | Full-size synthesis, inline, RTL before the fixes of the read before tape-out | 762,334 cells, 127,723 um2 with 186 RAM macros, worst setup slack +432.4 ps before placement (data pins only) | 2.003 ns at the slow corner | `make synth` |
 | First-path unit after its revision, synthesized alone | 116,103 cells, worst register-to-register slack +568.6 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_fp` with a file list of the unit |
@@ -258,14 +258,11 @@ wrappers 567.
 - The scheduler position proof is bounded at depth 13 at reduced sizes,
   with the event buffer and the gap multiplier cut (the multiplier has its
   own unbounded proof). An inductive proof did not finish.
-- Line and branch coverage over the whole test list was measured at
-  commit 786ab24. The fixes of the read before tape-out changed the RTL of
-  the first-path unit, the correlator's read port, the DMA, the checker,
-  the matched filter, the register unit, the sequencer and the FIFO after
-  that, and a second run on the final RTL failed when the coverage build
-  of the inline testbench passed its two-hour limit on a heavily loaded
-  machine. The unit and top-level tests of every
-  changed unit pass on the final RTL. Verilator's line and branch points
+- Line and branch coverage was measured on the RTL of commit 350082a
+  (`make coverage`). One line point is missed and not excluded, the
+  default arm of the first-path sequence's state case
+  (`rtl/fp/mrm_fp.v:334`), which sends the unused state code back to idle.
+  No test can reach it after reset. Verilator's line and branch points
   leave out continuous assignments, and toggle and expression coverage are
   not collected.
 - The CI run takes 235 CPU-minutes against a budget of about 200, and the
