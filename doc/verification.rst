@@ -708,9 +708,9 @@ coverage and any ``TESTS=`` rerun, because it writes over the coverage
 files of the top-level tests. A later ``make coverage TESTS=<glob>`` would
 merge top-level files that have no line or branch points.
 
-On the RTL of commit 786ab24, ``nice -n 5 make coverage
-COVERAGE_MODE=functional COVERAGE_JOBS=3`` ran the 68 top-level tests and
-their two testbench builds, all passing, and hit every bin that is not
+On the RTL of commit 350082a, ``make coverage COVERAGE_MODE=functional
+COVERAGE_JOBS=3`` ran the 72 top-level tests and their two testbench
+builds in 20 minutes, all passing, and hit every bin that is not
 excluded. The code coverage run of the next section, which also collects the
 covergroups, gave the same bins.
 
@@ -739,15 +739,15 @@ In the run above these were the tests with such bins:
    * - Test
      - Bins hit by no other test
    * - ``top_random40``
-     - 14, most of the W and spacing-by-W bins and three segments with
+     - 12, most of the W and spacing-by-W bins and three segments with
        PLACE = 0
    * - ``top_verify_random40``
-     - 18, most of the W and spacing-by-W bins, three segments, the EARLY
-       reason and the short and long gaps at nonzero drift
+     - 16, most of the W and spacing-by-W bins, three segments and the
+       short and long gaps at nonzero drift
    * - ``top_cover_mix``, ``top_verify_cover_mix``
      - 7 each, the phase and dispersion rejects and drift crossed with the
        gap
-   * - ``top_attack_seg1``, ``top_base448_reg``, ``top_latency_sweep``,
+   * - ``top_base448_reg``, ``top_latency_sweep``,
        ``top_verify_long_gaps``, ``top_verify_queued``,
        ``top_verify_sample_gap``, ``top_verify_zeroize_mid_frame``
      - 1 each

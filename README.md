@@ -138,7 +138,7 @@ requirement's targets are given beside them.
 | Formal proofs | 11 proofs in 22 tasks, all pass (depths below) | all pass | `make formal` |
 | Mutants (deliberate one-line faults, applied to copies) | 257 rows: 223 killed, 28 proved equivalent, 2 waived, 4 open (survive, listed in the known issues) | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 | Line and branch coverage, every test of `dv/tests.txt` that simulates RTL (116 tests), at commit 350082a | 99.4% of lines (1,384 of 1,392) and 99.8% of branches (1,032 of 1,034), every unit at 98% or more, 9 points excluded with reasons, 1 line point uncovered (unreachable after reset, listed in the known issues), 10 of 10 checker cover properties hit | 90% per unit | `make coverage COVERAGE_JOBS=3 COVERAGE_TIMEOUT=12000` |
-| Functional coverage of the top-level testbenches | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
+| Functional coverage of the top-level testbenches (72 tests), at commit 350082a | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
 | Full-size synthesis, inline, RTL before the fixes of the read before tape-out | 762,334 cells, 127,723 um2 with 186 RAM macros, worst setup slack +432.4 ps before placement (data pins only) | 2.003 ns at the slow corner | `make synth` |
 | First-path unit after its revision, synthesized alone | 116,103 cells, worst register-to-register slack +568.6 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_fp` with a file list of the unit |
 | Correlator alone at full size, CIR sums in eight RAM banks, the DMA's lane selected and registered inside | 325,702 cells (310,316 before the lane select, 547,020 with flop banks), 55,341 um2 with 152 register-file macros, worst setup slack +450.9 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_corr` |
