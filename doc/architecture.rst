@@ -545,7 +545,7 @@ Parameters ``LANES`` (128) and ``WMAX`` (1024); rows = WMAX / LANES.
      - Row read data for fp. A request is answered exactly two cycles
        later, and fp must take it. A DMA request also raises
        ``cor_rd_valid``, with tag 1, and fp ignores it. The row is defined
-       only in the cycle that ``cor_rd_valid`` is high
+       only in the cycle that ``cor_rd_valid`` is high with tag 0
    * - ``cor_lane_valid``, ``cor_lane_i``, ``cor_lane_q``
      - out
      - 1, 26, 26
@@ -554,12 +554,18 @@ Parameters ``LANES`` (128) and ``WMAX`` (1024); rows = WMAX / LANES.
        the cycle that ``cor_lane_valid`` is high
 
 fp and the DMA read only while ``cor_done`` is high, because tasks own the
-bank read port. A DMA request reads the whole row from the banks like an
-fp request. The correlator selects the requested lane from the RAM outputs
-in the cycle that the row arrives and registers it, so the wide row stays
-inside the unit and the DMA's read port is 64 bits wide. The bound checker
-asserts that the two readers never ask in one cycle (``a_read_exclusive``),
-because fp would win and the DMA's request would be lost.
+bank read port. An fp request reads the row from all eight banks. A DMA
+request enables only the bank that holds its lane (lane / 16), and the
+other seven banks stay idle. The correlator selects the lane from that
+bank's output in the cycle that it arrives and registers it, so the wide
+row stays inside the unit and the DMA's read port is 64 bits wide. The
+bank's read enable is registered from the request, as before, so
+``cor_lane_valid`` still follows the request by exactly three cycles. The
+bound checker asserts that the two readers never ask in one cycle
+(``a_read_exclusive``), because fp would win and the DMA's request would be
+lost, and that a DMA request enables exactly the lane's bank and an fp
+request every bank (``a_lane_one_bank``, ``a_row_every_bank``,
+``a_bank_requested``).
 
 Lane k of a row holds lag 128 j + k in bits 26k+25:26k. Row numbers are
 log2(WMAX / LANES) bits wide. The open-pulse table holds 128 pulses (W / S
@@ -1157,7 +1163,8 @@ keeps the write, read and forwarding selects inside the wrapper at
 832 loads each. One RAM for all 128 lanes would take 145 macros but would
 put 6,656 loads on each of these selects.
 
-The read port carries the task read and the fp and DMA reads.
+The read port carries the task read and the fp and DMA reads. Tasks and
+fp read all eight banks, and a DMA read only the bank of its lane.
 The macro read takes 218 ps from the clock, and the sum path from the macro
 output through the wrapper's forward select, the lane's sum select and the
 26-bit add ends in the wrapper's write stage in the same cycle. A task that

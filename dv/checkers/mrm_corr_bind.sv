@@ -31,6 +31,8 @@ bind mrm_corr mrm_corr_checker #(
     .cor_lane_valid(cor_lane_valid),
     .fp_rd_req     (fp_rd_req),
     .dma_rd_req    (dma_rd_req),
+    .dma_rd_lane   (dma_rd_lane),
+    .bank_req      (u_lanes.bank_req),
     .wr_count      (u_issue.wr_count_q),
     .table_empty   (table_empty),
     .issue         (u_issue.issue),

@@ -7,7 +7,9 @@ module mrm_corr_checker #(
     parameter int ROW_W     = $clog2(ROWS),
     parameter int IDX_W     = 20,
     parameter int KEY_W     = 9,
-    parameter int TRACK_LAG = LANES + LANES / 2 + 1
+    parameter int TRACK_LAG = LANES + LANES / 2 + 1,
+    parameter int BANK_SIZE = (LANES < 16) ? LANES : 16,
+    parameter int BANKS     = LANES / BANK_SIZE
 ) (
     clk,
     rst_n,
@@ -32,6 +34,8 @@ module mrm_corr_checker #(
     cor_lane_valid,
     fp_rd_req,
     dma_rd_req,
+    dma_rd_lane,
+    bank_req,
     wr_count,
     table_empty,
     issue,
@@ -89,6 +93,8 @@ module mrm_corr_checker #(
   input logic cor_lane_valid;
   input logic fp_rd_req;
   input logic dma_rd_req;
+  input logic [$clog2(LANES)-1:0] dma_rd_lane;
+  input logic [BANKS-1:0] bank_req;
   input logic [IDX_W-1:0] wr_count;
   input logic table_empty;
   input logic [ROWS-1:0] issue;
@@ -170,6 +176,21 @@ module mrm_corr_checker #(
   a_read_exclusive :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !(fp_rd_req && dma_rd_req))
   else $error("mrm_corr %m: fp and the DMA read the CIR in one cycle");
+
+  // A DMA request reads only the bank that holds its lane
+  a_lane_one_bank :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      dma_rd_req |-> bank_req == BANKS'(1) << (int'(dma_rd_lane) / BANK_SIZE))
+  else $error("mrm_corr %m: DMA read of lane %0d requested banks %b", dma_rd_lane, bank_req);
+
+  a_row_every_bank :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) fp_rd_req |-> &bank_req)
+  else $error("mrm_corr %m: fp read requested banks %b, not every bank", bank_req);
+
+  a_bank_requested :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      !fp_rd_req && !dma_rd_req |-> bank_req == '0)
+  else $error("mrm_corr %m: bank read requested with no reader asking");
 
   a_lane_latency :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || seq_end)

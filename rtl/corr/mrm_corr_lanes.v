@@ -19,8 +19,10 @@ module mrm_corr_lanes #(
     task_row_s4,
     task_wb_s4,
     lanes_s4,
-    ext_req,
+    ext_row_req,
+    ext_lane_req,
     ext_req_row,
+    ext_req_lane,
     ext_valid,
     ext_tag,
     ext_row,
@@ -49,6 +51,7 @@ module mrm_corr_lanes #(
   localparam integer BANK_SIZE = (LANES < BANK_LANES) ? LANES : BANK_LANES;
   localparam integer BANKS = LANES / BANK_SIZE;
   localparam integer BANK_W = BANK_SIZE * SUM_W;
+  localparam integer BANK_LANE_W = $clog2(BANK_SIZE);
 
   input wire clk;
   input wire rst_n;
@@ -62,8 +65,10 @@ module mrm_corr_lanes #(
   input wire [ROW_W-1:0] task_row_s4;
   input wire task_wb_s4;
   input wire [LANES*SAMPLE_W-1:0] lanes_s4;
-  input wire ext_req;
+  input wire ext_row_req;
+  input wire ext_lane_req;
   input wire [ROW_W-1:0] ext_req_row;
+  input wire [LANE_W-1:0] ext_req_lane;
   input wire ext_valid;
   input wire ext_tag;
   input wire [ROW_W-1:0] ext_row;
@@ -89,6 +94,7 @@ module mrm_corr_lanes #(
   wire                   forward_hit_s3;
   reg  [     LANE_W-1:0] rd_lane;
   wire [      SUM_W-1:0] lane_sum;
+  wire [      BANKS-1:0] bank_req;
 
   // Sum selects, one copy per lane group
   reg  [     GROUPS-1:0] use_forward_s4;
@@ -109,6 +115,14 @@ module mrm_corr_lanes #(
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      localparam [LANE_W-1:0] BANK_ID = bank;
+
+      wire lane_in_bank;
+
+      // Read every bank for fp, only the lane's own bank for the DMA
+      assign lane_in_bank   = (ext_req_lane >> BANK_LANE_W) == BANK_ID;
+      assign bank_req[bank] = ext_row_req || (ext_lane_req && lane_in_bank);
+
       mrm_corr_bank #(
           .ROWS (ROWS),
           .ROW_W(ROW_W),
@@ -120,7 +134,7 @@ module mrm_corr_lanes #(
           .task_row_s2 (task_row_s2),
           .task_keep_s3(task_keep_s3),
           .task_row_s3 (task_row_s3),
-          .ext_req     (ext_req),
+          .ext_req     (bank_req[bank]),
           .ext_req_row (ext_req_row),
           .sum_s4      (sum_s4[BANK_W*bank+:BANK_W]),
           .rd_data     (bank_rd_data[BANK_W*bank+:BANK_W])
