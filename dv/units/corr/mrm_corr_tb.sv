@@ -161,6 +161,32 @@ module mrm_corr_tb #(
     if (errors <= 20) $display("ERROR [%s] cycle %0d: %s", frame.name, cycle, message);
   endfunction
 
+  // Compare every lane of a row bus with the reference sums
+  function automatic void check_row(string what, int row, logic [LANES*MRM_CIR_W-1:0] bus_i,
+                                    logic [LANES*MRM_CIR_W-1:0] bus_q, const ref int want_i[WMAX],
+                                    const ref int want_q[WMAX]);
+    for (int k = 0; k < LANES; k++) begin
+      int lag;
+      int got_i;
+      int got_q;
+      lag   = row * LANES + k;
+      got_i = sext26(bus_i[MRM_CIR_W*k+:MRM_CIR_W]);
+      got_q = sext26(bus_q[MRM_CIR_W*k+:MRM_CIR_W]);
+      checks++;
+      if (got_i != want_i[lag] || got_q != want_q[lag]) begin
+        fail($sformatf(
+             "%s lag %0d got (%0d,%0d) expected (%0d,%0d)",
+             what,
+             lag,
+             got_i,
+             got_q,
+             want_i[lag],
+             want_q[lag]
+             ));
+      end
+    end
+  endfunction
+
   // Build positions, polarities and samples, then the direct-sum reference
   function automatic void build_frame();
     longint acc;
@@ -298,29 +324,7 @@ module mrm_corr_tb #(
       else begin
         if (wb_seen[row]) fail($sformatf("row %0d written back twice", row));
         wb_seen[row] = 1'b1;
-        for (int k = 0; k < LANES; k++) begin
-          int lag;
-          lag = row * LANES + k;
-          checks++;
-          if (sext26(
-                  cor_wb_i[MRM_CIR_W*k+:MRM_CIR_W]
-              ) != seg1_i[lag] || sext26(
-                  cor_wb_q[MRM_CIR_W*k+:MRM_CIR_W]
-              ) != seg1_q[lag]) begin
-            fail($sformatf(
-                 "write-back lag %0d got (%0d,%0d) expected (%0d,%0d)",
-                 lag,
-                 sext26(
-                     cor_wb_i[MRM_CIR_W*k+:MRM_CIR_W]
-                 ),
-                 sext26(
-                     cor_wb_q[MRM_CIR_W*k+:MRM_CIR_W]
-                 ),
-                 seg1_i[lag],
-                 seg1_q[lag]
-                 ));
-          end
-        end
+        check_row("write-back", row, cor_wb_i, cor_wb_q, seg1_i, seg1_q);
       end
     end
   end
@@ -400,29 +404,7 @@ module mrm_corr_tb #(
       return;
     end
     if (int'(cor_rd_row) != row) fail($sformatf("read row %0d answered %0d", row, cor_rd_row));
-    for (int k = 0; k < LANES; k++) begin
-      int lag;
-      lag = row * LANES + k;
-      checks++;
-      if (sext26(
-              cor_rd_i[MRM_CIR_W*k+:MRM_CIR_W]
-          ) != expect_i[lag] || sext26(
-              cor_rd_q[MRM_CIR_W*k+:MRM_CIR_W]
-          ) != expect_q[lag]) begin
-        fail($sformatf(
-             "lag %0d got (%0d,%0d) expected (%0d,%0d)",
-             lag,
-             sext26(
-                 cor_rd_i[MRM_CIR_W*k+:MRM_CIR_W]
-             ),
-             sext26(
-                 cor_rd_q[MRM_CIR_W*k+:MRM_CIR_W]
-             ),
-             expect_i[lag],
-             expect_q[lag]
-             ));
-      end
-    end
+    check_row("fp read", row, cor_rd_i, cor_rd_q, expect_i, expect_q);
   endtask
 
   // Read one row, through fp whole or through the DMA a lane per cycle. With
