@@ -2,12 +2,15 @@
 
 bind mrm_chk mrm_chk_checker #(
     .WINDOW_SAMPLES(WINDOW_SAMPLES),
-    .WINDOW_ROWS   (WINDOW_ROWS)
+    .WINDOW_ROWS   (WINDOW_ROWS),
+    .DESC_W        (MRM_DESC_W)
 ) chk_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .seq_arm        (seq_arm),
     .seq_end        (seq_end),
+    .seq_desc       (seq_desc),
+    .desc_q         (desc_q),
     .sch_k_valid    (sch_k_valid),
     .sch_k_ready    (sch_k_ready),
     .sch_k_event    (sch_k_event),

@@ -11,12 +11,15 @@ module mrm_chk_checker #(
     parameter int REASON_W       = 6,
     parameter int GROUP_W        = 2,
     parameter int COUNT_W        = 21,
-    parameter int ROW_W          = $clog2(WINDOW_ROWS)
+    parameter int ROW_W          = $clog2(WINDOW_ROWS),
+    parameter int DESC_W         = 1024
 ) (
     input logic                   clk,
     input logic                   rst_n,
     input logic                   seq_arm,
     input logic                   seq_end,
+    input logic [     DESC_W-1:0] seq_desc,
+    input logic [     DESC_W-1:0] desc_q,
     input logic                   sch_k_valid,
     input logic                   sch_k_ready,
     input logic [    EVENT_W-1:0] sch_k_event,
@@ -66,6 +69,12 @@ module mrm_chk_checker #(
   assert property (@(posedge clk) reset_seen && !rst_n |-> !sch_k_ready && !chk_done && !chk_overrun &&
                    !chk_met_valid)
   else $error("mrm_chk %m: output active in reset");
+
+  // The registered descriptor is the job's own from the job start to its end
+  a_desc_current :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+                   job_start || running_q |-> desc_q == seq_desc)
+  else $error("mrm_chk %m: descriptor changed in the cycle before the job start or in the job");
 
   // Event handshake
   a_ready_only_in_job :

@@ -71,10 +71,7 @@ module mrm_chk #(
   input wire rst_n;
 
   // Job
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the checker fields of the descriptor are used
   input wire [MRM_DESC_W-1:0] seq_desc;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire seq_arm;
   input wire seq_end;
 
@@ -123,6 +120,19 @@ module mrm_chk #(
   output reg chk_met_valid;
   output reg [MRM_AXI_DATA_W-1:0] chk_met_data;
 
+  // Register the descriptor at the input. The sequencer holds it from the
+  // key request, at least one cycle before seq_arm rises, so the copy is
+  // already the job's at the job start. The copy needs no reset, because it
+  // loads in every cycle, in reset too. Only the fields below are used, and
+  // synthesis keeps only their flops.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [MRM_DESC_W-1:0] desc_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    desc_q <= seq_desc;
+  end
+
   // Slice descriptor fields
   wire                          place;
   wire [    MRM_D_WINDOW_W-1:0] window;
@@ -141,22 +151,22 @@ module mrm_chk #(
   wire [  MRM_D_DISP_MAX_W-1:0] disp_max;
   wire [ MRM_D_EARLY_THR_W-1:0] early_thr;
 
-  assign place      = seq_desc[MRM_D_PLACE_LSB];
-  assign window     = seq_desc[MRM_D_WINDOW_LSB+:MRM_D_WINDOW_W];
-  assign place_lag  = seq_desc[MRM_D_PLACE_LAG_LSB+:MRM_D_PLACE_LAG_W];
-  assign pre_offset = seq_desc[MRM_D_PRE_OFFSET_LSB+:MRM_D_PRE_OFFSET_W];
-  assign early_span = seq_desc[MRM_D_EARLY_SPAN_LSB+:MRM_D_EARLY_SPAN_W];
-  assign ovr_thr    = seq_desc[MRM_D_OVR_THR_LSB+:MRM_D_OVR_THR_W];
-  assign ovr_max    = seq_desc[MRM_D_OVR_MAX_LSB+:MRM_D_OVR_MAX_W];
-  assign coh_thr    = seq_desc[MRM_D_COH_THR_LSB+:MRM_D_COH_THR_W];
-  assign pha_tol    = seq_desc[MRM_D_PHA_TOL_LSB+:MRM_D_PHA_TOL_W];
-  assign pha_min    = seq_desc[MRM_D_PHA_MIN_LSB+:MRM_D_PHA_MIN_W];
-  assign e_floor    = seq_desc[MRM_D_E_FLOOR_LSB+:MRM_D_E_FLOOR_W];
-  assign e_noise    = seq_desc[MRM_D_E_NOISE_LSB+:MRM_D_E_NOISE_W];
-  assign disp_hi    = seq_desc[MRM_D_DISP_HI_LSB+:MRM_D_DISP_HI_W];
-  assign disp_lo    = seq_desc[MRM_D_DISP_LO_LSB+:MRM_D_DISP_LO_W];
-  assign disp_max   = seq_desc[MRM_D_DISP_MAX_LSB+:MRM_D_DISP_MAX_W];
-  assign early_thr  = seq_desc[MRM_D_EARLY_THR_LSB+:MRM_D_EARLY_THR_W];
+  assign place      = desc_q[MRM_D_PLACE_LSB];
+  assign window     = desc_q[MRM_D_WINDOW_LSB+:MRM_D_WINDOW_W];
+  assign place_lag  = desc_q[MRM_D_PLACE_LAG_LSB+:MRM_D_PLACE_LAG_W];
+  assign pre_offset = desc_q[MRM_D_PRE_OFFSET_LSB+:MRM_D_PRE_OFFSET_W];
+  assign early_span = desc_q[MRM_D_EARLY_SPAN_LSB+:MRM_D_EARLY_SPAN_W];
+  assign ovr_thr    = desc_q[MRM_D_OVR_THR_LSB+:MRM_D_OVR_THR_W];
+  assign ovr_max    = desc_q[MRM_D_OVR_MAX_LSB+:MRM_D_OVR_MAX_W];
+  assign coh_thr    = desc_q[MRM_D_COH_THR_LSB+:MRM_D_COH_THR_W];
+  assign pha_tol    = desc_q[MRM_D_PHA_TOL_LSB+:MRM_D_PHA_TOL_W];
+  assign pha_min    = desc_q[MRM_D_PHA_MIN_LSB+:MRM_D_PHA_MIN_W];
+  assign e_floor    = desc_q[MRM_D_E_FLOOR_LSB+:MRM_D_E_FLOOR_W];
+  assign e_noise    = desc_q[MRM_D_E_NOISE_LSB+:MRM_D_E_NOISE_W];
+  assign disp_hi    = desc_q[MRM_D_DISP_HI_LSB+:MRM_D_DISP_HI_W];
+  assign disp_lo    = desc_q[MRM_D_DISP_LO_LSB+:MRM_D_DISP_LO_W];
+  assign disp_max   = desc_q[MRM_D_DISP_MAX_LSB+:MRM_D_DISP_MAX_W];
+  assign early_thr  = desc_q[MRM_D_EARLY_THR_LSB+:MRM_D_EARLY_THR_W];
 
   // Track the job
   reg  running_q;
