@@ -813,6 +813,31 @@ Parameter ``DELAY_EN`` (1 inline, 0 verify).
      - 1, 64
      - The metrics beat in its memory format, two cycles after the request
 
+The checker registers ``seq_desc`` at its input in every cycle (``desc_q``)
+and takes every descriptor field from that copy, so in a unit layout the
+port's input budget ends at a flop. The sequencer holds the descriptor
+from the key request, which comes at least one cycle before ``seq_arm``
+rises, so the copy is already the job's own in the job-start cycle and the
+checker's outputs do not change. The bound assertion ``a_desc_current``
+checks that the copy equals ``seq_desc`` from the job start to the job's
+end. Each field is first used as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fields
+     - First use after the job start
+   * - PLACE, PLACE_LAG, PRE_OFFSET
+     - In the job-start cycle, to load the base
+   * - WINDOW
+     - At ``fp_place_valid`` with PLACE = 1, to clamp the placed base
+   * - OVR_THR
+     - In the lanes, for the pulse energies of the first task
+   * - EARLY_SPAN, COH_THR, E_FLOOR, E_NOISE, PHA_TOL, PHA_MIN, DISP_HI,
+       DISP_LO, DISP_MAX, EARLY_THR, OVR_MAX
+     - In the evaluation after the last task, where the verify build also
+       takes PLACE_LAG as the first-path lag
+
 mrm_seq
 ~~~~~~~
 
@@ -1110,10 +1135,36 @@ SYNTH_DIR=build/synth_chk``, compares as follows:
      - 16,710
      - 24
      - 164.8
+   * - Same, at the RTL before the descriptor register (commit 350082a)
+     - 159,576
+     - 31,441
+     - 16,710
+     - 24
+     - 164.8
+   * - Descriptor registered at the input
+     - 159,488
+     - 31,476
+     - 16,889
+     - 24
+     - 433.6
 
-Synthesized alone, the checker's worst path is in the evaluation datapath
-in both cases, where the run of the whole inline build gave 555.4 ps. The
-sample window's own worst slack went from 920.4 ps to 1,031.3 ps.
+Synthesized alone before the descriptor register, the checker's worst path
+ran from the port ``seq_desc[611]`` (a COH_THR bit), which the SDC gives
+40% of the period, into the coherence scale register in the evaluation
+(+164.8 ps). The run of the whole inline build, where the port is an
+internal net, gave 555.4 ps there. With the descriptor registered, every
+path from ``seq_desc`` ends at ``desc_q`` with +1,185.4 ps or more, and
+the COH_THR path starts at ``desc_q[611]`` with +832.8 ps. The register
+keeps 179 flops, one per bit of the fields that the checker uses. The
+move of the sample window to macros had taken the window's own worst
+slack from 920.4 ps to 1,031.3 ps.
+
+The worst path of that run (+433.6 ps) goes from ``running_q`` through
+the sample window's read enable to its forward registers. In this mapping
+one AND3x1 drives the enable's 144 loads with no buffer (1,012.6 ps). The
+run before had a buffer on that net and gave the same path +1,031.3 ps.
+Its RTL did not change, and placement buffers such nets. The worst path
+between registers of the evaluation has +556.0 ps in both runs.
 
 Three units are above 50,000 cells. Most of their cells hold or select
 state that is written as many small arrays or as one wide register:
@@ -1229,6 +1280,9 @@ The DMA's 128-to-1 lane select and its register add 15,386 cells and
 67 flops to the correlator, while the DMA loses 14,169 cells. The path
 from a bank's read data through the select to the lane register has
 +1,358.6 ps, and the unit's worst paths are those of the run before.
+The per-bank read enables of DMA reads came after these runs and have not
+been synthesized. Each adds a 3-bit compare of the registered
+``dma_rd_lane`` in front of its bank's read-enable flop.
 
 The 16 sample-window banks of ``mrm_chk`` (16 samples of 24 bits each)
 read different rows in one cycle, so each bank sets the wrapper parameter
