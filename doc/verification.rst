@@ -1660,6 +1660,24 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
      - 0
      - 0
      - 0
+   * - m400 to m417 (by hand)
+     - Changed logic lines of ``rtl/chk``, ``rtl/corr``, ``rtl/dma``, ``rtl/mf`` and ``rtl/regs`` for which the draw found no operator
+     - 18
+     - 0
+     - 0
+     - 0
+   * - m420 to m439 (by hand)
+     - The event buffer scrub, the scheduler's polarity clears and the FIFO's data clear
+     - 20
+     - 0
+     - 0
+     - 0
+   * - m440 to m465 (by hand)
+     - The correlator's per-bank read enables and the checker's descriptor register
+     - 26
+     - 0
+     - 0
+     - 0
 
 The rows of m041 to m050 are these:
 
