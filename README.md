@@ -139,12 +139,12 @@ requirement's targets are given beside them.
 | Mutants (deliberate one-line faults, applied to copies) | 257 rows: 223 killed, 28 proved equivalent, 2 waived, 4 open (survive, listed in the known issues) | every mutant killed or proved equivalent, at most two waived | `make mutants` |
 | Line and branch coverage, every test of `dv/tests.txt` that simulates RTL (110 tests), at commit 786ab24, before the fixes of the read before tape-out | 99.5% of lines (1,371 of 1,378) and 99.8% of branches (1,030 of 1,032), every unit at 98% or more, 9 points excluded with reasons and none uncovered, 9 of 9 checker cover properties hit | 90% per unit | `make coverage` |
 | Functional coverage of the top-level testbenches | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
-| Full-size synthesis, inline, RTL before the fixes of the read before tape-out | 762,334 cells, 127,723 um2 with 186 RAM macros, worst setup slack +432.4 ps before placement (data pins only) | 2.003 ns at the slow corner | `make synth` |
+| Full-size synthesis, inline, at commit 350082a | 750,102 cells, 126,621 um2 with 186 RAM macros, worst setup slack +360.1 ps before placement (data pins only), 2 h 21 min and 3.5 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_inline DESIGN_LIST=rtl/inline.f NUM_CORES=2` |
 | First-path unit after its revision, synthesized alone | 116,103 cells, worst register-to-register slack +568.6 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_fp` with a file list of the unit |
 | Correlator alone at full size, CIR sums in eight RAM banks, the DMA's lane selected and registered inside | 325,702 cells (310,316 before the lane select, 547,020 with flop banks), 55,341 um2 with 152 register-file macros, worst setup slack +450.9 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_corr` |
 | DMA alone, one 52-bit CIR lane at its port | 11,779 cells, 1,690 um2 and 1,105 port bits (25,948 cells and 7,703 port bits with the whole row), worst setup slack +152.7 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_dma` |
 | Checker alone at full size, sample window in 16 macros | 160,910 cells (191,128 with flop banks), 31,582 um2, worst setup slack +164.8 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_chk` |
-| Full-size synthesis, verify, with the shared core, before the checker window moved to macros | 366,317 cells, worst setup slack +555.4 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f` |
+| Full-size synthesis, verify, at commit 350082a | 318,928 cells, 52,669 um2 with 23 RAM macros, worst setup slack +315.8 ps before placement (data pins only), 1 h 39 min and 1.3 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f NUM_CORES=2` |
 | Unit layouts in the stock flow, WC and BC corners, ports timed against a virtual clock with the neighbours' tree latency | `mrm_ingress` routed clean (5,482 cells, 667 um2 at 47.2%, setup +352.7 and +686.5 ps, hold +79.6 and +17.1 ps at WC and BC, 0 DRC errors); `mrm_sched`, `mrm_dma` and `mrm_derot` routed with 0 DRC errors but hold -6.0, -8.3 and -3.6 ps at BC on output ports; `mrm_regs`, `mrm_seq` and `mrm_stsgen` through global routing with positive slack, not finished; `mrm_mf` stopped in synthesis; `mrm_fp`, `mrm_chk` and `mrm_corr` not run (known issues, architecture section "Layout") | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-table` |
 | Routed netlist against its unit testbench | `mrm_derot`: 27 frames, 1,472,280 samples, 0 errors from random initial state; every output known two cycles after reset from X in Icarus | pass | `make gls UNIT=mrm_derot` |
 
@@ -154,31 +154,36 @@ user guide. The check thresholds were chosen on seed set 11 and measured
 on seed set 12. Per-unit coverage and the excluded points are in the
 verification plan.
 
-Cells and area of each unit from the full-size `make synth` run of the
-inline build:
+Cells, area and worst setup slack of each unit from the two full-size
+`make synth` runs above (slack in ps at the slow corner, before placement):
 
-| Unit | Cells | Area (um2) |
-|---|---|---|
-| ingress | 3,352 | 535 |
-| derot | 7,441 | 1,004 |
-| regs | 9,421 | 1,259 |
-| sched | 11,393 | 2,103 |
-| dma | 25,361 | 2,878 |
-| seq | 29,921 | 4,272 |
-| stsgen | 31,676 | 4,006 |
-| mf | 56,737 | 7,446 |
-| fp | 116,287 | 18,684 |
-| chk | 160,615 | 31,502 |
-| corr | 310,124 | 54,001 |
+| Unit | Inline cells | Inline area (um2) | Inline slack | Verify cells | Verify area (um2) | Verify slack |
+|---|---|---|---|---|---|---|
+| ingress | 3,286 | 522 | +1,146.6 | 5,727 | 802 | +1,017.4 |
+| derot | 7,424 | 1,002 | +947.4 | 7,437 | 1,007 | +947.4 |
+| regs | 9,383 | 1,245 | +1,026.9 | 9,383 | 1,246 | +1,027.0 |
+| sched | 11,445 | 2,107 | +971.1 | 11,387 | 2,098 | +958.8 |
+| dma | 11,614 | 1,665 | +863.2 | 12,058 | 1,712 | +863.2 |
+| seq | 29,911 | 4,271 | +1,256.9 | 28,755 | 4,063 | +1,249.6 |
+| stsgen | 32,073 | 4,025 | +1,014.4 | 31,648 | 4,003 | +1,057.8 |
+| mf | 51,928 | 6,964 | +1,181.6 | 52,145 | 6,989 | +1,184.8 |
+| fp (template table alone in verify) | 109,506 | 18,270 | +861.6 | 2,610 | 922 | +1,309.6 |
+| chk | 159,466 | 31,427 | +360.1 | 157,765 | 29,827 | +315.8 |
+| corr | 324,060 | 55,123 | +901.7 | not built | | |
+| top and reset synchronizer | 1 and 5 | 1 | +795.6 and +1,864.3 | 8 and 5 | 2 | +809.6 and +1,864.3 |
 
-Where the cells of the three units above 50,000 go, and which of their
-storage could move to the platform's RAM macros, is in the architecture
-(section "Physical design"). The worst setup slack of each unit from the
-same run, in ps, is: chk +432.4, fp +553.4, top +814.8, dma +863.2, corr
-+901.7, derot +947.4, sched +990.3, regs +996.7, stsgen +1,040.3, ingress
-+1,147.2, mf +1,161.3, seq +1,254.1 and reset synchronizer +1,864.3. The
-area includes the macros (3 fakeram7 256 x 256, 15 fakeregfile 128 x 64
-and 168 fakeregfile 32 x 46).
+Where the cells of the largest units go, and which of their storage could
+move to the platform's RAM macros, is in the architecture (section
+"Physical design"). The area includes the macros. The inline build holds 3
+fakeram7 256 x 256, 15 fakeregfile 128 x 64 and 168 fakeregfile 32 x 46,
+and the verify build 3 fakeram7 256 x 256, 4 fakeregfile 128 x 64 and 16
+fakeregfile 32 x 46. No endpoint of either build has negative slack. The
+worst path of each build is in the checker, and about 990 ps of it is one
+INVx1 that drives about 145 loads, because synthesis leaves high-fanout
+nets for the buffering in placement. In the inline build it runs from
+`running_q` to a read-forward register of sample window bank 0 through 7
+gates, and in the verify build from `task_valid_q` to `task_need_q`
+through 9 gates.
 
 The proofs run at reduced size. Each proved property is also a concurrent
 assertion in a bound `mrm_` checker that runs in every simulation, except
@@ -334,8 +339,6 @@ wrappers 567.
   RAM wrappers' rule that read data is valid only in the cycle after a
   read is checked by a bound checker on the wrappers, but a consumer that
   samples later would pass every test that builds the flop form.
-- The verify build was last synthesized before the RAM move of the
-  checker's sample window (366,317 cells, +555.4 ps).
 
 ## Changes in 1.0
 
