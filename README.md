@@ -137,27 +137,15 @@ requirement's targets are given beside them.
 | Detection, Cicada frames that moved the first path 1 m or more | 1,733 of 2,000 (86.65%), 37,195 drawn | at least 99% | `make rates` |
 | Detection, causal early-detect/late-commit frames that moved the first path 1 m or more | 1,455 of 2,000 (72.75%), 47,683 drawn | at least 99% | `make rates` |
 | Formal proofs | 11 proofs in 22 tasks, all pass (depths below) | all pass | `make formal` |
-<<<<<<< HEAD
 | Mutants (deliberate one-line faults, applied to copies) | 303 rows: 271 killed, 30 proved equivalent, 2 waived, none open | every mutant killed or proved equivalent, at most two waived | `make mutants` (the whole table, in the CI run) |
 | Line and branch coverage, every test of `dv/tests.txt` that simulates RTL (116 tests), at commit 350082a | 99.4% of lines (1,384 of 1,392) and 99.8% of branches (1,032 of 1,034), every unit at 98% or more, 9 points excluded with reasons, 1 line point uncovered (unreachable after reset, listed in the known issues), 10 of 10 checker cover properties hit | 90% per unit | `make coverage COVERAGE_JOBS=3 COVERAGE_TIMEOUT=12000` |
 | Functional coverage of the top-level testbenches (72 tests), at commit 350082a | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
-| Full-size synthesis, inline, RTL before the fixes of the read before tape-out | 762,334 cells, 127,723 um2 with 186 RAM macros, worst setup slack +432.4 ps before placement (data pins only) | 2.003 ns at the slow corner | `make synth` |
-| First-path unit after its revision, synthesized alone | 116,103 cells, worst register-to-register slack +568.6 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_fp` with a file list of the unit |
-| Correlator alone at full size, CIR sums in eight RAM banks, the DMA's lane selected and registered inside | 325,702 cells (310,316 before the lane select, 547,020 with flop banks), 55,341 um2 with 152 register-file macros, worst setup slack +450.9 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_corr` |
-| DMA alone, one 52-bit CIR lane at its port | 11,779 cells, 1,690 um2 and 1,105 port bits (25,948 cells and 7,703 port bits with the whole row), worst setup slack +152.7 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_dma` |
-| Checker alone at full size, sample window in 16 macros, descriptor registered at the input | 159,488 cells (191,128 with flop banks), 31,476 um2, worst setup slack +433.6 ps before placement, on an unbuffered enable of the sample window (+164.8 ps from the descriptor port before it was registered) | 2.003 ns at the slow corner | `make synth DESIGN=mrm_chk` |
-| Full-size synthesis, verify, with the shared core, before the checker window moved to macros | 366,317 cells, worst setup slack +555.4 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f` |
-=======
-| Mutants (deliberate one-line faults, applied to copies) | 257 rows: 223 killed, 28 proved equivalent, 2 waived, 4 open (survive, listed in the known issues) | every mutant killed or proved equivalent, at most two waived | `make mutants` |
-| Line and branch coverage, every test of `dv/tests.txt` that simulates RTL (110 tests), at commit 786ab24, before the fixes of the read before tape-out | 99.5% of lines (1,371 of 1,378) and 99.8% of branches (1,030 of 1,032), every unit at 98% or more, 9 points excluded with reasons and none uncovered, 9 of 9 checker cover properties hit | 90% per unit | `make coverage` |
-| Functional coverage of the top-level testbenches | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
 | Full-size synthesis, inline, at commit 350082a | 750,102 cells, 126,621 um2 with 186 RAM macros, worst setup slack +360.1 ps before placement (data pins only), 2 h 21 min and 3.5 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_inline DESIGN_LIST=rtl/inline.f NUM_CORES=2` |
 | First-path unit after its revision, synthesized alone | 116,103 cells, worst register-to-register slack +568.6 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_fp` with a file list of the unit |
 | Correlator alone at full size, CIR sums in eight RAM banks, the DMA's lane selected and registered inside | 325,702 cells (310,316 before the lane select, 547,020 with flop banks), 55,341 um2 with 152 register-file macros, worst setup slack +450.9 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_corr` |
 | DMA alone, one 52-bit CIR lane at its port | 11,779 cells, 1,690 um2 and 1,105 port bits (25,948 cells and 7,703 port bits with the whole row), worst setup slack +152.7 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_dma` |
-| Checker alone at full size, sample window in 16 macros | 160,910 cells (191,128 with flop banks), 31,582 um2, worst setup slack +164.8 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_chk` |
+| Checker alone at full size, sample window in 16 macros, descriptor registered at the input | 159,488 cells (191,128 with flop banks), 31,476 um2, worst setup slack +433.6 ps before placement, on an unbuffered enable of the sample window (+164.8 ps from the descriptor port before it was registered) | 2.003 ns at the slow corner | `make synth DESIGN=mrm_chk` |
 | Full-size synthesis, verify, at commit 350082a | 318,928 cells, 52,669 um2 with 23 RAM macros, worst setup slack +315.8 ps before placement (data pins only), 1 h 39 min and 1.3 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f NUM_CORES=2` |
->>>>>>> synth
 | Unit layouts in the stock flow, WC and BC corners, ports timed against a virtual clock with the neighbours' tree latency | `mrm_ingress` routed clean (5,482 cells, 667 um2 at 47.2%, setup +352.7 and +686.5 ps, hold +79.6 and +17.1 ps at WC and BC, 0 DRC errors); `mrm_sched`, `mrm_dma` and `mrm_derot` routed with 0 DRC errors but hold -6.0, -8.3 and -3.6 ps at BC on output ports; `mrm_regs`, `mrm_seq` and `mrm_stsgen` through global routing with positive slack, not finished; `mrm_mf` stopped in synthesis; `mrm_fp`, `mrm_chk` and `mrm_corr` not run (known issues, architecture section "Layout") | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-table` |
 | Routed netlist against its unit testbench | `mrm_derot`: 27 frames, 1,472,280 samples, 0 errors from random initial state; every output known two cycles after reset from X in Icarus | pass | `make gls UNIT=mrm_derot` |
 
