@@ -1146,9 +1146,11 @@ no wire load. The macros are
 and fit templates) and three fakeram7 256 x 256 (block-sum RAM).
 
 The table was measured before the checker's sample window moved to
-macros. The release RTL, with both moves, synthesizes (``make synth``) to
-762,334 cells and 127,723 um2 with 186 macros, at +432.4 ps worst setup
-slack before placement, and its cells per unit are in the README. The checker alone, synthesized with ``make synth DESIGN=mrm_chk
+macros. The RTL of commit 350082a, with both moves, synthesizes
+(``make synth``) to 750,102 cells and 126,621 um2 with 186 macros, at
++360.1 ps worst setup slack before placement, and the verify build to
+318,928 cells and 52,669 um2 with 23 macros, at +315.8 ps. The cells,
+area and slack per unit of both builds are in the README. The checker alone, synthesized with ``make synth DESIGN=mrm_chk
 SYNTH_DIR=build/synth_chk``, compares as follows:
 
 .. list-table:: Full-size synthesis of ``mrm_chk`` alone (``make synth DESIGN=mrm_chk``)
@@ -1392,7 +1394,7 @@ that their distance matches the count, and ``common_wrappers`` runs a
 Layout
 ~~~~~~
 
-The whole inline build (762,334 cells) is far past the 60,000 cells that
+The whole inline build (750,102 cells) is far past the 60,000 cells that
 one layout run routes in 18 GB, so every unit is laid out on its own from
 the same configuration and SDC, with the unit as the top. A unit passes
 when it is routed with no DRC error or antenna violation and has no
