@@ -1,6 +1,6 @@
 # Marmande-UWB checks and flows
 #
-#   make ci        lint, elaboration and every test of dv/tests.txt
+#   make ci        every test of dv/tests.txt, deleting builds once unused
 #   make lint      Verilator -Wall and slang on each build
 #   make elab      Yosys elaboration of each build, no latch, loop or bad net
 #   make test      every test of dv/tests.txt (lint and elab are the first two)
@@ -27,6 +27,12 @@ JOBS ?= $(HALF_CORES)
 MUTANT_JOBS ?= $(HALF_CORES)
 TEST_TIMEOUT ?= 600
 TESTS ?=
+# REMOVE_BUILDS=1 deletes each test's build folder once no test needs it.
+# make ci sets it, and make test keeps the builds for debugging.
+REMOVE_BUILDS ?= 0
+# Object cache of the mutant run, which holds the baseline build of every
+# testbench that a row names
+MUTANT_CACHE_SIZE ?= 1G
 
 # Verilator line coverage counts statement blocks and branch coverage counts
 # if, else and case arms. Both must reach this percentage.
@@ -86,7 +92,8 @@ need_flow = test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
 help:
 	@sed -n '3,18p' Makefile
 
-ci: test
+ci:
+	@$(MAKE) --no-print-directory test REMOVE_BUILDS=1
 
 lint:
 	@$(call need,verilator slang)
@@ -113,7 +120,8 @@ elab:
 
 test:
 	@$(call need,$(PYTHON))
-	$(PYTHON) scripts/run_tests.py -j $(JOBS) --timeout $(TEST_TIMEOUT) $(TESTS)
+	$(PYTHON) scripts/run_tests.py -j $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  $(if $(filter 1,$(REMOVE_BUILDS)),--remove-builds) $(TESTS)
 
 coverage:
 	@$(call need,$(PYTHON) verilator_coverage)
@@ -144,7 +152,8 @@ formal:
 
 mutants:
 	@$(call need,$(PYTHON) verilator)
-	$(PYTHON) scripts/mutants.py -j $(MUTANT_JOBS) --timeout $(TEST_TIMEOUT) $(MUTANT_IDS)
+	$(PYTHON) scripts/mutants.py -j $(MUTANT_JOBS) --timeout $(TEST_TIMEOUT) \
+	  --cache-size $(MUTANT_CACHE_SIZE) $(MUTANT_IDS)
 
 synth:
 	@$(call need,yosys sta)

@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import difflib
 import os
 import shutil
 import sys
@@ -12,6 +13,7 @@ import run_tests  # noqa: E402
 
 ROOT = run_tests.ROOT
 OUT = os.path.join(ROOT, "build", "mutants")
+CACHE = os.path.join(OUT, "ccache")
 
 
 def read_mutants(path):
@@ -43,10 +45,10 @@ def copy_tree(target):
 
 
 def run_in_copy(name, tree, command, timeout):
-    """Run one test command in a copy; return (verdict, reason, seconds)."""
-    reason, seconds, _ = run_tests.run_one(name, command, OUT, timeout, cwd=tree)
+    """Run one test command in a copy; return (verdict, reason, seconds, CPU seconds)."""
+    reason, seconds, cpu, _ = run_tests.run_measured(name, command, OUT, timeout, cwd=tree)
     verdict, reason = classify(name, reason)
-    return verdict, reason, seconds
+    return verdict, reason, seconds, cpu
 
 
 def quiet(text):
@@ -88,29 +90,53 @@ def apply_mutant(row, tree):
     return None
 
 
+def write_diff(row, tree):
+    """Keep the change of a row in <id>.diff, so its copy can be deleted."""
+    path = os.path.join(tree, row["file"])
+    with open(os.path.join(ROOT, row["file"]), encoding="utf-8") as handle:
+        old = handle.readlines()
+    with open(path, encoding="utf-8") as handle:
+        new = handle.readlines()
+    with open(os.path.join(OUT, row["id"] + ".diff"), "w", encoding="utf-8") as handle:
+        handle.writelines(difflib.unified_diff(old, new, "a/" + row["file"], "b/" + row["file"]))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("ids", nargs="*", help="run only these mutant ids")
     parser.add_argument("--table", default=os.path.join(ROOT, "dv", "mutants", "mutants.tsv"))
     parser.add_argument("-j", "--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=float, default=600.0)
+    parser.add_argument("--cache-size", default=os.environ.get("MUTANT_CACHE_SIZE", "1G"),
+                        help="limit of the object cache (ccache size, for example 1G)")
+    parser.add_argument("--remove-cache", action="store_true",
+                        default=os.environ.get("MRM_REMOVE_BUILDS") == "1",
+                        help="delete the object cache at the end (also set by MRM_REMOVE_BUILDS=1)")
     args = parser.parse_args()
 
-    tests = {name: run_tests.split_timeout(command, 0)[0]
-             for name, command in run_tests.read_table(os.path.join(ROOT, "dv", "tests.txt"))}
+    commands = dict(run_tests.read_table(os.path.join(ROOT, "dv", "tests.txt")))
+    tests = {name: run_tests.split_timeout(command, 0)[0] for name, command in commands.items()}
     rows = [r for r in read_mutants(args.table) if not args.ids or r["id"] in args.ids]
     if not rows:
         print("mutants: FAIL, no mutant selected")
         return 1
     os.makedirs(OUT, exist_ok=True)
 
-    # Build every copy without optimization and share objects through ccache
+    # Build every copy without optimization and share objects through ccache.
+    # Paths below OUT are hashed relative to the build folder, so a row's copy
+    # finds the objects that the baseline copy compiled from the same files.
     os.environ["MRM_QUICK_BUILD"] = "1"
-    os.environ["CCACHE_DIR"] = os.path.join(OUT, "ccache")
+    os.environ["CCACHE_DIR"] = CACHE
     os.environ["CCACHE_BASEDIR"] = OUT
     os.environ["CCACHE_NOHASHDIR"] = "1"
+    os.environ["CCACHE_MAXSIZE"] = args.cache_size
     cache = shutil.which("ccache")
-    print(f"mutants: quick builds, object cache {cache or 'missing, every copy compiles in full'}",
+    # Builds that do not go through scripts/vsim.mk take the cache from the
+    # OBJCACHE default of Verilator's makefile
+    if cache:
+        os.environ["OBJCACHE"] = cache
+    print(f"mutants: quick builds, object cache "
+          f"{cache + ' in ' + CACHE + ' of at most ' + args.cache_size if cache else 'missing, every copy compiles in full'}",
           flush=True)
     results = {}
     runnable = []
@@ -129,16 +155,36 @@ def main():
 
     # Each named test must pass on an unchanged copy, or its kills mean nothing
     baseline = {}
+    baseline_cpu = 0.0
     names = sorted({name for r in runnable if not decided(r) for name in r["tests"]})
     if names:
         tree = os.path.join(OUT, "baseline")
         print(f"mutants: baseline run of {', '.join(names)}", flush=True)
         copy_tree(tree)
+
+        # Delete each build folder of the copy once no baseline test needs it;
+        # its objects stay in the cache for the rows
+        users = {}
+        for name in names:
+            for folder in run_tests.build_folders(commands[name]):
+                users.setdefault(folder, set()).add(name)
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             futures = {pool.submit(run_in_copy, "baseline_" + name, tree, tests[name],
                                    args.timeout): name for name in names}
             for future in concurrent.futures.as_completed(futures):
-                baseline[futures[future]] = future.result()
+                name = futures[future]
+                baseline[name] = future.result()
+                baseline_cpu += baseline[name][3]
+                print(f"mutants: baseline {name} {baseline[name][0]} "
+                      f"({baseline[name][2]:.0f} s, CPU {baseline[name][3]:.1f} s)", flush=True)
+                for folder, folder_users in users.items():
+                    folder_users.discard(name)
+                    if not folder_users:
+                        run_tests.remove_folder(tree, folder)
+        shutil.rmtree(tree, ignore_errors=True)
+
+    # Rows only read the cache, because no other row compiles the same change
+    os.environ["CCACHE_READONLY"] = "1"
 
     def judge(row, verdict, reason):
         """Outcome of a row from its test's verdict and its waiver."""
@@ -160,16 +206,17 @@ def main():
     def evaluate(row):
         if decided(row):
             outcome, reason = judge(row, "passed", "")
-            return outcome, reason + " (test not run, the row is decided by its note)", 0.0
+            return outcome, reason + " (test not run, the row is decided by its note)", 0.0, 0.0
         for name in row["tests"]:
-            verdict, reason, _ = baseline[name]
+            verdict, reason = baseline[name][:2]
             if verdict != "passed":
-                return "not run", f"test {name} fails without the mutant: {reason}", 0.0
+                return "not run", f"test {name} fails without the mutant: {reason}", 0.0, 0.0
         tree = os.path.join(OUT, row["id"])
         copy_tree(tree)
         error = apply_mutant(row, tree)
         if error:
-            return "not run", error, 0.0
+            shutil.rmtree(tree, ignore_errors=True)
+            return "not run", error, 0.0, 0.0
 
         # Run every named test, so each one's verdict is reported. A mutant
         # that hangs the simulation is stopped at three times the unchanged
@@ -177,12 +224,14 @@ def main():
         # one build that much, so one such row cannot hold the whole table up.
         verdicts = {}
         total = 0.0
+        cpu = 0.0
         for name in row["tests"]:
             limit = min(args.timeout, max(600.0, 3.0 * baseline[name][2]))
             log_name = row["id"] if len(row["tests"]) == 1 else f"{row['id']}_{name}"
-            verdict, reason, seconds = run_in_copy(log_name, tree, tests[name], limit)
+            verdict, reason, seconds, test_cpu = run_in_copy(log_name, tree, tests[name], limit)
             verdicts[name] = (verdict, reason, seconds)
             total += seconds
+            cpu += test_cpu
         seconds = total
         killers = [name for name, result in verdicts.items() if result[0] == "failed"]
         if killers:
@@ -197,19 +246,27 @@ def main():
                                for name, result in verdicts.items()) + \
                 (f"; {reason}" if reason else "")
 
-        # Keep the copy of a row that needs a look, and free the disk of the others
-        if outcome in ("killed", "equivalent", "waived"):
-            shutil.rmtree(tree, ignore_errors=True)
-        return outcome, reason, seconds
+        # Keep the change of a row that needs a look beside its log, and free
+        # the disk of every copy
+        if outcome not in ("killed", "equivalent", "waived"):
+            write_diff(row, tree)
+        shutil.rmtree(tree, ignore_errors=True)
+        return outcome, reason, seconds, cpu
 
+    rows_cpu = 0.0
+    rows_run = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(evaluate, row): row for row in runnable}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            verdict, reason, seconds = future.result()
+            verdict, reason, seconds, cpu = future.result()
             results[row["id"]] = (verdict, reason)
+            if cpu:
+                rows_cpu += cpu
+                rows_run += 1
             print(f"mutants: {row['id']} {verdict} ({row['file']}:{row['line']}, "
-                  f"{row['test']}, {seconds:.0f} s): {quiet(reason)}", flush=True)
+                  f"{row['test']}, {seconds:.0f} s, CPU {cpu:.1f} s): {quiet(reason)}",
+                  flush=True)
 
     counts = {}
     for row in rows:
@@ -221,6 +278,16 @@ def main():
                         ("killed", "equivalent", "survived", "open", "waived", "build error",
                          "timed out", "not run"))
     print(f"mutants: {summary}")
+    print(f"mutants: CPU time {(baseline_cpu + rows_cpu) / 60:.1f} min, baseline "
+          f"{baseline_cpu:.0f} s for {len(baseline)} tests, rows {rows_cpu:.0f} s for "
+          f"{rows_run} rows run ({rows_cpu / max(1, rows_run):.1f} s a row)")
+    if os.path.isdir(CACHE):
+        size = run_tests.folder_megabytes(CACHE)
+        if args.remove_cache:
+            shutil.rmtree(CACHE, ignore_errors=True)
+            print(f"mutants: removed the object cache ({size:.0f} MB)")
+        else:
+            print(f"mutants: object cache {size:.0f} MB in {CACHE}")
     for row in rows:
         if results[row["id"]][0] == "open":
             print(f"mutants: {row['id']} survives and is listed as a known issue: "

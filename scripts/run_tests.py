@@ -3,8 +3,11 @@
 
 import argparse
 import concurrent.futures
+import errno
 import fnmatch
 import os
+import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -13,6 +16,10 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 FAIL_MARKERS = ("TEST FAILED", "%Error", "%Fatal", "Assertion failed", "ASSERT FAILED")
+DISK_FULL_MARKERS = ("No space left on device", "Disk quota exceeded")
+# Free space below which a failed test is reported as failed on a full disk
+LOW_DISK_MB = 100
+PREFIXES = ("after", "timeout", "build")
 
 
 def read_table(path):
@@ -32,25 +39,96 @@ def read_table(path):
     return rows
 
 
+def parse_command(command, default_timeout=None):
+    """Split the leading after=, timeout= and build= words off a command.
+
+    after=<test> waits until that test ends. The wait holds no worker, so a
+    shared build that many tests need runs once, ahead of them, and its time
+    never counts against their limits. timeout=<seconds> sets the test's own
+    limit. build=<folder>[,<folder>] names build output that the test leaves
+    and that --remove-builds deletes once the test and every test that names
+    the same folder, or waits for one that does, have ended.
+    Returns (command, after, timeout, build folders).
+    """
+    after, timeout, builds = None, default_timeout, []
+    while True:
+        word, _, rest = command.partition(" ")
+        key, equals, value = word.partition("=")
+        if not equals or key not in PREFIXES:
+            break
+        if key == "after":
+            after = value
+        elif key == "timeout":
+            timeout = float(value)
+        else:
+            builds += [folder for folder in value.split(",") if folder]
+        command = rest.lstrip()
+    return command, after, timeout, builds
+
+
 def split_timeout(command, default):
-    """A command may start with timeout=<seconds> to set its own limit."""
-    command, _ = split_after(command)
-    if command.startswith("timeout="):
-        value, rest = command.split(None, 1)
-        return rest, float(value.split("=", 1)[1])
-    return command, default
+    """Return the bare command and its time limit."""
+    command, _, timeout, _ = parse_command(command, default)
+    return command, timeout
 
 
 def split_after(command):
-    """A command may start with after=<test> to wait until that test ends.
+    """Return the bare command and the test it waits for, or None."""
+    command, after, _, _ = parse_command(command)
+    return command, after
 
-    The wait holds no worker, so a shared build that many tests need runs
-    once, ahead of them, and its time never counts against their limits.
+
+def build_folders(command):
+    """Folders that a test's build leaves behind.
+
+    These are the build= folders and, for a scripts/vsim.mk test, the
+    Verilator object folder of its BUILD_DIR (by default build/sim/<NAME>).
     """
-    if command.startswith("after="):
-        value, rest = command.split(None, 1)
-        return rest, value.split("=", 1)[1]
-    return command, None
+    command, _, _, folders = parse_command(command)
+    if "scripts/vsim.mk" in command:
+        try:
+            words = shlex.split(command)
+        except ValueError:
+            words = []
+        settings = dict(word.split("=", 1) for word in words
+                        if word.split("=", 1)[0] in ("NAME", "SIM_DIR", "BUILD_DIR"))
+        if "NAME" in settings:
+            sim_dir = settings.get("SIM_DIR", os.path.join("build", "sim", settings["NAME"]))
+            folders = folders + [os.path.join(settings.get("BUILD_DIR", sim_dir), "obj")]
+    return [os.path.normpath(folder) for folder in folders]
+
+
+def folder_megabytes(path):
+    """Size of a folder in MB, counting each file once."""
+    total = 0
+    for folder, _, names in os.walk(path):
+        for name in names:
+            try:
+                total += os.lstat(os.path.join(folder, name)).st_size
+            except OSError:
+                pass
+    return total / 1e6
+
+
+def remove_folder(root, folder):
+    """Delete a build folder below <root>/build; return its size in MB or None."""
+    path = os.path.realpath(os.path.join(root, folder))
+    if not path.startswith(os.path.join(os.path.realpath(root), "build") + os.sep):
+        print(f"warning: not removing {folder}, which is outside build/", flush=True)
+        return None
+    if not os.path.isdir(path):
+        return None
+    size = folder_megabytes(path)
+    shutil.rmtree(path, ignore_errors=True)
+    return size
+
+
+def free_megabytes(path):
+    """Free space of the disk that holds path, in MB."""
+    try:
+        return shutil.disk_usage(path).free / 1e6
+    except OSError:
+        return float("nan")
 
 
 def judge(exit_code, log_text):
@@ -111,10 +189,31 @@ def run_measured(name, command, log_dir, timeout, cwd=ROOT, env=None):
                 # A killed shell never waits for its children, so their time is lost
                 return f"time-out after {timeout} s", time.monotonic() - start, cpu, True
     except OSError as error:
-        return f"could not start: {error}", time.monotonic() - start, 0.0, False
-    with open(log_path, encoding="utf-8", errors="replace") as log:
-        reason = judge(process.returncode, log.read())
+        reason = f"could not start: {error}"
+        if error.errno in (errno.ENOSPC, errno.EDQUOT):
+            reason += f", THE DISK IS FULL ({free_megabytes(log_dir):.0f} MB free)"
+        return reason, time.monotonic() - start, 0.0, False
+    try:
+        with open(log_path, encoding="utf-8", errors="replace") as log:
+            text = log.read()
+    except OSError as error:
+        text = ""
+        print(f"warning: cannot read {log_path}: {error}", flush=True)
+    reason = judge(process.returncode, text)
+    if reason:
+        reason += disk_note(text, log_dir)
     return reason, time.monotonic() - start, cpu, True
+
+
+def disk_note(text, log_dir):
+    """Say so in a failure's reason when the disk was or is full."""
+    free = free_megabytes(log_dir)
+    for marker in DISK_FULL_MARKERS:
+        if marker in text:
+            return f", THE DISK IS FULL (the log says '{marker}', {free:.0f} MB free now)"
+    if free < LOW_DISK_MB:
+        return f", THE DISK IS NEARLY FULL ({free:.0f} MB free)"
+    return ""
 
 
 def cpu_label(cpu, reason):
@@ -133,6 +232,10 @@ def main():
     parser.add_argument("--tests", default=os.path.join(ROOT, "dv", "tests.txt"))
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_issues.txt"))
     parser.add_argument("--log-dir", default=os.path.join(ROOT, "build", "test"))
+    parser.add_argument("--remove-builds", action="store_true",
+                        default=os.environ.get("MRM_REMOVE_BUILDS") == "1",
+                        help="delete each build folder once no test still needs it "
+                        "(also set by MRM_REMOVE_BUILDS=1)")
     args = parser.parse_args()
 
     tests = read_table(args.tests)
@@ -153,6 +256,13 @@ def main():
     os.makedirs(args.log_dir, exist_ok=True)
     print(f"running {len(tests)} tests, {args.jobs} at a time, logs in {args.log_dir}",
           flush=True)
+    lowest_free = free_megabytes(args.log_dir)
+    print(f"{lowest_free:.0f} MB free on the build disk", flush=True)
+
+    # Pass the choice on, so the mutant run also frees its build output
+    if args.remove_builds:
+        os.environ["MRM_REMOVE_BUILDS"] = "1"
+        print("build folders are deleted once no test needs them", flush=True)
 
     passed, failed, not_started = [], [], []
     known_failed, known_passed = [], []
@@ -166,7 +276,36 @@ def main():
             waiting.setdefault(after, []).append(job)
         else:
             ready.append(job)
+
+    # Find the tests that need each build folder, with the tests that wait for them
+    users = {}
+    for name, command in tests:
+        for folder in build_folders(command):
+            users.setdefault(folder, set()).add(name)
+    afters = {name: split_after(command)[1] for name, command in tests}
+    for folder_users in users.values():
+        grown = True
+        while grown:
+            grown = False
+            for name, after in afters.items():
+                if after in folder_users and name not in folder_users:
+                    folder_users.add(name)
+                    grown = True
+
+    def release(name):
+        """Delete the build folders that no test still needs."""
+        for folder, folder_users in users.items():
+            if name not in folder_users:
+                continue
+            folder_users.discard(name)
+            if folder_users or not args.remove_builds:
+                continue
+            size = remove_folder(ROOT, folder)
+            if size is not None:
+                print(f"       removed {folder} ({size:.0f} MB)", flush=True)
+
     cpu_total = 0.0
+    disk_full = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(run_measured, name, command, args.log_dir, limit): name
                    for name, command, limit in ready}
@@ -180,6 +319,9 @@ def main():
                                     limit)] = job_name
             reason, seconds, cpu, started = future.result()
             cpu_total += cpu
+            lowest_free = min(lowest_free, free_megabytes(args.log_dir))
+            if reason and "DISK IS" in reason:
+                disk_full.append(name)
             cpu_text = cpu_label(cpu, reason)
             if not started:
                 not_started.append(name)
@@ -198,6 +340,7 @@ def main():
             else:
                 failed.append(name)
                 print(f"FAIL   {name} ({seconds:.1f} s): {reason}, {cpu_text}", flush=True)
+            release(name)
 
     for name in known_passed:
         print(f"*** known issue '{name}' now passes: remove it from dv/known_issues.txt ***")
@@ -205,8 +348,12 @@ def main():
         print(f"{len(known_failed)} known issues: {', '.join(sorted(known_failed))}")
     if failed:
         print(f"failed: {', '.join(sorted(failed))}")
+    if disk_full:
+        print(f"{len(disk_full)} tests failed on a full disk: {', '.join(sorted(disk_full))}")
     if not tests:
         print("no test was run")
+    print(f"{free_megabytes(args.log_dir):.0f} MB free on the build disk at the end, "
+          f"{lowest_free:.0f} MB at the lowest test end")
     print(f"CPU time of the run {cpu_total / 60:.1f} min ({cpu_total:.0f} s, user and system "
           "time of every test's processes)")
     print(f"{len(passed)} passed, {len(failed)} failed", flush=True)

@@ -25,16 +25,27 @@ VERILATOR_FLAGS := --binary --timing --assert --timescale 1ns/1ps --x-initial un
 	-Wno-fatal -Irtl/include -j 2 --top-module $(TOP) -Mdir $(BUILD_DIR)/obj \
 	-o $(TOP) $(VERILATOR_OPTIONS)
 
-# Share compiled objects between testbenches through ccache where present
+# Share compiled objects between testbenches through ccache where present.
+# The cache sits in build/, so make clean removes it, and is capped because
+# mostly Verilator's own run-time objects are found in it again.
 OBJECT_CACHE := $(shell command -v ccache)
 ifneq ($(OBJECT_CACHE),)
   export CCACHE_DIR ?= $(CURDIR)/build/ccache
+  export CCACHE_MAXSIZE ?= 256M
 endif
 
 # Mutant runs and unit tests (QUICK=1) simulate for a few seconds at most,
 # far less than an optimized build takes, so they compile without optimization
 ifneq ($(MRM_QUICK_BUILD)$(filter 1,$(QUICK)),)
   BUILD_OPT := OPT_FAST=-O0 OPT_GLOBAL=-O0
+endif
+
+# Compile a unit test's model as one file. This takes less CPU time than the
+# split build and leaves no precompiled headers, which take about 150 MB. A
+# mutant build keeps the split, so that its copy recompiles only the file
+# that the fault changes and takes the others from the cache.
+ifeq ($(MRM_QUICK_BUILD)$(QUICK),1)
+  BUILD_OPT += VM_PARALLEL_BUILDS=0
 endif
 VERILATOR_FLAGS += -MAKEFLAGS "$(BUILD_OPT) OBJCACHE=$(OBJECT_CACHE)"
 ifeq ($(COVERAGE),1)
