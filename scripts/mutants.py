@@ -135,9 +135,9 @@ def main():
     # OBJCACHE default of Verilator's makefile
     if cache:
         os.environ["OBJCACHE"] = cache
-    print(f"mutants: quick builds, object cache "
-          f"{cache + ' in ' + CACHE + ' of at most ' + args.cache_size if cache else 'missing, every copy compiles in full'}",
-          flush=True)
+    where = f"{cache} in {CACHE}, at most {args.cache_size}" if cache else \
+        "missing, every copy compiles in full"
+    print(f"mutants: quick builds, object cache {where}", flush=True)
     results = {}
     runnable = []
     for row in rows:

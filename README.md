@@ -93,6 +93,37 @@ the proofs and the model's rate and timestamp measurements in their CI
 form) and ends with a line `N passed, M failed`. Tests listed in
 `dv/known_issues.txt` run and are reported but do not fail the run.
 
+`make ci` deletes the Verilator build of a test once the test, every test
+that shares its build folder and every test that waits for it (`after=`)
+have ended, so the builds do not pile up on a small disk. A plain
+`make test` keeps every build for debugging, and `make test REMOVE_BUILDS=1`
+deletes them as CI does. A test names the build it leaves with a `build=`
+word in `dv/tests.txt`, and the runner finds the object folder of a
+`scripts/vsim.mk` build by itself. Unit tests (`QUICK=1`) compile their
+model as one file without precompiled headers, so each of their builds
+takes 5 to 30 MB instead of 150 to 185 MB. After a CI run, `build/` holds
+these files:
+
+| Path | Contents |
+|---|---|
+| `build/ci.log` | The output of `make ci` under `.ci/run` |
+| `build/test/` | The log of every test |
+| `build/mutants/` | The log of every mutant row and of each baseline test, and a `<id>.diff` of every row that was not killed |
+| `build/model/vectors/`, `build/verify/vectors/`, `build/chk/`, `build/stsgen/` | Test vectors of the model and of the unit tests |
+| `build/formal/`, `build/elab/` | Proof and elaboration folders |
+| `build/ccache/` | The object cache of the tests, at most 256 MB (`CCACHE_MAXSIZE`) |
+
+The mutant run applies each row to a fresh copy of the tree and deletes
+the copy once its verdict is known. Its baseline copy builds each named
+test once, and those objects fill the mutant run's own cache
+(`build/mutants/ccache`, at most `MUTANT_CACHE_SIZE`, 1 GB by default),
+from which every row copy reads the files that its fault leaves unchanged.
+Under CI the mutant run deletes that cache when it ends. The runner prints
+the free space of the build disk at the start and at the end, and
+`.ci/run` prints `df -h` of it. A test that fails while the disk is full,
+or cannot start for lack of space, fails with `THE DISK IS FULL` in its
+reason, and the run ends with a list of such tests.
+
 These targets run outside CI, because each takes from half an hour to
 several hours: `make coverage`, `make synth`, `make pnr-units` with
 `make pnr-table`, `make gls`, `make rates`, `make rates-full`,
@@ -270,10 +301,39 @@ wrappers 567.
   not collected.
 - The CI run takes 235 CPU-minutes against a budget of about 200, and the
   mutant run alone 144 (8,616 s for 223 rows whose tests run, each a fresh
-  unoptimized build of its testbench). On a two-core machine the run would
-  come close to its 120-minute limit. The mutant run skips the tests of
-  rows that a proof or a listing decides, and brief unit tests compile
-  without optimization, but the row builds were not made cheaper.
+  unoptimized build of its testbench). A second `.ci/run` on a clean clone
+  at commit 350082a, before the changes below, took 186.8 CPU-minutes, of
+  which the mutant run took 120.6, on the shared 8-core machine. That run
+  peaked at 8.3 GB in `build/`, and a run on a CI machine with less free
+  disk failed with a full disk. Neither the whole CI run nor the whole
+  mutant run has been repeated since, so their new CPU time and peak disk
+  use are not measured. On a two-core machine the run would come close to
+  its 120-minute limit.
+- The row builds got cheaper only for the checker. On 17 rows of twelve
+  tests (`make mutants MUTANT_JOBS=3 MUTANT_IDS="m001 m002 m003 m004 m005
+  m006 m007 m008 m010 m012 m018 m021 m033 m042 m059 m062 m235"` on a clean
+  clone, CPU time as the run reports it), a row took 34.5 CPU-seconds
+  before and 29.4 after. The two checker rows fell from 49.6 and 56.2 s to
+  7.3 and 12.7 s, because the checker's build script now takes its objects
+  from the baseline's cache, and the other rows were unchanged. Their
+  copies already found the baseline's objects in the cache, so a row pays
+  for Verilator (5 to 10 s), one recompiled file (5 to 10 s) and its
+  simulation, which takes up to 120 s for a fault that stops the test's
+  progress. The baseline of the twelve tests took 637 s before and 704 s
+  after, which is within the spread of this loaded machine. Three more ways
+  were measured on one fp or sequencer row and left out. Smaller output
+  files (`--output-split`) gave no gain, applying the fault in place in a
+  kept copy gains nothing because Verilator rewrites every output file, and
+  ungrouped output files (`--output-groups 0`) saved about 5 s a row but
+  cost about 40 s more for each baseline build. All 31 checker rows were
+  run again after the change and are killed, as the table expects.
+- The peak disk use of `build/` was measured by `du` every 5 s. The 17-row
+  mutant run above peaked at 2,722 MB before and 805 MB after. A clean
+  clone running 45 tests of the CI list, the 17-row mutant run among them
+  (`make test REMOVE_BUILDS=1 JOBS=2` with `MUTANT_JOBS=2`), peaked at
+  891 MB and left 127 MB. The mutant run's cache grows with the number of
+  tests its rows name (294 MB for twelve), and the whole table names 23,
+  so a whole CI run will peak higher than these figures.
 - Four mutants survive every test and no proof reaches them, so the
   sign-off rule (every mutant killed or proved equivalent) is not met for
   them. They are listed in the table as open, reported apart by
