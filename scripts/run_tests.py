@@ -99,7 +99,7 @@ def build_folders(command):
 
 
 def folder_megabytes(path):
-    """Size of a folder in MB, counting each file once."""
+    """Size of the files below a folder, in MB."""
     total = 0
     for folder, _, names in os.walk(path):
         for name in names:

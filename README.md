@@ -305,10 +305,15 @@ wrappers 567.
   at commit 350082a, before the changes below, took 186.8 CPU-minutes, of
   which the mutant run took 120.6, on the shared 8-core machine. That run
   peaked at 8.3 GB in `build/`, and a run on a CI machine with less free
-  disk failed with a full disk. Neither the whole CI run nor the whole
-  mutant run has been repeated since, so their new CPU time and peak disk
-  use are not measured. On a two-core machine the run would come close to
-  its 120-minute limit.
+  disk failed with a full disk. After the changes below, the whole mutant
+  run (`make mutants MUTANT_JOBS=3` on a clean clone at commit 9dd2dd5)
+  took 129.5 CPU-minutes (965 s for the baseline of 23 tests, 30.5 s a row
+  over 223 rows) and 50 min 30 s, with the same outcome as before (223
+  killed, 28 equivalent, 4 open, 2 waived). That is no measurable saving
+  against the 120.6 of the earlier run, whose load and worker count
+  differed. The whole CI run has not been repeated, so its new CPU time is
+  not measured, and it stays a known issue against the budget. On a
+  two-core machine the run would come close to its 120-minute limit.
 - The row builds got cheaper only for the checker. On 17 rows of twelve
   tests (`make mutants MUTANT_JOBS=3 MUTANT_IDS="m001 m002 m003 m004 m005
   m006 m007 m008 m010 m012 m018 m021 m033 m042 m059 m062 m235"` on a clean
@@ -325,15 +330,18 @@ wrappers 567.
   files (`--output-split`) gave no gain, applying the fault in place in a
   kept copy gains nothing because Verilator rewrites every output file, and
   ungrouped output files (`--output-groups 0`) saved about 5 s a row but
-  cost about 40 s more for each baseline build. All 31 checker rows were
-  run again after the change and are killed, as the table expects.
+  cost about 40 s more for each baseline build. In the whole mutant run the
+  31 checker rows took 17.3 s each and are all killed, as the table
+  expects.
 - The peak disk use of `build/` was measured by `du` every 5 s. The 17-row
   mutant run above peaked at 2,722 MB before and 805 MB after. A clean
   clone running 45 tests of the CI list, the 17-row mutant run among them
   (`make test REMOVE_BUILDS=1 JOBS=2` with `MUTANT_JOBS=2`), peaked at
-  891 MB and left 127 MB. The mutant run's cache grows with the number of
-  tests its rows name (294 MB for twelve), and the whole table names 23,
-  so a whole CI run will peak higher than these figures.
+  891 MB and left 127 MB. The whole mutant run peaked at 1,053 MB, with a
+  cache of 372 MB for its 23 tests and three row copies. A whole CI run
+  adds the shared top-level builds (about 210 MB each) and the test cache
+  (at most 256 MB) to that, so it can peak near or above 1.5 GB. It has
+  not been measured.
 - Four mutants survive every test and no proof reaches them, so the
   sign-off rule (every mutant killed or proved equivalent) is not met for
   them. They are listed in the table as open, reported apart by
