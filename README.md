@@ -94,6 +94,37 @@ the proofs and the model's rate and timestamp measurements in their CI
 form) and ends with a line `N passed, M failed`. Tests listed in
 `dv/known_issues.txt` run and are reported but do not fail the run.
 
+`make ci` deletes the Verilator build of a test once the test, every test
+that shares its build folder and every test that waits for it (`after=`)
+have ended, so the builds do not pile up on a small disk. A plain
+`make test` keeps every build for debugging, and `make test REMOVE_BUILDS=1`
+deletes them as CI does. A test names the build it leaves with a `build=`
+word in `dv/tests.txt`, and the runner finds the object folder of a
+`scripts/vsim.mk` build by itself. Unit tests (`QUICK=1`) compile their
+model as one file without precompiled headers, so each of their builds
+takes 5 to 30 MB instead of 150 to 185 MB. After a CI run, `build/` holds
+these files:
+
+| Path | Contents |
+|---|---|
+| `build/ci.log` | The output of `make ci` under `.ci/run` |
+| `build/test/` | The log of every test |
+| `build/mutants/` | The log of every mutant row and of each baseline test, and a `<id>.diff` of every row that was not killed |
+| `build/model/vectors/`, `build/verify/vectors/`, `build/chk/`, `build/stsgen/` | Test vectors of the model and of the unit tests |
+| `build/formal/`, `build/elab/` | Proof and elaboration folders |
+| `build/ccache/` | The object cache of the tests, at most 256 MB (`CCACHE_MAXSIZE`) |
+
+The mutant run applies each row to a fresh copy of the tree and deletes
+the copy once its verdict is known. Its baseline copy builds each named
+test once, and those objects fill the mutant run's own cache
+(`build/mutants/ccache`, at most `MUTANT_CACHE_SIZE`, 1 GB by default),
+from which every row copy reads the files that its fault leaves unchanged.
+Under CI the mutant run deletes that cache when it ends. The runner prints
+the free space of the build disk at the start and at the end, and
+`.ci/run` prints `df -h` of it. A test that fails while the disk is full,
+or cannot start for lack of space, fails with `THE DISK IS FULL` in its
+reason, and the run ends with a list of such tests.
+
 These targets run outside CI, because each takes from half an hour to
 several hours: `make coverage`, `make synth`, `make pnr-units` with
 `make pnr-table`, `make gls`, `make rates`, `make rates-full`,
@@ -274,10 +305,16 @@ wrappers 573.
 - The CI run takes 235 CPU-minutes against a budget of about 200, and the
   mutant run alone 144 (8,616 s for 223 rows whose tests run, each a fresh
   unoptimized build of its testbench). On a two-core machine the run would
-  come close to its 120-minute limit. The mutant run skips the tests of
-  rows that a proof or a listing decides (it proves the two miter rows
-  again instead, in about a minute each), and brief unit tests compile
-  without optimization, but the row builds were not made cheaper.
+  come close to its 120-minute limit. A `.ci/run` on a clean clone of
+  commit 350082a took 186.8 CPU-minutes, of which the mutant run took
+  120.6, and the table has 46 more rows since. The row builds take their
+  unchanged objects from the baseline's cache, which made only the
+  checker's rows cheaper (about 50 s to 10 s each); a row otherwise pays
+  for Verilator, one recompiled file and its simulation. The whole mutant
+  run on a clean clone with `MUTANT_JOBS=3` took 129.5 CPU-minutes for
+  257 rows and peaked at 1,053 MB in `build/`. The peak disk use of a whole
+  CI run with the build deletion was not measured; the run before it peaked
+  at 8.3 GB, and a CI machine with less free disk failed with a full disk.
 - Two mutants are waived, which is the limit: m015 and m036 each hang the
   simulation inside one time step, where no cycle watchdog can act. m022
   is proved equivalent with Yosys' equivalence passes
