@@ -1308,8 +1308,9 @@ neighbouring units, because the flops that drive and take a unit's ports
 sit on the same tree as its own. Inputs have a maximum delay of 40% of the
 period and a minimum of 5%, and outputs 40% and 2%. Hold is repaired before
 detailed routing with a margin of 40 ps (``HOLD_SLACK_MARGIN`` in
-``syn/pnr/config.mk``). ``make synth`` times the ports with no latency,
-because its clocks are ideal.
+``syn/pnr/config.mk``), except in the latest ``mrm_regs`` run (below).
+``make synth`` times the ports with no latency, because its clocks are
+ideal.
 
 .. list-table:: Unit layouts (``make pnr-units``, ``make pnr-table``) of the latest run of each unit
    :header-rows: 1
@@ -1328,36 +1329,42 @@ because its clocks are ideal.
      - +686.5, +17.1
      - 0
      - Pass, peak memory 2.0 GB, power 0.89 and 1.43 mW
-   * - ``mrm_sched`` (bfe625c, margin 20 ps)
-     - 13,202
-     - 2,179, 37.8%
-     - +182.8, +77.9
-     - +314.1, -6.0
+   * - ``mrm_sched`` (350082a, margin 40 ps)
+     - 13,674
+     - 2,214, 38.4%
+     - +162.5, +84.5
+     - +288.3, +9.8
      - 0
-     - Fail, hold at BC on output ports (below)
-   * - ``mrm_derot`` (786ab24, margin 20 ps)
-     - 8,056
-     - 1,026, 37.8%
-     - +204.8, +64.0
-     - +616.5, -3.6
+     - Pass, peak memory 4.6 GB, power 8.89 and 10.90 mW, 2 h 47 min on
+       2 cores. The run before (bfe625c, margin 20 ps) missed hold at BC
+       by 6.0 ps
+   * - ``mrm_derot`` (350082a, margin 40 ps)
+     - 8,464
+     - 1,056, 38.8%
+     - +207.0, +86.0
+     - +618.5, +16.6
      - 0
-     - Fail, hold at BC on two output ports. A second run with the 40 ps
-       margin was stopped in detailed routing with one violation left
-   * - ``mrm_dma`` (bfe625c, margin 20 ps)
-     - 14,639
-     - 1,860, 41.0%
-     - +55.4, +72.6
-     - +246.9, -8.3
+     - Pass, peak memory 3.1 GB, power 7.17 and 12.00 mW, 2 h 0 min on
+       2 cores. The first run (786ab24, margin 20 ps) missed hold at BC
+       by 3.6 ps
+   * - ``mrm_dma`` (350082a, margin 40 ps)
+     - 15,219
+     - 1,902, 42.0%
+     - +30.2, +82.1
+     - +235.5, +8.6
      - 0
-     - Fail, hold at BC on output ports (``dma_ring_wr``,
-       ``dma_irq_block_done``)
-   * - ``mrm_regs`` (bfe625c)
-     - 19,071 after global routing
+     - Pass, peak memory 4.6 GB, power 3.10 and 4.98 mW, 2 h 47 min on
+       2 cores. The first run (bfe625c, margin 20 ps) missed hold at BC
+       by 8.3 ps
+   * - ``mrm_regs`` (350082a, margin 20 ps)
+     - 18,621 after global routing
      - Not routed
-     - +289.0 setup, +20.0 hold after global routing
+     - +364.0 setup, +19.3 hold after global routing
      - Not routed
      - Not routed
-     - Not finished, stopped before detailed routing for lack of time
+     - Not finished, stopped in the first pass of detailed routing to
+       leave memory for the other runs. With the 40 ps margin the run
+       stopped in clock tree synthesis (below)
    * - ``mrm_seq`` (786ab24)
      - 39,191 after global routing
      - Not routed
@@ -1403,41 +1410,68 @@ because its clocks are ideal.
      - Not run
      - Not run
 
-The RTL of ``mrm_ingress``, ``mrm_regs``, ``mrm_seq`` and ``mrm_stsgen``
-is the same at commits 786ab24 and bfe625c and in the release apart from
-names and comments, and ``mrm_derot`` changed in comments only. The DMA and
-the scheduler's FIFO changed at bfe625c, and the runs above use that RTL.
-The cell counts of routed units include tap cells, clock buffers and the
-buffers that timing repair added. Power is the flow's estimate at its
-default switching activity, not from a simulation. The expected memory of
-a unit that was not run follows from the 60,000 cells per 18 GB above.
+The runs at commit 350082a are the latest round. The RTL of
+``mrm_ingress``, ``mrm_regs``, ``mrm_seq`` and ``mrm_stsgen`` is the same at
+commits 786ab24 and bfe625c apart from names and comments, and
+``mrm_derot`` changed in comments only. The DMA and the scheduler's FIFO
+changed at bfe625c, and ``mrm_derot``, ``mrm_dma`` and ``mrm_sched`` are
+the same at bfe625c and 350082a. After bfe625c the register slave moved
+its command pulses, interrupts and counters into submodules and the
+sequencer's constants were rewritten, both with no change at their ports,
+so the earlier ``mrm_seq`` run is of that older text. The cell counts of
+routed units include tap cells, clock buffers and the buffers that timing
+repair added. Power is the flow's estimate at its default switching
+activity, not from a simulation. The expected memory of a unit that was not run follows from
+the 60,000 cells per 18 GB above. The runs of this round shared the
+machine with other builds at a load of 20 to 40, so their run times are
+long for their size.
 
 The virtual clock keeps its 250 ps latency at the fast corner, where a
-unit's own tree is only about 70 ps long. Hold repair must therefore delay
+unit's own tree is only about 75 ps long. Hold repair must therefore delay
 every output by about 100 ps at BC, which a chip would not need, because
 there the neighbour's tree is as fast as the unit's own. The routed wires
-take about 24 ps of slack from these buffer chains. With a 20 ps margin
-``mrm_derot`` missed hold on two outputs by 3.6 ps, ``mrm_dma`` on its
-ring index and interrupt outputs by 8.3 ps and ``mrm_sched`` on its
-``sch_n_checked`` outputs by 6.0 ps (a flop at 109 ps of clock
-insertion, 95 ps of buffers, required at 210 ps). With the 40 ps margin
-``mrm_ingress`` ends at +17.1 ps on the same kind of path. The chains cost
-area, and ``mrm_regs`` takes 2,925 hold buffers against 9,177 cells after
-synthesis. A latency that follows the corner would remove them, but
-``set_clock_latency`` has no per-corner form in OpenSTA. The hold miss of
-the event buffer's macro write enable in the earlier ``mrm_sched`` run is
-gone (+16.5 ps).
+take 24 to 31 ps of slack from these buffer chains (``mrm_derot`` went
+from +40.9 ps after global routing to +16.6 ps routed). With a 20 ps
+margin ``mrm_derot`` missed hold on
+two outputs by 3.6 ps, ``mrm_dma`` on its ring index and interrupt outputs
+by 8.3 ps and ``mrm_sched`` on its ``sch_n_checked`` outputs by 6.0 ps (a
+flop at 109 ps of clock insertion, 95 ps of buffers, required at 210 ps).
+With the 40 ps margin every routed unit meets hold on the same kind of
+path: ``mrm_ingress`` at +17.1 ps, ``mrm_derot`` at +16.6 ps (``rot_i0``
+and ``rot_sof``), ``mrm_sched`` at +9.8 ps (``sch_k_valid``) and
+``mrm_dma`` at +8.6 ps (``dma_irq_block_done``). The last two lost about
+30 ps each in routing, so their margin is thin.
 
-``mrm_seq`` and ``mrm_stsgen`` now pass clock tree synthesis with no hold
-violation, so the 4,869 failing input paths of the earlier ``mrm_seq`` run
-are gone. Both reached detailed routing, which needs about 9 GB and
-several hours for 28,000 cells on this machine, and neither was finished.
-Five runs of this round were stopped together in their first hours,
-because they shared one process group with a run of the DMA's earlier RTL
-that was stopped when the DMA changed; ``mrm_seq`` and ``mrm_stsgen``
-were resumed from their saved results and ``mrm_sched`` was started
-again. The first-path unit, the checker and the full-size correlator
-(325,702 cells) cannot be routed in the 24 GB of one machine. The
+The chains cost area. In the earlier round ``mrm_regs`` took 2,925 hold
+buffers against 9,177 cells after synthesis with the 20 ps margin. With
+the 40 ps margin its repair in clock tree synthesis found 1,394 failing
+endpoints, most of them ``reg_desc`` outputs, and stopped with the
+resizer's error RSZ-0060 (maximum buffer count) after 2,516 hold buffers,
+with the worst endpoint at +13.0 ps. The flow does not set the resizer's
+``-max_buffer_percent``, so the second run went back to the 20 ps margin
+(``make pnr-units UNITS=mrm_regs HOLD_SLACK_MARGIN=20``). It passed clock
+tree synthesis with 2,004 hold buffers and global routing at +19.3 ps, but
+20 ps is less than the loss in routing seen on the other units, so its
+outputs are likely to miss hold at BC by a few picoseconds once routed. A
+latency that follows the corner would remove the chains, but
+``set_clock_latency`` has no per-corner form in OpenSTA. The platform's
+hold buffer cells (``HB*xp67``) fall under its don't-use list and were not
+tried. The hold miss of the event buffer's macro write enable in an
+earlier ``mrm_sched`` run was gone in the bfe625c run (+16.5 ps).
+
+In the earlier round ``mrm_seq`` and ``mrm_stsgen`` passed clock tree
+synthesis with no hold violation, so the 4,869 failing input paths of the
+``mrm_seq`` run before it are gone. Both reached detailed routing, which
+needs about 9 GB and several hours for 28,000 cells on this machine, and
+neither was finished. Five runs of that round were stopped together in
+their first hours, because they shared one process group with a run of the
+DMA's earlier RTL that was stopped when the DMA changed; ``mrm_seq`` and
+``mrm_stsgen`` were resumed from their saved results and ``mrm_sched`` was
+started again. The latest round did not start them. Its four runs held the
+memory that the machine had to spare until the last start time of the
+round, and a later start could not have routed 31,000 to 39,000 cells in
+the time left. The first-path unit, the checker and the full-size
+correlator (325,702 cells) cannot be routed in the 24 GB of one machine. The
 correlator's unit tests use 4, 8 and 128 lanes only, so LANES 8, WMAX 32,
 SWIN 32 and OPEN 16 is the largest tested size below full size.
 

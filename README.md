@@ -11,7 +11,7 @@ over AXI4-Stream with the host modem's first-path candidate.
 
 This is version 1.0. The changes it brings are listed under
 [Changes in 1.0](#changes-in-10). The layout that a release also needs is
-done for one unit of eleven, as the known issues say.
+done for four units of eleven, as the known issues say.
 
 ```
  inline:  ADC ──> ingress ──┐                    ┌──> corr ──rows──> fp ──┐ first path
@@ -145,7 +145,7 @@ requirement's targets are given beside them.
 | DMA alone, one 52-bit CIR lane at its port | 11,779 cells, 1,690 um2 and 1,105 port bits (25,948 cells and 7,703 port bits with the whole row), worst setup slack +152.7 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_dma` |
 | Checker alone at full size, sample window in 16 macros | 160,910 cells (191,128 with flop banks), 31,582 um2, worst setup slack +164.8 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_chk` |
 | Full-size synthesis, verify, with the shared core, before the checker window moved to macros | 366,317 cells, worst setup slack +555.4 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f` |
-| Unit layouts in the stock flow, WC and BC corners, ports timed against a virtual clock with the neighbours' tree latency | `mrm_ingress` routed clean (5,482 cells, 667 um2 at 47.2%, setup +352.7 and +686.5 ps, hold +79.6 and +17.1 ps at WC and BC, 0 DRC errors); `mrm_sched`, `mrm_dma` and `mrm_derot` routed with 0 DRC errors but hold -6.0, -8.3 and -3.6 ps at BC on output ports; `mrm_regs`, `mrm_seq` and `mrm_stsgen` through global routing with positive slack, not finished; `mrm_mf` stopped in synthesis; `mrm_fp`, `mrm_chk` and `mrm_corr` not run (known issues, architecture section "Layout") | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-table` |
+| Unit layouts in the stock flow, WC and BC corners, ports timed against a virtual clock with the neighbours' tree latency | `mrm_ingress`, `mrm_derot`, `mrm_sched` and `mrm_dma` routed clean with the 40 ps hold margin (5,482, 8,464, 13,674 and 15,219 cells, 0 DRC errors, worst setup +352.7, +207.0, +162.5 and +30.2 ps at WC, worst hold +17.1, +16.6, +9.8 and +8.6 ps at BC); `mrm_regs` through global routing with +364.0 ps setup and +19.3 ps hold (20 ps margin), not finished; `mrm_seq` and `mrm_stsgen` through global routing with positive slack in an earlier round, not finished; `mrm_mf` stopped in synthesis; `mrm_fp`, `mrm_chk` and `mrm_corr` not run (known issues, architecture section "Layout") | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-table` |
 | Routed netlist against its unit testbench | `mrm_derot`: 27 frames, 1,472,280 samples, 0 errors from random initial state; every output known two cycles after reset from X in Icarus | pass | `make gls UNIT=mrm_derot` |
 
 The rate, timestamp and first-path figures, the host policy that produced
@@ -300,25 +300,30 @@ wrappers 567.
 - The checker's unit tests compare against a Python reference kept beside
   its testbench and written with the RTL, so they are not independent. The
   top-level tests compare the checker with the independent model.
-- Layout meets the release criteria for one unit of eleven. In the
-  latest round, with the ports timed against a virtual clock that carries
-  the neighbouring units' clock tree (250 ps), `make pnr-units` routed
-  `mrm_ingress` clean at both corners. `mrm_sched` (second attempt),
-  `mrm_dma` (now 1,105 pins at the default utilization) and `mrm_derot`
-  routed with no DRC error but miss hold at the fast corner by 6.0, 8.3
-  and 3.6 ps on output ports, because the virtual clock keeps its latency
-  there while the unit's own tree is faster, and they ran with a 20 ps
-  hold margin where `mrm_ingress` passed with the 40 ps of the current
-  configuration. `mrm_regs`, `mrm_seq` and `mrm_stsgen` reached global
-  routing with positive slack at the slow corner and were not finished (detailed routing needs several hours
-  each here), and `mrm_mf` stopped in synthesis. `mrm_fp`, `mrm_chk` and
+- Layout meets the release criteria for four units of eleven. With the
+  ports timed against a virtual clock that carries the neighbouring units'
+  clock tree (250 ps) and the 40 ps hold margin, `make pnr-units` routed
+  `mrm_ingress`, `mrm_derot`, `mrm_sched` and `mrm_dma` with no DRC error
+  and no negative slack at either corner. The fast-corner hold slack of
+  the last two is thin (+9.8 and +8.6 ps on output ports), because the
+  virtual clock keeps its latency there while the unit's own tree is
+  faster, and routing took about 30 ps of the margin. `mrm_regs` did not
+  get through the 40 ps margin, because hold repair in clock tree synthesis
+  reached the resizer's buffer limit (2,516 hold buffers, error RSZ-0060).
+  With 20 ps it reached detailed routing (+364.0 ps setup, +19.3 ps hold
+  after global routing) and was stopped there to leave memory for the
+  other runs, and 20 ps is likely too little for its BC hold once routed.
+  `mrm_seq` and `mrm_stsgen` reached global routing with positive slack in
+  an earlier round and were not finished (detailed routing needs several
+  hours each here), and the latest round did not start them for lack of
+  memory and time. `mrm_mf` stopped in synthesis. `mrm_fp`, `mrm_chk` and
   the correlator were not run: by the measure of 60,000 cells per 18 GB,
   the first two and the full-size correlator (325,702 cells) need more
-  than the 24 GB of one machine. The earlier round routed `mrm_regs` and
-  `mrm_derot` clean with the old SDC. `make pnr` on a whole build has
-  never run, and the gate-level run covers `mrm_derot` only, because the
-  other unit testbenches read internal signals. The layout that a release
-  needs is therefore not met.
+  than the 24 GB of one machine. A round before the virtual clock was added
+  routed `mrm_regs` and `mrm_derot` clean with the old SDC. `make pnr` on a whole
+  build has never run, and the gate-level run covers `mrm_derot` only, on
+  a netlist of an earlier round, because the other unit testbenches read
+  internal signals. The layout that a release needs is therefore not met.
 - The correlator's CIR banks at the sizes of its unit tests (4 and 8
   lanes) and of its proof (2 lanes) stay in flops, because each bank is
   below the RAM wrapper's limit there. Only `corr_full` and the top-level
