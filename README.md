@@ -337,7 +337,9 @@ wrappers 573.
 - `make rates-full` has not been run on the current model (its last run,
   before the first-path revision and the causal attack model, gave 0.51%
   false alarms and 89.0% Cicada detection on 200 frames of each kind).
-- Layout meets the release criteria for four units of eleven. With the
+- Layout meets the release criteria for four units of eleven, on the RTL
+  of commit 350082a, before the scheduler's event buffer scrub was added
+  (its layout was not repeated after that). With the
   ports timed against a virtual clock that carries the neighbouring units'
   clock tree (250 ps) and the 40 ps hold margin, `make pnr-units` routed
   `mrm_ingress`, `mrm_derot`, `mrm_sched` and `mrm_dma` with no DRC error
