@@ -22,6 +22,8 @@ bind mrm_chk mrm_chk_checker #(
     .chk_reason     (chk_reason),
     .running_q      (running_q),
     .job_start      (job_start),
+    .event_neg      (event_q[MRM_EV_NEG_LSB]),
+    .task_neg_q     (task_neg_q),
     .task_issue     (task_issue),
     .task_overrun   (task_overrun),
     .task_group_q   (task_group_q),

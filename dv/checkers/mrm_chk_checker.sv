@@ -31,6 +31,8 @@ module mrm_chk_checker #(
     input logic [   REASON_W-1:0] chk_reason,
     input logic                   running_q,
     input logic                   job_start,
+    input logic                   event_neg,
+    input logic                   task_neg_q,
     input logic                   task_issue,
     input logic                   task_overrun,
     input logic [    GROUP_W-1:0] task_group_q,
@@ -220,5 +222,20 @@ module mrm_chk_checker #(
   a_no_block_write_in_eval :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) blk_rd_en |-> !blk_wr_en && !lane_valid)
   else $error("mrm_chk %m: block RAM written during evaluation");
+
+  // Mark a job end until the next event is taken
+  logic polarity_cleared_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) polarity_cleared_q <= 1'b0;
+    else if (job_start || seq_end) polarity_cleared_q <= 1'b1;
+    else if (sch_k_ready && sch_k_valid) polarity_cleared_q <= 1'b0;
+  end
+
+  // A job end leaves no polarity in the event or task registers
+  a_polarity_cleared :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+                   polarity_cleared_q |-> !event_neg && !task_neg_q)
+  else $error("mrm_chk %m: polarity of a finished job still held");
 
 endmodule

@@ -1,12 +1,14 @@
 // Correlator checker bind
 
 bind mrm_corr mrm_corr_checker #(
-    .LANES(LANES),
-    .WMAX (WMAX),
-    .ROWS (ROWS),
-    .ROW_W(ROW_W),
-    .IDX_W(IDX_W),
-    .KEY_W(KEY_W)
+    .LANES (LANES),
+    .WMAX  (WMAX),
+    .ROWS  (ROWS),
+    .ROW_W (ROW_W),
+    .IDX_W (IDX_W),
+    .KEY_W (KEY_W),
+    .OPEN  (OPEN),
+    .INFO_W(INFO_W)
 ) corr_checker (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -14,6 +16,8 @@ bind mrm_corr mrm_corr_checker #(
     .seq_end       (seq_end),
     .seq_desc      (seq_desc),
     .run           (run_q),
+    .clear         (clear),
+    .pulse_info    (u_issue.pulse_info),
     .mf_valid      (mf_valid),
     .mf_sof        (mf_sof),
     .mf_idx        (mf_idx),

@@ -7,6 +7,8 @@ module mrm_corr_checker #(
     parameter int ROW_W     = $clog2(ROWS),
     parameter int IDX_W     = 20,
     parameter int KEY_W     = 9,
+    parameter int OPEN      = 128,
+    parameter int INFO_W    = 17,
     parameter int TRACK_LAG = LANES + LANES / 2 + 1,
     parameter int BANK_SIZE = (LANES < 16) ? LANES : 16,
     parameter int BANKS     = LANES / BANK_SIZE
@@ -17,6 +19,8 @@ module mrm_corr_checker #(
     seq_end,
     seq_desc,
     run,
+    clear,
+    pulse_info,
     mf_valid,
     mf_sof,
     mf_idx,
@@ -78,6 +82,8 @@ module mrm_corr_checker #(
   input logic seq_end;
   input logic [MRM_DESC_W-1:0] seq_desc;
   input logic run;
+  input logic clear;
+  input logic [INFO_W-1:0] pulse_info[OPEN];
   input logic mf_valid;
   input logic mf_sof;
   input logic [MRM_IDX_W-1:0] mf_idx;
@@ -480,5 +486,19 @@ module mrm_corr_checker #(
       cor_done
   ) && track_active |-> !term_ready && pending_head == pending_tail)
   else $error("mrm_corr %m: done with lag %0d terms outstanding", TRACK_LAG);
+
+  // Gather the polarity of every open-pulse entry
+  localparam int INFO_NEG = 0;
+
+  logic [OPEN-1:0] table_neg;
+
+  always_comb begin
+    for (int entry = 0; entry < OPEN; entry++) table_neg[entry] = pulse_info[entry][INFO_NEG];
+  end
+
+  // A job end leaves no polarity in the open-pulse table
+  a_table_neg_cleared :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) clear |=> table_neg == '0)
+  else $error("mrm_corr %m: open-pulse table holds a polarity after a job end");
 
 endmodule

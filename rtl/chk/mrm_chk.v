@@ -338,8 +338,11 @@ module mrm_chk #(
     end
   end
 
+  // Drop the polarity at a job end
   always @(posedge clk) begin
-    if (sch_k_ready && sch_k_valid) begin
+    if (job_start || seq_end) begin
+      event_q[MRM_EV_NEG_LSB] <= 1'b0;
+    end else if (sch_k_ready && sch_k_valid) begin
       event_q <= sch_k_event;
     end
   end
@@ -362,6 +365,7 @@ module mrm_chk #(
       checked_q             <= {MRM_CHECKED_W{1'b0}};
     end else if (job_start || seq_end) begin
       task_valid_q          <= 1'b0;
+      task_neg_q            <= 1'b0;
       previous_block_last_q <= 1'b0;
       last_issued_q         <= 1'b0;
       if (job_start) begin

@@ -99,18 +99,27 @@ module mrm_corr_issue #(
   reg     [    OPEN_W-1:0] selected_cursor;
 
   integer                  row;
+  integer                  slot;
 
   // Accept events
   assign occupancy = write_ptr_q - retire_ptr_q;
   assign ev_ready = run && (occupancy != OPEN[PTR_W-1:0]);
   assign accept = ev_valid && ev_ready;
   assign ev_pos = ev_data[MRM_EV_POS_LSB+:IDX_W];
-  assign ev_info[INFO_NEG] = ev_data[MRM_EV_NEG_LSB];
+  assign ev_info[INFO_NEG] = ev_data[MRM_EV_NEG_LSB] && !clear;
   assign ev_info[INFO_FIRST] = ev_data[MRM_EV_CIR_FIRST_LSB];
   assign ev_info[INFO_SEG1_LAST] = ev_data[MRM_EV_SEG1_LAST_LSB];
   assign ev_info[INFO_W-1:INFO_PULSE_LSB] = ev_data[MRM_EV_PULSE_LSB+:INFO_W-INFO_PULSE_LSB];
 
+  // Drop every polarity at a job end. An event taken in the clear cycle is
+  // still written after the clear, but without its polarity, because the
+  // pointers restart and the entry is never used.
   always @(posedge clk) begin
+    if (clear) begin
+      for (slot = 0; slot < OPEN; slot = slot + 1) begin
+        pulse_info[slot][INFO_NEG] <= 1'b0;
+      end
+    end
     if (accept) begin
       pulse_pos[write_ptr_q[OPEN_W-1:0]]  <= ev_pos;
       pulse_info[write_ptr_q[OPEN_W-1:0]] <= ev_info;

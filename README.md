@@ -325,7 +325,10 @@ wrappers 573.
   holds the second half can keep the last event read from it before the job
   end. The RAM model treats that output as undefined after a cycle without
   a read, so no test can show it. The wrapper's own read register is always
-  cleared.
+  cleared. The polarity bits of the correlator's open-pulse table and of
+  the checker's last event and current task are also cleared at every job
+  end, which the bound assertions `a_table_neg_cleared` and
+  `a_polarity_cleared` check.
 - Items of the read before tape-out that were not changed. The fp placement pass
   needs write-back rows at least 32 cycles apart and gets them 43 or more
   apart, which the assertion `a_row_free` checks in simulation only. The
