@@ -670,8 +670,24 @@ module mrm_corr_tb #(
       clock(2);
       feeding = 1'b1;
       clock(span / 4);
+
+      // End the job in a cycle that takes a negative event. The offer is read
+      // half a cycle after the driver's edge, once it has settled.
+      begin
+        int wait_cycles;
+        wait_cycles = 0;
+        #0.5;
+        while (!(sch_c_valid && sch_c_ready && sch_c_event[MRM_EV_NEG_LSB]) && wait_cycles < span) begin
+          @(negedge clk);
+          #0.5;
+          wait_cycles++;
+        end
+        checks++;
+        if (wait_cycles == span) fail("no negative event taken before the early end");
+      end
       feeding = 1'b0;
       seq_end = 1'b1;
+      $display("  ended early in a cycle that takes a negative event");
       @(negedge clk);
       seq_end = 1'b0;
       seq_arm = 1'b0;
