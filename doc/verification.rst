@@ -1678,6 +1678,12 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
      - 0
      - 0
      - 0
+   * - m470 to m479 (by hand)
+     - The polarity clears of the correlator's open-pulse table and the checker's event registers
+     - 10
+     - 0
+     - 0
+     - 0
 
 The rows of m041 to m050 are these:
 

@@ -168,7 +168,7 @@ requirement's targets are given beside them.
 | Detection, Cicada frames that moved the first path 1 m or more | 1,733 of 2,000 (86.65%), 37,195 drawn | at least 99% | `make rates` |
 | Detection, causal early-detect/late-commit frames that moved the first path 1 m or more | 1,455 of 2,000 (72.75%), 47,683 drawn | at least 99% | `make rates` |
 | Formal proofs | 11 proofs in 22 tasks, all pass (depths below) | all pass | `make formal` |
-| Mutants (deliberate one-line faults, applied to copies) | 303 rows: 271 killed, 30 proved equivalent, 2 waived, none open | every mutant killed or proved equivalent, at most two waived | `make mutants` (the whole table, in the CI run) |
+| Mutants (deliberate one-line faults, applied to copies) | 313 rows: 281 killed, 30 proved equivalent, 2 waived, none open | every mutant killed or proved equivalent, at most two waived | `make mutants` (the whole table, in the CI run) |
 | Line and branch coverage, every test of `dv/tests.txt` that simulates RTL (116 tests), at commit 350082a | 99.4% of lines (1,384 of 1,392) and 99.8% of branches (1,032 of 1,034), every unit at 98% or more, 9 points excluded with reasons, 1 line point uncovered (unreachable after reset, listed in the known issues), 10 of 10 checker cover properties hit | 90% per unit | `make coverage COVERAGE_JOBS=3 COVERAGE_TIMEOUT=12000` |
 | Functional coverage of the top-level testbenches (72 tests), at commit 350082a | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
 | Full-size synthesis, inline, at commit 350082a | 750,102 cells, 126,621 um2 with 186 RAM macros, worst setup slack +360.1 ps before placement (data pins only), 2 h 21 min and 3.5 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_inline DESIGN_LIST=rtl/inline.f NUM_CORES=2` |
@@ -240,7 +240,7 @@ every gap.
 
 The sizes of the units, in lines of RTL without blank and comment lines,
 are: ingress 1,297 (both front ends), derot 515, mf 546, stsgen 1,076,
-sched 849, corr 972, fp 2,387 (and 28 in its include), chk 2,085, seq 916,
+sched 849, corr 978, fp 2,387 (and 28 in its include), chk 2,088, seq 916,
 regs 883, dma 831, the two tops with the shared core 1,627 and shared
 wrappers 573.
 
