@@ -435,3 +435,14 @@ wrappers 573.
 - The test runner reports the CPU time of every test and of the run, and
   unit tests that run briefly compile without optimization or share one
   build.
+- No keyed polarity outlives its job. The scheduler scrubs its event
+  buffer RAM after every job end and clears its polarity registers, and the
+  correlator's open-pulse table and the checker's event registers drop
+  their polarities at every job end, each with a bound assertion.
+- A DMA lane read enables only the CIR bank that holds the lane, and the
+  checker registers the job descriptor at its input.
+- The checker's unit tests take their expected values from the reference
+  model, and the last four open mutants are decided, two by assertions on
+  internal rules and two by a SymbiYosys miter from reset.
+- `make ci` deletes each test's build once no test needs it, reports a full
+  disk by name, and keeps the mutant run's copies and object cache small.
