@@ -159,14 +159,16 @@ def main():
         return row["waiver"].startswith("equivalent") and "--method miter" in row["waiver"]
 
     def prove(row):
-        """Run a row's miter proof; return (outcome, reason, seconds)."""
+        """Run a row's miter proof; return (outcome, reason, seconds, CPU seconds)."""
         command = (f"{sys.executable} scripts/mutants_eqy.py --method miter {row['id']}"
                    " && echo TEST PASSED")
-        reason, seconds, _ = run_tests.run_one(row["id"] + "_miter", command, OUT, args.timeout)
+        reason, seconds, cpu, _ = run_tests.run_measured(row["id"] + "_miter", command, OUT,
+                                                         args.timeout)
         if reason is None:
-            return "equivalent", row["waiver"] + f" (proved again in {seconds:.0f} s)", seconds
+            return ("equivalent", row["waiver"] + f" (proved again in {seconds:.0f} s)",
+                    seconds, cpu)
         log = os.path.relpath(os.path.join(OUT, row["id"] + "_miter.log"), ROOT)
-        return "survived", f"miter proof failed: {reason} (log {log})", seconds
+        return "survived", f"miter proof failed: {reason} (log {log})", seconds, cpu
 
     # Each named test must pass on an unchanged copy, or its kills mean nothing
     baseline = {}
@@ -259,8 +261,9 @@ def main():
             verdict, reason = (others[0][0], others[0][1]) if others else ("passed", "")
         outcome, reason = judge(row, verdict, reason)
         if outcome == "equivalent" and miter_row(row):
-            outcome, reason, proof_seconds = prove(row)
+            outcome, reason, proof_seconds, proof_cpu = prove(row)
             seconds += proof_seconds
+            cpu += proof_cpu
         if len(row["tests"]) > 1:
             reason = "; ".join(f"{name} {result[0]} in {result[2]:.0f} s"
                                for name, result in verdicts.items()) + \
