@@ -152,7 +152,7 @@ requirement's targets are given beside them.
 
 | Measure | Result | Target | Measured by |
 |---|---|---|---|
-| Checks in CI (lint and elab of both builds, the unit and top-level tests, the mutants, the proofs and the model's measurements in their CI form) | 126 passed, 0 failed, 1 known issue (`model_rates`), 44 min 50 s and 235 CPU-minutes (the mutants 144) on 8 cores while unit layouts and a synthesis ran beside it, at commit fceb1f3 | all pass | `make ci` (`.ci/run` on a clean clone with an empty HOME) |
+| Checks in CI (lint and elab of both builds, the unit and top-level tests, the mutants, the proofs and the model's measurements in their CI form) | 127 passed, 0 failed, 1 known issue (`model_rates`), 38 min and 236.7 CPU-minutes (the mutants 147.2, all 313 rows decided: 281 killed, 30 equivalent, 2 waived) on 8 cores, `build/` at most 1,853 MB, at commit 6cc2b33 | all pass | `make ci` (`.ci/run` on a clean clone with an empty HOME) |
 | Bit-exact frames against the model, inline | 40 of 40 random frames, 8,919 words | 40 frames | test `top_random40` |
 | Bit-exact frames against the model, verify | 40 of 40 random frames, 2,384 words | 40 frames | test `top_verify_random40` |
 | Bit-exact attacked frames, Cicada and the three early-detect/late-commit variants at spacings 4, 8 and 16, -10 to +20 dB, 64 to 4,096 pulses | 12 of 12 frames in each build (9,720 words inline, 1,644 verify), and 3 of 3 aliased spacing-4 multipath frames (1,438 words) | every kind and variant | tests `top_attack_variants`, `top_verify_attack_variants`, `top_alias_s4` |
@@ -302,19 +302,15 @@ wrappers 573.
   No test can reach it after reset. Verilator's line and branch points
   leave out continuous assignments, and toggle and expression coverage are
   not collected.
-- The CI run takes 235 CPU-minutes against a budget of about 200, and the
-  mutant run alone 144 (8,616 s for 223 rows whose tests run, each a fresh
-  unoptimized build of its testbench). On a two-core machine the run would
-  come close to its 120-minute limit. A `.ci/run` on a clean clone of
-  commit 350082a took 186.8 CPU-minutes, of which the mutant run took
-  120.6, and the table has 46 more rows since. The row builds take their
-  unchanged objects from the baseline's cache, which made only the
-  checker's rows cheaper (about 50 s to 10 s each); a row otherwise pays
-  for Verilator, one recompiled file and its simulation. The whole mutant
-  run on a clean clone with `MUTANT_JOBS=3` took 129.5 CPU-minutes for
-  257 rows and peaked at 1,053 MB in `build/`. The peak disk use of a whole
-  CI run with the build deletion was not measured; the run before it peaked
-  at 8.3 GB, and a CI machine with less free disk failed with a full disk.
+- The CI run takes 236.7 CPU-minutes against a budget of about 200, and
+  the mutant run alone 147.2 (313 rows, each row with a test a fresh
+  unoptimized build of its testbench that takes its unchanged objects from
+  the baseline's cache). On a two-core machine the run would come close to
+  or pass its 120-minute limit. The cache made only the checker's rows
+  cheaper (about 50 s to 10 s each), and the table grew by 56 rows this
+  release. With the build deletion, `build/` peaked at 1,853 MB in that
+  run, against 8.3 GB before, when a CI machine with less free disk failed
+  with a full disk.
 - Two mutants are waived, which is the limit: m015 and m036 each hang the
   simulation inside one time step, where no cycle watchdog can act. m022
   is proved equivalent with Yosys' equivalence passes
