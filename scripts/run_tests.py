@@ -148,12 +148,6 @@ def judge(exit_code, log_text):
     return None
 
 
-def run_one(name, command, log_dir, timeout, cwd=ROOT, env=None):
-    """Run one test command; return (reason or None, seconds, started)."""
-    reason, seconds, _, started = run_measured(name, command, log_dir, timeout, cwd, env)
-    return reason, seconds, started
-
-
 def run_measured(name, command, log_dir, timeout, cwd=ROOT, env=None):
     """Run one test command; return (reason or None, seconds, CPU seconds, started).
 
