@@ -15,7 +15,7 @@ bind mrm_sched mrm_sched_checker sched_checker (
     .sch_k_event    (sch_k_event),
     .sch_span_valid (sch_span_valid),
     .sch_resid_valid(sch_resid_valid),
-    .sch_resid_q6   (sch_resid_q6),
+    .sch_resid_q10  (sch_resid_q10),
     .wr_en          (event_write),
     .inflight       (evbuf.inflight_q),
     .queue_ready    (evbuf.queue_ready),

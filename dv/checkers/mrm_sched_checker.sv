@@ -19,7 +19,7 @@ module mrm_sched_checker #(
     input logic [EV_W-1:0] sch_k_event,
     input logic            sch_span_valid,
     input logic            sch_resid_valid,
-    input logic [    15:0] sch_resid_q6,
+    input logic [    15:0] sch_resid_q10,
     input logic            wr_en,
     input logic [     1:0] inflight,
     input logic [     1:0] queue_ready,
@@ -142,11 +142,11 @@ module mrm_sched_checker #(
   // The mean residual stays in its range
   a_resid_range :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sch_resid_valid |-> $signed(
-      sch_resid_q6
-  ) >= -32 && $signed(
-      sch_resid_q6
-  ) <= 32)
-  else $error("mrm_sched %m: RESID_Q6 %0d out of range", $signed(sch_resid_q6));
+      sch_resid_q10
+  ) >= -512 && $signed(
+      sch_resid_q10
+  ) <= 512)
+  else $error("mrm_sched %m: RESID_Q10 %0d out of range", $signed(sch_resid_q10));
 
   // Keystream blocks are taken only when offered
   c_block_taken :

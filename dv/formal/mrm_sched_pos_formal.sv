@@ -62,7 +62,7 @@ module mrm_sched_pos_formal #(
   logic                 sch_span_valid;
   logic [MRM_IDX_W-1:0] sch_span_end;
   logic                 sch_resid_valid;
-  logic [         15:0] sch_resid_q6;
+  logic [         15:0] sch_resid_q10;
   logic [         15:0] sch_n_checked;
 
   mrm_sched dut (
@@ -83,7 +83,7 @@ module mrm_sched_pos_formal #(
       .sch_span_valid (sch_span_valid),
       .sch_span_end   (sch_span_end),
       .sch_resid_valid(sch_resid_valid),
-      .sch_resid_q6   (sch_resid_q6),
+      .sch_resid_q10  (sch_resid_q10),
       .sch_n_checked  (sch_n_checked)
   );
 

@@ -35,7 +35,7 @@ module mrm_fp (
     fp_done,
     fp_no_path,
     fp_lag,
-    fp_q6,
+    fp_q10,
     fp_peak_lag,
     fp_floor,
     fp_thr,
@@ -109,7 +109,7 @@ module mrm_fp (
   output wire fp_done;
   output wire fp_no_path;
   output wire [MRM_LAG_W-1:0] fp_lag;
-  output wire [MRM_Q6_W-1:0] fp_q6;
+  output wire [MRM_Q10_W-1:0] fp_q10;
   output wire [MRM_LAG_W-1:0] fp_peak_lag;
   output wire [MRM_ENERGY_W-1:0] fp_floor;
   output wire [MRM_ENERGY_W-1:0] fp_thr;
@@ -187,7 +187,7 @@ module mrm_fp (
   wire [WORD_W-1:0] edge_rd_addr;
   reg fit_start_q;
   wire fit_done;
-  wire [MRM_Q6_W-1:0] fit_q6;
+  wire [MRM_Q10_W-1:0] fit_q10;
   wire fit_rd_en;
   wire [WORD_W-1:0] fit_rd_addr;
   wire lookup_en;
@@ -204,7 +204,7 @@ module mrm_fp (
   reg done_q;
   reg result_no_path_q;
   reg [MRM_LAG_W-1:0] result_lag_q;
-  reg [MRM_Q6_W-1:0] result_q6_q;
+  reg [MRM_Q10_W-1:0] result_q10_q;
   reg [MRM_LAG_W-1:0] result_peak_q;
   reg [MRM_ENERGY_W-1:0] result_floor_q;
   reg [MRM_ENERGY_W-1:0] result_thr_q;
@@ -545,7 +545,7 @@ module mrm_fp (
       .q0_num      (q0_num),
       .q0_den      (q0_den),
       .done        (fit_done),
-      .q6          (fit_q6)
+      .q10         (fit_q10)
   );
 
   // Publish the results
@@ -561,7 +561,7 @@ module mrm_fp (
       done_q           <= 1'b0;
       result_no_path_q <= 1'b0;
       result_lag_q     <= {MRM_LAG_W{1'b0}};
-      result_q6_q      <= {MRM_Q6_W{1'b0}};
+      result_q10_q     <= {MRM_Q10_W{1'b0}};
       result_peak_q    <= {MRM_LAG_W{1'b0}};
       result_floor_q   <= {MRM_ENERGY_W{1'b0}};
       result_thr_q     <= {MRM_ENERGY_W{1'b0}};
@@ -573,7 +573,7 @@ module mrm_fp (
         place_lag_q      <= {MRM_LAG_W{1'b0}};
         result_no_path_q <= 1'b0;
         result_lag_q     <= {MRM_LAG_W{1'b0}};
-        result_q6_q      <= {MRM_Q6_W{1'b0}};
+        result_q10_q     <= {MRM_Q10_W{1'b0}};
         result_peak_q    <= {MRM_LAG_W{1'b0}};
         result_floor_q   <= {MRM_ENERGY_W{1'b0}};
         result_thr_q     <= {MRM_ENERGY_W{1'b0}};
@@ -586,7 +586,7 @@ module mrm_fp (
         done_q <= 1'b1;
         result_no_path_q <= result_none;
         result_lag_q <= result_none ? {MRM_LAG_W{1'b0}} : {{(MRM_LAG_W - LAG_W) {1'b0}}, edge_lag};
-        result_q6_q <= result_none ? {MRM_Q6_W{1'b0}} : fit_q6;
+        result_q10_q <= result_none ? {MRM_Q10_W{1'b0}} : fit_q10;
         result_peak_q <= {{(MRM_LAG_W - LAG_W) {1'b0}}, peak_lag};
         result_floor_q <= saturate(floor_value);
         result_thr_q <= saturate(thr_q);
@@ -600,7 +600,7 @@ module mrm_fp (
   assign fp_done        = done_q;
   assign fp_no_path     = result_no_path_q;
   assign fp_lag         = result_lag_q;
-  assign fp_q6          = result_q6_q;
+  assign fp_q10         = result_q10_q;
   assign fp_peak_lag    = result_peak_q;
   assign fp_floor       = result_floor_q;
   assign fp_thr         = result_thr_q;

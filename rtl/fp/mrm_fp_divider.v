@@ -16,9 +16,10 @@ module mrm_fp_divider (
   localparam integer VALUE_W = MRM_FP_DA_W;
   localparam integer SLICE_W = VALUE_W / 2;
   localparam integer FRAC_W = MRM_FP_FRAC_W;
-  localparam integer QUOT_W = 7;
-  localparam [QUOT_W-1:0] QUOT_MAX = 7'd127;
-  localparam [2:0] LAST_BIT = 3'd6;
+  localparam integer QUOT_W = FRAC_W - 1;
+  localparam integer BIT_W = 4;
+  localparam [QUOT_W-1:0] QUOT_MAX = {QUOT_W{1'b1}};
+  localparam [BIT_W-1:0] LAST_BIT = QUOT_W[BIT_W-1:0] - 1'b1;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_ABS = 3'd1;
@@ -37,7 +38,7 @@ module mrm_fp_divider (
 
   reg  [        2:0] state_q;
   reg                phase_q;
-  reg  [        2:0] bit_q;
+  reg  [  BIT_W-1:0] bit_q;
   reg                negative_q;
   reg                den_ok_q;
   reg  [VALUE_W-1:0] value_q;
@@ -74,7 +75,7 @@ module mrm_fp_divider (
     if (!rst_n) begin
       state_q    <= ST_IDLE;
       phase_q    <= 1'b0;
-      bit_q      <= 3'd0;
+      bit_q      <= {BIT_W{1'b0}};
       negative_q <= 1'b0;
       den_ok_q   <= 1'b0;
       value_q    <= {VALUE_W{1'b0}};
@@ -125,7 +126,7 @@ module mrm_fp_divider (
                 quotient_q <= QUOT_MAX;
                 state_q    <= ST_DONE;
               end else begin
-                bit_q   <= 3'd0;
+                bit_q   <= {BIT_W{1'b0}};
                 state_q <= ST_DIVIDE;
               end
             end else begin

@@ -19,7 +19,7 @@ module mrm_fp_fit (
     q0_num,
     q0_den,
     done,
-    q6
+    q10
 );
 
   `include "mrm_defs.vh"
@@ -80,7 +80,7 @@ module mrm_fp_fit (
   input wire [TABLE_W-1:0] q0_num;
   input wire [TABLE_W-1:0] q0_den;
   output wire done;
-  output wire [MRM_Q6_W-1:0] q6;
+  output wire [MRM_Q10_W-1:0] q10;
 
   reg  [              3:0] state_q;
   reg  [              1:0] count_q;
@@ -111,7 +111,7 @@ module mrm_fp_fit (
   reg  [        NUM_W-1:0] den_q;
   reg                      divide_start_q;
   reg                      done_q;
-  reg  [     MRM_Q6_W-1:0] q6_q;
+  reg  [    MRM_Q10_W-1:0] q10_q;
   wire [       BASE_W-1:0] word_signed;
   wire                     word_live;
   wire                     reading;
@@ -381,17 +381,17 @@ module mrm_fp_fit (
       .frac (frac)
   );
 
-  // Form FP_Q6 = 64 A + f
+  // Form FP_Q10 = 1024 A + f
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      q6_q <= {MRM_Q6_W{1'b0}};
+      q10_q <= {MRM_Q10_W{1'b0}};
     end else if (divide_done) begin
-      q6_q <= {{(MRM_Q6_W - LAG_W - 6) {1'b0}}, anchor_q, 6'd0} +
-          {{(MRM_Q6_W - FRAC_W) {frac[FRAC_W-1]}}, frac};
+      q10_q <= {{(MRM_Q10_W - LAG_W - MRM_Q10_BITS) {1'b0}}, anchor_q, {MRM_Q10_BITS{1'b0}}} +
+          {{(MRM_Q10_W - FRAC_W) {frac[FRAC_W-1]}}, frac};
     end
   end
 
   assign done = done_q;
-  assign q6   = q6_q;
+  assign q10  = q10_q;
 
 endmodule

@@ -18,7 +18,7 @@ module mrm_sched (
     sch_span_valid,
     sch_span_end,
     sch_resid_valid,
-    sch_resid_q6,
+    sch_resid_q10,
     sch_n_checked
 );
 
@@ -59,7 +59,7 @@ module mrm_sched (
   output wire sch_span_valid;
   output wire [MRM_IDX_W-1:0] sch_span_end;
   output wire sch_resid_valid;
-  output wire [RESID_W-1:0] sch_resid_q6;
+  output wire [RESID_W-1:0] sch_resid_q10;
   output wire [RESID_W-1:0] sch_n_checked;
 
   // Descriptor fields
@@ -481,7 +481,7 @@ module mrm_sched (
       .in_resid   (resid_s2),
       .n_cir      (n_checked_q),
       .resid_valid(resid_valid),
-      .resid_q6   (sch_resid_q6)
+      .resid_q10  (sch_resid_q10)
   );
 
   assign sch_resid_valid = resid_valid;

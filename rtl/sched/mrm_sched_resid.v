@@ -10,7 +10,7 @@ module mrm_sched_resid (
     in_resid,
     n_cir,
     resid_valid,
-    resid_q6
+    resid_q10
 );
 
   `include "mrm_defs.vh"
@@ -19,11 +19,14 @@ module mrm_sched_resid (
   localparam integer SLICE_W = 22;
   localparam integer SUM_W = 2 * SLICE_W;
   localparam integer COUNT_W = 15;
-  localparam integer WORK_W = 23;
-  localparam integer QUOT_W = 7;
-  localparam integer OUT_W = 16;
-  localparam integer OFFSET_SHIFT = 5;
-  localparam [QUOT_W-1:0] QUOT_OFFSET = 7'd32;
+  localparam integer DROP_W = RESID_IN_W - MRM_Q10_BITS - 1;
+  localparam integer SCALED_W = SUM_W - DROP_W;
+  localparam integer WORK_W = 26;
+  localparam integer QUOT_W = MRM_Q10_BITS + 1;
+  localparam integer STEP_W = 4;
+  localparam integer OUT_W = MRM_RESID_W;
+  localparam [STEP_W-1:0] LAST_STEP = QUOT_W[STEP_W-1:0] - 1'b1;
+  localparam [QUOT_W-1:0] QUOT_OFFSET = 1 << (QUOT_W - 2);
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_HIGH = 3'd1;
@@ -41,23 +44,24 @@ module mrm_sched_resid (
   input wire [RESID_IN_W-1:0] in_resid;
   input wire [COUNT_W-1:0] n_cir;
   output wire resid_valid;
-  output wire [OUT_W-1:0] resid_q6;
+  output wire [OUT_W-1:0] resid_q10;
 
-  reg  [SLICE_W-1:0] low_q;
-  reg  [SLICE_W-1:0] high_q;
-  reg                carry_s1;
-  reg  [SLICE_W-1:0] high_addend_s1;
-  reg                valid_s1;
-  reg                last_s1;
-  reg  [        2:0] state_q;
-  reg  [ WORK_W-1:0] work_q;
-  reg  [ WORK_W-1:0] divisor_q;
-  reg  [ QUOT_W-1:0] quotient_q;
-  reg  [        2:0] step_q;
-  wire [  SLICE_W:0] low_sum;
-  wire [SLICE_W-1:0] low_addend;
-  wire [ WORK_W-1:0] rounded;
-  wire [ WORK_W-1:0] trial;
+  reg  [ SLICE_W-1:0] low_q;
+  reg  [ SLICE_W-1:0] high_q;
+  reg                 carry_s1;
+  reg  [ SLICE_W-1:0] high_addend_s1;
+  reg                 valid_s1;
+  reg                 last_s1;
+  reg  [         2:0] state_q;
+  reg  [  WORK_W-1:0] work_q;
+  reg  [  WORK_W-1:0] divisor_q;
+  reg  [  QUOT_W-1:0] quotient_q;
+  reg  [  STEP_W-1:0] step_q;
+  wire [   SLICE_W:0] low_sum;
+  wire [ SLICE_W-1:0] low_addend;
+  wire [SCALED_W-1:0] scaled;
+  wire [  WORK_W-1:0] rounded;
+  wire [  WORK_W-1:0] trial;
 
   assign low_addend = in_add ? in_resid[SLICE_W-1:0] : {SLICE_W{1'b0}};
   assign low_sum = {1'b0, low_q} + {1'b0, low_addend};
@@ -100,12 +104,13 @@ module mrm_sched_resid (
     end
   end
 
-  // Round: floor((floor(RSUM / 2^23) + N) / 2)
-  assign rounded = {{(WORK_W - SLICE_W + 1) {high_q[SLICE_W-1]}}, high_q[SLICE_W-1:1]} +
+  // Round: floor((floor(RSUM / 2^19) + N) / 2)
+  assign scaled = {high_q, low_q[SLICE_W-1:DROP_W]};
+  assign rounded = {{(WORK_W - SCALED_W) {scaled[SCALED_W-1]}}, scaled} +
       {{(WORK_W - COUNT_W) {1'b0}}, n_cir};
   assign trial = work_q - divisor_q;
 
-  // Divide by N, seven quotient bits. The quotient is offset by 32 so that
+  // Divide by N, eleven quotient bits. The quotient is offset by 512 so that
   // the divider works on unsigned values.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,7 +118,7 @@ module mrm_sched_resid (
       work_q     <= {WORK_W{1'b0}};
       divisor_q  <= {WORK_W{1'b0}};
       quotient_q <= {QUOT_W{1'b0}};
-      step_q     <= 3'd0;
+      step_q     <= {STEP_W{1'b0}};
     end else if (clear) begin
       state_q    <= ST_IDLE;
       quotient_q <= {QUOT_W{1'b0}};
@@ -132,10 +137,11 @@ module mrm_sched_resid (
           state_q <= ST_OFFSET;
         end
         ST_OFFSET: begin
-          work_q    <= work_q + {{(WORK_W - COUNT_W - OFFSET_SHIFT) {1'b0}}, n_cir, 5'd0};
-          divisor_q <= {{(WORK_W - COUNT_W - QUOT_W + 1) {1'b0}}, n_cir, 6'd0};
-          step_q    <= 3'd0;
-          state_q   <= ST_DIVIDE;
+          work_q <= work_q +
+              {{(WORK_W - COUNT_W - QUOT_W + 2) {1'b0}}, n_cir, {(QUOT_W - 2) {1'b0}}};
+          divisor_q <= {{(WORK_W - COUNT_W - QUOT_W + 1) {1'b0}}, n_cir, {(QUOT_W - 1) {1'b0}}};
+          step_q <= {STEP_W{1'b0}};
+          state_q <= ST_DIVIDE;
         end
         ST_DIVIDE: begin
           if (!trial[WORK_W-1]) begin
@@ -144,7 +150,7 @@ module mrm_sched_resid (
           quotient_q <= {quotient_q[QUOT_W-2:0], ~trial[WORK_W-1]};
           divisor_q  <= {1'b0, divisor_q[WORK_W-1:1]};
           step_q     <= step_q + 1'b1;
-          if (step_q == 3'd6) begin
+          if (step_q == LAST_STEP) begin
             state_q <= ST_DONE;
           end
         end
@@ -156,6 +162,6 @@ module mrm_sched_resid (
   end
 
   assign resid_valid = (state_q == ST_DONE);
-  assign resid_q6 = {{(OUT_W - QUOT_W) {1'b0}}, quotient_q} - {{(OUT_W - QUOT_W) {1'b0}}, QUOT_OFFSET};
+  assign resid_q10 = {{(OUT_W - QUOT_W) {1'b0}}, quotient_q} - {{(OUT_W - QUOT_W) {1'b0}}, QUOT_OFFSET};
 
 endmodule

@@ -42,7 +42,7 @@ module mrm_seq #(
     cor_overrun,
     fp_done,
     fp_no_path,
-    fp_q6,
+    fp_q10,
     fp_peak_lag,
     fp_floor,
     fp_thr,
@@ -59,7 +59,7 @@ module mrm_seq #(
     chk_t_i,
     chk_t_q,
     sch_resid_valid,
-    sch_resid_q6,
+    sch_resid_q10,
     seq_rec_valid,
     dma_rec_ready,
     seq_rec_data,
@@ -125,7 +125,7 @@ module mrm_seq #(
   input wire cor_overrun;
   input wire fp_done;
   input wire fp_no_path;
-  input wire [MRM_Q6_W-1:0] fp_q6;
+  input wire [MRM_Q10_W-1:0] fp_q10;
   input wire [MRM_LAG_W-1:0] fp_peak_lag;
   input wire [MRM_ENERGY_W-1:0] fp_floor;
   input wire [MRM_ENERGY_W-1:0] fp_thr;
@@ -142,7 +142,7 @@ module mrm_seq #(
   input wire [MRM_CIR_W-1:0] chk_t_i;
   input wire [MRM_CIR_W-1:0] chk_t_q;
   input wire sch_resid_valid;
-  input wire [MRM_RESID_W-1:0] sch_resid_q6;
+  input wire [MRM_RESID_W-1:0] sch_resid_q10;
 
   // Record hand-off
   output wire seq_rec_valid;
@@ -530,11 +530,11 @@ module mrm_seq #(
       .job_frame_ts  (frame_ts_q),
       .job_strobes   (strobes_q),
       .job_sat_count (sat_count_q),
-      .fp_q6         (fp_q6),
+      .fp_q10        (fp_q10),
       .fp_peak_lag   (fp_peak_lag),
       .fp_floor      (fp_floor),
       .fp_thr        (fp_thr),
-      .sch_resid_q6  (sch_resid_q6),
+      .sch_resid_q10 (sch_resid_q10),
       .chk_reason    (chk_reason),
       .chk_n         (chk_n),
       .chk_e_fp      (chk_e_fp),

@@ -16,11 +16,11 @@ module mrm_seq_record #(
     job_frame_ts,
     job_strobes,
     job_sat_count,
-    fp_q6,
+    fp_q10,
     fp_peak_lag,
     fp_floor,
     fp_thr,
-    sch_resid_q6,
+    sch_resid_q10,
     chk_reason,
     chk_n,
     chk_e_fp,
@@ -51,11 +51,11 @@ module mrm_seq_record #(
   input wire [MRM_SAT_CNT_W-1:0] job_sat_count;
 
   // First path
-  input wire [MRM_Q6_W-1:0] fp_q6;
+  input wire [MRM_Q10_W-1:0] fp_q10;
   input wire [MRM_LAG_W-1:0] fp_peak_lag;
   input wire [MRM_ENERGY_W-1:0] fp_floor;
   input wire [MRM_ENERGY_W-1:0] fp_thr;
-  input wire [MRM_RESID_W-1:0] sch_resid_q6;
+  input wire [MRM_RESID_W-1:0] sch_resid_q10;
 
   // Checker
   input wire [MRM_CHK_REASON_W-1:0] chk_reason;
@@ -83,8 +83,12 @@ module mrm_seq_record #(
   localparam integer WORD_W = 32;
   localparam integer HALF_W = 16;
   localparam integer SUM_HIGH_W = Q6_TS_W - SUM_LOW_W - SUM_MID_W;
-  localparam integer DIFF_W = 20;
-  localparam integer Q6_SHIFT = 6;
+  localparam integer FINE_SHIFT = MRM_Q10_BITS - MRM_Q6_BITS;
+  localparam integer DIFF_W = MRM_Q10_W + 1;
+  localparam integer ROUND_W = DIFF_W - FINE_SHIFT;
+  localparam integer RESID_Q6_W = MRM_RESID_W - FINE_SHIFT;
+  localparam integer Q6_SHIFT = MRM_Q6_BITS;
+  localparam [DIFF_W-1:0] ROUND_HALF = 1 << (FINE_SHIFT - 1);
 
   reg                     active_q;
   reg  [      STEP_W-1:0] step_q;
@@ -94,12 +98,21 @@ module mrm_seq_record #(
   reg  [      TS_LOW_W:0] base_low_q;
   reg  [     TS_HIGH_W:0] base_high_q;
   reg  [      DIFF_W-1:0] diff_q;
+  reg  [     ROUND_W-1:0] diff_q6_q;
+  reg  [    MRM_Q6_W-1:0] fp_q6_q;
+  reg  [  RESID_Q6_W-1:0] resid_q6_q;
   reg  [     SUM_LOW_W:0] sum_low_q;
   reg  [     SUM_MID_W:0] sum_mid_q;
   reg  [  SUM_HIGH_W-1:0] sum_high_q;
 
   wire [     Q6_TS_W-1:0] base_q6;
   wire [     Q6_TS_W-1:0] diff_wide;
+  // The bits below 1/64 fall away after rounding
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [      DIFF_W-1:0] diff_round;
+  wire [   MRM_Q10_W-1:0] fp_round;
+  wire [ MRM_RESID_W-1:0] resid_round;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                    status_ok;
   wire                    status_no_path;
   wire                    fp_valid;
@@ -133,7 +146,12 @@ module mrm_seq_record #(
     base_low_q[TS_LOW_W-1:0],
     {Q6_SHIFT{1'b0}}
   };
-  assign diff_wide = {{(Q6_TS_W - DIFF_W) {diff_q[DIFF_W-1]}}, diff_q};
+  assign diff_wide = {{(Q6_TS_W - ROUND_W) {diff_q6_q[ROUND_W-1]}}, diff_q6_q};
+
+  // Round the fine values to 1/64 once
+  assign diff_round = diff_q + ROUND_HALF;
+  assign fp_round = fp_q10 + ROUND_HALF[MRM_Q10_W-1:0];
+  assign resid_round = sch_resid_q10 + ROUND_HALF[MRM_RESID_W-1:0];
 
   // Form TS_Q6 slice by slice
   always @(posedge clk or negedge rst_n) begin
@@ -141,6 +159,9 @@ module mrm_seq_record #(
       base_low_q  <= {(TS_LOW_W + 1) {1'b0}};
       base_high_q <= {(TS_HIGH_W + 1) {1'b0}};
       diff_q      <= {DIFF_W{1'b0}};
+      diff_q6_q   <= {ROUND_W{1'b0}};
+      fp_q6_q     <= {MRM_Q6_W{1'b0}};
+      resid_q6_q  <= {RESID_Q6_W{1'b0}};
       sum_low_q   <= {(SUM_LOW_W + 1) {1'b0}};
       sum_mid_q   <= {(SUM_MID_W + 1) {1'b0}};
       sum_high_q  <= {SUM_HIGH_W{1'b0}};
@@ -149,12 +170,15 @@ module mrm_seq_record #(
         STEP_BASE_LOW: begin
           base_low_q <= {1'b0, job_frame_ts[TS_LOW_W-1:0]} +
               {{(TS_LOW_W + 1 - MRM_D_STS_OFFSET_W) {1'b0}}, job_sts_offset};
-          diff_q <= {{(DIFF_W - MRM_Q6_W) {fp_q6[MRM_Q6_W-1]}}, fp_q6} -
-              {{(DIFF_W - MRM_RESID_W) {sch_resid_q6[MRM_RESID_W-1]}}, sch_resid_q6};
+          diff_q <= {fp_q10[MRM_Q10_W-1], fp_q10} -
+              {{(DIFF_W - MRM_RESID_W) {sch_resid_q10[MRM_RESID_W-1]}}, sch_resid_q10};
+          fp_q6_q <= fp_round[MRM_Q10_W-1:FINE_SHIFT];
+          resid_q6_q <= resid_round[MRM_RESID_W-1:FINE_SHIFT];
         end
         STEP_BASE_HIGH: begin
           base_high_q <= {1'b0, job_frame_ts[MRM_TS_W-1:TS_LOW_W]} +
               {{TS_HIGH_W{1'b0}}, base_low_q[TS_LOW_W]};
+          diff_q6_q <= diff_round[DIFF_W-1:FINE_SHIFT];
         end
         STEP_SUM_LOW: begin
           sum_low_q <= {1'b0, base_q6[SUM_LOW_W-1:0]} + {1'b0, diff_wide[SUM_LOW_W-1:0]};
@@ -201,10 +225,12 @@ module mrm_seq_record #(
       end
       if (fp_valid) begin
         record_q[MRM_R_TS_Q6_LSB+:Q6_TS_W] <= ts_q6;
-        record_q[MRM_R_FP_Q6_LSB+:WORD_W]  <= {{(WORD_W - MRM_Q6_W) {fp_q6[MRM_Q6_W-1]}}, fp_q6};
+        record_q[MRM_R_FP_Q6_LSB+:WORD_W] <= {{(WORD_W - MRM_Q6_W) {fp_q6_q[MRM_Q6_W-1]}}, fp_q6_q};
       end
       if (resid_valid) begin
-        record_q[MRM_R_RESID_Q6_LSB+:MRM_RESID_W] <= sch_resid_q6;
+        record_q[MRM_R_RESID_Q6_LSB+:MRM_RESID_W] <= {
+          {FINE_SHIFT{resid_q6_q[RESID_Q6_W-1]}}, resid_q6_q
+        };
       end
       if (fp_stats_valid) begin
         record_q[MRM_R_PEAK_LAG_LSB+:HALF_W] <= {{(HALF_W - MRM_LAG_W) {1'b0}}, fp_peak_lag};

@@ -99,7 +99,7 @@ module mrm_core #(
     fp_done,
     fp_no_path,
     fp_lag,
-    fp_q6,
+    fp_q10,
     fp_peak_lag,
     fp_floor,
     fp_thr,
@@ -237,7 +237,7 @@ module mrm_core #(
   input wire fp_done;
   input wire fp_no_path;
   input wire [MRM_LAG_W-1:0] fp_lag;
-  input wire [MRM_Q6_W-1:0] fp_q6;
+  input wire [MRM_Q10_W-1:0] fp_q10;
   input wire [MRM_LAG_W-1:0] fp_peak_lag;
   input wire [MRM_ENERGY_W-1:0] fp_floor;
   input wire [MRM_ENERGY_W-1:0] fp_thr;
@@ -300,7 +300,7 @@ module mrm_core #(
   wire                      sts_key_ok;
   wire                      sts_zeroize_job;
   wire                      sch_resid_valid;
-  wire [     COUNT16_W-1:0] sch_resid_q6;
+  wire [     COUNT16_W-1:0] sch_resid_q10;
 
   // Checker
   wire                      chk_done_span;
@@ -461,7 +461,7 @@ module mrm_core #(
       .cor_overrun      (cor_overrun),
       .fp_done          (fp_done),
       .fp_no_path       (fp_no_path),
-      .fp_q6            (fp_q6),
+      .fp_q10           (fp_q10),
       .fp_peak_lag      (fp_peak_lag),
       .fp_floor         (fp_floor),
       .fp_thr           (fp_thr),
@@ -478,7 +478,7 @@ module mrm_core #(
       .chk_t_i          (chk_t_i),
       .chk_t_q          (chk_t_q),
       .sch_resid_valid  (sch_resid_valid),
-      .sch_resid_q6     (sch_resid_q6),
+      .sch_resid_q10    (sch_resid_q10),
       .seq_rec_valid    (seq_rec_valid),
       .dma_rec_ready    (dma_rec_ready),
       .seq_rec_data     (seq_rec_data),
@@ -543,7 +543,7 @@ module mrm_core #(
       .sch_span_valid     (sch_span_valid),
       .sch_span_end       (sch_span_end),
       .sch_resid_valid    (sch_resid_valid),
-      .sch_resid_q6       (sch_resid_q6),
+      .sch_resid_q10      (sch_resid_q10),
       .fp_place_valid     (fp_place_valid),
       .fp_place_found     (fp_place_found),
       .fp_place_lag       (fp_place_lag),

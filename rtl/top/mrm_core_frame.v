@@ -52,7 +52,7 @@ module mrm_core_frame #(
     sch_span_valid,
     sch_span_end,
     sch_resid_valid,
-    sch_resid_q6,
+    sch_resid_q10,
     fp_place_valid,
     fp_place_found,
     fp_place_lag,
@@ -148,7 +148,7 @@ module mrm_core_frame #(
   output wire sch_span_valid;
   output wire [MRM_IDX_W-1:0] sch_span_end;
   output wire sch_resid_valid;
-  output wire [COUNT16_W-1:0] sch_resid_q6;
+  output wire [COUNT16_W-1:0] sch_resid_q10;
 
   // First path
   input wire fp_place_valid;
@@ -312,7 +312,7 @@ module mrm_core_frame #(
       .sch_span_valid (sch_span_valid),
       .sch_span_end   (sch_span_end),
       .sch_resid_valid(sch_resid_valid),
-      .sch_resid_q6   (sch_resid_q6),
+      .sch_resid_q10  (sch_resid_q10),
       .sch_n_checked  (sch_n_checked)
   );
 

@@ -194,7 +194,7 @@ module mrm_inline #(
   wire                    fp_done;
   wire                    fp_no_path;
   wire [   MRM_LAG_W-1:0] fp_lag;
-  wire [    MRM_Q6_W-1:0] fp_q6;
+  wire [   MRM_Q10_W-1:0] fp_q10;
   wire [   MRM_LAG_W-1:0] fp_peak_lag;
   wire [MRM_ENERGY_W-1:0] fp_floor;
   wire [MRM_ENERGY_W-1:0] fp_thr;
@@ -299,7 +299,7 @@ module mrm_inline #(
       .fp_done         (fp_done),
       .fp_no_path      (fp_no_path),
       .fp_lag          (fp_lag),
-      .fp_q6           (fp_q6),
+      .fp_q10          (fp_q10),
       .fp_peak_lag     (fp_peak_lag),
       .fp_floor        (fp_floor),
       .fp_thr          (fp_thr),
@@ -419,7 +419,7 @@ module mrm_inline #(
       .fp_done         (fp_done),
       .fp_no_path      (fp_no_path),
       .fp_lag          (fp_lag),
-      .fp_q6           (fp_q6),
+      .fp_q10          (fp_q10),
       .fp_peak_lag     (fp_peak_lag),
       .fp_floor        (fp_floor),
       .fp_thr          (fp_thr),

@@ -272,7 +272,7 @@ module mrm_verify #(
       .fp_done         (1'b0),
       .fp_no_path      (1'b0),
       .fp_lag          ({MRM_LAG_W{1'b0}}),
-      .fp_q6           ({MRM_Q6_W{1'b0}}),
+      .fp_q10          ({MRM_Q10_W{1'b0}}),
       .fp_peak_lag     ({MRM_LAG_W{1'b0}}),
       .fp_floor        ({MRM_ENERGY_W{1'b0}}),
       .fp_thr          ({MRM_ENERGY_W{1'b0}}),

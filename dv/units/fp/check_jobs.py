@@ -50,6 +50,13 @@ def read_jobs(path):
     return jobs, tb_errors
 
 
+def fine_position(exp):
+    """FP_Q10 from the model's fit sums and anchor, by the specification's rule."""
+    num, den = exp["NUM"], exp["DEN"]
+    q10 = 0 if den <= 0 else min((2048 * abs(num) + den) // (2 * den), 1024)
+    return 1024 * exp["ANCHOR"] + (q10 if num >= 0 else -q10)
+
+
 def descriptor(job):
     return {field: job[field] for field in ("WINDOW", "PLACE", "FP_SHIFT", "NF_LOG2",
                                             "THR_FACTOR", "SB_SPAN", "THR_MIN", "PK_LOG2")}
@@ -75,20 +82,20 @@ def check_job(job):
     if "result" not in job:
         return errors + ["no result"], False
     exp = core.first_path(job["final_i"], job["final_q"], desc, tpl0, tpl1)
-    no_path, lag, q6, peak, floor, thr, cycles = job["result"]
+    no_path, lag, q10, peak, floor, thr, cycles = job["result"]
     want = {
         "no path": int(exp["NO_PATH"]),
         "lag": 0 if exp["NO_PATH"] else exp["L"],
-        "q6": 0 if exp["NO_PATH"] else exp["FP_Q6"],
+        "q10": 0 if exp["NO_PATH"] else fine_position(exp),
         "peak": exp["PEAK_LAG"],
         "floor": min(exp["FLOOR"], U32),
         "thr": min(exp["THR"], U32),
     }
-    got = {"no path": no_path, "lag": lag, "q6": q6, "peak": peak, "floor": floor, "thr": thr}
+    got = {"no path": no_path, "lag": lag, "q10": q10, "peak": peak, "floor": floor, "thr": thr}
     for name, value in want.items():
         if got[name] != value:
             errors.append("%s = %d, model %d" % (name, got[name], value))
-    fraction = not exp["NO_PATH"] and exp["FP_Q6"] % 64 != 0
+    fraction = not exp["NO_PATH"] and fine_position(exp) % 1024 != 0
     return errors, fraction
 
 

@@ -66,7 +66,7 @@ module mrm_fp_tb #(
   logic                    fp_done;
   logic                    fp_no_path;
   logic [   MRM_LAG_W-1:0] fp_lag;
-  logic [    MRM_Q6_W-1:0] fp_q6;
+  logic [   MRM_Q10_W-1:0] fp_q10;
   logic [   MRM_LAG_W-1:0] fp_peak_lag;
   logic [MRM_ENERGY_W-1:0] fp_floor;
   logic [MRM_ENERGY_W-1:0] fp_thr;
@@ -110,7 +110,7 @@ module mrm_fp_tb #(
       .fp_done         (fp_done),
       .fp_no_path      (fp_no_path),
       .fp_lag          (fp_lag),
-      .fp_q6           (fp_q6),
+      .fp_q10          (fp_q10),
       .fp_peak_lag     (fp_peak_lag),
       .fp_floor        (fp_floor),
       .fp_thr          (fp_thr),
@@ -445,15 +445,15 @@ module mrm_fp_tb #(
       $display("  %s: no fp_done", j.name);
     end
     @(posedge clk);
-    $fwrite(jobs_file, "result %0d %0d %0d %0d %0d %0d %0d\n", fp_no_path, fp_lag, $signed(fp_q6),
+    $fwrite(jobs_file, "result %0d %0d %0d %0d %0d %0d %0d\n", fp_no_path, fp_lag, $signed(fp_q10),
             fp_peak_lag, fp_floor, fp_thr, budget);
     if (fp_busy) begin
       errors++;
       $display("  %s: still busy after fp_done", j.name);
     end
     if (j.window == Wmax && budget > worst_budget) worst_budget = budget;
-    $display("job %s: W %0d, %s, lag %0d, q6 %0d, peak %0d, floor %0d, thr %0d, %0d cycles",
-             j.name, j.window, fp_no_path ? "NO_PATH" : "path", fp_lag, $signed(fp_q6),
+    $display("job %s: W %0d, %s, lag %0d, q10 %0d, peak %0d, floor %0d, thr %0d, %0d cycles",
+             j.name, j.window, fp_no_path ? "NO_PATH" : "path", fp_lag, $signed(fp_q10),
              fp_peak_lag, fp_floor, fp_thr, budget);
     seq_end <= 1'b1;
     @(posedge clk);
@@ -805,7 +805,7 @@ module mrm_fp_tb #(
     run_job(j);
 
     // Templates that do not sum to zero, where the sign of Q(0) shows: with
-    // e[A] = THR + 1 and e[A - 1] = THR - 1 the fraction is -32, not -64
+    // e[A] = THR + 1 and e[A - 1] = THR - 1 the fraction is -512, not -1024
     for (int i = 0; i < 16; i++) tpl_edge[i] = 0;
     tpl_edge[3]  = -127;
     tpl_edge[4]  = 127;
@@ -823,7 +823,7 @@ module mrm_fp_tb #(
     j.gen = int'(fp_gen_committed);
     run_job(j);
 
-    // Saturated fractions at both ends of the FP_Q6 range
+    // Saturated fractions at both ends of the FP_Q10 range
     for (int i = 0; i < 16; i++) tpl_edge[i] = 0;
     tpl_edge[4]  = 1;
     tpl_edge[12] = -127;

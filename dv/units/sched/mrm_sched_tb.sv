@@ -49,7 +49,7 @@ module mrm_sched_tb;
   logic                  sch_span_valid;
   logic [ MRM_IDX_W-1:0] sch_span_end;
   logic                  sch_resid_valid;
-  logic [          15:0] sch_resid_q6;
+  logic [          15:0] sch_resid_q10;
   logic [          15:0] sch_n_checked;
 
   mrm_sched dut (
@@ -70,7 +70,7 @@ module mrm_sched_tb;
       .sch_span_valid (sch_span_valid),
       .sch_span_end   (sch_span_end),
       .sch_resid_valid(sch_resid_valid),
-      .sch_resid_q6   (sch_resid_q6),
+      .sch_resid_q10  (sch_resid_q10),
       .sch_n_checked  (sch_n_checked)
   );
 
@@ -350,7 +350,7 @@ module mrm_sched_tb;
     end
     exp_n = n;
     exp_resid =
-        int'(floor_div(rsum + longint'(n) * (64'sd1 <<< 23), longint'(n) * (64'sd1 <<< 24)));
+        int'(floor_div(rsum + longint'(n) * (64'sd1 <<< 19), longint'(n) * (64'sd1 <<< 20)));
     exp_span = int'(t[p-1]) + j.window;
   endtask
 
@@ -651,9 +651,9 @@ module mrm_sched_tb;
       $display("  %s: span %0d valid %0d, expected %0d", j.name, sch_span_end, sch_span_valid,
                exp_span);
     end
-    if ($signed(sch_resid_q6) !== exp_resid[15:0] || sch_n_checked !== exp_n[15:0]) begin
+    if ($signed(sch_resid_q10) !== exp_resid[15:0] || sch_n_checked !== exp_n[15:0]) begin
       errors++;
-      $display("  %s: RESID_Q6 %0d N %0d, expected %0d and %0d", j.name, $signed(sch_resid_q6),
+      $display("  %s: RESID_Q10 %0d N %0d, expected %0d and %0d", j.name, $signed(sch_resid_q10),
                sch_n_checked, exp_resid, exp_n);
     end
     if (j.check_rate && (c_last_cycle - c_first_cycle) > 2 * (np - 1) + 4) begin
@@ -673,7 +673,7 @@ module mrm_sched_tb;
       errors++;
       $display("  %s: the buffer never filled", j.name);
     end
-    $display("job %s: RESID_Q6 %0d, N %0d, span end %0d, %0d full-buffer cycles, %0d cycles",
+    $display("job %s: RESID_Q10 %0d, N %0d, span end %0d, %0d full-buffer cycles, %0d cycles",
              j.name, exp_resid, exp_n, exp_span, stall_cycles, waited);
     if (j.check_scrub) check_scrubbed(np);
     seq_end <= 1'b1;

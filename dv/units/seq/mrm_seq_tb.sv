@@ -49,7 +49,7 @@ module mrm_seq_tb;
     logic      [  47:0] frame_ts;
     int                 strobes;
     logic      [  15:0] sat;
-    logic      [  17:0] fp_q6;
+    logic      [  21:0] fp_q10;
     logic      [  10:0] peak;
     logic      [  31:0] floor_value;
     logic      [  31:0] thr;
@@ -104,7 +104,7 @@ module mrm_seq_tb;
   logic          cor_overrun;
   logic          fp_done;
   logic          fp_no_path;
-  logic [  17:0] fp_q6;
+  logic [  21:0] fp_q10;
   logic [  10:0] fp_peak_lag;
   logic [  31:0] fp_floor;
   logic [  31:0] fp_thr;
@@ -121,7 +121,7 @@ module mrm_seq_tb;
   logic [  25:0] chk_t_i;
   logic [  25:0] chk_t_q;
   logic          resid_valid;
-  logic [  15:0] resid_q6;
+  logic [  15:0] resid_q10;
   logic          rec_valid;
   logic          rec_ready;
   logic [ 511:0] rec_data;
@@ -175,7 +175,7 @@ module mrm_seq_tb;
       .cor_overrun      (cor_overrun),
       .fp_done          (fp_done),
       .fp_no_path       (fp_no_path),
-      .fp_q6            (fp_q6),
+      .fp_q10           (fp_q10),
       .fp_peak_lag      (fp_peak_lag),
       .fp_floor         (fp_floor),
       .fp_thr           (fp_thr),
@@ -192,7 +192,7 @@ module mrm_seq_tb;
       .chk_t_i          (chk_t_i),
       .chk_t_q          (chk_t_q),
       .sch_resid_valid  (resid_valid),
-      .sch_resid_q6     (resid_q6),
+      .sch_resid_q10    (resid_q10),
       .seq_rec_valid    (rec_valid),
       .dma_rec_ready    (rec_ready),
       .seq_rec_data     (rec_data),
@@ -413,6 +413,14 @@ module mrm_seq_tb;
   endfunction
 
   // Expected record, built from the job's plan and the stub values
+  // Round 1/1024 to 1/64, halves up
+  function automatic longint round_q6(longint value);
+    longint quotient;
+    quotient = (value + 8) / 16;
+    if ((value + 8) % 16 != 0 && value + 8 < 0) quotient--;
+    return quotient;
+  endfunction
+
   function automatic logic [511:0] expected_record(Job job, logic [15:0] seq);
     logic [511:0] rec = '0;
     logic [7:0] status;
@@ -447,12 +455,12 @@ module mrm_seq_tb;
     fp_fields = (VERIFY == 0) && (status == StOk);
     if (fp_fields) begin
       ts = ({16'd0, job.frame_ts} + 64'(job.desc[32*1+16+:16])) * 64;
-      ts = ts + 64'(signed'(job.fp_q6)) - 64'(signed'(job.resid));
+      ts = ts + 64'(round_q6(longint'(signed'(job.fp_q10)) - longint'(signed'(job.resid))));
       rec[128+:64] = ts;
-      rec[192+:32] = 32'(signed'(job.fp_q6));
+      rec[192+:32] = 32'(round_q6(longint'(signed'(job.fp_q10))));
     end
     if (status == StOk || status == StNoPath) begin
-      rec[224+:16] = job.resid;
+      rec[224+:16] = 16'(round_q6(longint'(signed'(job.resid))));
       if (VERIFY == 0) begin
         rec[240+:16] = {5'd0, job.peak};
         rec[256+:32] = job.floor_value;
@@ -670,11 +678,12 @@ module mrm_seq_tb;
 
       // Bound: results and events at planned cycles
       job.sat = 16'(random32());
-      job.fp_q6 = chance(30) ? 18'(random_range(-63, 63)) : 18'(random_range(-63, 65535 + 63));
+      job.fp_q10 = chance(30) ? 22'(random_range(-1024, 1024)) :
+          22'(random_range(-1024, 1047552 + 1024));
       job.peak = 11'(random32());
       job.floor_value = random32();
       job.thr = random32();
-      job.resid = 16'(random_range(-32, 32));
+      job.resid = 16'(random_range(-512, 512));
       job.reason = chance(50) ? 6'd0 : 6'(random32());
       job.n = 16'(random32());
       job.e_fp = random32();
@@ -685,7 +694,7 @@ module mrm_seq_tb;
       job.t_i = 26'(random32());
       job.t_q = 26'(random32());
       ing_sat_count = job.sat;
-      fp_q6 = job.fp_q6;
+      fp_q10 = job.fp_q10;
       fp_peak_lag = job.peak;
       fp_floor = job.floor_value;
       fp_thr = job.thr;
@@ -699,7 +708,7 @@ module mrm_seq_tb;
       chk_t_i = job.t_i;
       chk_t_q = job.t_q;
       resid_valid = 1'b0;
-      resid_q6 = 16'hXXXX;
+      resid_q10 = 16'hXXXX;
       fp_busy = (VERIFY == 0);
       t_fp = random_range(8, 40);
       t_chk = chance(20) ? t_fp : random_range(8, 40);
@@ -714,7 +723,7 @@ module mrm_seq_tb;
         c++;
         if (c == t_resid) begin
           resid_valid = 1'b1;
-          resid_q6 = job.resid;
+          resid_q10 = job.resid;
         end
         if (c == t_fp) begin
           fp_done = 1'b1;
@@ -1122,11 +1131,11 @@ module mrm_seq_tb;
     main_abort = 1'b0;
     fp_no_path = 1'b0;
     ing_sat_count = '0;
-    {fp_q6, fp_peak_lag, fp_floor, fp_thr} = '0;
+    {fp_q10, fp_peak_lag, fp_floor, fp_thr} = '0;
     {chk_reason, chk_n, chk_e_fp, chk_early, chk_agree, chk_disp, chk_cnt, chk_t_i, chk_t_q} = '0;
     fp_busy = 1'b0;
     resid_valid = 1'b0;
-    resid_q6 = '0;
+    resid_q10 = '0;
     ring_hold = 0;
     build_hold = 0;
     src_hold = 0;
