@@ -176,8 +176,9 @@ def first_path(cir_i, cir_q, desc, tpl0, tpl1):
     anchor = fit_anchor(energy, lead, peak)
     num, den = fit_sums(energy, anchor, thr, tpl0, tpl1)
     frac = fit_fraction(num, den)
+    fp_q10 = 1024 * anchor + frac
     result.update({"NO_PATH": False, "L": lead, "ANCHOR": anchor, "FRAC": frac,
-                   "FP_Q6": 64 * anchor + frac, "NUM": num, "DEN": den})
+                   "FP_Q10": fp_q10, "FP_Q6": q10_to_q6(fp_q10), "NUM": num, "DEN": den})
     return result
 
 
@@ -206,11 +207,26 @@ def wrap16(value):
 
 
 def fit_fraction(num, den):
-    """64 NUM / DEN rounded half up in magnitude, within -64 to 64."""
+    """1024 NUM / DEN rounded half up in magnitude, within -1024 to 1024."""
     if den <= 0:
         return 0
-    q = min((128 * abs(num) + den) // (2 * den), 64)
+    q = min((2048 * abs(num) + den) // (2 * den), 1024)
     return q if num >= 0 else -q
+
+
+def q10_to_q6(value):
+    """A value in 1/1024 rounded to 1/64, halves towards plus infinity."""
+    return (value + 8) >> 4
+
+
+def resid_q10(rsum, count):
+    """Mean of count residuals in 1/1024 sample, rounded to nearest."""
+    return (rsum + count * (1 << 19)) // (count * (1 << 20))
+
+
+def timestamp_q6(start, fp_q10, resid):
+    """TS_Q6 from the STS start sample, FP_Q10 and RESID_Q10, rounded once."""
+    return (start * 64 + q10_to_q6(fp_q10 - resid)) % (1 << 64)
 
 
 def block_index(count):
@@ -610,15 +626,14 @@ def run_frame(desc, key, taps, tpl0, tpl1, x_i, x_q, frame_ts=0, seq=0, strobes=
     cir_q = correlate(y_q, pos[used], pol[used], window)
     fpr = first_path(cir_i, cir_q, desc, tpl0, tpl1)
     count = int(np.count_nonzero(used))
-    rsum = int(resid[used].sum())
-    resid_q6 = (rsum + count * (1 << 23)) // (count * (1 << 24))
+    resid_fine = resid_q10(int(resid[used].sum()), count)
 
     # Checker
     acc = checker_accumulate(y_i, y_q, pos[used], pol[used], base, desc["OVR_THR"])
 
     rec = {"SEQ": seq, "TAG": desc["TAG"], "FRAME_TS": frame_ts, "STROBES": strobes,
            "FLOOR": fpr["FLOOR"], "THR": fpr["THR"], "PEAK_LAG": fpr["PEAK_LAG"],
-           "RESID_Q6": resid_q6, "SAT_CNT": sat_cnt}
+           "RESID_Q6": q10_to_q6(resid_fine), "SAT_CNT": sat_cnt}
     if fpr["NO_PATH"]:
         rec.update({"STATUS": fd.ST_NO_PATH, "PASS": 0, "REASON": 1 << fd.RSN_NO_PATH})
     else:
@@ -651,7 +666,7 @@ def run_frame(desc, key, taps, tpl0, tpl1, x_i, x_q, frame_ts=0, seq=0, strobes=
                 met["REASON"] &= ~(1 << fd.RSN_OVER_ENERGY)
                 if fail:
                     met["REASON"] |= 1 << RSN_SPAN
-        ts = ((frame_ts + desc["STS_OFFSET"]) * 64 + fpr["FP_Q6"] - resid_q6) % (1 << 64)
+        ts = timestamp_q6(frame_ts + desc["STS_OFFSET"], fpr["FP_Q10"], resid_fine)
         rec.update({"STATUS": fd.ST_OK, "PASS": int(met["REASON"] == 0), "TS_Q6": ts,
                     "FP_Q6": fpr["FP_Q6"], "N": count})
         rec.update(met)
@@ -663,6 +678,7 @@ def run_frame(desc, key, taps, tpl0, tpl1, x_i, x_q, frame_ts=0, seq=0, strobes=
         metrics.append(word32(int(acc["T_I"][j])) | word32(int(acc["T_Q"][j])) << 32)
         metrics.append(int(acc["E"][j]) | int(acc["CNT"][j]) << 32)
     info = {"base": base, "fp": fpr, "pos": pos, "pol": pol, "resid": resid, "used": used,
+            "resid_q10": resid_fine,
             "span_end": span_end, "acc": acc, "y_i": y_i, "y_q": y_q, "cir": (cir_i, cir_q),
             "x_i": x_i, "x_q": x_q}
     return rec, snapshot, metrics, info

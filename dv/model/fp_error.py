@@ -44,7 +44,7 @@ WEAK_PK = (0, 3, 4, 5, 6)
 
 
 def final_cir(desc, frame):
-    """Final CIR and RESID_Q6 of the bit-exact model."""
+    """Final CIR and RESID_Q10 of the bit-exact model."""
     taps = channel.mf_taps()
     pos, resid, segment = core.pulse_positions(desc)
     pol = core.polarities(rates.KEY, desc["SEED"], len(pos))
@@ -54,19 +54,18 @@ def final_cir(desc, frame):
     cir_i = core.correlate(y_i, pos[used], pol[used], desc["WINDOW"])
     cir_q = core.correlate(y_q, pos[used], pol[used], desc["WINDOW"])
     count = int(np.count_nonzero(used))
-    rsum = int(resid[used].sum())
-    resid_q6 = (rsum + count * (1 << 23)) // (count * (1 << 24))
-    return cir_i, cir_q, resid_q6
+    return cir_i, cir_q, core.resid_q10(int(resid[used].sum()), count)
 
 
 def errors(desc, frame, truth, variants):
-    """FP_Q6 less RESID_Q6 against the true delay, in samples, for each variant."""
+    """First-path part of TS_Q6 against the true delay, in samples, for each variant."""
     tpl0, tpl1 = channel.fit_templates()
-    cir_i, cir_q, resid_q6 = final_cir(desc, frame)
+    cir_i, cir_q, resid = final_cir(desc, frame)
     out = []
     for _, fields in variants:
         res = core.first_path(cir_i, cir_q, variant_fields(desc, fields), tpl0, tpl1)
-        out.append(None if res["NO_PATH"] else (res["FP_Q6"] - resid_q6) / 64.0 - truth)
+        out.append(None if res["NO_PATH"]
+                   else core.q10_to_q6(res["FP_Q10"] - resid) / 64.0 - truth)
     return out
 
 
@@ -114,7 +113,7 @@ def stats_line(name, values):
 
 
 def report_population(results):
-    print("FP_Q6 - RESID_Q6 against the true first-path delay, in samples "
+    print("(FP_Q10 - RESID_Q10) rounded to 1/64 against the true first-path delay, in samples "
           "(early and late: beyond 1 sample)")
     for k, (name, _) in enumerate(VARIANTS):
         print(stats_line(name, [r["error"][k] for r in results]))

@@ -1,5 +1,6 @@
 """Self-checks of the reference model against independent computations."""
 
+import math
 import os
 import re
 import sys
@@ -180,10 +181,17 @@ def plain_first_path(cir_i, cir_q, desc, tpl0, tpl1):
     den = sum(tpl0[k] * v[k] for k in range(8) if tpl0[k] or tpl1[k])
     frac = 0
     if den > 0:
-        # Round 64 |NUM| / DEN half up with exact fractions
-        q = min(int(Fraction(64 * abs(num), den) + Fraction(1, 2)), 64)
+        # Round 1024 |NUM| / DEN half up with exact fractions
+        q = min(math.floor(Fraction(1024 * abs(num), den) + Fraction(1, 2)), 1024)
         frac = q if num >= 0 else -q
-    return dict(out, NO_PATH=False, L=lead, ANCHOR=anchor, FP_Q6=64 * anchor + frac)
+    fine = 1024 * anchor + frac
+    return dict(out, NO_PATH=False, L=lead, ANCHOR=anchor, FRAC=frac, FP_Q10=fine,
+                FP_Q6=nearest(Fraction(fine, 16)))
+
+
+def nearest(value):
+    """An exact fraction rounded to the nearest integer, halves upwards."""
+    return math.floor(value + Fraction(1, 2))
 
 
 def test_first_path():
@@ -199,13 +207,13 @@ def test_first_path():
     check("peak and search-back", res["PEAK_LAG"] == 50 and not res["NO_PATH"] and res["L"] == 50)
     check("isolated peak fits to its own lag", res["FP_Q6"] == 64 * 50, "FP_Q6 %d" % res["FP_Q6"])
 
-    # Leading edge at 41, local maximum at 42, parabola through 400, 3600 and 900
+    # Leading edge at 41, local maximum at 42, parabola through 400, 3600 and 900, whose
+    # vertex is 512000 / 11800 = 43.39 of 1/1024 lag, so FP_Q10 is 43051 and FP_Q6 2691
     desc["SB_SPAN"] = 20
     res = core.first_path(cir_i, cir_q, desc, tpl0, tpl1)
-    frac = int(Fraction(64 * (900 - 400), 2 * (2 * 3600 - 400 - 900)) + Fraction(1, 2))
     check("leading edge, anchor and fit",
-          res["L"] == 41 and res.get("ANCHOR") == 42 and res["FP_Q6"] == 64 * 42 + frac,
-          "FP_Q6 %d" % res["FP_Q6"])
+          res["L"] == 41 and res.get("ANCHOR") == 42 and res.get("FP_Q10") == 43051
+          and res["FP_Q6"] == 2691, "FP_Q10 %s, FP_Q6 %d" % (res.get("FP_Q10"), res["FP_Q6"]))
 
     # A peak-relative threshold of 10000 / 16 leaves 3600 above and 400 below
     res = core.first_path(cir_i, cir_q, dict(desc, PK_LOG2=4), tpl0, tpl1)
@@ -266,6 +274,40 @@ def test_first_path():
     check("first path against plain loops, 300 random CIRs", bad == 0, "%d differ" % bad)
 
 
+def test_timestamp():
+    # Fraction at 1/1024 lag: halves round away from zero, the magnitude stops at 1024
+    cases = [((1, 2048), 1), ((-1, 2048), -1), ((1, 2049), 0), ((3, 2), 1024), ((-3, 2), -1024),
+             ((7, 0), 0), ((7, -5), 0), ((0, 9), 0), ((100, 300), 341)]
+    got = [core.fit_fraction(num, den) for (num, den), _ in cases]
+    check("fraction at 1/1024 lag, hand cases", got == [want for _, want in cases], str(got))
+
+    # Mean residual at 1/1024 sample: 2^19 units of 2^-30 are half a step
+    half = 1 << 19
+    cases = [((half, 1), 1), ((half - 1, 1), 0), ((-half, 1), 0), ((-half - 1, 1), -1),
+             ((3 * 5 * (1 << 20) + 3 * half, 3), 6), ((-3 * (1 << 29), 3), -512),
+             ((3 * ((1 << 29) - 1), 3), 512)]
+    got = [core.resid_q10(rsum, count) for (rsum, count), _ in cases]
+    check("RESID_Q10 hand cases and range ends", got == [want for _, want in cases], str(got))
+    rng = np.random.default_rng(4)
+    bad = 0
+    for _ in range(2000):
+        count = int(rng.integers(1, 16385))
+        rsum = int(rng.integers(-(1 << 29), 1 << 29)) * count + int(rng.integers(-count, count))
+        want = nearest(Fraction(rsum, count * (1 << 30)) * 1024)
+        bad += core.resid_q10(rsum, count) != want or core.q10_to_q6(want) != nearest(
+            Fraction(want, 16))
+    check("RESID_Q10 and RESID_Q6 against exact fractions", bad == 0, "%d differ" % bad)
+
+    # One rounding: 10248 - 7 is 640.06 of 1/64, where FP_Q6 641 less RESID_Q6 0 would be 641
+    check("TS_Q6 rounded once", core.timestamp_q6(0, 10248, 7) == 640
+          and core.q10_to_q6(10248) == 641 and core.q10_to_q6(7) == 0)
+    check("TS_Q6 halves round towards plus infinity",
+          [core.timestamp_q6(0, fine, 0) for fine in (8, -8, -9, 24, -24)]
+          == [1, 0, (1 << 64) - 1, 2, (1 << 64) - 1])
+    check("TS_Q6 wraps modulo 2^64", core.timestamp_q6(1 << 58, 40, 8) == 2
+          and core.timestamp_q6((1 << 58) - 1, 0, 0) == (1 << 64) - 64)
+
+
 def test_frame():
     rng = np.random.default_rng(9)
     desc = default_desc(SEG_LEN0=1024, WINDOW=256, FP_SHIFT=4, PLACE_LAG=108, SB_SPAN=12)
@@ -280,11 +322,35 @@ def test_frame():
     check("clean frame passes the checks", rec["PASS"] == 1, "reason %x" % rec["REASON"])
     check("snapshot and metrics sizes", len(snap) == 256 and len(met) == 128)
 
+    # Recompute the timestamp fields with exact fractions, at a drift that leaves a residual
+    desc = dict(desc, DRIFT=channel.ppm_fields(-35.0)[0], STS_OFFSET=3)
+    frame = channel.Frame(desc, key, rng, snr_db=5.0, ppm=-35.0, path_lag=100.3, profile=profile)
+    inc, phase = channel.nco_fields(frame)
+    desc.update({"NCO_INC": inc, "NCO_PHASE0": phase})
+    frame_ts = (1 << 48) - 5
+    rec, _, _, info = core.run_frame(desc, key, channel.mf_taps(),
+                                     *channel.fit_templates(), frame.x_i, frame.x_q,
+                                     frame_ts=frame_ts)
+    used = info["used"]
+    fpr = info["fp"]
+    resid = nearest(Fraction(int(info["resid"][used].sum()), int(used.sum()) << 30) * 1024)
+    frac = 0
+    if fpr["DEN"] > 0:
+        frac = min(nearest(Fraction(1024 * abs(fpr["NUM"]), fpr["DEN"])), 1024)
+        frac = frac if fpr["NUM"] >= 0 else -frac
+    fine = 1024 * fpr["ANCHOR"] + frac
+    start = frame_ts + desc["STS_OFFSET"]
+    want = {"TS_Q6": (start * 64 + nearest(Fraction(fine - resid, 16))) % (1 << 64),
+            "FP_Q6": nearest(Fraction(fine, 16)), "RESID_Q6": nearest(Fraction(resid, 16))}
+    got = {name: rec.get(name) for name in want}
+    check("timestamp fields against exact fractions", rec["STATUS"] == fd.ST_OK and got == want,
+          "%s, expected %s" % (got, want))
+
 
 def main():
     print("model self-test")
     for test in (test_layout, test_keystream, test_cos, test_positions, test_correlate, test_mf,
-                 test_blocks, test_first_path, test_frame):
+                 test_blocks, test_first_path, test_timestamp, test_frame):
         test()
     if failures:
         print("%d checks failed: %s" % (len(failures), ", ".join(failures)))

@@ -45,8 +45,7 @@ def run_job(desc, key, taps, x_i, x_q, seq=0):
     y_i, y_q, sat_cnt = core.front_end(x_i[:last + 1], x_q[:last + 1], desc, taps, last)
 
     # Residual over every pulse, as the inline build with register placement
-    rsum = int(resid.sum())
-    resid_q6 = (rsum + npulses * (1 << 23)) // (npulses * (1 << 24))
+    resid_q6 = core.q10_to_q6(core.resid_q10(int(resid.sum()), npulses))
 
     # Checker at the host's candidate
     base = desc["PLACE_LAG"] - desc["PRE_OFFSET"]

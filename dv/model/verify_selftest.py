@@ -1,6 +1,9 @@
 """Self-checks of the verify mode against the inline model and hand-built streams."""
 
+import math
 import sys
+
+from fractions import Fraction
 
 import numpy as np
 
@@ -163,6 +166,12 @@ def test_against_inline(key, taps, tpl0, tpl1):
         diff = [name for name in same if rec.get(name, 0) != inline[0].get(name, 0)]
         check("record fields equal the inline ones, seed %d (%d fields)" % (seed, len(same)),
               not diff, " ".join(diff))
+        # Round the mean residual to 1/1024 sample and then to 1/64, with exact fractions
+        resid = core.pulse_positions(desc)[1]
+        fine = math.floor(Fraction(int(resid.sum()), len(resid) << 30) * 1024 + Fraction(1, 2))
+        want = math.floor(Fraction(fine, 16) + Fraction(1, 2))
+        check("RESID_Q6 against exact fractions, seed %d" % seed, rec["RESID_Q6"] == want,
+              "%d, expected %d" % (rec["RESID_Q6"], want))
         beats = fd.pack_record(rec)
         check("TS_Q6, FP_Q6, PEAK_LAG, floor and THR zero, seed %d" % seed,
               beats[2] == 0 and beats[3] >> 48 == 0 and beats[3] & 0xFFFFFFFF == 0
