@@ -50,13 +50,6 @@ def read_jobs(path):
     return jobs, tb_errors
 
 
-def fine_position(exp):
-    """FP_Q10 from the model's fit sums and anchor, by the specification's rule."""
-    num, den = exp["NUM"], exp["DEN"]
-    q10 = 0 if den <= 0 else min((2048 * abs(num) + den) // (2 * den), 1024)
-    return 1024 * exp["ANCHOR"] + (q10 if num >= 0 else -q10)
-
-
 def descriptor(job):
     return {field: job[field] for field in ("WINDOW", "PLACE", "FP_SHIFT", "NF_LOG2",
                                             "THR_FACTOR", "SB_SPAN", "THR_MIN", "PK_LOG2")}
@@ -86,7 +79,7 @@ def check_job(job):
     want = {
         "no path": int(exp["NO_PATH"]),
         "lag": 0 if exp["NO_PATH"] else exp["L"],
-        "q10": 0 if exp["NO_PATH"] else fine_position(exp),
+        "q10": 0 if exp["NO_PATH"] else exp["FP_Q10"],
         "peak": exp["PEAK_LAG"],
         "floor": min(exp["FLOOR"], U32),
         "thr": min(exp["THR"], U32),
@@ -95,7 +88,7 @@ def check_job(job):
     for name, value in want.items():
         if got[name] != value:
             errors.append("%s = %d, model %d" % (name, got[name], value))
-    fraction = not exp["NO_PATH"] and fine_position(exp) % 1024 != 0
+    fraction = not exp["NO_PATH"] and exp["FP_Q10"] % 1024 != 0
     return errors, fraction
 
 
