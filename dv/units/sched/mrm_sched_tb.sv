@@ -701,6 +701,7 @@ module mrm_sched_tb;
 
   initial begin
     job_t j;
+    int   boundary_drift[4] = '{1024, 1023, -1024, -1025};
     errors  = 0;
     cycle   = 0;
     running = 1'b0;
@@ -807,6 +808,18 @@ module mrm_sched_tb;
     j.drift = 12345;
     j.check_rate = 1;
     run_job(j);
+
+    // Mean residual at the rounding edges of RESID_Q10. At 129 pulses 8
+    // samples apart, a drift of 1,024 puts it at exactly 1/2048 sample,
+    // which rounds up to 1, and 1,023 just below, which rounds to 0. The
+    // negative drifts mirror this about zero.
+    foreach (boundary_drift[k]) begin
+      j = default_job($sformatf("resid_edge_%0d", boundary_drift[k]));
+      j.spacing = 0;
+      j.seg_len[0] = 129;
+      j.drift = boundary_drift[k];
+      run_job(j);
+    end
 
     // Largest positions: 4 x 4,096 pulses, spacing 32, longest gaps
     j = default_job("longest");
