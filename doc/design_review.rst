@@ -354,13 +354,15 @@ covers and what is not yet covered.
        anchor differ by 1.04/64 to 1.47/64, and of their RMS of 0.428/64
        the two roundings make 0.408/64.
      - minor
-     - None. The target is met at 99.14%. A variant of the model that
-       keeps the fraction and the residual to 1/1024 sample and rounds
-       TS_Q6 once had 1,982 of the 1,987 frames where both models find a
-       path within 1/64 sample, against 1,971 (seed 7, a script that is
-       not kept). It changes the timestamp rule and the record, not the
-       first path, so it is left for a later change.
-     - ``model_ts_accuracy``
+     - The fraction and the residual are kept to 1/1024 and TS_Q6 is
+       rounded to 1/64 once. The record fields keep their widths. Seed 7
+       now has 1,982 of the 1,988 frames where either model finds a path
+       within 1/64 sample (99.70%, against 99.14% before), seed 8 has
+       1,980 of 1,986 (99.70%) and seed 9 has 1,983 of 1,990 (99.65%).
+     - ``model_ts_accuracy``, ``model_ts_accuracy_seed8``,
+       ``model_ts_accuracy_seed9``, ``make ts-full``, and
+       ``model_selftest`` (the rounding against hand cases and exact
+       fractions)
    * - P5
      - The plan left open how the distributed-arithmetic fit handles the
        offset-binary initial term. With its sign reversed, templates

@@ -767,12 +767,15 @@ First path
 #. Fit sums: NUM = sum of TPL1[k + 4] * v_k and DEN = sum of
    TPL0[k + 4] * v_k over k = -4 to 3, with the signed 8-bit templates
    FP_TPL1 and FP_TPL0. Both sums are exact and fit 27 bits signed.
-#. Fraction: when DEN is zero or negative, f = 0. Otherwise
-   q = min(floor((128 * abs(NUM) + DEN) / (2 * DEN)), 64), which is
-   64 * abs(NUM) / DEN rounded to nearest with halves rounded up, and
-   f = q when NUM is zero or more, f = -q when NUM is negative. f is
-   -64 to 64.
-#. FP_Q6 = 64 * A + f, the first path in 1/64 lag.
+#. Fraction: when DEN is zero or negative, f10 = 0. Otherwise
+   q10 = min(floor((2048 * abs(NUM) + DEN) / (2 * DEN)), 1024), which is
+   1024 * abs(NUM) / DEN rounded to nearest with halves rounded up, and
+   f10 = q10 when NUM is zero or more, f10 = -q10 when NUM is negative.
+   f10 is -1024 to 1024.
+#. FP_Q10 = 1024 * A + f10, the first path in 1/1024 lag.
+#. FP_Q6 = floor((FP_Q10 + 8) / 16), the first path rounded to 1/64 lag
+   with halves rounded toward plus infinity. FP_Q6 is reported in the
+   record, and FP_Q10 feeds the timestamp.
 
 Previous-segment placement applies the same steps, with the same fields,
 to the CIR of segment 1. L is not in the record, but the checker and the
@@ -784,10 +787,10 @@ sqrt(2 / THR) of THR, for example 0.3% when THR is 2^18.
 
 When the words of each template sum to zero, THR cancels from NUM and DEN
 and changes only the shift sh. The templates of the user guide fit a
-parabola through e[A - 1], e[A] and e[A + 1], so f is its vertex,
-32 (e[A + 1] - e[A - 1]) / (2 e[A] - e[A - 1] - e[A + 1]) rounded. Because
-A is a local maximum, f stays within -32 to 32, except when A is the first
-lag of the search-back range and e[A - 1] >= e[A].
+parabola through e[A - 1], e[A] and e[A + 1], so f10 is its vertex,
+512 (e[A + 1] - e[A - 1]) / (2 e[A] - e[A - 1] - e[A + 1]) rounded. Because
+A is a local maximum, f10 stays within -512 to 512, except when A is the
+first lag of the search-back range and e[A - 1] >= e[A].
 
 The sums can be formed in RAM-based distributed arithmetic over the
 signed inputs v_k, with offset-binary tables halved to 2^(K-1) words and
@@ -815,13 +818,25 @@ Timestamp
 
 Over the N_c CIR pulses, RSUM is the sum of r_p and
 
-``RESID_Q6 = floor((RSUM + N_c * 2^23) / (N_c * 2^24))``
+``RESID_Q10 = floor((RSUM + N_c * 2^19) / (N_c * 2^20))``
 
-which is the mean residual in 1/64 sample, rounded to nearest (in -32 to
-32). The first-path timestamp in 1/64 sample is
+which is the mean residual in 1/1024 sample, rounded to nearest with
+halves rounded up (in -512 to 512). The record reports it rounded to
+1/64 sample as
 
-``TS_Q6 = (FRAME_TS + STS_OFFSET) * 64 + FP_Q6 - RESID_Q6`` (64 bits,
-modulo 2^64).
+``RESID_Q6 = floor((RESID_Q10 + 8) / 16)`` (in -32 to 32).
+
+The first-path timestamp in 1/64 sample is
+
+``TS_Q6 = (FRAME_TS + STS_OFFSET) * 64 + floor((FP_Q10 - RESID_Q10 + 8) / 16)``
+
+(64 bits, modulo 2^64). Every floor above is toward minus infinity, also
+for negative values. The timestamp is rounded to 1/64 once, from the
+fraction and the residual at 1/1024, because two separate roundings to
+1/64 are each up to 1/2 of 1/64 sample off and together can reach the
+1/64 sample that the timestamp is measured against. Note that TS_Q6 can
+therefore differ by one from (FRAME_TS + STS_OFFSET) * 64 + FP_Q6 -
+RESID_Q6 formed from the record fields.
 
 Checker
 ~~~~~~~

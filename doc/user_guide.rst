@@ -178,46 +178,81 @@ Timestamp accuracy
 The test ``model_ts_accuracy`` compares TS_Q6 with the floating-point
 model over 2,000 frames of seed 7 at -10 to +5 dB per-pulse SNR, drawn
 across spacing, segments, W, placement and drift with at most 1,024
-pulses, with every first-path field at the shipped policy. A frame counts
-when either model finds a path, and a path in one model only is a miss.
-Frames with no path in either model are counted apart.
+pulses, with every first-path field at the shipped policy. The tests
+``model_ts_accuracy_seed8`` and ``model_ts_accuracy_seed9`` repeat it on
+seed sets 8 and 9. A frame counts when either model finds a path, and a
+path in one model only is a miss. Frames with no path in either model are
+counted apart.
 
 .. list-table::
    :header-rows: 1
 
    * - Measure
-     - Result
+     - Seed 7
+     - Seed 8
+     - Seed 9
      - Target
    * - Within 1/64 sample of the floating-point TS
-     - 1,971 of 1,988 frames (99.14%)
+     - 1,982 of 1,988 (99.70%)
+     - 1,980 of 1,986 (99.70%)
+     - 1,983 of 1,990 (99.65%)
      - at least 99%
    * - No path in either model, apart
-     - 12 of 2,000
+     - 12
+     - 14
+     - 10
      -
    * - Misses with a path in one model only
      - 1
+     - 0
+     - 0
      -
    * - Misses with a different leading-edge lag
-     - 0 (5 frames have one, and all 5 are within)
+     - 0 (5 frames have one, all within)
+     - 0 (7, all within)
+     - 0 (5, all within)
      -
    * - Misses with the same L and a different fit anchor
      - 1
+     - 0
+     - 0
      -
    * - Misses with the same anchor, more than 1/64 sample apart
-     - 15
+     - 4
+     - 6
+     - 7
+     -
+   * - Misses at N of 64 to 255
+     - 4 of 678
+     - 5 of 716
+     - 4 of 678
+     -
+   * - Misses at N of 256 to 1,023
+     - 2 of 1,310
+     - 1 of 1,269
+     - 3 of 1,311
+     -
+   * - Misses at N of 1,024
+     - none drawn
+     - 0 of 1
+     - 0 of 1
      -
 
-At the same anchor the difference has a mean of +0.008/64 and an RMS of
-0.428/64 sample, and the largest was 1.47/64. Two roundings to 1/64
-sample, of f and of RESID_Q6, give 0.408/64 on their own and together can
-reach 1/64, so any other error can push a frame out. The other errors of
-the fixed-point path are small, about 0.1/64 RMS, and they are largest
-against the path at few pulses and low SNR. The misses are therefore
-frames of few pulses: 98.23% are within for N of 64 to 255, 99.62% for N
-of 256 to 1,023, and 100% at 0 to +5 dB. The rounded DC estimate is not
-the cause here. A floating-point model that rounds the DC estimate as the
+At the same anchor the difference has an RMS of 0.324/64, 0.327/64 and
+0.321/64 sample on the three seed sets, a mean of +0.029/64, +0.025/64
+and +0.039/64, and the largest was 1.43/64, 2.14/64 and 1.61/64. TS_Q6 is
+rounded to 1/64 once, from the fraction and the residual at 1/1024, so
+the rounding is at most 9/16 of 1/64 sample and 0.289/64 RMS on its own.
+When TS_Q6 was formed from FP_Q6 and RESID_Q6, each rounded to 1/64, the
+two roundings gave 0.408/64 RMS and together could reach 1/64, and seed 7
+had 1,971 of 1,988 frames within (99.14%). The other errors of the
+fixed-point path are about 0.15/64 RMS (from 0.324/64 and 0.289/64), and
+they are largest against the path at few pulses and low SNR. All 19
+misses of the three seed sets are at -10 to 0 dB, and 13 of them at N
+below 256. The rounded DC estimate is not the cause. With the two
+roundings, a floating-point model that rounds the DC estimate as the
 fixed-point model does gave an RMS of 0.416/64 against 0.415/64 on the
-first 600 frames (a variant of the script that is not kept).
+first 600 frames of seed 7 (a variant of the script that is not kept).
 
 ``make ts-full FULL_JOBS=2`` runs the same measurement with up to 16,384
 pulses. It gave 1,986 of the 1,992 frames where either model finds a path
@@ -227,11 +262,15 @@ all 6 misses at the same anchor and at N below 1,024.
 Error against the true path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make fp-error`` measures FP_Q6 - RESID_Q6 against the true delay of the
-first path, the path delay plus the 7.5 samples of the MF, on 2,000
-legitimate multipath frames of seed 21 at -10 to +5 dB with up to 16,384
-pulses, and in the same run the weak-first-path table above. The errors
-are in samples. A frame with no path (4 of 2,000) is left out.
+``make fp-error`` measures the first-path part of TS_Q6, FP_Q10 -
+RESID_Q10 rounded to 1/64, against the true delay of the first path, the
+path delay plus the 7.5 samples of the MF, on 2,000 legitimate multipath
+frames of seed 21 at -10 to +5 dB with up to 16,384 pulses, and in the
+same run the weak-first-path table above. The errors are in samples. A
+frame with no path (4 of 2,000) is left out. The figures were measured
+when the script took FP_Q6 - RESID_Q6 with each rounded to 1/64, and
+they have not been measured again since the timestamp is rounded once.
+The change moves the error of a frame by at most 1/64 sample.
 
 .. list-table::
    :header-rows: 1

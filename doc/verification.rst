@@ -393,8 +393,10 @@ design is missing, whose build fails or whose run times out fails.
        four segments, PLACE, blocks on and off, and the checker base at
        W - 64 with SB_SPAN 15 and 1,023
      - Verdict latency of each; the worst is printed
-   * - ``model_ts_accuracy``
-     - 2,000 frames across configurations, -10 to +5 dB
+   * - ``model_ts_accuracy``, ``model_ts_accuracy_seed8``,
+       ``model_ts_accuracy_seed9``
+     - 2,000 frames across configurations, -10 to +5 dB, on seed sets 7,
+       8 and 9
      - Timestamp target
    * - ``model_rates``
      - 500 frames of each kind across configurations
@@ -1107,8 +1109,14 @@ more.
      - 1,455 of 2,000 counted (72.75%), 47,683 drawn
      - at least 99%
    * - ``model_ts_accuracy``, fixed-point against floating-point timestamp
-     - 1,971 of the 1,988 frames where either model finds a path within
-       1/64 sample (99.14%), -10 to +5 dB, 12 with no path counted apart
+     - 1,982 of the 1,988 frames where either model finds a path within
+       1/64 sample (99.70%), -10 to +5 dB, 12 with no path counted apart
+     - 99%
+   * - ``model_ts_accuracy_seed8``, the same on seed set 8
+     - 1,980 of 1,986 (99.70%), 14 with no path counted apart
+     - 99%
+   * - ``model_ts_accuracy_seed9``, the same on seed set 9
+     - 1,983 of 1,990 (99.65%), 10 with no path counted apart
      - 99%
 
 Both tests cap a frame at 1,024 pulses so that they run in CI, and the
@@ -1137,15 +1145,18 @@ At full length, ``make ts-full FULL_JOBS=2`` (2,000 frames of up to
 finds a path within 1/64 sample (99.70%), with 8 frames with no path in
 either model counted apart.
 
-``make fp-error`` measures FP_Q6 - RESID_Q6 against the true first-path
-delay on 2,000 legitimate frames of up to 16,384 pulses (seed 21), over a
+``make fp-error`` measures FP_Q10 - RESID_Q10, rounded to 1/64 as in
+TS_Q6, against the true first-path delay on 2,000 legitimate frames of up to 16,384 pulses (seed 21), over a
 grid of PK_LOG2 and SB_SPAN, and the cost of PK_LOG2 to a weak first path
 ahead of a strong one. With the shipped policy the bias is +0.05 sample,
 the median +0.002 sample and 2.3% of frames are more than a sample off
 (0.3% early, 2.0% late). With PK_LOG2 = 0 and SB_SPAN one lag short of the
 pulse period, the policy before this change, 26.5% are (18.2% early and
-8.3% late). The user guide ("Setting the first-path fields") gives the
-figures by SNR, N and spacing.
+8.3% late). These figures were measured when the script took FP_Q6 -
+RESID_Q6, each rounded to 1/64, and have not been measured again. The
+single rounding moves the error of a frame by at most 1/64 sample. The
+user guide ("Setting the first-path fields") gives the figures by SNR, N
+and spacing.
 ``make rates-full FULL_FRAMES=200 FULL_JOBS=3`` gave 1 false alarm in 197
 frames with a path and 178 of 200 Cicada frames detected (see the user
 guide). It has not been repeated with the causal early-detect/late-commit
