@@ -359,6 +359,7 @@ covers and what is not yet covered.
        now has 1,982 of the 1,988 frames where either model finds a path
        within 1/64 sample (99.70%, against 99.14% before), seed 8 has
        1,980 of 1,986 (99.70%) and seed 9 has 1,983 of 1,990 (99.65%).
+       At up to 16,384 pulses seed 7 has 1,991 of 1,992 (99.95%).
      - ``model_ts_accuracy``, ``model_ts_accuracy_seed8``,
        ``model_ts_accuracy_seed9``, ``make ts-full``, and
        ``model_selftest`` (the rounding against hand cases and exact

@@ -254,10 +254,13 @@ roundings, a floating-point model that rounds the DC estimate as the
 fixed-point model does gave an RMS of 0.416/64 against 0.415/64 on the
 first 600 frames of seed 7 (a variant of the script that is not kept).
 
-``make ts-full FULL_JOBS=2`` runs the same measurement with up to 16,384
-pulses. It gave 1,986 of the 1,992 frames where either model finds a path
-within 1/64 sample (99.70%), 8 frames with no path in either model, and
-all 6 misses at the same anchor and at N below 1,024.
+``make ts-full FULL_JOBS=3`` runs the same measurement on seed 7 with up
+to 16,384 pulses. It gave 1,991 of the 1,992 frames where either model
+finds a path within 1/64 sample (99.95%) and 8 frames with no path in
+either model. The one miss is at the same anchor, -8.7 dB and N = 227,
+and no frame at N of 256 or more was missed (620, 671 and 335 frames at N
+of 256 to 1,023, 1,024 to 4,095 and 4,096 to 16,384). The run took 3.1
+CPU-minutes.
 
 Error against the true path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

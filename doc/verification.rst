@@ -1140,9 +1140,9 @@ different fit anchor and the same anchor more than 1/64 sample apart, and
 gives the share within by SNR, N and configuration. The user guide
 ("Timestamp accuracy") gives the breakdown.
 
-At full length, ``make ts-full FULL_JOBS=2`` (2,000 frames of up to
-16,384 pulses, seed 7) gave 1,986 of the 1,992 frames where either model
-finds a path within 1/64 sample (99.70%), with 8 frames with no path in
+At full length, ``make ts-full FULL_JOBS=3`` (2,000 frames of up to
+16,384 pulses, seed 7) gave 1,991 of the 1,992 frames where either model
+finds a path within 1/64 sample (99.95%), with 8 frames with no path in
 either model counted apart.
 
 ``make fp-error`` measures FP_Q10 - RESID_Q10, rounded to 1/64 as in

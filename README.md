@@ -66,7 +66,7 @@ known-issues list says otherwise.
   noise floor, threshold with an absolute minimum and a peak-relative term
   (PK_LOG2), peak, search-back, and a fit anchored on the first local
   maximum after the leading edge, in distributed arithmetic over signed
-  inputs, to 1/64 sample.
+  inputs, to 1/1024 lag. The timestamp is rounded to 1/64 sample once.
 - Checker: 64 candidate lags placed by register or by segment 1, rounded
   pulse energy, coherence and early-lag energy with an optional host noise
   correction (E_NOISE), block phase agreement, block energy dispersion and
@@ -161,8 +161,10 @@ requirement's targets are given beside them.
 | Longest STS, 16,384 pulses at +40 and -40 ppm, slip at a gap | 6 of 6 configurations bit-exact (spacing 4 at W = 512, 8 and 16 at W = 1,024) | all | tests `top_long_*` |
 | Heaviest legal load, one correlator task per cycle | no OVERRUN, correlator backlog 13 and 26 samples against bounds of 29 and 42 | no overrun | tests `top_heavy_s4_w512`, `top_heavy_s8_w1024` |
 | Verify stream at full rate, 16,384 pulses | 33,027 span beats at one beat every two cycles, none stalled | no dropped sample | test `top_verify_full_rate` |
-| Fixed-point timestamp within 1/64 sample of the floating-point model, -10 to +5 dB, across configurations, up to 1,024 pulses | 1,971 of the 1,988 frames where either model finds a path (99.14%), 12 with no path in either counted apart | 99% | test `model_ts_accuracy` (2,000 frames, seed 7) |
-| Same at up to 16,384 pulses | 1,986 of 1,992 (99.70%), 8 with no path in either counted apart | 99% | `make ts-full FULL_JOBS=2` |
+| Fixed-point timestamp within 1/64 sample of the floating-point model, -10 to +5 dB, across configurations, up to 1,024 pulses | 1,982 of the 1,988 frames where either model finds a path (99.70%), 12 with no path in either counted apart, misses 4 at N of 64 to 255 and 2 at 256 to 1,023 | 99% | test `model_ts_accuracy` (2,000 frames, seed 7) |
+| Same on seed set 8 | 1,980 of 1,986 (99.70%), 14 with no path in either counted apart, misses 5 at N of 64 to 255 and 1 at 256 to 1,023 | 99% | test `model_ts_accuracy_seed8` |
+| Same on seed set 9 | 1,983 of 1,990 (99.65%), 10 with no path in either counted apart, misses 4 at N of 64 to 255 and 3 at 256 to 1,023 | 99% | test `model_ts_accuracy_seed9` |
+| Same as seed 7 at up to 16,384 pulses | 1,991 of 1,992 (99.95%), 8 with no path in either counted apart, the one miss at N of 64 to 255 | 99% | `make ts-full FULL_JOBS=3` |
 | First path against the true path delay, legitimate multipath frames, -10 to +5 dB, up to 16,384 pulses | bias +0.05 sample, spread 0.82 sample, 2.9% of frames beyond 1/2 sample and 2.3% beyond 1 sample (0.3% early, 2.0% late) | none stated | `make fp-error FULL_JOBS=2` (2,000 frames, seed 21) |
 | False alarms, legitimate multipath frames, -15 to +5 dB, across configurations | 13 of 1,902 frames with a path (0.68%), 98 with no path counted apart | at most 1% | `make rates` (2,000 frames, seed set 12; CI's `model_rates` counts 500 of each kind: 0 of 478, Cicada 86.0%, early-detect/late-commit 73.2%) |
 | Detection, Cicada frames that moved the first path 1 m or more | 1,733 of 2,000 (86.65%), 37,195 drawn | at least 99% | `make rates` |
@@ -278,10 +280,6 @@ wrappers 573.
   residual carrier error of 60 ppb does at N = 16,384, that UEX_THR = 0
   turns the test off, and that its widths and latency need to be derived
   again (about 2,000 cycles). None of these is fixed.
-- The timestamp target is met with a thin margin (99.14% against 99% in
-  `model_ts_accuracy`). Rounding TS_Q6 once from finer FP_Q6 and RESID_Q6
-  would leave 5 misses in 1,987 frames (design review row P4), but it
-  changes the timestamp rule and is not built.
 - PK_LOG2 = 4, the shipped setting that stops matched-filter precursors at
   long N from being reported, hides a first path more than about 12 dB
   below the strongest path (found in 58% of frames at 12 dB and none at
