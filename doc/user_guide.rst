@@ -270,10 +270,7 @@ RESID_Q10 rounded to 1/64, against the true delay of the first path, the
 path delay plus the 7.5 samples of the MF, on 2,000 legitimate multipath
 frames of seed 21 at -10 to +5 dB with up to 16,384 pulses, and in the
 same run the weak-first-path table above. The errors are in samples. A
-frame with no path (4 of 2,000) is left out. The figures were measured
-when the script took FP_Q6 - RESID_Q6 with each rounded to 1/64, and
-they have not been measured again since the timestamp is rounded once.
-The change moves the error of a frame by at most 1/64 sample.
+frame with no path (4 of 2,000) is left out.
 
 .. list-table::
    :header-rows: 1
@@ -287,22 +284,22 @@ The change moves the error of a frame by at most 1/64 sample.
      - Beyond 1 sample
    * - All, shipped policy
      - 2,000
-     - +0.051
+     - +0.052
      - +0.002
      - 0.815
      - 2.9%
      - 2.3% (0.3% early, 2.0% late)
    * - -10 to -5 dB
      - 684
-     - +0.125
-     - +0.005
+     - +0.126
+     - +0.004
      - 1.054
      - 3.7%
      - 3.1% (0.3% early, 2.8% late)
    * - -5 to +0 dB
      - 639
      - +0.009
-     - -0.013
+     - -0.012
      - 0.277
      - 2.2%
      - 1.6% (0.3% early, 1.3% late)
@@ -316,15 +313,15 @@ The change moves the error of a frame by at most 1/64 sample.
    * - N of 64 to 255
      - 354
      - +0.182
-     - +0.010
-     - 1.783
+     - +0.013
+     - 1.784
      - 5.1%
      - 4.3% (0.3% early, 4.0% late)
    * - N of 256 to 1,023
      - 653
      - +0.006
-     - -0.006
-     - 0.452
+     - -0.005
+     - 0.451
      - 3.2%
      - 2.1% (0.6% early, 1.5% late)
    * - N of 1,024 to 4,095
@@ -336,56 +333,56 @@ The change moves the error of a frame by at most 1/64 sample.
      - 1.7% (0.0% early, 1.7% late)
    * - N of 4,096 to 16,384
      - 304
-     - +0.033
-     - -0.003
+     - +0.034
+     - -0.002
      - 0.257
      - 1.6%
      - 1.3% (0.0% early, 1.3% late)
    * - Spacing 4 chips
      - 662
-     - +0.042
+     - +0.043
      - +0.001
      - 0.666
      - 2.7%
      - 2.4% (0.5% early, 2.0% late)
    * - Spacing 8 chips
      - 656
-     - -0.017
-     - -0.001
+     - -0.016
+     - +0.002
      - 0.855
      - 1.7%
      - 0.9% (0.2% early, 0.8% late)
    * - Spacing 16 chips
      - 682
-     - +0.126
+     - +0.127
      - +0.004
-     - 0.895
+     - 0.896
      - 4.3%
      - 3.4% (0.1% early, 3.2% late)
    * - All, PK_LOG2 0 and SB_SPAN one lag short of the period
      - 2,000
-     - -0.024
      - -0.023
-     - 2.609
+     - -0.022
+     - 2.610
      - 27.3%
      - 26.5% (18.2% early, 8.3% late)
    * - All, PK_LOG2 0 and SB_SPAN 31
      - 2,000
-     - -0.673
-     - -0.037
+     - -0.672
+     - -0.036
      - 2.058
      - 23.5%
      - 22.9% (21.0% early, 1.9% late)
    * - All, PK_LOG2 4 and SB_SPAN one lag short of the period
      - 2,000
-     - +0.665
-     - +0.011
+     - +0.666
+     - +0.010
      - 2.472
      - 9.4%
      - 8.6% (0.2% early, 8.4% late)
    * - All, PK_LOG2 4 and SB_SPAN 63
      - 2,000
-     - +0.017
+     - +0.018
      - +0.002
      - 1.361
      - 3.0%

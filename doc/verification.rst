@@ -1152,11 +1152,8 @@ ahead of a strong one. With the shipped policy the bias is +0.05 sample,
 the median +0.002 sample and 2.3% of frames are more than a sample off
 (0.3% early, 2.0% late). With PK_LOG2 = 0 and SB_SPAN one lag short of the
 pulse period, the policy before this change, 26.5% are (18.2% early and
-8.3% late). These figures were measured when the script took FP_Q6 -
-RESID_Q6, each rounded to 1/64, and have not been measured again. The
-single rounding moves the error of a frame by at most 1/64 sample. The
-user guide ("Setting the first-path fields") gives the figures by SNR, N
-and spacing.
+8.3% late). The user guide ("Setting the first-path fields") gives the
+figures by SNR, N and spacing.
 ``make rates-full FULL_FRAMES=200 FULL_JOBS=3`` gave 1 false alarm in 197
 frames with a path and 178 of 200 Cicada frames detected (see the user
 guide). It has not been repeated with the causal early-detect/late-commit

@@ -165,7 +165,7 @@ requirement's targets are given beside them.
 | Same on seed set 8 | 1,980 of 1,986 (99.70%), 14 with no path in either counted apart, misses 5 at N of 64 to 255 and 1 at 256 to 1,023 | 99% | test `model_ts_accuracy_seed8` |
 | Same on seed set 9 | 1,983 of 1,990 (99.65%), 10 with no path in either counted apart, misses 4 at N of 64 to 255 and 3 at 256 to 1,023 | 99% | test `model_ts_accuracy_seed9` |
 | Same as seed 7 at up to 16,384 pulses | 1,991 of 1,992 (99.95%), 8 with no path in either counted apart, the one miss at N of 64 to 255 | 99% | `make ts-full FULL_JOBS=3` |
-| First path against the true path delay, legitimate multipath frames, -10 to +5 dB, up to 16,384 pulses | bias +0.05 sample, spread 0.82 sample, 2.9% of frames beyond 1/2 sample and 2.3% beyond 1 sample (0.3% early, 2.0% late) | none stated | `make fp-error FULL_JOBS=2` (2,000 frames, seed 21) |
+| First path against the true path delay, legitimate multipath frames, -10 to +5 dB, up to 16,384 pulses | bias +0.05 sample, spread 0.82 sample, 2.9% of frames beyond 1/2 sample and 2.3% beyond 1 sample (0.3% early, 2.0% late) | none stated | `make fp-error FULL_JOBS=3` (2,000 frames, seed 21) |
 | False alarms, legitimate multipath frames, -15 to +5 dB, across configurations | 13 of 1,902 frames with a path (0.68%), 98 with no path counted apart | at most 1% | `make rates` (2,000 frames, seed set 12; CI's `model_rates` counts 500 of each kind: 0 of 478, Cicada 86.0%, early-detect/late-commit 73.2%) |
 | Detection, Cicada frames that moved the first path 1 m or more | 1,733 of 2,000 (86.65%), 37,195 drawn | at least 99% | `make rates` |
 | Detection, causal early-detect/late-commit frames that moved the first path 1 m or more | 1,455 of 2,000 (72.75%), 47,683 drawn | at least 99% | `make rates` |
