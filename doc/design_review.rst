@@ -375,7 +375,7 @@ covers and what is not yet covered.
      - The specification gives the identity for 2 NUM and 2 DEN, with the
        initial term subtracting the sum of the template words.
      - ``top_fp_tpl_offset`` runs these templates with THR_MIN chosen so
-       that the fraction is -52 and would be -53 with the initial term
+       that FP_Q6 is 7,176 and would be 7,175 with the initial term
        added, bit-exact. The model forms the sums directly, so only an RTL
        test with templates whose words do not sum to zero covers it.
    * - D1

@@ -472,8 +472,9 @@ into an ordinary frame unnoticed. Fields not named are those of the host policy 
      - Templates TPL1 = (0, 0, 0, 0, -127, 0, 0, 0) and TPL0 = (0, 0, 0,
        -127, 127, 0, 0, 0), whose words do not sum to zero. A frame with
        the anchor at lag 0 and THR_FACTOR = 0, then a frame with THR_MIN
-       chosen so that the fraction (-52) would change (to -53) if the
-       initial term were added instead of subtracted
+       chosen so that the fraction (-904 in 1/1024) and FP_Q6 (7,176)
+       would change (to -905 and 7,175) if the initial term were added
+       instead of subtracted
      - FP_Q6 of -64 (0xFFFFFFC0) and its TS_Q6, then the second record,
        both bit-exact
    * - ``top_thr_zero``

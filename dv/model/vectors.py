@@ -1508,6 +1508,11 @@ def flipped_fraction(fpr, tpl0, tpl1):
     return core.fit_fraction(fpr["NUM"] + sum(tpl1), fpr["DEN"] + sum(tpl0))
 
 
+def flipped_fp_q6(fpr, tpl0, tpl1):
+    """FP_Q6 with the initial term added instead of subtracted."""
+    return core.q10_to_q6(1024 * fpr["ANCHOR"] + flipped_fraction(fpr, tpl0, tpl1))
+
+
 @scenario("fp_tpl_offset")
 def _fp_tpl_offset(sc):
     """Templates whose words do not sum to zero: FP_Q6 of -64 and the initial term."""
@@ -1529,7 +1534,8 @@ def _fp_tpl_offset(sc):
     sc.note("anchor 0, FP_Q6 -64")
     sc.run_job(desc, frame_kwargs)
 
-    # Search THR_MIN for a fraction that changes with the sign of the initial term
+    # Search THR_MIN for a recorded FP_Q6 that changes with the sign of the initial term.
+    # A change of the 1/1024 fraction alone can round to the same FP_Q6 and TS_Q6.
     desc = dict(desc, FP_SHIFT=8, PLACE_LAG=124, PRE_OFFSET=24, EARLY_SPAN=4,
                 MET_ADDR=MET_BASE + 0x1000, SEED=0x78000, TAG=0x5401)
     frame_kwargs = {"snr_db": 10.0, "path_lag": 100.0}
@@ -1541,12 +1547,14 @@ def _fp_tpl_offset(sc):
     for thr in np.linspace(top // 2, top - 1, 4000).astype(np.int64):
         trial = dict(desc, THR_MIN=int(thr))
         fpr = core.first_path(cir_i, cir_q, trial, sc.tpl0, sc.tpl1)
-        if not fpr["NO_PATH"] and fpr["FRAC"] != flipped_fraction(fpr, sc.tpl0, sc.tpl1):
+        if not fpr["NO_PATH"] and fpr["FP_Q6"] != flipped_fp_q6(fpr, sc.tpl0, sc.tpl1):
             break
     else:
-        raise ValueError("no THR_MIN makes the initial term change the fraction")
-    sc.note("THR_MIN %d: NUM %d, DEN %d, fraction %d, %d with the initial term reversed" % (
-        thr, fpr["NUM"], fpr["DEN"], fpr["FRAC"], flipped_fraction(fpr, sc.tpl0, sc.tpl1)))
+        raise ValueError("no THR_MIN makes the initial term change FP_Q6")
+    sc.note("THR_MIN %d: NUM %d, DEN %d, fraction %d and FP_Q6 %d, %d and %d with the initial "
+            "term reversed" % (thr, fpr["NUM"], fpr["DEN"], fpr["FRAC"], fpr["FP_Q6"],
+                               flipped_fraction(fpr, sc.tpl0, sc.tpl1),
+                               flipped_fp_q6(fpr, sc.tpl0, sc.tpl1)))
     sc.run_job(dict(desc, THR_MIN=int(thr)), frame_kwargs)
 
 
