@@ -178,60 +178,99 @@ Timestamp accuracy
 The test ``model_ts_accuracy`` compares TS_Q6 with the floating-point
 model over 2,000 frames of seed 7 at -10 to +5 dB per-pulse SNR, drawn
 across spacing, segments, W, placement and drift with at most 1,024
-pulses, with every first-path field at the shipped policy. A frame counts
-when either model finds a path, and a path in one model only is a miss.
-Frames with no path in either model are counted apart.
+pulses, with every first-path field at the shipped policy. The tests
+``model_ts_accuracy_seed8`` and ``model_ts_accuracy_seed9`` repeat it on
+seed sets 8 and 9. A frame counts when either model finds a path, and a
+path in one model only is a miss. Frames with no path in either model are
+counted apart.
 
 .. list-table::
    :header-rows: 1
 
    * - Measure
-     - Result
+     - Seed 7
+     - Seed 8
+     - Seed 9
      - Target
    * - Within 1/64 sample of the floating-point TS
-     - 1,971 of 1,988 frames (99.14%)
+     - 1,982 of 1,988 (99.70%)
+     - 1,980 of 1,986 (99.70%)
+     - 1,983 of 1,990 (99.65%)
      - at least 99%
    * - No path in either model, apart
-     - 12 of 2,000
+     - 12
+     - 14
+     - 10
      -
    * - Misses with a path in one model only
      - 1
+     - 0
+     - 0
      -
    * - Misses with a different leading-edge lag
-     - 0 (5 frames have one, and all 5 are within)
+     - 0 (5 frames have one, all within)
+     - 0 (7, all within)
+     - 0 (5, all within)
      -
    * - Misses with the same L and a different fit anchor
      - 1
+     - 0
+     - 0
      -
    * - Misses with the same anchor, more than 1/64 sample apart
-     - 15
+     - 4
+     - 6
+     - 7
+     -
+   * - Misses at N of 64 to 255
+     - 4 of 678
+     - 5 of 716
+     - 4 of 678
+     -
+   * - Misses at N of 256 to 1,023
+     - 2 of 1,310
+     - 1 of 1,269
+     - 3 of 1,311
+     -
+   * - Misses at N of 1,024
+     - none drawn
+     - 0 of 1
+     - 0 of 1
      -
 
-At the same anchor the difference has a mean of +0.008/64 and an RMS of
-0.428/64 sample, and the largest was 1.47/64. Two roundings to 1/64
-sample, of f and of RESID_Q6, give 0.408/64 on their own and together can
-reach 1/64, so any other error can push a frame out. The other errors of
-the fixed-point path are small, about 0.1/64 RMS, and they are largest
-against the path at few pulses and low SNR. The misses are therefore
-frames of few pulses: 98.23% are within for N of 64 to 255, 99.62% for N
-of 256 to 1,023, and 100% at 0 to +5 dB. The rounded DC estimate is not
-the cause here. A floating-point model that rounds the DC estimate as the
+At the same anchor the difference has an RMS of 0.324/64, 0.327/64 and
+0.321/64 sample on the three seed sets, a mean of +0.029/64, +0.025/64
+and +0.039/64, and the largest was 1.43/64, 2.14/64 and 1.61/64. TS_Q6 is
+rounded to 1/64 once, from the fraction and the residual at 1/1024, so
+the rounding is at most 9/16 of 1/64 sample and 0.289/64 RMS on its own.
+When TS_Q6 was formed from FP_Q6 and RESID_Q6, each rounded to 1/64, the
+two roundings gave 0.408/64 RMS and together could reach 1/64, and seed 7
+had 1,971 of 1,988 frames within (99.14%). The other errors of the
+fixed-point path are about 0.15/64 RMS (from 0.324/64 and 0.289/64), and
+they are largest against the path at few pulses and low SNR. All 19
+misses of the three seed sets are at -10 to 0 dB, and 13 of them at N
+below 256. The rounded DC estimate is not the cause. With the two
+roundings, a floating-point model that rounds the DC estimate as the
 fixed-point model does gave an RMS of 0.416/64 against 0.415/64 on the
-first 600 frames (a variant of the script that is not kept).
+first 600 frames of seed 7 (a variant of the script that is not kept).
 
-``make ts-full FULL_JOBS=2`` runs the same measurement with up to 16,384
-pulses. It gave 1,986 of the 1,992 frames where either model finds a path
-within 1/64 sample (99.70%), 8 frames with no path in either model, and
-all 6 misses at the same anchor and at N below 1,024.
+``make ts-full FULL_JOBS=3`` runs the same measurement on seed 7 with up
+to 16,384 pulses. It gave 1,991 of the 1,992 frames where either model
+finds a path within 1/64 sample (99.95%) and 8 frames with no path in
+either model. The one miss is at the same anchor, -8.7 dB and N = 227,
+and no frame at N of 256 or more was missed (620, 671 and 335 frames at N
+of 256 to 1,023, 1,024 to 4,095 and 4,096 to 16,384). The run took 3.1
+CPU-minutes.
 
 Error against the true path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make fp-error`` measures FP_Q6 - RESID_Q6 against the true delay of the
-first path, the path delay plus the 7.5 samples of the MF, on 2,000
-legitimate multipath frames of seed 21 at -10 to +5 dB with up to 16,384
-pulses, and in the same run the weak-first-path table above. The errors
-are in samples. A frame with no path (4 of 2,000) is left out.
+``make fp-error`` measures the first-path part of TS_Q6, FP_Q10 -
+RESID_Q10 rounded to 1/64, against the true delay of the first path, the
+path delay plus the 7.5 samples of the MF, on 2,000 legitimate multipath
+frames of seed 21 at -10 to +5 dB with up to 16,384 pulses, and in the
+same run the weak-first-path table above. The errors are in samples. A
+frame with no path (4 of 2,000) is left out.
 
 .. list-table::
    :header-rows: 1
@@ -245,22 +284,22 @@ are in samples. A frame with no path (4 of 2,000) is left out.
      - Beyond 1 sample
    * - All, shipped policy
      - 2,000
-     - +0.051
+     - +0.052
      - +0.002
      - 0.815
      - 2.9%
      - 2.3% (0.3% early, 2.0% late)
    * - -10 to -5 dB
      - 684
-     - +0.125
-     - +0.005
+     - +0.126
+     - +0.004
      - 1.054
      - 3.7%
      - 3.1% (0.3% early, 2.8% late)
    * - -5 to +0 dB
      - 639
      - +0.009
-     - -0.013
+     - -0.012
      - 0.277
      - 2.2%
      - 1.6% (0.3% early, 1.3% late)
@@ -274,15 +313,15 @@ are in samples. A frame with no path (4 of 2,000) is left out.
    * - N of 64 to 255
      - 354
      - +0.182
-     - +0.010
-     - 1.783
+     - +0.013
+     - 1.784
      - 5.1%
      - 4.3% (0.3% early, 4.0% late)
    * - N of 256 to 1,023
      - 653
      - +0.006
-     - -0.006
-     - 0.452
+     - -0.005
+     - 0.451
      - 3.2%
      - 2.1% (0.6% early, 1.5% late)
    * - N of 1,024 to 4,095
@@ -294,56 +333,56 @@ are in samples. A frame with no path (4 of 2,000) is left out.
      - 1.7% (0.0% early, 1.7% late)
    * - N of 4,096 to 16,384
      - 304
-     - +0.033
-     - -0.003
+     - +0.034
+     - -0.002
      - 0.257
      - 1.6%
      - 1.3% (0.0% early, 1.3% late)
    * - Spacing 4 chips
      - 662
-     - +0.042
+     - +0.043
      - +0.001
      - 0.666
      - 2.7%
      - 2.4% (0.5% early, 2.0% late)
    * - Spacing 8 chips
      - 656
-     - -0.017
-     - -0.001
+     - -0.016
+     - +0.002
      - 0.855
      - 1.7%
      - 0.9% (0.2% early, 0.8% late)
    * - Spacing 16 chips
      - 682
-     - +0.126
+     - +0.127
      - +0.004
-     - 0.895
+     - 0.896
      - 4.3%
      - 3.4% (0.1% early, 3.2% late)
    * - All, PK_LOG2 0 and SB_SPAN one lag short of the period
      - 2,000
-     - -0.024
      - -0.023
-     - 2.609
+     - -0.022
+     - 2.610
      - 27.3%
      - 26.5% (18.2% early, 8.3% late)
    * - All, PK_LOG2 0 and SB_SPAN 31
      - 2,000
-     - -0.673
-     - -0.037
+     - -0.672
+     - -0.036
      - 2.058
      - 23.5%
      - 22.9% (21.0% early, 1.9% late)
    * - All, PK_LOG2 4 and SB_SPAN one lag short of the period
      - 2,000
-     - +0.665
-     - +0.011
+     - +0.666
+     - +0.010
      - 2.472
      - 9.4%
      - 8.6% (0.2% early, 8.4% late)
    * - All, PK_LOG2 4 and SB_SPAN 63
      - 2,000
-     - +0.017
+     - +0.018
      - +0.002
      - 1.361
      - 3.0%

@@ -393,8 +393,10 @@ design is missing, whose build fails or whose run times out fails.
        four segments, PLACE, blocks on and off, and the checker base at
        W - 64 with SB_SPAN 15 and 1,023
      - Verdict latency of each; the worst is printed
-   * - ``model_ts_accuracy``
-     - 2,000 frames across configurations, -10 to +5 dB
+   * - ``model_ts_accuracy``, ``model_ts_accuracy_seed8``,
+       ``model_ts_accuracy_seed9``
+     - 2,000 frames across configurations, -10 to +5 dB, on seed sets 7,
+       8 and 9
      - Timestamp target
    * - ``model_rates``
      - 500 frames of each kind across configurations
@@ -470,8 +472,9 @@ into an ordinary frame unnoticed. Fields not named are those of the host policy 
      - Templates TPL1 = (0, 0, 0, 0, -127, 0, 0, 0) and TPL0 = (0, 0, 0,
        -127, 127, 0, 0, 0), whose words do not sum to zero. A frame with
        the anchor at lag 0 and THR_FACTOR = 0, then a frame with THR_MIN
-       chosen so that the fraction (-52) would change (to -53) if the
-       initial term were added instead of subtracted
+       chosen so that the fraction (-904 in 1/1024) and FP_Q6 (7,176)
+       would change (to -905 and 7,175) if the initial term were added
+       instead of subtracted
      - FP_Q6 of -64 (0xFFFFFFC0) and its TS_Q6, then the second record,
        both bit-exact
    * - ``top_thr_zero``
@@ -1107,8 +1110,14 @@ more.
      - 1,455 of 2,000 counted (72.75%), 47,683 drawn
      - at least 99%
    * - ``model_ts_accuracy``, fixed-point against floating-point timestamp
-     - 1,971 of the 1,988 frames where either model finds a path within
-       1/64 sample (99.14%), -10 to +5 dB, 12 with no path counted apart
+     - 1,982 of the 1,988 frames where either model finds a path within
+       1/64 sample (99.70%), -10 to +5 dB, 12 with no path counted apart
+     - 99%
+   * - ``model_ts_accuracy_seed8``, the same on seed set 8
+     - 1,980 of 1,986 (99.70%), 14 with no path counted apart
+     - 99%
+   * - ``model_ts_accuracy_seed9``, the same on seed set 9
+     - 1,983 of 1,990 (99.65%), 10 with no path counted apart
      - 99%
 
 Both tests cap a frame at 1,024 pulses so that they run in CI, and the
@@ -1132,13 +1141,13 @@ different fit anchor and the same anchor more than 1/64 sample apart, and
 gives the share within by SNR, N and configuration. The user guide
 ("Timestamp accuracy") gives the breakdown.
 
-At full length, ``make ts-full FULL_JOBS=2`` (2,000 frames of up to
-16,384 pulses, seed 7) gave 1,986 of the 1,992 frames where either model
-finds a path within 1/64 sample (99.70%), with 8 frames with no path in
+At full length, ``make ts-full FULL_JOBS=3`` (2,000 frames of up to
+16,384 pulses, seed 7) gave 1,991 of the 1,992 frames where either model
+finds a path within 1/64 sample (99.95%), with 8 frames with no path in
 either model counted apart.
 
-``make fp-error`` measures FP_Q6 - RESID_Q6 against the true first-path
-delay on 2,000 legitimate frames of up to 16,384 pulses (seed 21), over a
+``make fp-error`` measures FP_Q10 - RESID_Q10, rounded to 1/64 as in
+TS_Q6, against the true first-path delay on 2,000 legitimate frames of up to 16,384 pulses (seed 21), over a
 grid of PK_LOG2 and SB_SPAN, and the cost of PK_LOG2 to a weak first path
 ahead of a strong one. With the shipped policy the bias is +0.05 sample,
 the median +0.002 sample and 2.3% of frames are more than a sample off
