@@ -181,7 +181,7 @@ by the unit at the far end.
      - in
      - ``fp_tpl``, ``fp_gen_active``, ``fp_gen_committed``, ``fp_pending``,
        ``fp_building``, ``fp_place_*``, ``fp_done``, ``fp_no_path``,
-       ``fp_lag``, ``fp_q6``, ``fp_peak_lag``, ``fp_floor``, ``fp_thr``,
+       ``fp_lag``, ``fp_q10``, ``fp_peak_lag``, ``fp_floor``, ``fp_thr``,
        ``fp_busy``
      - Table status from ``templates``, the rest tied to 0
 
@@ -455,10 +455,10 @@ mrm_sched
      - out
      - 1, 20
      - t_last + W
-   * - ``sch_resid_valid``, ``sch_resid_q6``
+   * - ``sch_resid_valid``, ``sch_resid_q10``
      - out
      - 1, 16
-     - Level once RESID_Q6 is known
+     - Level once RESID_Q10 is known
    * - ``sch_n_checked``
      - out
      - 16
@@ -474,8 +474,17 @@ segment 1), LAST (last pulse of the frame) and SEG_FIRST. SEG1_LAST is set whate
 on unchecked pulses, and with PLACE = 1 pulse 0 has CIR_FIRST set and CIR
 clear. The buffer holds 256 events, and the scheduler stalls when either
 reader is 256 events behind. ``seq_end`` empties the buffer.
-``sch_resid_valid``, RESID_Q6 and N hold until the next arm, and
+``sch_resid_valid``, RESID_Q10 and N hold until the next arm, and
 ``sch_span_valid`` drops at ``seq_end``.
+
+The residual sum RSUM is kept in two 22-bit slices, the high slice one
+cycle behind the low one. After the last pulse the unit takes
+floor(RSUM / 2^19), adds N and halves the result, which leaves
+floor((RSUM + N 2^19) / 2^20) to be divided by N. It then adds 512 N, so
+that the dividend is never negative, and a restoring divider on a 26-bit
+work register forms eleven quotient bits, one a cycle, from which 512 is
+subtracted. RESID_Q10 is known 16 cycles after the last residual enters
+the unit.
 
 The checker sets the pace of the buffer. It reads its samples through the
 1,280-sample delay line and takes pulse event k only once its tasks for
@@ -648,9 +657,9 @@ mrm_fp
      - out
      - 1
      - Pulse, final first path known
-   * - ``fp_no_path``, ``fp_lag``, ``fp_q6``, ``fp_peak_lag``, ``fp_floor``, ``fp_thr``
+   * - ``fp_no_path``, ``fp_lag``, ``fp_q10``, ``fp_peak_lag``, ``fp_floor``, ``fp_thr``
      - out
-     - 1, 11, 18, 11, 32, 32
+     - 1, 11, 22, 11, 32, 32
      - Results, stable from ``fp_done`` to the next arm. F and THR are 36
        bits inside the unit and saturate at 2^32 - 1 here, as the record
        fields do
@@ -764,8 +773,10 @@ Arithmetic").
        plane is subtracted, each sum shifted right by one with the bit that
        leaves kept, so NUM and DEN come out exact as 28-bit values
    * - Fraction
-     - Restoring divider on 14-bit slices, seven quotient bits of
-       128 abs(NUM) / DEN, rounded to f in -64 to 64
+     - Restoring divider on 14-bit slices, two cycles per quotient bit,
+       eleven bits of 2048 abs(NUM) / DEN, rounded to f in -1,024 to 1,024
+   * - Result
+     - FP_Q10 = 1,024 A + f, 22 bits signed. The record rounds it to FP_Q6
 
 .. list-table::
    :header-rows: 1
@@ -796,7 +807,7 @@ Arithmetic").
      - 144 bits
      - Four 36-bit energies
 
-The fp unit test measures the worst final pass at W = 1,024 as 396 cycles
+The fp unit test measures the worst final pass at W = 1,024 as 404 cycles
 from ``cor_done`` to ``fp_done``, and the worst placement as 81 cycles from
 the last write-back row to ``fp_place_valid`` (test ``fp_unit``). The
 placement skips the anchor search, because only L places the checker.
@@ -926,6 +937,29 @@ the job signals, ``seq_key_req``, and the record hand-off to the DMA:
      - 1, 3
      - Key slot of the job, from the cycle before the key request to the
        job's end, for the key-commit SLVERR
+
+The record former (``mrm_seq_record``) takes FP_Q10 from fp and RESID_Q10
+from the scheduler and rounds to 1/64 sample only at the end, so TS_Q6 is
+rounded once. It walks six steps per record, each with one add of at most
+26 bits per path:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Work
+   * - 1
+     - FRAME_TS + STS_OFFSET on the low 24 bits, D = FP_Q10 - RESID_Q10
+       (23 bits), and FP_Q10 + 8 and RESID_Q10 + 8 for the FP_Q6 and
+       RESID_Q6 fields
+   * - 2
+     - The high 24 bits of the start sample with the carry, and D + 8
+       shifted right by four
+   * - 3 to 5
+     - 64 (FRAME_TS + STS_OFFSET) plus the rounded D in 22, 22 and 20-bit
+       slices with registered carries
+   * - 6
+     - Pack the record
 
 ``seq_end`` pulses at every job end, also for INVALID and KEY records and
 for jobs aborted before arming, and ``seq_arm`` is low in that cycle. A job

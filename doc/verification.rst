@@ -1618,9 +1618,9 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
    * - m062 to m119
      - The other lines changed outside ``rtl/fp``, ``rtl/chk``, ``rtl/top`` and ``rtl/corr``
      - 42
-     - 15
+     - 12
      - 0
-     - 1
+     - 4
    * - m150 to m155
      - ``rtl/corr`` lines changed by the move of the CIR sums to RAM
      - 2
@@ -1648,9 +1648,9 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
    * - m201 to m311 (32 drawn, 11 replacing removed rows)
      - ``rtl/fp`` lines changed by the review fixes
      - 29
-     - 3
+     - 2
      - 0
-     - 11
+     - 12
    * - m312 to m316 (by hand)
      - The five changed ``rtl/fp`` control lines for which the draw found no operator
      - 5
@@ -1693,6 +1693,12 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
      - 0
      - 0
      - 0
+   * - m550 to m588 (13 drawn, 17 by hand, 9 replacing removed rows)
+     - Lines changed to carry the fraction and the residual at 1/1024 and round TS_Q6 once
+     - 30
+     - 0
+     - 0
+     - 9
 
 The rows of m041 to m050 are these:
 
@@ -2230,6 +2236,198 @@ fault leaves alone, so no test result differed. The architecture states
 that the lane register holds its value between DMA answers, and the
 correlator's checker asserts it (``a_lane_held``). ``corr_sweep`` kills
 m404 with it in its first frame, at an fp row read that follows DMA reads.
+
+The fraction, the residual and TS_Q6 at 1/1024
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the fit fraction and the residual mean moved to 1/1024 and the record
+began to round TS_Q6 once, four rows lost their lines and left the table:
+m110, m111 and m113 (sign extensions of RESID_Q6, FP_Q6 and the TS_Q6
+difference in the record) and m311 (the anchor's zero padding in FP_Q6).
+The tables above keep their earlier results. Eight rows moved with their
+text (``scripts/mutants_relocate.py``).
+
+The draw over the changed lines found 13 lines with an operator
+(``mutants_draw.py --changed-since 82f08d4``), one in control logic, and
+took all of them as m550 to m562. Nine of them widen a padding past its
+target, which slang rejects, so they were removed, and hand-written rows
+m580 to m588 on the same lines take their place. Rows m563 to m579 are
+written by hand over the lines that the draw skips or gives no operator:
+the localparams that set the quotient width, the last quotient bit, the
+saturated quotient, the residual's dropped bits and offset, and the
+rounding constant, and the assignments that round FP_Q10, RESID_Q10 and the
+TS_Q6 difference. Every row builds and slang accepts it on both builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+     - Test
+     - Result
+   * - m550
+     - ``mrm_sched_resid.v`` 153
+     - Last quotient step inverted
+     - ``sched_unit``
+     - Killed
+   * - m551
+     - ``mrm_seq_record.v`` 154
+     - RESID_Q10 - 8 instead of + 8 before rounding
+     - ``seq_unit``
+     - Killed
+   * - m552
+     - ``mrm_seq_record.v`` 152
+     - TS_Q6 difference - 8 instead of + 8 before rounding
+     - ``seq_unit``
+     - Killed
+   * - m562
+     - ``mrm_seq_record.v`` 153
+     - FP_Q10 - 8 instead of + 8 before rounding
+     - ``seq_unit``
+     - Killed
+   * - m563
+     - ``mrm_fp_divider.v`` 19
+     - One quotient bit fewer
+     - ``fp_unit``
+     - Killed
+   * - m564
+     - ``mrm_fp_divider.v`` 21
+     - Saturated quotient at half its value
+     - ``fp_unit``
+     - Killed
+   * - m565
+     - ``mrm_fp_divider.v`` 22
+     - Division stops one bit early
+     - ``fp_unit``
+     - Killed
+   * - m566
+     - ``mrm_fp_divider.v`` 129
+     - Bit counter starts at 15
+     - ``fp_unit``
+     - Killed
+   * - m567
+     - ``mrm_fp_fit.v`` 389
+     - Anchor weighted 512 instead of 1,024
+     - ``fp_unit``
+     - Killed
+   * - m568
+     - ``mrm_fp.v`` 589
+     - FP_Q10 kept on NO_PATH
+     - ``fp_unit``
+     - Killed
+   * - m569
+     - ``mrm_sched_resid.v`` 22
+     - RSUM scaled by 2^18 instead of 2^19
+     - ``sched_unit``
+     - Killed
+   * - m570
+     - ``mrm_sched_resid.v`` 28
+     - Division stops one step early
+     - ``sched_unit``
+     - Killed
+   * - m571
+     - ``mrm_sched_resid.v`` 29
+     - Quotient offset 256 instead of 512
+     - ``sched_unit``
+     - Killed
+   * - m572
+     - ``mrm_sched_resid.v`` 108
+     - Wrong bit of the low slice in floor(RSUM / 2^19)
+     - ``sched_unit``
+     - Killed by the rounding-edge jobs (below)
+   * - m573
+     - ``mrm_sched_resid.v`` 140
+     - Offset subtracted instead of added
+     - ``sched_unit``
+     - Killed
+   * - m574
+     - ``mrm_seq_record.v`` 91
+     - Rounding constant 4 instead of 8
+     - ``seq_unit``
+     - Killed
+   * - m575
+     - ``mrm_seq_record.v`` 173
+     - FP_Q10 zero-extended in the TS_Q6 difference
+     - ``seq_unit``
+     - Killed
+   * - m576
+     - ``mrm_seq_record.v`` 175
+     - FP_Q6 truncated instead of rounded
+     - ``seq_unit``
+     - Killed
+   * - m577
+     - ``mrm_seq_record.v`` 176
+     - RESID_Q6 truncated instead of rounded
+     - ``seq_unit``
+     - Killed
+   * - m578
+     - ``mrm_seq_record.v`` 181
+     - TS_Q6 difference truncated instead of rounded
+     - ``seq_unit``
+     - Killed
+   * - m579
+     - ``mrm_seq_record.v`` 232
+     - RESID_Q6 zero-extended in the record
+     - ``seq_unit``
+     - Killed
+   * - m580
+     - ``mrm_fp_fit.v`` 389
+     - Anchor sign-extended
+     - ``fp_unit``
+     - Killed
+   * - m581
+     - ``mrm_seq_record.v`` 174
+     - RESID_Q10 zero-extended in the TS_Q6 difference
+     - ``seq_unit``
+     - Killed
+   * - m582
+     - ``mrm_sched_resid.v`` 165
+     - Quotient offset added instead of subtracted
+     - ``sched_unit``
+     - Killed (``a_resid_range``)
+   * - m583
+     - ``mrm_seq_record.v`` 149
+     - Rounded TS_Q6 difference zero-extended
+     - ``seq_unit``
+     - Killed
+   * - m584
+     - ``mrm_sched_resid.v`` 142
+     - First divisor N 2^9 instead of N 2^10
+     - ``sched_unit``
+     - Killed (``a_resid_range``)
+   * - m585
+     - ``mrm_seq_record.v`` 228
+     - FP_Q6 zero-extended in the record
+     - ``seq_unit``
+     - Killed
+   * - m586
+     - ``mrm_fp_fit.v`` 390
+     - Fraction zero-extended
+     - ``fp_unit``
+     - Killed
+   * - m587
+     - ``mrm_sched_resid.v`` 109
+     - floor(RSUM / 2^19) zero-extended
+     - ``sched_unit``
+     - Killed (``a_resid_range``)
+   * - m588
+     - ``mrm_sched_resid.v`` 141
+     - Offset 256 N instead of 512 N
+     - ``sched_unit``
+     - Killed
+
+m572 survived ``sched_unit`` at first. It replaces bit 21 of the low slice
+by bit 18, which moves floor(RSUM / 2^19) by a few units, and that changes
+RESID_Q10 only when the mean residual lies close to a rounding edge. The
+test now has four jobs of 129 pulses at a spacing of 8 samples whose drift
+of 1,024, 1,023, -1,024 and -1,025 puts the mean residual exactly on the
+edge at plus and minus 1/2048 sample and just beside it, where RESID_Q10 is
+1, 0, 0 and -1 by the test's own position model. The rows were run with
+``make mutants MUTANT_JOBS=1``, in 9 to 95 s each, and m572 and m580 to
+m588 again after the new jobs. Before their removal the nine slang-rejected
+rows built in Verilator and survived, because each extra padding bit is cut
+off again.
 
 Gate-level simulation
 ---------------------

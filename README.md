@@ -55,7 +55,8 @@ known-issues list says otherwise.
   iterative AES-128 in counter mode, zeroization of one or all slots.
 - Scheduler: pulse spacing of 4, 8 or 16 chips, one to four segments of 64
   to 4,096 pulses with gaps, timing drift up to the 40 ppm limit with slips,
-  residual-mean timestamp correction, 256-event buffer with two readers.
+  residual mean to 1/1024 sample for the timestamp, 256-event buffer with
+  two readers.
 - Correlator (inline): 128 sign-add lanes over eight CIR banks of 16
   lanes, each a two-port RAM of 152 register-file macros in all, row tasks
   that start as samples arrive, 26-bit complex sums, windows of 256 to
@@ -440,3 +441,12 @@ wrappers 573.
   internal rules and two by a SymbiYosys miter from reset.
 - `make ci` deletes each test's build once no test needs it, reports a full
   disk by name, and keeps the mutant run's copies and object cache small.
+- The first-path fraction and the residual mean are carried at 1/1024 and
+  TS_Q6 is rounded to 1/64 sample once. The record fields keep their
+  widths. The fraction divider forms four more quotient bits, which adds
+  8 cycles to the final first-path pass (404 cycles at W = 1,024, test
+  `fp_unit`). The worst verdict latencies did not move: 1,356 cycles inline
+  (`top_latency_sweep`, `top_latency_sweep_fp`) and 204 cycles in the
+  verify build (`top_verify_latency_sweep`). The timestamp lands within
+  1/64 sample of the floating-point model in 99.70% of frames, up from
+  99.14% (`model_ts_accuracy`).
