@@ -1,8 +1,10 @@
 // Two-port register file model
 
-// Read data is unknown after a cycle without a read and after a read of the
-// word written at the same edge. The collision check assumes that rclk and
-// wclk are one clock, which is how the RAM wrapper connects them.
+// Read data holds its last value through cycles without a read, as the
+// macro's output latch does, so a stale word stays visible in simulation.
+// A read of the word written at the same edge returns unknown data. The
+// collision check assumes that rclk and wclk are one clock, which is how the
+// RAM wrapper connects them.
 module mrm_sim_regfile #(
     parameter DEPTH      = 64,
     parameter WIDTH      = 64,
@@ -31,10 +33,12 @@ module mrm_sim_regfile #(
 
   // Read selected word
   always @(posedge rclk) begin
-    if (ren_in && !(wen_in && (waddr_in == raddr_in))) begin
-      rdata_out_q <= memory[raddr_in];
-    end else begin
-      rdata_out_q <= {WIDTH{1'bx}};
+    if (ren_in) begin
+      if (wen_in && (waddr_in == raddr_in)) begin
+        rdata_out_q <= {WIDTH{1'bx}};
+      end else begin
+        rdata_out_q <= memory[raddr_in];
+      end
     end
   end
 

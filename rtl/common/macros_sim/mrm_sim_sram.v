@@ -1,7 +1,8 @@
 // Single-port SRAM model
 
-// Read data is unknown after any cycle that was not a read, so a design that
-// relies on the output holding shows random data in simulation.
+// Read data holds its last value through cycles without a read, as the
+// macro's output latch does. A write cycle leaves it unknown, because the
+// views give no rule for the output during a write.
 module mrm_sim_sram #(
     parameter DEPTH      = 256,
     parameter WIDTH      = 32,
@@ -27,10 +28,12 @@ module mrm_sim_sram #(
 
   // Read selected word
   always @(posedge clk) begin
-    if (ce_in && !we_in) begin
-      rd_out_q <= memory[addr_in];
-    end else begin
-      rd_out_q <= {WIDTH{1'bx}};
+    if (ce_in) begin
+      if (we_in) begin
+        rd_out_q <= {WIDTH{1'bx}};
+      end else begin
+        rd_out_q <= memory[addr_in];
+      end
     end
   end
 
