@@ -54,13 +54,16 @@ bind mrm_ram_sp mrm_ram_checker #(
 );
 
 bind mrm_ram_tiles mrm_ram_tiles_checker #(
-    .TWO_PORT (TWO_PORT),
-    .ROWS     (ROWS),
-    .ROW_WIDTH(ROW_WIDTH)
+    .TWO_PORT  (TWO_PORT),
+    .ROWS      (ROWS),
+    .ROW_WIDTH (ROW_WIDTH),
+    .ADDR_WIDTH(ADDR_WIDTH)
 ) tiles_checker (
     .clk     (clk),
     .wr_en   (wr_en),
+    .wr_addr (wr_addr),
     .rd_en   (rd_en),
+    .rd_addr (rd_addr),
     .rd_row  (rd_row),
     .rd_row_q(rd_row_q)
 );

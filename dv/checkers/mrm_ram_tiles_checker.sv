@@ -1,13 +1,16 @@
 // RAM macro tiles checker
 
 module mrm_ram_tiles_checker #(
-    parameter int TWO_PORT  = 1,
-    parameter int ROWS      = 1,
-    parameter int ROW_WIDTH = 1
+    parameter int TWO_PORT   = 1,
+    parameter int ROWS       = 1,
+    parameter int ROW_WIDTH  = 1,
+    parameter int ADDR_WIDTH = 1
 ) (
-    input logic                 clk,
-    input logic                 wr_en,
-    input logic                 rd_en,
+    input logic                  clk,
+    input logic                  wr_en,
+    input logic [ADDR_WIDTH-1:0] wr_addr,
+    input logic                  rd_en,
+    input logic [ADDR_WIDTH-1:0] rd_addr,
     input logic [ROW_WIDTH-1:0] rd_row,
     input logic [ROW_WIDTH-1:0] rd_row_q
 );
@@ -29,6 +32,13 @@ module mrm_ram_tiles_checker #(
   a_single_port_one_access :
   assert property (@(posedge clk) disable iff (!checking) TWO_PORT == 0 |-> !(wr_en && rd_en))
   else $error("mrm_ram_tiles %m: read and write in one cycle of a single-port macro");
+
+  // A two-port macro never reads the word written at the same edge, for
+  // which it gives no rule
+  a_no_collision :
+  assert property (@(posedge clk) disable iff (!checking)
+      TWO_PORT != 0 |-> !(wr_en && rd_en && wr_addr == rd_addr))
+  else $error("mrm_ram_tiles %m: read and write of entry %0d at one edge", rd_addr);
 
   // The row that answers a read exists
   a_read_row_exists :

@@ -2,9 +2,11 @@
 
 module mrm_sched_evbuf_checker #(
     parameter int DEPTH = 256,
+    parameter int ROW_DEPTH = 128,
     parameter int EV_W = 52,
     parameter int WAIT_LIMIT = 4,
-    parameter int QUEUE_DEPTH = 4
+    parameter int QUEUE_DEPTH = 4,
+    parameter int ROWS_IN_RAM = (DEPTH + ROW_DEPTH - 1) / ROW_DEPTH
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -20,7 +22,11 @@ module mrm_sched_evbuf_checker #(
     input logic                     ram_wr_en,
     input logic [$clog2(DEPTH)-1:0] ram_wr_addr,
     input logic [         EV_W-1:0] ram_wr_data,
+    input logic                     ram_rd_en,
+    input logic [$clog2(DEPTH)-1:0] ram_rd_addr,
     input logic [         EV_W-1:0] ram_rd_data,
+    input logic                     scrub_done,
+    input logic [  ROWS_IN_RAM-1:0] row_due,
     input logic [         EV_W-1:0] c_queue_memory[QUEUE_DEPTH],
     input logic [         EV_W-1:0] k_queue_memory[QUEUE_DEPTH]
 );
@@ -180,6 +186,74 @@ module mrm_sched_evbuf_checker #(
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       since_q == 3 && written_q == 0 |-> ram_rd_data == '0)
   else $error("mrm_sched_evbuf %m: read data %h after the job end", ram_rd_data);
+
+  // Follow the word at the output of each macro row. The macro form holds a
+  // write for a cycle, and a read of that entry is forwarded and leaves the
+  // macro unread. Any other read loads the entry as of the writes before it.
+  localparam int ROWS = ROWS_IN_RAM;
+  localparam bit MACRO_FORM = DEPTH * EV_W > 4096;
+  localparam int RESET_READ_BACK_LIMIT = 3 * DEPTH + 4;
+
+  logic [         ROWS-1:0] row_dirty_q;
+  logic                     last_wr_en_q;
+  logic [$clog2(DEPTH)-1:0] last_wr_addr_q;
+  logic                     macro_read;
+  logic                     flushed_q;
+
+  assign macro_read = ram_rd_en &&
+      !(MACRO_FORM && last_wr_en_q && last_wr_addr_q == ram_rd_addr);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_dirty_q  <= '1;
+      last_wr_en_q <= 1'b0;
+      flushed_q    <= 1'b0;
+    end else begin
+      last_wr_en_q <= ram_wr_en;
+      if (flush) begin
+        row_dirty_q <= '1;
+        flushed_q   <= 1'b1;
+      end else if (macro_read) begin
+        row_dirty_q[int'(ram_rd_addr)/ROW_DEPTH] <= stale_q[ram_rd_addr];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_wr_addr_q <= ram_wr_addr;
+  end
+
+  // Once the scrub reports done, no entry and no macro row output holds an
+  // ended job's event, and it does so within the bound
+  a_row_clean :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      scrub_done |-> row_dirty_q == '0 && stale_q == '0)
+  else $error("mrm_sched_evbuf %m: done with macro rows %b and %0d entries stale", row_dirty_q,
+              $countones(stale_q));
+
+  // A row that the buffer counts as read back holds no ended job's event
+  a_row_due :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      (row_dirty_q & ~row_due) == '0)
+  else $error("mrm_sched_evbuf %m: macro rows %b counted as read back hold an ended job's word",
+              row_dirty_q & ~row_due);
+
+  a_scrub_done_bound :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      since_q >= (flushed_q ? 2 * DEPTH : RESET_READ_BACK_LIMIT) |-> scrub_done)
+  else $error("mrm_sched_evbuf %m: scrub not done %0d cycles after the job end", since_q);
+
+  // The producer's first event after a job end reaches the buffer no earlier
+  // than the third cycle, so every row is read back by the fourth
+  a_first_write_late :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      flushed_q && since_q < 2 |-> !job_write)
+  else $error("mrm_sched_evbuf %m: event written %0d cycles after the job end", since_q);
+
+  a_row_early :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      flushed_q && !flush && since_q == 3 |-> row_dirty_q == '0)
+  else $error("mrm_sched_evbuf %m: macro rows %b not read back after the job end", row_dirty_q);
 
   // Both queues hold only zero after a job end or reset
   logic queue_clear;

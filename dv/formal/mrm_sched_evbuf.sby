@@ -1,10 +1,11 @@
 # The event buffer gives every written event exactly once and in order to
 # each of its two readers, never overwrites an event that a reader still
 # needs, and offers a written event to each reader within four cycles. The
-# scrub that zeroes the RAM after a flush never falls behind the job's writes.
-# Small configuration: the buffer is 8 events deep (DEPTH = 8), jobs have
-# fewer than 200 events, and the producer issues when it sees room and
-# writes two cycles later, as the scheduler does. The solver watches one
+# scrub that zeroes the RAM after a flush never falls behind the job's writes,
+# and a RAM row leaves its read-back only after a read that reaches it.
+# Small configuration: the buffer is 8 events deep (DEPTH = 8) in two rows of
+# 4 for the read-back, jobs have fewer than 200 events, and the producer
+# issues when it sees room and writes two cycles later, as the scheduler does. The solver watches one
 # event of its choice, so every event is covered.
 # prove: k-induction at depth 4, so the result holds at any depth
 # reach: a full buffer with a stalled producer at step 12, and a wrap of

@@ -47,11 +47,13 @@ module mrm_ram_1r1w #(
       reg  [     WIDTH-1:0] pending_data_q;
       reg                   forward_q;
       reg  [     WIDTH-1:0] forward_data_q;
+      wire                  tiles_rd_en;
       wire [     WIDTH-1:0] tiles_rd_data;
 
       // Hold each write for one cycle before it reaches the macro. The
       // fakeregfile views give no rule for a read and a write of one address
-      // at the same edge, so a colliding read takes its data from this stage.
+      // at the same edge, so a colliding read takes its data from this stage
+      // and leaves the macro unread.
       // A write in the last cycle before reset can be lost here, so the
       // contents are undefined after a reset.
       always @(posedge clk or negedge rst_n) begin
@@ -85,6 +87,7 @@ module mrm_ram_1r1w #(
       end
 
       assign rd_data = forward_q ? forward_data_q : tiles_rd_data;
+      assign tiles_rd_en = rd_en && !(pending_valid_q && (pending_addr_q == rd_addr));
 
       mrm_ram_tiles #(
           .TWO_PORT  (1),
@@ -96,7 +99,7 @@ module mrm_ram_1r1w #(
           .wr_en  (pending_valid_q),
           .wr_addr(pending_addr_q),
           .wr_data(pending_data_q),
-          .rd_en  (rd_en),
+          .rd_en  (tiles_rd_en),
           .rd_addr(rd_addr),
           .rd_data(tiles_rd_data)
       );

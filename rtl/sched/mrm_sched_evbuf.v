@@ -1,7 +1,8 @@
 // Pulse event buffer
 
 module mrm_sched_evbuf #(
-    parameter integer DEPTH = 256
+    parameter integer DEPTH     = 256,
+    parameter integer ROW_DEPTH = 128
 ) (
     clk,
     rst_n,
@@ -28,7 +29,10 @@ module mrm_sched_evbuf #(
   localparam integer READERS = 2;
   localparam integer CORR = 0;
   localparam integer CHK = 1;
-  localparam [ADDR_W-1:0] SCRUB_READ_LAG = 2;
+  localparam integer ROWS = (DEPTH + ROW_DEPTH - 1) / ROW_DEPTH;
+  localparam integer ROW_ADDR_W = $clog2(ROW_DEPTH);
+  localparam integer LAST_ROW = ROWS - 1;
+  localparam [ADDR_W-1:0] LAST_ROW_BASE = LAST_ROW[ADDR_W-1:0] << ROW_ADDR_W;
 
   input wire clk;
   input wire rst_n;
@@ -73,7 +77,21 @@ module mrm_sched_evbuf #(
   wire                     scrub_active;
   wire                     scrub_step;
   wire                     scrub_read;
-  wire [       ADDR_W-1:0] scrub_read_addr;
+  reg  [       ADDR_W-1:0] scrub_read_addr;
+
+  // Row read-back state
+  reg  [         ROWS-1:0] row_due_q;
+  reg  [         ROWS-1:0] row_written_q;
+  reg                      last_wr_en_q;
+  reg  [       ADDR_W-1:0] last_wr_addr_q;
+  wire                     rd_collide;
+  wire [         ROWS-1:0] row_write;
+  wire [         ROWS-1:0] row_ready;
+  wire [         ROWS-1:0] row_read;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                     scrub_done;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign out_ready[CORR] = c_ready;
   assign out_ready[CHK]  = k_ready;
@@ -171,16 +189,63 @@ module mrm_sched_evbuf #(
     end
   end
 
-  // Read back a zeroed entry whenever neither reader wants the port, so the
-  // read data registers of the wrapper and macros are overwritten too. The
-  // entry lags by two because the macro form commits a write one cycle late.
-  assign scrub_read = scrub_active && !(|want);
-  assign scrub_read_addr = scrub_ptr_q[ADDR_W-1:0] - SCRUB_READ_LAG;
-
-  // Share the write port
-  assign ram_wr_en = job_write || scrub_active;
-  assign ram_wr_addr = job_write ? wr_ptr_q[ADDR_W-1:0] : scrub_ptr_q[ADDR_W-1:0];
+  // Share the write port. The job end cycle has no job write, so it zeroes
+  // the first entry of the last macro row, which the sweep reaches last.
+  assign ram_wr_en = job_write || scrub_active || flush;
+  assign ram_wr_addr = job_write ? wr_ptr_q[ADDR_W-1:0] :
+      flush ? LAST_ROW_BASE : scrub_ptr_q[ADDR_W-1:0];
   assign ram_wr_data = wr_data & {MRM_EV_W{job_write}};
+
+  // Each macro row keeps the word of its last read at its output. After a
+  // job end or reset, a row is clean once a read reaches it, because every
+  // entry that a reader fetches holds the next job's event. In a cycle that
+  // neither reader wants, read a row still due at its first entry once that
+  // entry holds zero or an event of the next job. A read of the entry in the
+  // wrapper's write stage is forwarded and leaves the macro unread, so it
+  // does not count and the row is read again.
+  assign rd_collide = last_wr_en_q && (last_wr_addr_q == rd_addr);
+
+  genvar row;
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_row
+      localparam [ADDR_W-1:0] INDEX = row;
+      localparam [ADDR_W-1:0] BASE = INDEX << ROW_ADDR_W;
+
+      assign row_write[row] = ram_wr_en && (ram_wr_addr == BASE);
+      assign row_ready[row] = row_due_q[row] && row_written_q[row];
+      assign row_read[row] = rd_en && !rd_collide && ((rd_addr >> ROW_ADDR_W) == INDEX);
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_due_q     <= {ROWS{1'b1}};
+      row_written_q <= {ROWS{1'b0}};
+      last_wr_en_q  <= 1'b0;
+    end else begin
+      row_due_q     <= flush ? {ROWS{1'b1}} : row_due_q & ~row_read;
+      row_written_q <= (flush ? {ROWS{1'b0}} : row_written_q) | row_write;
+      last_wr_en_q  <= ram_wr_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    last_wr_addr_q <= ram_wr_addr;
+  end
+
+  // Pick the highest ready row
+  integer index;
+  always @(*) begin
+    scrub_read_addr = {ADDR_W{1'b0}};
+    for (index = 0; index < ROWS; index = index + 1) begin
+      if (row_ready[index]) begin
+        scrub_read_addr = index[ADDR_W-1:0] << ROW_ADDR_W;
+      end
+    end
+  end
+
+  assign scrub_read = !(|want) && (|row_ready);
+  assign scrub_done = !scrub_active && !(|row_due_q);
 
   mrm_ram_1r1w #(
       .DEPTH(DEPTH),

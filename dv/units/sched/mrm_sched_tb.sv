@@ -201,6 +201,114 @@ module mrm_sched_tb;
     end
   endtask
 
+  // Read the output register of one macro row of the second buffer
+  function automatic logic [MRM_EV_W-1:0] eb_row_output(int row);
+    logic [63:0] word;
+    if (row == 0) word = evbuf_alone.ram.g_macros.tiles.g_row[0].g_column[0].g_regfile.g_128x64.macro.rdata_out;
+    else word = evbuf_alone.ram.g_macros.tiles.g_row[1].g_column[0].g_regfile.g_128x64.macro.rdata_out;
+    return word[MRM_EV_W-1:0];
+  endfunction
+
+  // Fill the second buffer with a job that both readers take whole, end it,
+  // and start a job that writes only the first half. Its readers wait while
+  // it writes, then take the read port in every cycle of the second half of
+  // the scrub. Once the scrub has written its last entry, neither macro row
+  // may hold an event of the ended job at its output.
+  task automatic run_evbuf_row_leak();
+    logic [MRM_EV_W-1:0] ended[$];
+    int issued;
+    int leaks;
+    int busy;
+    int scrub_cycles;
+
+    // Match the read-back rows to the wrapper's macro rows
+    if (evbuf_alone.ROW_DEPTH != evbuf_alone.ram.g_macros.tiles.MACRO_DEPTH ||
+        dut.evbuf.ROW_DEPTH != dut.evbuf.ram.g_macros.tiles.MACRO_DEPTH) begin
+      errors++;
+      $display("  evbuf_row_leak: read-back rows of %0d entries, macro rows of %0d",
+               evbuf_alone.ROW_DEPTH, evbuf_alone.ram.g_macros.tiles.MACRO_DEPTH);
+    end
+
+    // Run the ended job through every entry
+    $display("evbuf_row_leak: ended job of %0d events", BufferDepth);
+    eb_c_ready <= 1'b1;
+    eb_k_ready <= 1'b1;
+    issued = 0;
+    while (issued < BufferDepth) begin
+      eb_req <= 1'b1;
+      @(posedge clk);
+      if (eb_issue) issued++;
+    end
+    eb_req <= 1'b0;
+    while (eb_c_idx < BufferDepth || eb_k_idx < BufferDepth) @(posedge clk);
+    repeat (4) @(posedge clk);
+    ended = eb_written;
+    $display("evbuf_row_leak: row outputs %013h and %013h before the job end", eb_row_output(0),
+             eb_row_output(1));
+
+    // End it, then write the first half with the readers held
+    eb_c_ready <= 1'b0;
+    eb_k_ready <= 1'b0;
+    eb_flush   <= 1'b1;
+    eb_req     <= 1'b1;
+    @(posedge clk);
+    eb_flush <= 1'b0;
+    issued = 0;
+    while (issued < BufferDepth / 2 - 1) begin
+      @(posedge clk);
+      if (eb_issue) issued++;
+    end
+    eb_req <= 1'b0;
+    $display("evbuf_row_leak: next job wrote %0d events with its readers held", issued);
+
+    // Release the readers before the scrub reaches the second half
+    while (int'(evbuf_alone.scrub_ptr_q) < 110) @(posedge clk);
+    eb_c_ready <= 1'b1;
+    eb_k_ready <= 1'b1;
+    while (int'(evbuf_alone.scrub_ptr_q) < BufferDepth / 2) @(posedge clk);
+    busy         = 0;
+    scrub_cycles = 0;
+    while (!evbuf_alone.scrub_ptr_q[8]) begin
+      @(posedge clk);
+      scrub_cycles++;
+      if (evbuf_alone.grant != 0) busy++;
+    end
+    $display("evbuf_row_leak: readers took the port in %0d of the last %0d scrub cycles", busy,
+             scrub_cycles);
+    if (busy != scrub_cycles) begin
+      errors++;
+      $display("  evbuf_row_leak: the readers left the port free, so the case tests nothing");
+    end
+
+    // Check both rows against every event of the ended job
+    leaks = 0;
+    for (int row = 0; row < 2; row++) begin
+      logic [MRM_EV_W-1:0] out;
+      out = eb_row_output(row);
+      if ($isunknown(out)) begin
+        leaks++;
+        $display("  evbuf_row_leak: macro row %0d output is unknown (%013h)", row, out);
+      end else begin
+        for (int idx = 0; idx < ended.size(); idx++) begin
+          if (out == ended[idx]) begin
+            leaks++;
+            $display("  evbuf_row_leak: macro row %0d output holds event %0d of the ended job (%013h, NEG %0d)",
+                     row, idx, out, out[MRM_EV_NEG_LSB]);
+          end
+        end
+      end
+    end
+    if (leaks > 0) errors++;
+    else
+      $display("evbuf_row_leak: row outputs %013h and %013h hold no event of the ended job",
+               eb_row_output(0), eb_row_output(1));
+
+    // Let the readers finish the job
+    while (eb_c_idx < issued || eb_k_idx < issued) @(posedge clk);
+    eb_c_ready <= 1'b0;
+    eb_k_ready <= 1'b0;
+  endtask
+
   // Reference results for the current job
   logic [ MRM_EV_W-1:0] expected      [$];
   logic [BlockBits-1:0] blocks        [$];
@@ -892,6 +1000,7 @@ module mrm_sched_tb;
 
     // Event buffer alone with a faster producer
     run_evbuf_alone();
+    run_evbuf_row_leak();
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
