@@ -508,14 +508,32 @@ addresses, the pointer steps past it together with the job's write
 pointer. The scrub pointer therefore never falls behind the job's write
 pointer, never overwrites a new event, and finishes within 256 + N cycles,
 where N is the number of events the next job writes meanwhile (at most
-512 cycles). In cycles that neither reader uses the scrub also reads back
-the entry two behind its pointer, which overwrites the read registers with
-zero. It lags by two because the macro form commits a write one cycle late.
-The read of entry 0, two cycles after the job end, always finds the port
-free because the next job cannot write an event that early, so the
-wrapper's read register holds zero from the fourth cycle after the job end.
-The output register of a macro row is overwritten only when a later read of
-that row finds the port free.
+512 cycles).
+
+The buffer's 256 x 52 RAM is two rows of the 128 x 64 register file macro
+(``ROW_DEPTH``), and each macro row keeps the word of its last read at its
+output until its next read. After a job end the scrub therefore reads every
+row once at its first entry. The job end cycle has no job write, so it
+zeroes entry 128, the first entry of the second row. The sweep zeroes
+entry 0 one cycle later, or the next job writes its first event there. A
+row is read back in a cycle that neither reader wants, once its first entry
+has been written after the job end and that write has reached the macro.
+Entry 128 is first read in the cycle after the job end, while its write is
+still in the wrapper's write stage, so that read does not count and the row
+is read again in the next cycle. Entry 0 is read in the third cycle after
+the job end. These reads find the port free because the scheduler's issue
+pipeline writes the next job's first event no earlier than the third cycle
+after the job end, so neither reader wants the port before the fourth. From the fourth cycle after the job end neither macro row output
+nor the wrapper's read register therefore holds an event of the ended job,
+however long the next job's readers then hold the port.
+
+A read that reaches a row after the job end also counts, because a reader
+fetches only events of the next job. A read of the entry that the wrapper
+still holds in its write stage does not, because the wrapper forwards it
+from that stage and leaves the macro unread, which keeps a read and a write
+of one word at the same edge away from the macro. After a reset the second
+row waits until the sweep has zeroed entry 128 and the port is free, or
+until a reader has fetched from that row.
 
 The scrub runs after every job end and every reset rather than only after
 a zeroize. The scheduler sees ``seq_end`` but not the end reason, and the
@@ -525,7 +543,10 @@ during a scrub restarts it from entry 0. The bound checkers
 which entries still hold an event of an ended job and assert that none is
 left at the bound, that the read register, the queues and the pipeline
 registers hold zero, and that the scrub never writes an entry of the
-running job.
+running job. The buffer's checker also follows the word at each macro
+row's output from the reads that reach the macro, and asserts that a row
+the buffer counts as read back holds no ended job's event and that both
+rows are clean from the fourth cycle after a job end.
 
 mrm_corr
 ~~~~~~~~

@@ -111,8 +111,9 @@ Architecture review
      - A zeroize that ends the job also flushes the pulse event buffer. Every
        job end and reset also clears the scheduler's pipeline and read
        queues and scrubs the buffer RAM to zero ahead of the next job's
-       writes.
-     - ``top_zeroize_mid_frame`` and ``stsgen_unit`` (keystream buffer empty within 16 cycles); ``mrm_stsgen_zeroize.sby``; ``sched_unit`` (zeroize with a full buffer, the next job at once and zeroized during the scrub, RAM contents read back, and a buffer whose producer catches the scrub) with the assertions ``a_scrub_done``, ``a_scrub_ahead``, ``a_scrub_read``, ``a_queue_clear`` and ``a_end_clear``
+       writes, and reads every macro row of the RAM once so that no row
+       output keeps an event of the ended job.
+     - ``top_zeroize_mid_frame`` and ``stsgen_unit`` (keystream buffer empty within 16 cycles); ``mrm_stsgen_zeroize.sby``; ``mrm_sched_evbuf.sby``; ``sched_unit`` (zeroize with a full buffer, the next job at once and zeroized during the scrub, RAM contents read back, a buffer whose producer catches the scrub, and macro row outputs after a scrub whose port the readers hold) with the assertions ``a_scrub_done``, ``a_scrub_ahead``, ``a_scrub_read``, ``a_row_due``, ``a_row_early``, ``a_queue_clear`` and ``a_end_clear``
    * - R14
      - E = 0 at the candidate lag lets the coherence test pass with nothing
        received.

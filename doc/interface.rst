@@ -598,9 +598,11 @@ a cycle. Every entry holds zero or an event of the next job within
 272 + N cycles of the KEY_CMD write handshake, where N is the number of
 events that the next job writes in that time, so within 528 cycles in every
 case. KEY_STATUS.BUSY does not cover this scrub. The next job is not
-delayed by it, because its events are written ahead of the scrub. After the
-scrub neither the RAM entries nor the scheduler's registers nor the read
-register of the RAM wrapper hold a polarity of the ended job. A zeroize of
+delayed by it, because its events are written ahead of the scrub. The
+output registers of the buffer's RAM macros and the read register of the
+RAM wrapper hold no event of the ended job from the fourth cycle after the
+cycle in which the job ends. After the scrub neither the RAM entries nor
+the scheduler's registers hold a polarity of the ended job. A zeroize of
 any other slot leaves the running job alone, and it completes normally.
 
 Sample path arithmetic

@@ -603,6 +603,51 @@ on field or beat mismatches against the model (m173 and m174 also reach
 the testbench's job time-out), and 6 (m012, m233, m236,
 m240, m250 and m403) stop first at an assertion of the bound checker.
 
+Event buffer read-back
+~~~~~~~~~~~~~~~~~~~~~~
+
+``sched_unit`` runs a second event buffer (``evbuf_alone``) at its full
+size, so its RAM is two rows of the 128 x 64 register file macro, as in
+both builds. The RAM models hold their read data through cycles without a
+read, as the macros do, so a stale word stays visible at a row's output.
+The case ``evbuf_row_leak`` fills the buffer with 256 events that both
+readers take, ends the job and starts a job that writes 127 events while
+its readers are held. The readers are released before the scrub reaches
+entry 128 and take the port in every cycle of the second half of the
+scrub. Once the scrub has written its last entry, the test reads the
+output of both macro rows and fails on an unknown word or on any of the
+256 events of the ended job. On the RTL before the read-back it failed
+with the row of entries 128 to 255 holding event 255 of the ended job (NEG
+set). The test also checks that ``ROW_DEPTH`` of both buffers matches the
+depth of the macro that the wrapper picks.
+
+The bound checker ``mrm_sched_evbuf_checker`` follows the word at each
+row's output from the reads that reach the macro, using its own shadow of
+the entries that still hold an ended job's event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``a_row_due``
+     - A row that the buffer counts as read back holds no ended job's event
+   * - ``a_row_early``
+     - Both rows hold no ended job's event from the fourth cycle after a
+       job end
+   * - ``a_first_write_late``
+     - The next job's first event reaches the buffer no earlier than the
+       third cycle after the job end
+   * - ``a_row_clean``
+     - When the scrub reports done, no entry and no row output holds an
+       ended job's event
+   * - ``a_scrub_done_bound``
+     - The scrub reports done within 512 cycles of a job end and 772
+       cycles of a reset
+   * - ``a_no_collision`` (``mrm_ram_tiles_checker``)
+     - A two-port macro never reads the word that is written at the same
+       edge
+
 Verify build testbench
 ----------------------
 
@@ -1217,8 +1262,11 @@ checker that runs in every simulation.
      - PDR, unbounded
    * - ``mrm_sched_evbuf``
      - The event buffer gives every event exactly once and in order to each
-       of its two readers and never overwrites one a reader still needs
-     - DEPTH = 8, k-induction depth 4, unbounded
+       of its two readers and never overwrites one a reader still needs. A
+       RAM row leaves the read-back only after a read that reaches it, and
+       the read-back reads a row's first entry only once it was written
+       after the job end
+     - DEPTH = 8 in two rows of 4, k-induction depth 4, unbounded
    * - ``mrm_sched_pos``
      - Pulse positions follow the specification's Q.30 accumulator, events
        are written in pulse order inside the frame, and each step is the
@@ -1668,10 +1716,10 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
      - 0
    * - m420 to m439 (by hand)
      - The event buffer scrub, the scheduler's polarity clears and the FIFO's data clear
-     - 20
+     - 19
      - 0
      - 0
-     - 0
+     - 1
    * - m440 to m465 (by hand)
      - The correlator's per-bank read enables and the checker's descriptor register
      - 26
@@ -1684,6 +1732,21 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
      - 0
      - 0
      - 0
+   * - m500 to m517 (by hand)
+     - The event buffer's macro row read-back and the two-port wrapper's read enable
+     - 17
+     - 1
+     - 0
+     - 0
+
+The macro row read-back replaced the line of m430, the scrub's trailing
+read address, so the row was removed. m429, m431 and m432 keep their faults
+on the changed lines of the read enable, the write enable and the write
+address. m510, which keeps the row-written flags over a job end, is proved
+equivalent by a miter from reset at DEPTH = 8 in two rows
+(``dv/mutants/miter/m510.sv``). The second row's first entry is written in
+the job end cycle, so that row is read back first, and entry 0 is written in
+the next cycle, before the first row can be read.
 
 The rows of m041 to m050 are these:
 

@@ -232,7 +232,7 @@ every gap.
 | `mrm_mf_swap` | The MF tables swap only at the binding of a job that needs the new generation, taps hold while a set waits, a build ends within 16 cycles | k-induction depth 4, unbounded |
 | `mrm_fp_swap` | The fp templates change only at a swap at a binding, the shadow templates hold while a set waits, a build ends within 130 cycles | k-induction depth 4, unbounded |
 | `mrm_seq_desc` | The job descriptor and table generations that every unit reads hold from the key request until the job's record is taken | PDR, unbounded |
-| `mrm_sched_evbuf` | The event buffer gives every event exactly once and in order to each of its two readers and never overwrites one a reader still needs, and its RAM scrub never falls behind the job's writes | DEPTH = 8, k-induction depth 4, unbounded |
+| `mrm_sched_evbuf` | The event buffer gives every event exactly once and in order to each of its two readers and never overwrites one a reader still needs, its RAM scrub never falls behind the job's writes, and a RAM row leaves the read-back only after a read that reaches it | DEPTH = 8 in two rows of 4, k-induction depth 4, unbounded |
 | `mrm_sched_pos` | Pulse positions follow the specification's Q.30 accumulator, in pulse order inside the frame, each step the drifted spacing plus gap within one sample | segments of one or two pulses, gaps below 16 chips, drift up to 2^25, event buffer and gap multiplier cut, BMC depth 13 (two whole segments with a slip at the gap) |
 | `mrm_sched_gapmul` | The gap step multiplier gives S * R + 2 * GAP * R of its operands whenever it is ready | gaps below 16 chips, k-induction depth 1, unbounded |
 | `mrm_seq_order` | Every job yields one record, in push order, within a bound | BMC depth 40 |
@@ -363,17 +363,6 @@ wrappers 573.
   lanes) and of its proof (2 lanes) stay in flops, because each bank is
   below the RAM wrapper's limit there. Only `corr_full` and the top-level
   tests run the macro form, and no proof covers it.
-- After a job end the event buffer scrub reads zeroed entries back only in
-  cycles that neither reader uses. When the next job's readers take the
-  read port in every cycle of the scrub and that job has not yet written
-  the second half of the buffer, the output register of the macro row that
-  holds the second half can keep the last event read from it before the job
-  end. The RAM model treats that output as undefined after a cycle without
-  a read, so no test can show it. The wrapper's own read register is always
-  cleared. The polarity bits of the correlator's open-pulse table and of
-  the checker's last event and current task are also cleared at every job
-  end, which the bound assertions `a_table_neg_cleared` and
-  `a_polarity_cleared` check.
 - Items of the read before tape-out that were not changed. The fp placement pass
   needs write-back rows at least 32 cycles apart and gets them 43 or more
   apart, which the assertion `a_row_free` checks in simulation only. The
@@ -435,6 +424,12 @@ wrappers 573.
   buffer RAM after every job end and clears its polarity registers, and the
   correlator's open-pulse table and the checker's event registers drop
   their polarities at every job end, each with a bound assertion.
+- The event buffer reads every macro row of its RAM once after a job end,
+  so that no row output keeps an event of the ended job, and the two-port
+  RAM wrapper leaves the macro unread on a read that it forwards from its
+  write stage. The RAM macro models hold their read data through cycles
+  without a read, and `sched_unit` shows the row outputs after a scrub
+  whose read port the next job's readers hold.
 - A DMA lane read enables only the CIR bank that holds the lane, and the
   checker registers the job descriptor at its input.
 - The checker's unit tests take their expected values from the reference
