@@ -1,0 +1,57 @@
+# A row never lands on a busy row buffer of the fp reader, at full size
+# (LANES = 128, WMAX = 1,024). The energy lanes, energy RAM, floor, peak,
+# edge search, fit and templates are cut from the design, so their outputs
+# are free in every cycle. Write-back rows come at least 32 cycles apart,
+# read answers come two cycles after fp's request or not at all, and the
+# job signals, cor_done and resets are free.
+# prove: PDR, unbounded
+# reach: a write-back row loaded in the last group cycle of the row before
+#   and a third row read in a final pass
+[tasks]
+prove
+reach
+
+[options]
+prove: mode prove
+reach: mode cover
+reach: depth 60
+
+[engines]
+prove: abc pdr
+reach: smtbmc yices
+
+[script]
+read_slang -Iinclude -Ifp --top mrm_fp_rows_formal --blackboxed-module mrm_fp_energy --blackboxed-module mrm_ram_1r1w --blackboxed-module mrm_fp_floor --blackboxed-module mrm_fp_peak --blackboxed-module mrm_fp_edge --blackboxed-module mrm_fp_fit --blackboxed-module mrm_fp_tpl fakeram7_128x64.v fakeram7_2048x39.v fakeram7_256x256.v fakeram7_256x32.v fakeram7_256x34.v fakeram7_64x21.v fakeram7_64x25.v fakeram7_64x256.v fakeram7_64x28.v fakeregfile_128x64.v fakeregfile_32x46.v fakeregfile_64x64.v mrm_sim_regfile.v mrm_sim_sram.v mrm_fp_energy.v mrm_ram_tiles.v mrm_ram_1r1w.v mrm_fp_floor.v mrm_fp_peak.v mrm_fp_search.v mrm_fp_edge.v mrm_fp_divider.v mrm_fp_fit.v mrm_fp_tpl.v mrm_fp_reader.v mrm_fp.v mrm_fp_rows_formal.sv
+cutpoint -blackbox
+prep -top mrm_fp_rows_formal
+
+[files]
+include/mrm_defs.vh ../../rtl/include/mrm_defs.vh
+fp/mrm_fp_defs.vh ../../rtl/fp/mrm_fp_defs.vh
+../../rtl/common/macros_sim/fakeram7_128x64.v
+../../rtl/common/macros_sim/fakeram7_2048x39.v
+../../rtl/common/macros_sim/fakeram7_256x256.v
+../../rtl/common/macros_sim/fakeram7_256x32.v
+../../rtl/common/macros_sim/fakeram7_256x34.v
+../../rtl/common/macros_sim/fakeram7_64x21.v
+../../rtl/common/macros_sim/fakeram7_64x25.v
+../../rtl/common/macros_sim/fakeram7_64x256.v
+../../rtl/common/macros_sim/fakeram7_64x28.v
+../../rtl/common/macros_sim/fakeregfile_128x64.v
+../../rtl/common/macros_sim/fakeregfile_32x46.v
+../../rtl/common/macros_sim/fakeregfile_64x64.v
+../../rtl/common/macros_sim/mrm_sim_regfile.v
+../../rtl/common/macros_sim/mrm_sim_sram.v
+../../rtl/fp/mrm_fp_energy.v
+../../rtl/common/mrm_ram_tiles.v
+../../rtl/common/mrm_ram_1r1w.v
+../../rtl/fp/mrm_fp_floor.v
+../../rtl/fp/mrm_fp_peak.v
+../../rtl/fp/mrm_fp_search.v
+../../rtl/fp/mrm_fp_edge.v
+../../rtl/fp/mrm_fp_divider.v
+../../rtl/fp/mrm_fp_fit.v
+../../rtl/fp/mrm_fp_tpl.v
+../../rtl/fp/mrm_fp_reader.v
+../../rtl/fp/mrm_fp.v
+mrm_fp_rows_formal.sv

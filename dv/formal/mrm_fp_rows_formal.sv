@@ -1,0 +1,132 @@
+// First-path row spacing proof harness
+
+module mrm_fp_rows_formal #(
+    parameter int WbGap = 32
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input logic [1023:0] seq_desc,
+    input logic          seq_arm,
+    input logic          seq_end,
+    input logic          cor_wb_valid,
+    input logic [   2:0] cor_wb_row,
+    input logic          cor_done,
+    input logic          cor_rd_valid,
+    input logic          cor_rd_tag,
+    input logic [   2:0] cor_rd_row
+);
+
+  localparam int Lanes = 128;
+  localparam int Groups = Lanes / 4;
+  localparam int RowBits = Lanes * 26;
+
+  logic fp_rd_req;
+  logic [2:0] fp_rd_row;
+  logic row_load;
+  logic row_busy;
+  logic last_group;
+  logic outstanding;
+  logic wb_take;
+  logic rd_take;
+
+  mrm_fp #(
+      .WMAX (1024),
+      .LANES(Lanes)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .seq_desc        (seq_desc),
+      .seq_arm         (seq_arm),
+      .seq_end         (seq_end),
+      .seq_fp_gen      (4'd0),
+      .ing_bind        (1'b0),
+      .reg_fp_tpl_we   (1'b0),
+      .reg_fp_tpl_idx  (4'd0),
+      .reg_fp_tpl_wdata(8'd0),
+      .reg_fp_commit   (1'b0),
+      .fp_tpl          (),
+      .fp_gen_active   (),
+      .fp_gen_committed(),
+      .fp_pending      (),
+      .fp_building     (),
+      .cor_wb_valid    (cor_wb_valid),
+      .cor_wb_row      (cor_wb_row),
+      .cor_wb_i        ({RowBits{1'b0}}),
+      .cor_wb_q        ({RowBits{1'b0}}),
+      .cor_done        (cor_done),
+      .cor_rd_valid    (cor_rd_valid),
+      .cor_rd_tag      (cor_rd_tag),
+      .cor_rd_row      (cor_rd_row),
+      .cor_rd_i        ({RowBits{1'b0}}),
+      .cor_rd_q        ({RowBits{1'b0}}),
+      .fp_rd_req       (fp_rd_req),
+      .fp_rd_row       (fp_rd_row),
+      .fp_place_valid  (),
+      .fp_place_found  (),
+      .fp_place_lag    (),
+      .fp_done         (),
+      .fp_no_path      (),
+      .fp_lag          (),
+      .fp_q6           (),
+      .fp_peak_lag     (),
+      .fp_floor        (),
+      .fp_thr          (),
+      .fp_busy         ()
+  );
+
+  assign row_load = dut.reader.row_load;
+  assign row_busy = dut.reader.row_busy_q;
+  assign last_group = dut.reader.group_q == 5'd31;
+  assign outstanding = dut.reader.outstanding_q;
+  assign wb_take = dut.reader.wb_take;
+  assign rd_take = dut.reader.rd_take;
+
+  // Start in reset. Later resets are free.
+  logic first_q = 1'b1;
+  always_ff @(posedge clk) first_q <= 1'b0;
+  always_comb if (first_q) assume (!rst_n);
+
+  // Space the write-back rows by at least WbGap cycles, LANES / 4 by
+  // default, as the correlator checker asserts in simulation. A reset
+  // frees the next row.
+  logic [5:0] wb_age_q = 6'(WbGap);
+  always_ff @(posedge clk) begin
+    if (!rst_n) wb_age_q <= 6'(WbGap);
+    else if (cor_wb_valid) wb_age_q <= 6'd1;
+    else if (wb_age_q < 6'(WbGap)) wb_age_q <= wb_age_q + 6'd1;
+  end
+  always_comb if (cor_wb_valid) assume (wb_age_q >= 6'(WbGap));
+
+  // Answer fp's row reads two cycles after the request, with its row, or
+  // drop them, as mrm_corr_answer proves. Answers to the DMA carry tag 1
+  // and come at any time.
+  logic       req1_q = 1'b0;
+  logic       req2_q = 1'b0;
+  logic [2:0] req1_row_q;
+  logic [2:0] req2_row_q;
+  always_ff @(posedge clk) begin
+    req1_q     <= fp_rd_req;
+    req2_q     <= req1_q;
+    req1_row_q <= fp_rd_row;
+    req2_row_q <= req1_row_q;
+  end
+  always_comb if (cor_rd_valid && !cor_rd_tag) assume (req2_q && cor_rd_row == req2_row_q);
+
+  // Check the reader's rules
+  always_comb begin
+    if (!first_q && rst_n) begin
+      a_row_free : assert (!(row_load && row_busy) || last_group);
+      a_no_request_at_load : assert (!(fp_rd_req && row_load));
+      a_one_read : assert (!fp_rd_req || !outstanding);
+    end
+  end
+
+  // Reach a write-back row and a read row behind a busy row
+  always_ff @(posedge clk) begin
+    if (!first_q && rst_n) begin
+      c_wb_at_last_group : cover (wb_take && row_busy && last_group);
+      c_read_after_read : cover (rd_take && dut.reader.rows_in_q == 4'd1);
+    end
+  end
+
+endmodule
