@@ -4,9 +4,9 @@
 # are free in every cycle. Write-back rows come at least 32 cycles apart,
 # read answers come two cycles after fp's request or not at all, and the
 # job signals, cor_done and resets are free.
-# prove: PDR, unbounded
+# prove: PDR, unbounded, with no helper invariants
 # reach: a write-back row loaded in the last group cycle of the row before
-#   and a third row read in a final pass
+#   (step 35) and a second row read in a final pass (step 41)
 [tasks]
 prove
 reach

@@ -76,7 +76,7 @@ module mrm_fp_rows_formal #(
 
   assign row_load = dut.reader.row_load;
   assign row_busy = dut.reader.row_busy_q;
-  assign last_group = dut.reader.group_q == 5'd31;
+  assign last_group = dut.reader.group_q == 5'(Groups - 1);
   assign outstanding = dut.reader.outstanding_q;
   assign wb_take = dut.reader.wb_take;
   assign rd_take = dut.reader.rd_take;
