@@ -35,10 +35,13 @@ module mrm_corr_checker #(
     cor_overrun,
     cor_wb_valid,
     cor_rd_valid,
+    cor_rd_tag,
+    cor_rd_row,
     cor_lane_valid,
     cor_lane_i,
     cor_lane_q,
     fp_rd_req,
+    fp_rd_row,
     dma_rd_req,
     dma_rd_lane,
     bank_req,
@@ -98,10 +101,13 @@ module mrm_corr_checker #(
   input logic cor_overrun;
   input logic cor_wb_valid;
   input logic cor_rd_valid;
+  input logic cor_rd_tag;
+  input logic [ROW_W-1:0] cor_rd_row;
   input logic cor_lane_valid;
   input logic [MRM_CIR_W-1:0] cor_lane_i;
   input logic [MRM_CIR_W-1:0] cor_lane_q;
   input logic fp_rd_req;
+  input logic [ROW_W-1:0] fp_rd_row;
   input logic dma_rd_req;
   input logic [$clog2(LANES)-1:0] dma_rd_lane;
   input logic [BANKS-1:0] bank_req;
@@ -182,6 +188,16 @@ module mrm_corr_checker #(
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || seq_end)
       (fp_rd_req || dma_rd_req) && !pipe_busy && table_empty |-> ##2 cor_rd_valid)
   else $error("mrm_corr %m: read not answered two cycles after its request");
+
+  // An fp answer always follows its own request
+  a_fp_answer_requested :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      cor_rd_valid && !cor_rd_tag |-> $past(
+      fp_rd_req, 2
+  ) && cor_rd_row == $past(
+      fp_rd_row, 2
+  ))
+  else $error("mrm_corr %m: fp row answer without an fp request for that row two cycles before");
 
   a_read_exclusive :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !(fp_rd_req && dma_rd_req))
@@ -340,6 +356,53 @@ module mrm_corr_checker #(
         "mrm_corr %m: task issued %0d samples after it was ready, bound %0d",
         issue_age,
         backlog_limit
+    );
+
+  // Write-back spacing. Row j + 1 of segment 1's last pulse is ready LANES
+  // samples after row j, each issues within the backlog bound and the writer
+  // adds at most two samples a cycle, so write-back rows lie at least
+  // (LANES - bound) / 2 cycles apart. At LANES = 128 the bound is at most 56
+  // samples, which leaves the 32 cycles that the fp reader needs per row.
+  // The gap is counted across job ends too, as the fp proof assumes it.
+  int wb_gap_q;
+  int wb_gap_min_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_gap_q <= LANES;
+    end else if (cor_wb_valid) begin
+      wb_gap_q <= 1;
+    end else if (wb_gap_q < LANES) begin
+      wb_gap_q <= wb_gap_q + 1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_gap_min_q <= LANES;
+    end else if ($rose(seq_arm)) begin
+      wb_gap_min_q <= LANES;
+    end else if (cor_wb_valid && wb_gap_q < wb_gap_min_q) begin
+      wb_gap_min_q <= wb_gap_q;
+    end
+  end
+
+  // Report the closest write-back rows of each job
+  always @(posedge clk) begin
+    if (reset_seen && rst_n && run && $rose(cor_done) && stream_legal && wb_gap_min_q < LANES) begin
+      $display("mrm_corr %m: write-back rows at least %0d cycles apart, bound %0d", wb_gap_min_q,
+               (LANES - backlog_limit + 1) / 2);
+    end
+  end
+
+  a_wb_spacing :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || seq_end)
+      run && stream_legal && cor_wb_valid |-> 2 * wb_gap_q >= LANES - backlog_limit)
+  else
+    $error(
+        "mrm_corr %m: write-back row %0d cycles after the one before, bound %0d",
+        wb_gap_q,
+        (LANES - backlog_limit + 1) / 2
     );
 
   a_window_kept :
