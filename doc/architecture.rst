@@ -559,7 +559,8 @@ Parameters ``LANES`` (128) and ``WMAX`` (1024); rows = WMAX / LANES.
    * - ``cor_wb_valid``, ``cor_wb_row``, ``cor_wb_i``, ``cor_wb_q``
      - out
      - 1, 3, LANES x 26
-     - Row written by the last pulse of segment 1 (PLACE = 1 only)
+     - Row written by the last pulse of segment 1 (PLACE = 1 only). Two
+       rows come at least 32 cycles apart
    * - ``fp_rd_req``, ``fp_rd_row``
      - in
      - 1, 3
@@ -605,6 +606,13 @@ log2(WMAX / LANES) bits wide. The open-pulse table holds 128 pulses (W / S
 + 1 = 65 at most are open, plus the events delivered ahead) and the sample
 window holds 256 samples, LANES plus 64 cycles of backlog. An event is late
 when its position is below the number of samples already written.
+
+The write-back rows of segment 1's last pulse become ready LANES samples
+apart, and each task issues within the backlog bound B, which is at most
+56 samples for a legal event stream. The writer adds at most two samples a
+cycle, so two write-back rows come at least (128 - B) / 2 = 36 cycles
+apart. This spacing rests on the backlog bound, which simulation checks
+and no logic enforces.
 
 mrm_fp
 ~~~~~~
@@ -665,7 +673,9 @@ after ``cor_done``). The row reader (``mrm_fp_reader``) takes W / LANES
 rows. It reads the row count from WINDOW above bit log2(LANES), so every
 power-of-two LANES covers the whole window. A row is shifted out four lags
 a cycle, and the next row is requested from registers alone as the last
-group leaves, so ``fp_rd_req`` has no path from an input port. A pass
+group leaves, so ``fp_rd_req`` has no path from an input port. A row
+takes LANES / 4 = 32 cycles, which is why write-back rows must be 32
+cycles apart. A pass
 streams W / 4 energy words, which are written to the energy RAM and feed
 the floor and the peak tracker. A job end (``seq_end``) returns the
 passes, the edge search, the fit and its divider to idle in the next

@@ -1237,6 +1237,15 @@ checker that runs in every simulation.
    * - ``mrm_fifo``
      - Shared FIFO handshakes
      - BMC depth 24
+   * - ``mrm_fp_rows``
+     - A row never lands on a busy row buffer of the fp reader, and no row
+       read is requested while one is outstanding or in a cycle that takes
+       a row
+     - LANES = 128, WMAX = 1,024, data path units cut, PDR, unbounded
+   * - ``mrm_corr_answer``
+     - The correlator answers an fp row read only two cycles after fp's
+       request, with the requested row
+     - LANES = 2, WMAX = 8, k-induction depth 5, unbounded
 
 At the size of ``mrm_corr_accum`` the correlator has one CIR bank of four
 104-bit words, which the RAM wrapper keeps in flops. The proof therefore
@@ -1286,6 +1295,76 @@ positions that ``mrm_sched_pos_checker`` compares after every gap.
 The two sequencer harnesses share their environment, the ``mrm_seq``
 instance with its tied-off data inputs and the reset assumption, through
 ``mrm_seq_formal_env.svh``.
+
+The row proof (``mrm_fp_rows``) runs the whole ``mrm_fp`` at full size
+with its pass sequencing and row reader. The energy lanes, the energy RAM,
+the floor, the peak tracker, the edge search, the fit and the templates are
+cut out (``cutpoint -blackbox``), so their outputs are free in every cycle
+and a pass, a threshold step, an edge search or a fit can end at any time.
+The row data are tied to zero, because no control signal reads them. The
+job signals, ``cor_done``, the descriptor and every reset after the first
+cycle are free. Only two rules constrain the correlator's side:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Where it is guaranteed
+   * - Two write-back rows come at least LANES / 4 = 32 cycles apart,
+       across job ends too, and a reset frees the next row
+     - Row j + 1 of segment 1's last pulse becomes ready LANES samples
+       after row j, and each task issues within the backlog bound B of
+       ``a_backlog_bound``. The writer adds at most two samples a cycle, so
+       the rows lie at least (LANES - B) / 2 cycles apart, which the
+       correlator checker asserts (``a_wb_spacing``) in ``corr_full`` and
+       in every top-level test. At LANES = 128, B is at most 2 (8 + 8) + 24
+       = 56 samples for a legal event stream, which gives 36 cycles. No
+       proof covers this side.
+   * - A row answer with tag 0 comes two cycles after fp's request, with
+       the requested row, or not at all. Answers with tag 1 are free
+     - Proved by ``mrm_corr_answer`` with every correlator input free. The
+       answer path is two registers whose width does not depend on LANES.
+       Its concurrent twin is ``a_fp_answer_requested`` in the correlator
+       checker.
+
+The proved rules are ``a_row_free``, ``a_one_read`` and
+``a_no_request_at_load`` of the fp reader checker, which runs in ``fp_unit``
+and every top-level test. At the 4 and 8 lanes of ``corr_sweep`` the
+bound of ``a_wb_spacing`` is below zero, so only ``corr_full`` and the
+top-level tests check the spacing. There the rows came at least 64
+cycles apart (``corr_full``, bound 52) and 65 cycles apart
+(``top_place_seg4_gaps``, ``top_heavy_s8_w1024`` and every placement job
+of ``top_latency_sweep_fp``, bounds 43 to 54), which the checker reports
+for each job. PDR closes the row proof without helper invariants. The reach task loads
+a write-back row in the last group cycle of the row before (step 35, rows
+exactly 32 cycles apart) and a second read row of a final pass (step 41).
+Three faults planted in a copy each make the proof fail at ``a_row_free``: the
+assumed spacing cut to 31 cycles (step 33), a reader that requests the
+next row as soon as the second group leaves (step 35), and a busy flag
+that never clears (step 40). In the answer proof, a copy whose DMA answers
+carry tag 0 fails in step 3 of the base case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Result
+     - CPU time
+   * - ``mrm_fp_rows`` prove
+     - PASS
+     - 2.1 s
+   * - ``mrm_fp_rows`` reach
+     - PASS, both cover points
+     - 5.1 s
+   * - ``mrm_corr_answer`` prove
+     - PASS
+     - 1.2 s
+   * - ``mrm_corr_answer`` reach
+     - PASS, an answer at step 4
+     - 1.1 s
+
+The times are the user and system time of one run of each task with
+``sby`` under ``/usr/bin/time``, on a machine shared with other jobs.
 
 Mutants
 -------
