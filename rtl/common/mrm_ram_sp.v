@@ -18,8 +18,8 @@ module mrm_ram_sp #(
 
   // Keep small arrays in flops unless the instance asks for macros. An
   // access is a write when wr_en is high and a read otherwise. Read data is
-  // valid only in the cycle after a read. The flop form holds it longer but
-  // the macros do not, so a consumer must take it then.
+  // valid only in the cycle after a read, and a consumer must take it then,
+  // in both forms.
   generate
     if (FORCE_MACROS == 0 && DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
       reg [WIDTH-1:0] memory[0:DEPTH-1];
@@ -38,7 +38,35 @@ module mrm_ram_sp #(
         end
       end
 
+`ifdef SYNTHESIS
       assign rd_data = rd_data_q;
+`else
+      reg              read_valid_q;
+      reg  [     31:0] poison_state_q;
+      wire [     31:0] poison_mix;
+      wire [     31:0] poison_word;
+      wire [WIDTH-1:0] poison_mask;
+
+      // Poison read data outside its valid cycle. The flop register holds
+      // it, so in simulation the word is XORed with a changing mask there,
+      // and a consumer that samples late fails in every test. Synthesis
+      // defines SYNTHESIS and keeps the plain register.
+      always @(posedge clk) begin
+        read_valid_q   <= en && !wr_en;
+        poison_state_q <= poison_state_q + 32'h9e37_79b9;
+      end
+
+      // Mix the counter into the mask, low bit always set
+      assign poison_mix  = (poison_state_q ^ (poison_state_q >> 16)) * 32'h045d_9f3b;
+      assign poison_word = (poison_mix ^ (poison_mix >> 16)) | 32'd1;
+
+      genvar bit_index;
+      for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 1) begin : g_poison
+        assign poison_mask[bit_index] = poison_word[bit_index%32];
+      end
+
+      assign rd_data = read_valid_q ? rd_data_q : rd_data_q ^ poison_mask;
+`endif
     end else begin : g_macros
       wire tiles_wr_en;
       wire tiles_rd_en;

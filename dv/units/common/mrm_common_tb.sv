@@ -4,7 +4,7 @@
 
 module mrm_common_tb;
 
-  localparam int Harnesses = 14;
+  localparam int Harnesses = 18;
   localparam int TimeoutCycles = 200000;
 
   logic                 clk;
@@ -128,6 +128,56 @@ module mrm_common_tb;
       .done    (done[5]),
       .errors  (errors[5]),
       .complete(complete[5])
+  );
+
+  // Flop forms wider than the poison word and one bit wide, whose late
+  // samples must differ from the held word
+  mrm_ram_1r1w_harness #(
+      .NAME ("ram_1r1w_16x100_flops"),
+      .DEPTH(16),
+      .WIDTH(100),
+      .SEED (26)
+  ) ram_1r1w_wide_flops (
+      .clk     (clk),
+      .done    (done[14]),
+      .errors  (errors[14]),
+      .complete(complete[14])
+  );
+
+  mrm_ram_1r1w_harness #(
+      .NAME ("ram_1r1w_64x1_flops"),
+      .DEPTH(64),
+      .WIDTH(1),
+      .SEED (27)
+  ) ram_1r1w_bit_flops (
+      .clk     (clk),
+      .done    (done[15]),
+      .errors  (errors[15]),
+      .complete(complete[15])
+  );
+
+  mrm_ram_sp_harness #(
+      .NAME ("ram_sp_16x100_flops"),
+      .DEPTH(16),
+      .WIDTH(100),
+      .SEED (36)
+  ) ram_sp_wide_flops (
+      .clk     (clk),
+      .done    (done[16]),
+      .errors  (errors[16]),
+      .complete(complete[16])
+  );
+
+  mrm_ram_sp_harness #(
+      .NAME ("ram_sp_64x1_flops"),
+      .DEPTH(64),
+      .WIDTH(1),
+      .SEED (37)
+  ) ram_sp_bit_flops (
+      .clk     (clk),
+      .done    (done[17]),
+      .errors  (errors[17]),
+      .complete(complete[17])
   );
 
   // Small two-port RAM placed in a macro on request

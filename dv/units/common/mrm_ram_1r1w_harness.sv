@@ -19,6 +19,14 @@ module mrm_ram_1r1w_harness #(
   localparam int AddrWidth = $clog2(DEPTH);
   localparam int ResetCycle = 3000;
 
+  // Late samples of the flop form read the poison, except in a build with
+  // SYNTHESIS defined, which simulates the synthesized register
+`ifdef SYNTHESIS
+  localparam bit Poisoned = 1'b0;
+`else
+  localparam bit Poisoned = FORCE_MACROS == 0 && DEPTH * WIDTH <= 4096;
+`endif
+
   logic                 rst_n;
   logic                 wr_en;
   logic [AddrWidth-1:0] wr_addr;
@@ -57,6 +65,13 @@ module mrm_ram_1r1w_harness #(
   int                     collisions;
   int                     follow_reads;
   int                     resets;
+  bit                     read_seen;
+  bit                     last_rd_en;
+  logic   [    WIDTH-1:0] held_data;
+  logic   [    WIDTH-1:0] last_late_data;
+  bit                     last_late;
+  int                     late_samples;
+  int                     late_changes;
 
   function automatic logic [31:0] next_random(input logic [31:0] state);
     logic [31:0] value;
@@ -129,6 +144,26 @@ module mrm_ram_1r1w_harness #(
     last_wr_en = wr_en;
     last_wr_addr = wr_addr;
 
+    // Sample late in the flop form, which must not return the held word
+    if (last_rd_en) begin
+      held_data = rd_data;
+      read_seen = 1'b1;
+      last_late = 1'b0;
+    end else if (Poisoned && read_seen) begin
+      late_samples <= late_samples + 1;
+      if (rd_data == held_data) begin
+        errors <= errors + 1;
+        $display("%s: late sample returned the held word %h at cycle %0d", NAME, held_data,
+                 cycle);
+      end
+      if (last_late && rd_data != last_late_data) begin
+        late_changes <= late_changes + 1;
+      end
+      last_late_data = rd_data;
+      last_late = 1'b1;
+    end
+    last_rd_en = rd_en;
+
     // Drive random traffic, often on the address written now or last cycle
     rng = next_random(rng);
     wr_en <= (rng % 100) < 60;
@@ -153,6 +188,11 @@ module mrm_ram_1r1w_harness #(
     collisions   = 0;
     follow_reads = 0;
     resets       = 0;
+    read_seen    = 1'b0;
+    last_rd_en   = 1'b0;
+    last_late    = 1'b0;
+    late_samples = 0;
+    late_changes = 0;
     last_wr_addr = '0;
     last_wr_en   = 1'b0;
     wr_en        = 1'b0;
@@ -162,10 +202,16 @@ module mrm_ram_1r1w_harness #(
     wr_data      = '0;
     wait (reads >= READS && cycle > ResetCycle + 100);
     @(posedge clk);
-    complete = collisions > 0 && follow_reads > 0 && resets > 0;
+    // A one-bit word can only be inverted, so its late samples never change
+    complete = collisions > 0 && follow_reads > 0 && resets > 0 &&
+        (!Poisoned || (late_samples > 0 && (WIDTH == 1 || late_changes > 0)));
     $display(
         "%s: %0d reads checked, %0d same-edge collisions, %0d reads after write, %0d reset cycles",
         NAME, reads, collisions, follow_reads, resets);
+    if (Poisoned) begin
+      $display("%s: %0d late samples differ from the held word, %0d changed from the last", NAME,
+               late_samples, late_changes);
+    end
     done = 1'b1;
   end
 

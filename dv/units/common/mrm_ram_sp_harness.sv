@@ -18,6 +18,14 @@ module mrm_ram_sp_harness #(
 
   localparam int AddrWidth = $clog2(DEPTH);
 
+  // Late samples of the flop form read the poison, except in a build with
+  // SYNTHESIS defined, which simulates the synthesized register
+`ifdef SYNTHESIS
+  localparam bit Poisoned = 1'b0;
+`else
+  localparam bit Poisoned = FORCE_MACROS == 0 && DEPTH * WIDTH <= 4096;
+`endif
+
   logic                 en;
   logic                 wr_en;
   logic [AddrWidth-1:0] addr;
@@ -47,6 +55,12 @@ module mrm_ram_sp_harness #(
   logic [         31:0] rng;
   int                   reads;
   bit                   top_row_read;
+  bit                   read_seen;
+  logic [    WIDTH-1:0] held_data;
+  logic [    WIDTH-1:0] last_late_data;
+  bit                   last_late;
+  int                   late_samples;
+  int                   late_changes;
 
   function automatic logic [31:0] next_random(input logic [31:0] state);
     logic [31:0] value;
@@ -75,6 +89,25 @@ module mrm_ram_sp_harness #(
         $display("%s: read %h, expected %h", NAME, rd_data, expect_data);
       end
     end
+
+    // Sample late in the flop form, which must not return the held word
+    if (expect_read) begin
+      held_data = rd_data;
+      read_seen = 1'b1;
+      last_late = 1'b0;
+    end else if (Poisoned && read_seen) begin
+      late_samples <= late_samples + 1;
+      if (rd_data == held_data) begin
+        errors <= errors + 1;
+        $display("%s: late sample returned the held word %h", NAME, held_data);
+      end
+      if (last_late && rd_data != last_late_data) begin
+        late_changes <= late_changes + 1;
+      end
+      last_late_data = rd_data;
+      last_late = 1'b1;
+    end
+
     expect_read  = en && !wr_en;
     expect_known = model_known[addr];
     expect_data  = model_data[addr];
@@ -108,6 +141,10 @@ module mrm_ram_sp_harness #(
     errors       = 0;
     reads        = 0;
     top_row_read = 1'b0;
+    read_seen    = 1'b0;
+    last_late    = 1'b0;
+    late_samples = 0;
+    late_changes = 0;
     expect_read  = 1'b0;
     en           = 1'b0;
     wr_en        = 1'b0;
@@ -119,8 +156,14 @@ module mrm_ram_sp_harness #(
     end
     wait (reads >= READS);
     @(posedge clk);
-    complete = top_row_read;
+    // A one-bit word can only be inverted, so its late samples never change
+    complete = top_row_read &&
+        (!Poisoned || (late_samples > 0 && (WIDTH == 1 || late_changes > 0)));
     $display("%s: %0d reads checked, last address read %0b", NAME, reads, top_row_read);
+    if (Poisoned) begin
+      $display("%s: %0d late samples differ from the held word, %0d changed from the last", NAME,
+               late_samples, late_changes);
+    end
     done = 1'b1;
   end
 
