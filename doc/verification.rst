@@ -603,6 +603,57 @@ on field or beat mismatches against the model (m173 and m174 also reach
 the testbench's job time-out), and 6 (m012, m233, m236,
 m240, m250 and m403) stop first at an assertion of the bound checker.
 
+RAM wrapper tests
+~~~~~~~~~~~~~~~~~
+
+``common_wrappers`` drives random reads and writes into both RAM wrappers,
+in flops and on each macro tiling, and checks every read in the cycle after
+it against a reference array. The bound ``mrm_ram_checker`` checks the same
+rule on its own. In the flop form the harness also samples the read data in
+every cycle that does not follow a read, once a read has been seen. Such a
+late sample must differ from the word held since the last read, because the
+simulation poisons it (architecture, RAM wrappers). In a word wider than one
+bit, two late samples in a row must also differ at least once, because the
+mask changes. A one-bit word can only be inverted. A harness that saw no
+late sample, or no change above one bit, fails as incomplete.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flop harness
+     - Shows
+   * - ``ram_1r1w_64x32_flops``, ``ram_sp_128x16_flops``
+     - Late samples of a typical flop array
+   * - ``ram_1r1w_16x100_flops``, ``ram_sp_16x100_flops``
+     - The mask repeated across a word wider than 32 bits
+   * - ``ram_1r1w_64x1_flops``, ``ram_sp_64x1_flops``
+     - Bit 0 inverted in every late sample
+
+``common_wrappers_synth`` builds the same testbench with SYNTHESIS
+defined, so it simulates the synthesized wrappers, whose flop form holds
+its read data. It checks every read in its valid cycle and skips the late
+samples. It is the only test that runs the read line of the flop form that
+synthesis keeps, and it kills the mutants on that line.
+
+The poison was checked against synthesis once, by hand. Yosys
+(``read_slang -D SYNTHESIS``, then ``synth -flatten``) gave the same
+netlist, byte for byte, before and after the poison was added, for the
+two-port wrapper at 64 x 32, 16 x 3 and 2 x 24 (the correlator's window
+bank) and the single-port wrapper at 128 x 16 and 8 x 1. Without SYNTHESIS the netlist differs, so the guard
+is what keeps the poison out. ``make elab`` and ``make lint`` pass on
+both builds.
+
+At the sizes of the shipped builds, the flop form is used only by the
+correlator's 128 sample window banks in ``mrm_inline``, which are read in
+every cycle, so the poison never acts in a top-level test. Every wrapper of
+``mrm_verify`` and every wrapper of the checker, first path and scheduler
+is in macro form, and so are those of the ``chk_``, ``fp_unit`` and
+``sched_unit`` tests. The correlator unit tests keep their CIR banks in
+flops, read only when a task or a read asks, and these are the only
+consumers outside ``common_wrappers`` that the poison tests. A late
+consumer of a macro-form array is caught only as far as the macro models
+catch it.
+
 Verify build testbench
 ----------------------
 
@@ -1684,6 +1735,12 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
      - 0
      - 0
      - 0
+   * - m520 to m536 (by hand)
+     - The simulation-only read data poison of both RAM wrappers and their synthesized read lines
+     - 16
+     - 1
+     - 0
+     - 0
 
 The rows of m041 to m050 are these:
 
@@ -2214,6 +2271,23 @@ validation rules of the specification. The seven rows over the DC offset
 table (m288 and m291 to m296) were then run again with
 ``scripts/mutants.py -j 1``, and the test kills all of them, in 90 to
 121 s each.
+
+m520 to m536 are written by hand over the lines of the RAM wrappers that
+carry the read data poison, because the draw leaves out ``rtl/common``.
+Each row turns the poison off in some or all late cycles (the valid flag
+stuck high or set in idle cycles, the mask zeroed or dropped from the read
+data), poisons the valid cycle, freezes the mask or drops the
+always-inverted bit 0. ``common_wrappers`` kills all of
+them through its late samples, its reference array or ``a_read_data``.
+m520 and m529 invert the read line that synthesis keeps, which only
+``common_wrappers_synth`` builds, and it kills both. m524 steps the mask
+counter down instead of up. The mask still changes every cycle, so no test
+can tell, and ``scripts/mutants_eqy.py m524`` proves the module equivalent
+for synthesis. Note that this proof holds for any change of a
+simulation-only line, because Yosys defines SYNTHESIS, so it says nothing
+about the poison in simulation. The rows were run with ``make mutants
+MUTANT_JOBS=2 MUTANT_IDS="m520 ... m536"`` in 6.9 minutes of CPU time
+(about 20 s a row), and m524 again after its proof was recorded.
 
 m404 loads the correlator's DMA lane register on the row reads of fp too.
 The DMA takes the lane only while ``cor_lane_valid`` is high, which the

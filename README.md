@@ -374,12 +374,16 @@ wrappers 573.
   the checker's last event and current task are also cleared at every job
   end, which the bound assertions `a_table_neg_cleared` and
   `a_polarity_cleared` check.
+- The read data poison of the RAM wrappers covers their flop form only. At
+  the shipped sizes that is the correlator's 128 sample window banks of
+  the inline build, which are read in every cycle, so the poison never
+  acts in a top-level test. It acts on the correlator's CIR banks in the
+  correlator unit tests. Every other wrapper, and every wrapper of the
+  verify build, is in macro form, where a consumer that samples late fails
+  only if the macro model returns other data outside the valid cycle.
 - Items of the read before tape-out that were not changed. The fp placement pass
   needs write-back rows at least 32 cycles apart and gets them 43 or more
-  apart, which the assertion `a_row_free` checks in simulation only. The
-  RAM wrappers' rule that read data is valid only in the cycle after a
-  read is checked by a bound checker on the wrappers, but a consumer that
-  samples later would pass every test that builds the flop form.
+  apart, which the assertion `a_row_free` checks in simulation only.
 
 ## Changes in 1.0
 
@@ -442,3 +446,7 @@ wrappers 573.
   internal rules and two by a SymbiYosys miter from reset.
 - `make ci` deletes each test's build once no test needs it, reports a full
   disk by name, and keeps the mutant run's copies and object cache small.
+- In simulation the flop form of both RAM wrappers poisons its read data
+  outside the cycle after a read, so a consumer that samples late fails in
+  every test that builds it (`common_wrappers`). Synthesis keeps the plain
+  read register, which `common_wrappers_synth` simulates.
