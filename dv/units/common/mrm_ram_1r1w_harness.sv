@@ -51,8 +51,8 @@ module mrm_ram_1r1w_harness #(
   );
 
   // Reference array, contents undefined after reset
-  logic   [    WIDTH-1:0] model_data   [DEPTH];
-  bit                     model_known  [DEPTH];
+  logic   [    WIDTH-1:0] model_data     [DEPTH];
+  bit                     model_known    [DEPTH];
   bit                     expect_read;
   bit                     expect_known;
   logic   [    WIDTH-1:0] expect_data;
@@ -141,7 +141,7 @@ module mrm_ram_1r1w_harness #(
         model_known[wr_addr] = 1'b1;
       end
     end
-    last_wr_en = wr_en;
+    last_wr_en   = wr_en;
     last_wr_addr = wr_addr;
 
     // Sample late in the flop form, which must not return the held word
@@ -153,8 +153,7 @@ module mrm_ram_1r1w_harness #(
       late_samples <= late_samples + 1;
       if (rd_data == held_data) begin
         errors <= errors + 1;
-        $display("%s: late sample returned the held word %h at cycle %0d", NAME, held_data,
-                 cycle);
+        $display("%s: late sample returned the held word %h at cycle %0d", NAME, held_data, cycle);
       end
       if (last_late && rd_data != last_late_data) begin
         late_changes <= late_changes + 1;

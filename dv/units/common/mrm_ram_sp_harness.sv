@@ -46,8 +46,8 @@ module mrm_ram_sp_harness #(
   );
 
   // Reference array
-  logic [    WIDTH-1:0] model_data   [DEPTH];
-  bit                   model_known  [DEPTH];
+  logic [    WIDTH-1:0] model_data     [DEPTH];
+  bit                   model_known    [DEPTH];
   bit                   expect_read;
   bit                   expect_known;
   logic [    WIDTH-1:0] expect_data;
