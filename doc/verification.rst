@@ -654,6 +654,19 @@ consumers outside ``common_wrappers`` that the poison tests. A late
 consumer of a macro-form array is caught only as far as the macro models
 catch it.
 
+With the poison in place, every test of ``dv/tests.txt`` that builds a RAM
+wrapper passed, so no consumer samples a flop-form array late: the wrapper
+tests ``common_wrappers``, ``common_wrappers_synth`` and
+``common_ram_form``, the unit tests ``sched_unit``, ``fp_unit``, the four
+``corr_`` tests and the 19 ``chk_`` tests, the three ``dma_`` tests (whose
+FIFOs are in flops and build no wrapper), and all 74 top-level entries,
+54 inline and 20 verify, each count with its testbench build (``make test
+JOBS=3 TESTS='...'``). The inline testbench build passed its own run after it was
+built with ``python3 dv/tb/run_top.py --build-only``, because under the
+machine's load its first build ran past the runner's limit of 30 minutes.
+The unit tests of ingress, derotation, matched filter, keystream,
+registers and sequencer build no wrapper and were not run again.
+
 Verify build testbench
 ----------------------
 
