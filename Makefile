@@ -6,7 +6,8 @@
 #   make test      every test of dv/tests.txt (lint and elab are the first two)
 #   make coverage  tests with coverage, line and branch per unit, covergroup bins
 #   make formal    every proof in dv/formal
-#   make mutants   every row of dv/mutants/mutants.tsv against its test
+#   make mutants   every row of dv/mutants/mutants.tsv against its test, and
+#                  the record of that run in dv/mutants/last_run.tsv
 #   make synth     full-size synthesis and slow-corner timing of mrm_inline
 #   make pnr       OpenROAD flow on one top (PNR_PARAMS for reduced sizes)
 #   make pnr-units OpenROAD flow on each unit (UNITS=...) and the layout table
@@ -33,6 +34,12 @@ REMOVE_BUILDS ?= 0
 # Object cache of the mutant run, which holds the baseline build of every
 # testbench that a row names
 MUTANT_CACHE_SIZE ?= 1G
+# MUTANT_CI=1 runs the sign-off rows and the rows of every unit whose RTL
+# differs from dv/mutants/last_run.tsv. A run of the whole table writes that
+# record, and only from a committed tree unless MUTANT_RECORD=force is set
+# (MUTANT_RECORD=0 writes none).
+MUTANT_CI ?= 0
+MUTANT_RECORD ?=
 
 # Verilator line coverage counts statement blocks and branch coverage counts
 # if, else and case arms. Both must reach this percentage.
@@ -90,7 +97,7 @@ need_flow = test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
 
 .PHONY: help ci lint elab test coverage formal mutants synth pnr pnr-units pnr-table gls clean
 help:
-	@sed -n '3,18p' Makefile
+	@sed -n '3,19p' Makefile
 
 ci:
 	@$(MAKE) --no-print-directory test REMOVE_BUILDS=1
@@ -153,7 +160,9 @@ formal:
 mutants:
 	@$(call need,$(PYTHON) verilator)
 	$(PYTHON) scripts/mutants.py -j $(MUTANT_JOBS) --timeout $(TEST_TIMEOUT) \
-	  --cache-size $(MUTANT_CACHE_SIZE) $(MUTANT_IDS)
+	  --cache-size $(MUTANT_CACHE_SIZE) $(if $(filter 1,$(MUTANT_CI)),--ci) \
+	  $(if $(filter 0,$(MUTANT_RECORD)),--no-record) \
+	  $(if $(filter force,$(MUTANT_RECORD)),--force-record) $(MUTANT_IDS)
 
 synth:
 	@$(call need,yosys sta)
