@@ -1308,8 +1308,9 @@ The seventh column of a row holds its note. A row proved equivalent reads
 survivor that no test reaches and no proof decides reads ``open:`` with the
 reason. It is reported apart and does not fail the run, and the README
 lists every open row as a known issue, because each one breaks the sign-off
-rule. A run of the whole table skips the test of every row with a note,
-because that test cannot change the row's outcome. Naming the rows
+rule. A run of the whole table, and the CI run below, skip the test of
+every row with a note, because that test cannot change the row's outcome.
+Naming the rows
 (``scripts/mutants.py m259 m302``) runs their tests, which is how a proof
 or a listing is checked again. A row proved with a miter
 (``--method miter``, below) is proved again in every run, whole or named, and counts as
@@ -1317,6 +1318,42 @@ equivalent only when that proof passes, because the proof takes about a
 minute and a later change of the RTL can break it. A mutant whose
 simulation hangs is stopped at three times the unchanged run of its test,
 and never before ten minutes.
+
+CI does not run the whole table, which takes about 150 CPU-minutes.
+``make mutants`` without row ids decides every row and then writes
+``dv/mutants/last_run.tsv``, a generated file that is committed after the
+run. It holds the commit that the run started from, a SHA-256 fingerprint
+of each unit's RTL, the outcome counts and the outcome of every row. A unit
+is a folder of ``rtl/`` (``chk``, ``common``, ``corr`` and so on), and its
+fingerprint covers the unit's own files and every file that they include,
+so a change of ``rtl/include/mrm_defs.vh`` changes the fingerprint of every
+unit that includes it. The fingerprints need no git, so a clean clone or
+an unpacked copy compares them the same way. A run from a tree with
+uncommitted changes stops at once, because its record could not be
+compared with any commit later. ``MUTANT_RECORD=force`` writes the record
+anyway, with ``+changes`` after the commit, and ``MUTANT_RECORD=0`` runs
+the table without writing one.
+
+The ``mutants`` test of ``dv/tests.txt`` runs ``make mutants MUTANT_CI=1``.
+It always runs the sign-off set, which is the first 30 rows of the table
+(m001 to m032), and adds:
+
+- every row of a unit whose fingerprint differs from the record,
+- every row that the record does not hold or holds with other cells,
+- every row whose recorded outcome fails the sign-off.
+
+It prints the units that differ and the number of rows that each adds, so
+a change to a unit is always tried against that unit's own rows. A missing
+or unreadable record fails the test, as do a survivor, a build error, a
+time-out and a row that cannot run. Note that the rows of a unit test only
+the RTL of their own unit: a change to ``rtl/common`` runs the rows of
+``rtl/common``, not those of the units that instantiate it.
+
+The sign-off set holds the rows of the first draw across the units. That
+draw gave m001 to m030. m016 and m025 did not build and were removed, and
+m031 and m032 were drawn in their place, so the first 30 rows in table
+order are that draw. The outcome of the last whole-table run is the one
+that ``dv/mutants/last_run.tsv`` records, and the README quotes it.
 
 The first 30 rows were drawn across the units, 8 more over the verify-only
 stream front end, and rows m041 to m050 over the RTL lines changed since
