@@ -191,20 +191,25 @@ def ci_selection(rows, record_path):
         units = fingerprints()
     except (OSError, ValueError) as error:
         return None, f"cannot fingerprint the RTL: {error}"
-    changed = sorted(unit for unit, digest in units.items()
-                     if record["units"].get(unit) != digest)
+    # A unit that is gone since the record counts as changed, so its rows fail
+    changed = sorted(set(unit for unit, digest in units.items()
+                         if record["units"].get(unit) != digest) |
+                     (set(record["units"]) - set(units)))
     print(f"mutants: CI run against the record of commit {record['commit']} "
           f"({os.path.relpath(record_path, ROOT)})", flush=True)
 
     chosen = {row["id"]: "sign-off" for row in rows[:SIGN_OFF_ROWS]}
     per_unit = {unit: 0 for unit in changed}
     unit_rows = {unit: sum(unit_of(row["file"]) == unit for row in rows) for unit in changed}
-    others = {"not in the record or edited since": 0, "failing in the record": 0}
+    others = {"not in the record or edited since": 0, "failing in the record": 0,
+              "outside the unit folders": 0}
     for row in rows:
         unit = unit_of(row["file"])
         recorded = record["row"].get(row["id"])
         if unit in per_unit:
             reason = "unit"
+        elif unit is None:
+            reason = "outside the unit folders"
         elif recorded is None or recorded[1] != row_digest(row):
             reason = "not in the record or edited since"
         elif recorded[0] in FAILING:
