@@ -1319,7 +1319,10 @@ minute and a later change of the RTL can break it. A mutant whose
 simulation hangs is stopped at three times the unchanged run of its test,
 and never before ten minutes.
 
-CI does not run the whole table, which takes about 150 CPU-minutes.
+CI does not run the whole table, which took 93.2 CPU-minutes in the run
+that the record below holds and 147.2 in the release CI run, more than two
+cores can give within an hour beside the other tests.
+
 ``make mutants`` without row ids decides every row and then writes
 ``dv/mutants/last_run.tsv``, a generated file that is committed after the
 run. It holds the commit that the run started from, a SHA-256 fingerprint
@@ -1338,16 +1341,18 @@ The ``mutants`` test of ``dv/tests.txt`` runs ``make mutants MUTANT_CI=1``.
 It always runs the sign-off set, which is the first 30 rows of the table
 (m001 to m032), and adds:
 
-- every row of a unit whose fingerprint differs from the record,
+- every row of a unit whose fingerprint differs from the record, or whose
+  folder is gone,
 - every row that the record does not hold or holds with other cells,
-- every row whose recorded outcome fails the sign-off.
+- every row whose recorded outcome fails the sign-off,
+- every row of a file outside the unit folders.
 
 It prints the units that differ and the number of rows that each adds, so
 a change to a unit is always tried against that unit's own rows. A missing
 or unreadable record fails the test, as do a survivor, a build error, a
 time-out and a row that cannot run. Note that the rows of a unit test only
-the RTL of their own unit: a change to ``rtl/common`` runs the rows of
-``rtl/common``, not those of the units that instantiate it.
+the RTL of their own unit, so a change to ``rtl/common`` runs the rows of
+``rtl/common`` and not those of the units that instantiate it.
 
 The sign-off set holds the rows of the first draw across the units. That
 draw gave m001 to m030. m016 and m025 did not build and were removed, and

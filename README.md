@@ -88,11 +88,11 @@ command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-It runs lint and elaboration of both builds, every test of
-`dv/tests.txt` (unit tests, top-level tests of both builds, the mutants,
-the proofs and the model's rate and timestamp measurements in their CI
-form) and ends with a line `N passed, M failed`. Tests listed in
-`dv/known_issues.txt` run and are reported but do not fail the run.
+It runs every test of `dv/tests.txt` and ends with a line
+`N passed, M failed`. Tests listed in `dv/known_issues.txt` run and are
+reported but do not fail the run. The runner takes half of the cores that
+`nproc` gives, and at least two, because the mutant run and the proofs
+start their own workers beside it.
 
 `make ci` deletes the Verilator build of a test once the test, every test
 that shares its build folder and every test that waits for it (`after=`)
@@ -125,11 +125,43 @@ the free space of the build disk at the start and at the end, and
 or cannot start for lack of space, fails with `THE DISK IS FULL` in its
 reason, and the run ends with a list of such tests.
 
-These targets run outside CI, because each takes from half an hour to
-several hours: `make coverage`, `make synth`, `make pnr-units` with
-`make pnr-table`, `make gls`, `make rates`, `make rates-full`,
-`make ts-full` and `make fp-error`. `make formal` and `make mutants` also
-run on their own, and CI runs both as tests.
+### What CI runs
+
+CI must finish within an hour on a machine with two cores. The table
+gives what `make ci` runs, what runs only through its own make target, and
+the last figure of each. CPU times are user and system time as the test
+runner counts them. The two-core CI run is the one in the first row of the
+results table. The figures of the other rows were not measured again for
+this table, and the results table gives each with the target and commit
+that measured it.
+
+| Check | In CI (`make ci`) | Only outside CI | Last figure |
+|---|---|---|---|
+| Lint and elaboration of both builds | tests `lint` and `elab` | `make lint` and `make elab` alone | pass, 31.2 CPU-seconds, two-core CI run at 55b864a |
+| Unit and top-level tests of both builds, directed and random, with the latency, bit-exact, long-STS, heavy-load and full-rate measurements | every test of `dv/tests.txt` | `make test` alone | 127 passed, 0 failed, 1 known issue (`model_rates`), the whole run 30.2 min and 58.2 CPU-minutes, two-core CI run at 55b864a |
+| Proofs | test `formal`, every task at its stated depth | `make formal` alone | 22 tasks of 11 proofs pass, 19.8 CPU-minutes, two-core CI run at 55b864a |
+| Mutants | test `mutants` (`make mutants MUTANT_CI=1`): the 30 sign-off rows m001 to m032, and every row of a unit whose RTL differs from the record `dv/mutants/last_run.tsv` | `make mutants`: the whole table, which writes that record | CI: 30 rows, 23 killed, 6 equivalent, 1 waived, 11.9 CPU-minutes, two-core CI run at 55b864a. Whole table: the results table below |
+| Check rates | test `model_rates`, 500 frames of each kind (a known issue) | `make rates` (2,000 frames), `make rates-full` (up to 16,384 pulses) | results table below |
+| Timestamp accuracy | test `model_ts_accuracy`, 2,000 frames of up to 1,024 pulses | `make ts-full` (up to 16,384 pulses) | results table below |
+| First path against the true delay | | `make fp-error` | results table below |
+| Line, branch and functional coverage | | `make coverage` | results table below, at commit 350082a |
+| Synthesis, layout and gate-level simulation | | `make synth`, `make pnr`, `make pnr-units`, `make pnr-table`, `make gls` | results table below |
+
+The whole mutant table took 93.2 CPU-minutes in the run that the record
+holds (147.2 in the release CI run on eight cores), which two cores cannot
+give within the hour beside the other tests, so CI runs only part of it.
+`make mutants` decides every row and writes the record, which holds the commit it ran on, a
+fingerprint of each unit's RTL and the outcome of every row. The CI run
+takes the first 30 rows of the table, which are the first draw across the
+units, and adds every row of each unit whose fingerprint differs from the
+record, every row that the record lacks and every row that it gives as
+failing. A missing record, a survivor, a build error or a time-out fails
+the test. Once the RTL has changed, run `make mutants` on the committed
+tree and commit the record it writes, so that CI goes back to the sign-off
+rows. The run refuses to write a record from a tree with uncommitted
+changes (`MUTANT_RECORD=force` writes one anyway and marks it, and
+`MUTANT_RECORD=0` writes none). The verification plan (section "Mutants")
+describes the fingerprints and the selection.
 
 | Path | Contents |
 |---|---|
@@ -141,7 +173,7 @@ run on their own, and CI runs both as tests.
 | `dv/units/` | Unit testbenches |
 | `dv/checkers/` | Bound assertion checkers |
 | `dv/formal/` | SymbiYosys proofs |
-| `dv/mutants/` | Mutant table (deliberate test bugs, applied to copies) |
+| `dv/mutants/` | Mutant table (deliberate test bugs, applied to copies) and the generated record of the last whole-table run |
 | `syn/` | Synthesis, timing and layout configuration |
 | `sw/` | Register header |
 
@@ -152,7 +184,7 @@ requirement's targets are given beside them.
 
 | Measure | Result | Target | Measured by |
 |---|---|---|---|
-| Checks in CI (lint and elab of both builds, the unit and top-level tests, the mutants, the proofs and the model's measurements in their CI form) | 127 passed, 0 failed, 1 known issue (`model_rates`), 38 min and 236.7 CPU-minutes (the mutants 147.2, all 313 rows decided: 281 killed, 30 equivalent, 2 waived) on 8 cores, `build/` at most 1,853 MB, at commit 6cc2b33 | all pass | `make ci` (`.ci/run` on a clean clone with an empty HOME) |
+| Checks in CI (lint and elab of both builds, the unit and top-level tests, the sign-off mutants, the proofs and the model's measurements in their CI form) | 127 passed, 0 failed, 1 known issue (`model_rates`), 30.2 min and 58.2 CPU-minutes on two cores (the mutants 11.9, the proofs 19.8), 225 MB in `build/` at the end, at commit 55b864a | all pass within 60 minutes on two cores | `.ci/run` on a clean clone with an empty HOME under `taskset -c 0,1` |
 | Bit-exact frames against the model, inline | 40 of 40 random frames, 8,919 words | 40 frames | test `top_random40` |
 | Bit-exact frames against the model, verify | 40 of 40 random frames, 2,384 words | 40 frames | test `top_verify_random40` |
 | Bit-exact attacked frames, Cicada and the three early-detect/late-commit variants at spacings 4, 8 and 16, -10 to +20 dB, 64 to 4,096 pulses | 12 of 12 frames in each build (9,720 words inline, 1,644 verify), and 3 of 3 aliased spacing-4 multipath frames (1,438 words) | every kind and variant | tests `top_attack_variants`, `top_verify_attack_variants`, `top_alias_s4` |
@@ -168,7 +200,7 @@ requirement's targets are given beside them.
 | Detection, Cicada frames that moved the first path 1 m or more | 1,733 of 2,000 (86.65%), 37,195 drawn | at least 99% | `make rates` |
 | Detection, causal early-detect/late-commit frames that moved the first path 1 m or more | 1,455 of 2,000 (72.75%), 47,683 drawn | at least 99% | `make rates` |
 | Formal proofs | 11 proofs in 22 tasks, all pass (depths below) | all pass | `make formal` |
-| Mutants (deliberate one-line faults, applied to copies) | 313 rows: 281 killed, 30 proved equivalent, 2 waived, none open | every mutant killed or proved equivalent, at most two waived | `make mutants` (the whole table, in the CI run) |
+| Mutants (deliberate one-line faults, applied to copies) | the whole table of 313 rows at commit 9833db0, as `dv/mutants/last_run.tsv` records it: 281 killed, 30 proved equivalent, 2 waived, none open, survived, failed to build, timed out or not run, 93.2 CPU-minutes | every mutant killed or proved equivalent, at most two waived | `make mutants MUTANT_JOBS=3` (the whole table, outside CI, on a machine shared with other jobs) |
 | Line and branch coverage, every test of `dv/tests.txt` that simulates RTL (116 tests), at commit 350082a | 99.4% of lines (1,384 of 1,392) and 99.8% of branches (1,032 of 1,034), every unit at 98% or more, 9 points excluded with reasons, 1 line point uncovered (unreachable after reset, listed in the known issues), 10 of 10 checker cover properties hit | 90% per unit | `make coverage COVERAGE_JOBS=3 COVERAGE_TIMEOUT=12000` |
 | Functional coverage of the top-level testbenches (72 tests), at commit 350082a | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
 | Full-size synthesis, inline, at commit 350082a | 750,102 cells, 126,621 um2 with 186 RAM macros, worst setup slack +360.1 ps before placement (data pins only), 2 h 21 min and 3.5 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_inline DESIGN_LIST=rtl/inline.f NUM_CORES=2` |
@@ -302,13 +334,15 @@ wrappers 573.
   No test can reach it after reset. Verilator's line and branch points
   leave out continuous assignments, and toggle and expression coverage are
   not collected.
-- The CI run takes 236.7 CPU-minutes against a budget of about 200, and
-  the mutant run alone 147.2 (313 rows, each row with a test a fresh
-  unoptimized build of its testbench that takes its unchanged objects from
-  the baseline's cache). On a two-core machine the run would come close to
-  or pass its 120-minute limit. The cache made only the checker's rows
-  cheaper (about 50 s to 10 s each), and the table grew by 56 rows this
-  release. With the build deletion, `build/` peaked at 1,853 MB in that
+- CI runs 30 of the 313 mutant rows while the record matches the RTL. A
+  change to a unit adds every row of that unit, and a change to
+  `rtl/include/mrm_defs.vh` adds the rows of every unit that includes it,
+  which is nearly the whole table (93.2 CPU-minutes in the recorded run).
+  On two cores such a run takes well over an hour, so a landing that
+  changes the RTL should also commit a record written by `make mutants`.
+  A unit's rows try only that unit's own RTL, so a change to `rtl/common`
+  does not run the rows of the units that instantiate the wrappers. With
+  the build deletion, `build/` peaked at 1,853 MB in the 8-core release
   run, against 8.3 GB before, when a CI machine with less free disk failed
   with a full disk.
 - Two mutants are waived, which is the limit: m015 and m036 each hang the
@@ -442,3 +476,6 @@ wrappers 573.
   internal rules and two by a SymbiYosys miter from reset.
 - `make ci` deletes each test's build once no test needs it, reports a full
   disk by name, and keeps the mutant run's copies and object cache small.
+- CI runs the 30 sign-off mutants and every mutant of a unit whose RTL
+  differs from the record of the last whole-table run, which `make mutants`
+  writes, so that it finishes within an hour on two cores.
