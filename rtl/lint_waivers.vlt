@@ -3,7 +3,7 @@
 // Padding bits of the last macro column are written as zero and never read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/mrm_ram_*.v" -match "*'padded_rd_data'*"
 
-// Flop arrays narrower than 32 bits take only the low bits of the
+// Arrays narrower than 32 bits take only the low bits of the
 // simulation-only poison word
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/mrm_ram_*.v" -match "*'poison_word'*"
 

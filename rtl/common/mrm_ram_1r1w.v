@@ -21,7 +21,10 @@ module mrm_ram_1r1w #(
   // Keep small arrays in flops unless the instance asks for macros. A read
   // of the address being written returns the old data in both forms. Read
   // data is valid only in the cycle after a read, and a consumer must take
-  // it then.
+  // it then. Simulation poisons it in every other cycle, in both forms,
+  // because the flop register and the macro output latch would both hold
+  // it and hide a late consumer. Synthesis defines SYNTHESIS and keeps the
+  // plain data.
   generate
     if (FORCE_MACROS == 0 && DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
       reg [WIDTH-1:0] memory[0:DEPTH-1];
@@ -43,31 +46,15 @@ module mrm_ram_1r1w #(
 `ifdef SYNTHESIS
       assign rd_data = rd_data_q;
 `else
-      reg              read_valid_q;
-      reg  [     31:0] poison_state_q;
-      wire [     31:0] poison_mix;
-      wire [     31:0] poison_word;
-      wire [WIDTH-1:0] poison_mask;
-
-      // Poison read data outside its valid cycle. The flop register holds
-      // it, so in simulation the word is XORed with a changing mask there,
-      // and a consumer that samples late fails in every test. Synthesis
-      // defines SYNTHESIS and keeps the plain register.
-      always @(posedge clk) begin
-        read_valid_q   <= rd_en;
-        poison_state_q <= poison_state_q + 32'h9e37_79b9;
-      end
-
-      // Mix the counter into the mask, low bit always set
-      assign poison_mix  = (poison_state_q ^ (poison_state_q >> 16)) * 32'h045d_9f3b;
-      assign poison_word = (poison_mix ^ (poison_mix >> 16)) | 32'd1;
-
-      genvar bit_index;
-      for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 1) begin : g_poison
-        assign poison_mask[bit_index] = poison_word[bit_index%32];
-      end
-
-      assign rd_data = read_valid_q ? rd_data_q : rd_data_q ^ poison_mask;
+      // Poison late read data
+      mrm_ram_poison #(
+          .WIDTH(WIDTH)
+      ) poison (
+          .clk      (clk),
+          .rd_en    (rd_en),
+          .held_data(rd_data_q),
+          .rd_data  (rd_data)
+      );
 `endif
     end else begin : g_macros
       reg                   pending_valid_q;
@@ -77,6 +64,7 @@ module mrm_ram_1r1w #(
       reg  [     WIDTH-1:0] forward_data_q;
       wire                  tiles_rd_en;
       wire [     WIDTH-1:0] tiles_rd_data;
+      wire [     WIDTH-1:0] held_data;
 
       // Hold each write for one cycle before it reaches the macro. The
       // fakeregfile views give no rule for a read and a write of one address
@@ -114,8 +102,22 @@ module mrm_ram_1r1w #(
         end
       end
 
-      assign rd_data = forward_q ? forward_data_q : tiles_rd_data;
+      assign held_data   = forward_q ? forward_data_q : tiles_rd_data;
       assign tiles_rd_en = rd_en && !(pending_valid_q && (pending_addr_q == rd_addr));
+
+      // Poison late read data, forwarded or from the tiles
+`ifdef SYNTHESIS
+      assign rd_data = held_data;
+`else
+      mrm_ram_poison #(
+          .WIDTH(WIDTH)
+      ) poison (
+          .clk      (clk),
+          .rd_en    (rd_en),
+          .held_data(held_data),
+          .rd_data  (rd_data)
+      );
+`endif
 
       mrm_ram_tiles #(
           .TWO_PORT  (1),

@@ -19,7 +19,9 @@ module mrm_ram_sp #(
   // Keep small arrays in flops unless the instance asks for macros. An
   // access is a write when wr_en is high and a read otherwise. Read data is
   // valid only in the cycle after a read, and a consumer must take it then,
-  // in both forms.
+  // in both forms. Simulation poisons it in every other cycle, because the
+  // flop register and the macro output latch would both hold it and hide a
+  // late consumer. Synthesis defines SYNTHESIS and keeps the plain data.
   generate
     if (FORCE_MACROS == 0 && DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
       reg [WIDTH-1:0] memory[0:DEPTH-1];
@@ -41,35 +43,24 @@ module mrm_ram_sp #(
 `ifdef SYNTHESIS
       assign rd_data = rd_data_q;
 `else
-      reg              read_valid_q;
-      reg  [     31:0] poison_state_q;
-      wire [     31:0] poison_mix;
-      wire [     31:0] poison_word;
-      wire [WIDTH-1:0] poison_mask;
+      wire read_en;
 
-      // Poison read data outside its valid cycle. The flop register holds
-      // it, so in simulation the word is XORed with a changing mask there,
-      // and a consumer that samples late fails in every test. Synthesis
-      // defines SYNTHESIS and keeps the plain register.
-      always @(posedge clk) begin
-        read_valid_q   <= en && !wr_en;
-        poison_state_q <= poison_state_q + 32'h9e37_79b9;
-      end
+      // Poison late read data
+      assign read_en = en && !wr_en;
 
-      // Mix the counter into the mask, low bit always set
-      assign poison_mix  = (poison_state_q ^ (poison_state_q >> 16)) * 32'h045d_9f3b;
-      assign poison_word = (poison_mix ^ (poison_mix >> 16)) | 32'd1;
-
-      genvar bit_index;
-      for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 1) begin : g_poison
-        assign poison_mask[bit_index] = poison_word[bit_index%32];
-      end
-
-      assign rd_data = read_valid_q ? rd_data_q : rd_data_q ^ poison_mask;
+      mrm_ram_poison #(
+          .WIDTH(WIDTH)
+      ) poison (
+          .clk      (clk),
+          .rd_en    (read_en),
+          .held_data(rd_data_q),
+          .rd_data  (rd_data)
+      );
 `endif
     end else begin : g_macros
-      wire tiles_wr_en;
-      wire tiles_rd_en;
+      wire             tiles_wr_en;
+      wire             tiles_rd_en;
+      wire [WIDTH-1:0] tiles_rd_data;
 
       assign tiles_wr_en = en && wr_en;
       assign tiles_rd_en = en && !wr_en;
@@ -86,8 +77,22 @@ module mrm_ram_sp #(
           .wr_data(wr_data),
           .rd_en  (tiles_rd_en),
           .rd_addr(addr),
-          .rd_data(rd_data)
+          .rd_data(tiles_rd_data)
       );
+
+      // Poison late read data
+`ifdef SYNTHESIS
+      assign rd_data = tiles_rd_data;
+`else
+      mrm_ram_poison #(
+          .WIDTH(WIDTH)
+      ) poison (
+          .clk      (clk),
+          .rd_en    (tiles_rd_en),
+          .held_data(tiles_rd_data),
+          .rd_data  (rd_data)
+      );
+`endif
     end
   endgenerate
 
