@@ -19,12 +19,13 @@ module mrm_ram_1r1w_harness #(
   localparam int AddrWidth = $clog2(DEPTH);
   localparam int ResetCycle = 3000;
 
-  // Late samples of the flop form read the poison, except in a build with
-  // SYNTHESIS defined, which simulates the synthesized register
+  // Late samples read the poison in both forms, except in a build with
+  // SYNTHESIS defined, which simulates the synthesized logic. There the flop
+  // register and the macro output latch hold the word.
 `ifdef SYNTHESIS
   localparam bit Poisoned = 1'b0;
 `else
-  localparam bit Poisoned = FORCE_MACROS == 0 && DEPTH * WIDTH <= 4096;
+  localparam bit Poisoned = 1'b1;
 `endif
 
   logic                 rst_n;
@@ -144,16 +145,25 @@ module mrm_ram_1r1w_harness #(
     last_wr_en   = wr_en;
     last_wr_addr = wr_addr;
 
-    // Sample late in the flop form, which must not return the held word
-    if (last_rd_en) begin
+    // Sample late, which must not return the held word unless synthesized.
+    // A reset clears the forwarding flag of the macro form, so the held word
+    // is taken again after it.
+    if (!rst_n) begin
+      read_seen = 1'b0;
+    end else if (last_rd_en) begin
       held_data = rd_data;
       read_seen = 1'b1;
       last_late = 1'b0;
-    end else if (Poisoned && read_seen) begin
+    end else if (read_seen) begin
       late_samples <= late_samples + 1;
-      if (rd_data == held_data) begin
+      if (Poisoned && rd_data == held_data) begin
         errors <= errors + 1;
         $display("%s: late sample returned the held word %h at cycle %0d", NAME, held_data, cycle);
+      end
+      if (!Poisoned && rd_data != held_data) begin
+        errors <= errors + 1;
+        $display("%s: late sample %h lost the held word %h at cycle %0d", NAME, rd_data, held_data,
+                 cycle);
       end
       if (last_late && rd_data != last_late_data) begin
         late_changes <= late_changes + 1;
@@ -202,14 +212,16 @@ module mrm_ram_1r1w_harness #(
     wait (reads >= READS && cycle > ResetCycle + 100);
     @(posedge clk);
     // A one-bit word can only be inverted, so its late samples never change
-    complete = collisions > 0 && follow_reads > 0 && resets > 0 &&
-        (!Poisoned || (late_samples > 0 && (WIDTH == 1 || late_changes > 0)));
+    complete = collisions > 0 && follow_reads > 0 && resets > 0 && late_samples > 0 &&
+        (!Poisoned || WIDTH == 1 || late_changes > 0);
     $display(
         "%s: %0d reads checked, %0d same-edge collisions, %0d reads after write, %0d reset cycles",
         NAME, reads, collisions, follow_reads, resets);
     if (Poisoned) begin
       $display("%s: %0d late samples differ from the held word, %0d changed from the last", NAME,
                late_samples, late_changes);
+    end else begin
+      $display("%s: %0d late samples kept the held word", NAME, late_samples);
     end
     done = 1'b1;
   end

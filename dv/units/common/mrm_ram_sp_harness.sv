@@ -18,13 +18,15 @@ module mrm_ram_sp_harness #(
 
   localparam int AddrWidth = $clog2(DEPTH);
 
-  // Late samples of the flop form read the poison, except in a build with
-  // SYNTHESIS defined, which simulates the synthesized register
+  // Late samples read the poison in both forms, except in a build with
+  // SYNTHESIS defined, which simulates the synthesized logic. There the flop
+  // register and the macro output latch hold the word.
 `ifdef SYNTHESIS
   localparam bit Poisoned = 1'b0;
 `else
-  localparam bit Poisoned = FORCE_MACROS == 0 && DEPTH * WIDTH <= 4096;
+  localparam bit Poisoned = 1'b1;
 `endif
+  localparam bit Macros = FORCE_MACROS != 0 || DEPTH * WIDTH > 4096;
 
   logic                 en;
   logic                 wr_en;
@@ -59,6 +61,8 @@ module mrm_ram_sp_harness #(
   logic [    WIDTH-1:0] held_data;
   logic [    WIDTH-1:0] last_late_data;
   bit                   last_late;
+  bit                   last_write;
+  bit                   held_unknown;
   int                   late_samples;
   int                   late_changes;
 
@@ -90,16 +94,26 @@ module mrm_ram_sp_harness #(
       end
     end
 
-    // Sample late in the flop form, which must not return the held word
+    // Sample late, which must not return the held word unless synthesized.
+    // A write leaves the macro output unknown until the next read, so those
+    // samples are not compared.
+    if (Macros && last_write) begin
+      held_unknown = 1'b1;
+    end
     if (expect_read) begin
       held_data = rd_data;
       read_seen = 1'b1;
       last_late = 1'b0;
-    end else if (Poisoned && read_seen) begin
+      held_unknown = 1'b0;
+    end else if (read_seen && !held_unknown) begin
       late_samples <= late_samples + 1;
-      if (rd_data == held_data) begin
+      if (Poisoned && rd_data == held_data) begin
         errors <= errors + 1;
         $display("%s: late sample returned the held word %h", NAME, held_data);
+      end
+      if (!Poisoned && rd_data != held_data) begin
+        errors <= errors + 1;
+        $display("%s: late sample %h lost the held word %h", NAME, rd_data, held_data);
       end
       if (last_late && rd_data != last_late_data) begin
         late_changes <= late_changes + 1;
@@ -109,6 +123,7 @@ module mrm_ram_sp_harness #(
     end
 
     expect_read  = en && !wr_en;
+    last_write   = en && wr_en;
     expect_known = model_known[addr];
     expect_data  = model_data[addr];
     if (expect_read && expect_known && addr == AddrWidth'(DEPTH - 1)) begin
@@ -143,6 +158,8 @@ module mrm_ram_sp_harness #(
     top_row_read = 1'b0;
     read_seen    = 1'b0;
     last_late    = 1'b0;
+    last_write   = 1'b0;
+    held_unknown = 1'b0;
     late_samples = 0;
     late_changes = 0;
     expect_read  = 1'b0;
@@ -157,12 +174,13 @@ module mrm_ram_sp_harness #(
     wait (reads >= READS);
     @(posedge clk);
     // A one-bit word can only be inverted, so its late samples never change
-    complete = top_row_read &&
-        (!Poisoned || (late_samples > 0 && (WIDTH == 1 || late_changes > 0)));
+    complete = top_row_read && late_samples > 0 && (!Poisoned || WIDTH == 1 || late_changes > 0);
     $display("%s: %0d reads checked, last address read %0b", NAME, reads, top_row_read);
     if (Poisoned) begin
       $display("%s: %0d late samples differ from the held word, %0d changed from the last", NAME,
                late_samples, late_changes);
+    end else begin
+      $display("%s: %0d late samples kept the held word", NAME, late_samples);
     end
     done = 1'b1;
   end
