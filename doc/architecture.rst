@@ -1429,21 +1429,30 @@ passes its bank data on only with the read valid, the block statistics take
 the block RAM data one cycle after each read, and the delay line and the
 FIFO's RAM form read every cycle.
 
-The read register of the flop form holds its word through cycles without a
-read, which a consumer must not rely on. In simulation the flop form
-therefore poisons its read data in every cycle that does not follow a read
-(a write or an idle cycle). It returns the held word XORed with a mask that
-changes from cycle to cycle and always inverts bit 0, so a consumer that
-samples late gets wrong data in every test that builds the flop form. The
-mask is a 32-bit counter stepped by an odd constant and mixed by a multiply,
-repeated across the word. The poison is written under ``ifndef
-SYNTHESIS``. Yosys' ``read_slang`` defines SYNTHESIS by default and the
-OpenROAD flow passes it, so ``make elab``, ``make synth``, the layout runs,
-the proofs and the mutant equivalence proofs all see the plain register,
-and the synthesized netlist of a wrapper is the same as without the
-poison. Verilator and slang do not define it, so ``make lint`` and every
-RTL simulation see the poison, except ``common_wrappers_synth``, which
-defines SYNTHESIS to simulate the synthesized wrappers.
+The read register of the flop form and the output latch of a macro both
+hold the word through cycles without a read, which a consumer must not rely
+on. In simulation both forms of both wrappers therefore poison their read
+data in every cycle that does not follow a read (a write or an idle cycle).
+They return the held word XORed with a mask that changes from cycle to
+cycle and always inverts bit 0, so a consumer that samples late gets wrong
+data in every test that builds the wrapper, whichever form the size
+selects. The mask is a 32-bit counter stepped by an odd constant and mixed
+by a multiply, repeated across the word. It is made in one module,
+``mrm_ram_poison``, which takes the read enable and the held word. In the
+macro form of ``mrm_ram_1r1w`` the held word is the output of the
+forwarding mux, so the forwarded data of a read of the address being
+written is valid in the same cycle as data from the tiles, and is poisoned
+after it in the same way.
+
+Each wrapper instantiates ``mrm_ram_poison`` under ``ifndef SYNTHESIS``
+and otherwise drives its read data straight from the register, the
+forwarding mux or the tiles. Yosys' ``read_slang`` defines SYNTHESIS by
+default and the OpenROAD flow passes it, so ``make elab``, ``make synth``,
+the layout runs, the proofs and the mutant equivalence proofs all see the
+plain read path, and the synthesized netlist of a wrapper is the same as
+without the poison. Verilator and slang do not define it, so ``make lint``
+and every RTL simulation see the poison, except ``common_wrappers_synth``,
+which defines SYNTHESIS to simulate the synthesized wrappers.
 
 The bound checker ``mrm_ram_checker`` is bound to every ``mrm_ram_1r1w``
 and ``mrm_ram_sp`` in every simulation. It mirrors the contents and asserts
@@ -1462,8 +1471,7 @@ An entry whose write a reset can drop is not checked until it is written
 again. ``mrm_ram_tiles_checker`` adds that a single-port tiling never reads
 and writes in one cycle and that the row held for a read exists. Neither
 checker sees when a consumer samples the data. A late sample shows up
-instead as wrong data in the consumer's own checks, through the poison of
-the flop form.
+instead as wrong data in the consumer's own checks, through the poison.
 
 ``mrm_fifo`` wraps its pointers at DEPTH, so DEPTH need not be a power of
 two. ``mrm_fifo_checker`` asserts that both pointers stay below DEPTH and

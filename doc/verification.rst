@@ -657,18 +657,22 @@ RAM wrapper tests
 ``common_wrappers`` drives random reads and writes into both RAM wrappers,
 in flops and on each macro tiling, and checks every read in the cycle after
 it against a reference array. The bound ``mrm_ram_checker`` checks the same
-rule on its own. In the flop form the harness also samples the read data in
-every cycle that does not follow a read, once a read has been seen. Such a
-late sample must differ from the word held since the last read, because the
-simulation poisons it (architecture, RAM wrappers). In a word wider than one
-bit, two late samples in a row must also differ at least once, because the
-mask changes. A one-bit word can only be inverted. A harness that saw no
-late sample, or no change above one bit, fails as incomplete.
+rule on its own. Every harness, flop or macro, also samples the read data
+in every cycle that does not follow a read, once a read has been seen.
+Such a late sample must differ from the word held since the last read,
+because the simulation poisons it (architecture, RAM wrappers). In a word
+wider than one bit, two late samples in a row must also differ at least
+once, because the mask changes. A one-bit word can only be inverted. A
+harness that saw no late sample, or no change above one bit, fails as
+incomplete. A reset starts the held word afresh in the two-port harness,
+because it clears the forwarding flag of the macro form. In the
+single-port macro form a write leaves the macro output unknown, so late
+samples after a write are not compared until the next read.
 
 .. list-table::
    :header-rows: 1
 
-   * - Flop harness
+   * - Harness
      - Shows
    * - ``ram_1r1w_64x32_flops``, ``ram_sp_128x16_flops``
      - Late samples of a typical flop array
@@ -676,42 +680,54 @@ late sample, or no change above one bit, fails as incomplete.
      - The mask repeated across a word wider than 32 bits
    * - ``ram_1r1w_64x1_flops``, ``ram_sp_64x1_flops``
      - Bit 0 inverted in every late sample
+   * - ``ram_1r1w_1280x24_regfile128x64``, ``ram_1r1w_48x100_regfile64x64``,
+       ``ram_1r1w_20x300_regfile32x46``, ``ram_1r1w_16x24_forced_regfile32x46``
+     - Late samples of the two-port macro form, after tile reads and after
+       forwarded reads
+   * - ``ram_sp_256x640_sram256x256``, ``ram_sp_1000x20_sram256x32``,
+       ``ram_sp_64x70_sram64x25``, ``ram_sp_32x20_forced_sram64x21``
+     - Late samples of the single-port macro form
 
 ``common_wrappers_synth`` builds the same testbench with SYNTHESIS
-defined, so it simulates the synthesized wrappers, whose flop form holds
-its read data. It checks every read in its valid cycle and skips the late
-samples. It is the only test that runs the read line of the flop form that
-synthesis keeps, and it kills the mutants on that line.
+defined, so it simulates the synthesized wrappers. It checks every read in
+its valid cycle, and every late sample must keep the held word, as the
+flop register and the macro output latch do. It is the only test that runs
+the read lines that synthesis keeps, and it kills the mutants on them.
 
-The poison was checked against synthesis once, by hand. Yosys
-(``read_slang -D SYNTHESIS``, then ``synth -flatten``) gave the same
-netlist, byte for byte, before and after the poison was added, for the
-two-port wrapper at 64 x 32, 16 x 3 and 2 x 24 (the correlator's window
-bank) and the single-port wrapper at 128 x 16 and 8 x 1. Without SYNTHESIS the netlist differs, so the guard
-is what keeps the poison out. ``make elab`` and ``make lint`` pass on
-both builds.
+``common_ram_form`` places both wrappers at six sizes around the
+4,096-bit flop limit, with and without FORCE_MACROS, and checks that each
+takes the form that the sizing rule gives. It then writes one word, reads
+it back and checks that every instance returns it in the cycle after the
+read and a different word in each of the four cycles after that, in either
+form.
+
+The poison was checked against synthesis by hand, for the flop and macro
+forms of both wrappers. Yosys (``read_slang -D SYNTHESIS``, then
+``synth -flatten``) gave the same ``stat`` before and after the poison was
+moved into ``mrm_ram_poison`` and added to the macro form, for the two-port
+wrapper at 64 x 32 (flops), 1280 x 24 and 16 x 24 with FORCE_MACROS (macros)
+and the single-port wrapper at 128 x 16 (flops), 1000 x 20 and 32 x 20 with
+FORCE_MACROS (macros). The written netlists were the same byte for byte
+except for 1280 x 24, where ABC mapped the forwarding compare to a
+different but equally large set of cells. With ``synth -flatten -noabc``,
+as the flow runs it, that netlist differs only in the numbering of two
+internal nets. ``make elab`` and ``make lint`` pass on both builds.
 
 At the sizes of the shipped builds, the flop form is used only by the
-correlator's 128 sample window banks in ``mrm_inline``, which are read in
-every cycle, so the poison never acts in a top-level test. Every wrapper of
+correlator's 128 sample window banks in ``mrm_inline``. Every wrapper of
 ``mrm_verify`` and every wrapper of the checker, first path and scheduler
 is in macro form, and so are those of the ``chk_``, ``fp_unit`` and
-``sched_unit`` tests. The correlator unit tests keep their CIR banks in
-flops, read only when a task or a read asks, and these are the only
-consumers outside ``common_wrappers`` that the poison tests. A late
-consumer of a macro-form array is caught only as far as the macro models
-catch it.
+``sched_unit`` tests. The poison covers both forms, so each of these
+tests fails if its unit samples a wrapper late.
 
-With the poison in place, every test of ``dv/tests.txt`` that builds a RAM
-wrapper passed, so no consumer samples a flop-form array late: the wrapper
-tests ``common_wrappers``, ``common_wrappers_synth`` and
-``common_ram_form``, the unit tests ``sched_unit``, ``fp_unit``, the four
-``corr_`` tests and the 19 ``chk_`` tests, the three ``dma_`` tests (whose
-FIFOs are in flops and build no wrapper), and all 74 top-level entries,
-54 inline and 20 verify, each count with its testbench build (``make test
-JOBS=3 TESTS='...'``). The inline testbench build passed its own run after it was
-built with ``python3 dv/tb/run_top.py --build-only``, because under the
-machine's load its first build ran past the runner's limit of 30 minutes.
+With the poison on both forms, every test of ``dv/tests.txt`` that builds
+a RAM wrapper passed (``make test JOBS=3 REMOVE_BUILDS=1
+TEST_TIMEOUT=3000 TESTS='...'``, run in batches): the wrapper tests
+``common_wrappers``, ``common_wrappers_synth`` and ``common_ram_form``,
+the unit tests ``sched_unit``, ``fp_unit``, the four ``corr_`` tests and
+the 19 ``chk_`` tests, the three ``dma_`` tests (whose FIFOs are in flops
+and build no wrapper), and all 74 top-level entries, 54 inline and 20
+verify, each count with its testbench build. No late consumer was found.
 The unit tests of ingress, derotation, matched filter, keystream,
 registers and sequencer build no wrapper and were not run again.
 
@@ -1935,8 +1951,14 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
      - 9
    * - m520 to m536 (by hand)
      - The simulation-only read data poison of both RAM wrappers and their synthesized read lines
-     - 16
-     - 1
+     - 2
+     - 0
+     - 0
+     - 15
+   * - m600 to m619 (by hand)
+     - The poison module ``mrm_ram_poison`` and the wrapper lines that feed it in both forms
+     - 20
+     - 0
      - 0
      - 0
 
@@ -2495,6 +2517,22 @@ simulation-only line, because Yosys defines SYNTHESIS, so it says nothing
 about the poison in simulation. The rows were run with ``make mutants
 MUTANT_JOBS=2 MUTANT_IDS="m520 ... m536"`` in 6.9 minutes of CPU time
 (about 20 s a row), and m524 again after its proof was recorded.
+
+When the poison moved into ``mrm_ram_poison`` and was added to the macro
+form, the lines of m521 to m528 and m530 to m536, m524 among them, left
+the wrappers, so those 15 rows were removed. m520 and m529 keep the
+synthesized read line of the flop form and moved with their text, as did
+m199, m200, m516 and m517. m600 to m619 are written by hand. m600 to m607
+repeat the earlier faults on the module's own lines. m608 to m619 keep the
+read enable of each form's poison high, feed it the write enable or the
+tile read enable in place of the read enable (which poisons a forwarded
+read in its valid cycle), drop the forwarded data from the held word, or
+invert the macro form's synthesized read line. ``common_wrappers`` or
+``common_wrappers_synth`` kills each of them, and m618 and m619 are also
+run against ``common_ram_form``, which kills both. The 26 rows m600 to
+m619, m520, m529, m516, m517, m199 and m200 were run with ``make mutants
+MUTANT_JOBS=2 MUTANT_IDS="..." TEST_TIMEOUT=3000`` and all were killed, in
+8.3 minutes of CPU time.
 
 m404 loads the correlator's DMA lane register on the row reads of fp too.
 The DMA takes the lane only while ``cor_lane_valid`` is high, which the

@@ -371,13 +371,6 @@ wrappers 573.
   (`a_wb_spacing`, `a_backlog_bound`) and only for a legal event stream.
   No hardware enforces it, so a backlog above 64 samples, which stays
   inside the sample window and raises no OVERRUN, would overlap two rows.
-- The read data poison of the RAM wrappers covers their flop form only. At
-  the shipped sizes that is the correlator's 128 sample window banks of
-  the inline build, which are read in every cycle, so the poison never
-  acts in a top-level test. It acts on the correlator's CIR banks in the
-  correlator unit tests. Every other wrapper, and every wrapper of the
-  verify build, is in macro form, where a consumer that samples late fails
-  only if the macro model returns other data outside the valid cycle.
 
 ## Changes in 1.0
 
@@ -459,7 +452,8 @@ wrappers 573.
   row buffer, a proof that the correlator answers an fp row read only two
   cycles after its request, and a correlator assertion on the spacing of
   write-back rows (`a_wb_spacing`).
-- In simulation the flop form of both RAM wrappers poisons its read data
-  outside the cycle after a read, so a consumer that samples late fails in
-  every test that builds it (`common_wrappers`). Synthesis keeps the plain
-  read register, which `common_wrappers_synth` simulates.
+- In simulation both RAM wrappers poison their read data outside the cycle
+  after a read, in the flop and the macro form, so a consumer that samples
+  late fails in every test that builds it (`common_wrappers`,
+  `common_ram_form`). Synthesis keeps the plain read path, which
+  `common_wrappers_synth` simulates.
