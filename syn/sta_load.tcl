@@ -14,9 +14,6 @@ foreach library [lsort [glob $libraries/fakeram7_*.lib $libraries/fakeregfile_*.
 }
 read_verilog $results/1_2_yosys.v
 link_design $design
-# Clocks are ideal before placement, so the neighbouring units' flops see
-# no insertion delay either
-set ::env(MRM_IO_LATENCY) 0
 read_sdc $project/syn/pnr/constraint.sdc
 
 # Reset nets have no buffer tree before placement, so time data pins only

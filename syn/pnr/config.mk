@@ -38,9 +38,6 @@ export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.55
 
 # Hold is repaired on estimated parasitics before detailed routing, so keep
-# a margin (ps) that the routed wires may take. The port delays' virtual
-# clock keeps its 250 ps latency at the fast corner, where a unit's own tree
-# is about 70 ps, so every output there needs a chain of hold buffers, and
-# the routed wires of mrm_derot took 24 ps from such a chain.
+# a margin (ps) that the routed wires may take
 export HOLD_SLACK_MARGIN ?= 40
 export NUM_CORES ?= $(shell nproc)
