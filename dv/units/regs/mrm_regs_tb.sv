@@ -823,14 +823,15 @@ module mrm_regs_tb;
     check_read(AddrDmaErr);
 
     // A one-cycle set in the very cycle the clear is applied also wins. The
-    // slave's write strobe is watched only to time the event.
+    // write applies in the cycle in which the slave holds both the address
+    // and the data with no response out, which closes both ready signals.
     for (int b = 0; b < 5; b++) begin
       raise_irq(b, 16'h0100 + 16'(b), 2'(b % 3));
       fork
         check_write(AddrIrqStatus, 32'd1 << b);
         begin
           @(negedge clk);
-          while (!(dut.wr_go && dut.aw_word_q == AddrIrqStatus[11:2])) @(negedge clk);
+          while (awready || wready || bvalid) @(negedge clk);
           case (b)
             0: rec_written = 1'b1;
             1: irq_verdict = 1'b1;
