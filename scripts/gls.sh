@@ -17,6 +17,15 @@ case $unit in
     bench=dv/units/derot/mrm_derot_tb.sv
     top=mrm_derot_tb
     args=""
+    options=""
+    ;;
+  mrm_regs)
+    bench=dv/units/regs/mrm_regs_tb.sv
+    top=mrm_regs_tb
+    args="+seed=1"
+    # The netlist is the inline build with VERIFY bound to 0, the testbench's
+    # default, and has no parameter left for the testbench to set
+    options="-Wno-PINNOTFOUND"
     ;;
   *)
     echo "gls: FAIL, no testbench set up for $unit on its netlist"
@@ -48,7 +57,7 @@ yosys -q -s "$script"
 # checkers are left out because they probe RTL signals that the netlist lacks.
 echo "gls: building $top on $netlist"
 verilator --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique \
-  -Wno-fatal -Wno-lint -Wno-style -Irtl/include -j 2 --top-module $top -Mdir "$out/obj" -o $top \
+  -Wno-fatal -Wno-lint -Wno-style $options -Irtl/include -j 2 --top-module $top -Mdir "$out/obj" -o $top \
   -f rtl/common/macros_sim/macros_sim.f "$out/cells.v" "$netlist" $bench >"$out/verilator.log" 2>&1 ||
   { tail -20 "$out/verilator.log"; echo "gls: FAIL, Verilator build"; exit 1; }
 echo "gls: running $top"
