@@ -1402,15 +1402,15 @@ negative setup or hold slack at either corner. The slacks are read from
 the routed database with the extracted parasitics of the finish step
 (``syn/pnr/corners.tcl``).
 
-The SDC times every port against a virtual clock, ``io_clk``, whose source
-latency of 250 ps (``MRM_IO_LATENCY``) stands for the clock tree of the
-neighbouring units, because the flops that drive and take a unit's ports
-sit on the same tree as its own. Inputs have a maximum delay of 40% of the
-period and a minimum of 5%, and outputs 40% and 2%. Hold is repaired before
-detailed routing with a margin of 40 ps (``HOLD_SLACK_MARGIN`` in
-``syn/pnr/config.mk``), except in the latest ``mrm_regs`` run (below).
-``make synth`` times the ports with no latency, because its clocks are
-ideal.
+The SDC times every port from the clock arrival at one of the unit's own
+flops, the first by name (``-reference_pin``), because the flops that drive
+and take a unit's ports sit in the neighbouring units on the same clock
+tree. That arrival is zero while the clock is ideal and follows the built
+tree at each corner once it is propagated. Inputs have a maximum delay of
+40% of the period and a minimum of 5%, and outputs 40% and 2%. Hold is
+repaired before detailed routing with a margin of 40 ps
+(``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``). ``make synth`` times the
+ports with the same SDC on ideal clocks.
 
 .. list-table:: Unit layouts (``make pnr-units``, ``make pnr-table``) of the latest run of each unit
    :header-rows: 1
@@ -1456,15 +1456,16 @@ ideal.
      - Pass, peak memory 4.6 GB, power 3.10 and 4.98 mW, 2 h 47 min on
        2 cores. The first run (bfe625c, margin 20 ps) missed hold at BC
        by 8.3 ps
-   * - ``mrm_regs`` (350082a, margin 20 ps)
-     - 18,621 after global routing
-     - Not routed
-     - +364.0 setup, +19.3 hold after global routing
-     - Not routed
-     - Not routed
-     - Not finished, stopped in the first pass of detailed routing to
-       leave memory for the other runs. With the 40 ps margin the run
-       stopped in clock tree synthesis (below)
+   * - ``mrm_regs`` (RTL of 82f08d4, port delays from a unit flop, margin 40 ps)
+     - 12,749
+     - 1,496, 41.2%
+     - +352.0, +83.7
+     - +786.8, +38.2
+     - 0
+     - Pass, peak memory 4.7 GB, power 2.12 and 3.36 mW, 65 min on
+       4 cores. 166 hold buffers, all between flops. The worst port paths
+       have +96.5 ps hold (``reg_desc`` at BC) and +352.0 ps setup (from
+       ``seq_queue_count`` at WC)
    * - ``mrm_seq`` (786ab24)
      - 39,191 after global routing
      - Not routed
@@ -1510,7 +1511,10 @@ ideal.
      - Not run
      - Not run
 
-The runs at commit 350082a are the latest round. The RTL of
+The ``mrm_regs`` run is the latest. It was made on commit 258d4e7, whose
+RTL is that of 82f08d4 and, for this unit, of 350082a, on 4 cores of a
+machine at a load of about 30. The other runs at commit 350082a are the
+round before. The RTL of
 ``mrm_ingress``, ``mrm_regs``, ``mrm_seq`` and ``mrm_stsgen`` is the same at
 commits 786ab24 and bfe625c apart from names and comments, and
 ``mrm_derot`` changed in comments only. The DMA and the scheduler's FIFO
@@ -1526,38 +1530,35 @@ the 60,000 cells per 18 GB above. The runs of this round shared the
 machine with other builds at a load of 20 to 40, so their run times are
 long for their size.
 
-The virtual clock keeps its 250 ps latency at the fast corner, where a
-unit's own tree is only about 75 ps long. Hold repair must therefore delay
-every output by about 100 ps at BC, which a chip would not need, because
-there the neighbour's tree is as fast as the unit's own. The routed wires
-take 24 to 31 ps of slack from these buffer chains (``mrm_derot`` went
-from +40.9 ps after global routing to +16.6 ps routed). With a 20 ps
-margin ``mrm_derot`` missed hold on
-two outputs by 3.6 ps, ``mrm_dma`` on its ring index and interrupt outputs
-by 8.3 ps and ``mrm_sched`` on its ``sch_n_checked`` outputs by 6.0 ps (a
-flop at 109 ps of clock insertion, 95 ps of buffers, required at 210 ps).
-With the 40 ps margin every routed unit meets hold on the same kind of
-path: ``mrm_ingress`` at +17.1 ps, ``mrm_derot`` at +16.6 ps (``rot_i0``
-and ``rot_sof``), ``mrm_sched`` at +9.8 ps (``sch_k_valid``) and
-``mrm_dma`` at +8.6 ps (``dma_irq_block_done``). The last two lost about
-30 ps each in routing, so their margin is thin.
+Until commit 258d4e7 the ports were timed against a virtual clock,
+``io_clk``, with a fixed source latency of 250 ps for the neighbours' tree.
+The runs of ``mrm_ingress``, ``mrm_derot``, ``mrm_sched`` and ``mrm_dma``
+above used that SDC and have not been repeated. OpenSTA has no per-corner
+clock latency, so the 250 ps also applied at BC, where a unit's own tree is
+much shorter, and hold repair had to delay every output to it. The routed
+wires took 24 to 31 ps of slack from these buffer chains, which is why the
+margin went from 20 ps to 40 ps (with 20 ps, ``mrm_derot``, ``mrm_dma`` and
+``mrm_sched`` missed hold at BC by 3.6, 8.3 and 6.0 ps on outputs). The
+earlier SDC was also optimistic for output setup and input hold by the
+difference between 250 ps and the unit's tree, so the four earlier results
+do not show that those units meet the present SDC.
 
-The chains cost area. In the earlier round ``mrm_regs`` took 2,925 hold
-buffers against 9,177 cells after synthesis with the 20 ps margin. With
-the 40 ps margin its repair in clock tree synthesis found 1,394 failing
-endpoints, most of them ``reg_desc`` outputs, and stopped with the
-resizer's error RSZ-0060 (maximum buffer count) after 2,516 hold buffers,
-with the worst endpoint at +13.0 ps. The flow does not set the resizer's
-``-max_buffer_percent``, so the second run went back to the 20 ps margin
-(``make pnr-units UNITS=mrm_regs HOLD_SLACK_MARGIN=20``). It passed clock
-tree synthesis with 2,004 hold buffers and global routing at +19.3 ps, but
-20 ps is less than the loss in routing seen on the other units, so its
-outputs are likely to miss hold at BC by a few picoseconds once routed. A
-latency that follows the corner would remove the chains, but
-``set_clock_latency`` has no per-corner form in OpenSTA. The platform's
-hold buffer cells (``HB*xp67``) fall under its don't-use list and were not
-tried. The hold miss of the event buffer's macro write enable in an
-earlier ``mrm_sched`` run was gone in the bfe625c run (+16.5 ps).
+This latency was the whole of the hold problem of ``mrm_regs``. With the
+40 ps margin its earlier run found 1,394 failing endpoints in clock tree
+synthesis and stopped at the resizer's buffer limit (RSZ-0060) after 2,516
+hold buffers, and with 20 ps it needed 2,004. After clock tree synthesis on
+its placed netlist (commit 82f08d4, estimated parasitics) the unit's tree
+took 173 to 204 ps at WC and 107 to 131 ps at BC. Below the 40 ps margin at
+BC were 1,232 output ports, 1,024 of them ``reg_desc`` (worst -37.0 ps on
+``reg_key_stage_wdata``), and 214 paths between flops (worst +39.2 ps). No
+input was below the margin, and WC had no endpoint below it. The worst
+output's flop is clocked at 115 ps and its data reaches the port at 173 ps,
+where it had to arrive after 210 ps (250 ps less the 40 ps minimum output
+delay), or 250 ps with the margin. The port budgets and the RTL were
+therefore not the cause. With the ports referenced to a unit flop, the same
+placed netlist has no port endpoint below the margin at either corner and
+the same 214 flop paths, and clock tree synthesis in the layout of the
+table inserted 166 hold buffers.
 
 In the earlier round ``mrm_seq`` and ``mrm_stsgen`` passed clock tree
 synthesis with no hold violation, so the 4,869 failing input paths of the

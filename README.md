@@ -177,8 +177,8 @@ requirement's targets are given beside them.
 | DMA alone, one 52-bit CIR lane at its port | 11,779 cells, 1,690 um2 and 1,105 port bits (25,948 cells and 7,703 port bits with the whole row), worst setup slack +152.7 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_dma` |
 | Checker alone at full size, sample window in 16 macros, descriptor registered at the input | 159,488 cells (191,128 with flop banks), 31,476 um2, worst setup slack +433.6 ps before placement, on an unbuffered enable of the sample window (+164.8 ps from the descriptor port before it was registered) | 2.003 ns at the slow corner | `make synth DESIGN=mrm_chk` |
 | Full-size synthesis, verify, at commit 350082a | 318,928 cells, 52,669 um2 with 23 RAM macros, worst setup slack +315.8 ps before placement (data pins only), 1 h 39 min and 1.3 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f NUM_CORES=2` |
-| Unit layouts in the stock flow, WC and BC corners, ports timed against a virtual clock with the neighbours' tree latency | `mrm_ingress`, `mrm_derot`, `mrm_sched` and `mrm_dma` routed clean with the 40 ps hold margin (5,482, 8,464, 13,674 and 15,219 cells, 0 DRC errors, worst setup +352.7, +207.0, +162.5 and +30.2 ps at WC, worst hold +17.1, +16.6, +9.8 and +8.6 ps at BC); `mrm_regs` through global routing with +364.0 ps setup and +19.3 ps hold (20 ps margin), not finished; `mrm_seq` and `mrm_stsgen` through global routing with positive slack in an earlier round, not finished; `mrm_mf` stopped in synthesis; `mrm_fp`, `mrm_chk` and `mrm_corr` not run (known issues, architecture section "Layout") | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-table` |
-| Routed netlist against its unit testbench | `mrm_derot`: 27 frames, 1,472,280 samples, 0 errors from random initial state; every output known two cycles after reset from X in Icarus | pass | `make gls UNIT=mrm_derot` |
+| Unit layouts in the stock flow, WC and BC corners, port delays from the clock arrival at a unit flop (earlier runs: a virtual clock with a fixed 250 ps latency) | `mrm_regs` routed clean on the present SDC with the 40 ps hold margin (12,749 cells, 0 DRC errors, worst setup +352.0 ps at WC, worst hold +38.2 ps at BC, 166 hold buffers, 4.7 GB peak); `mrm_ingress`, `mrm_derot`, `mrm_sched` and `mrm_dma` routed clean on the earlier SDC (5,482, 8,464, 13,674 and 15,219 cells, 0 DRC errors, worst setup +352.7, +207.0, +162.5 and +30.2 ps at WC, worst hold +17.1, +16.6, +9.8 and +8.6 ps at BC), not repeated; `mrm_stsgen` started on the present SDC, not finished; `mrm_seq` through global routing in an earlier round, not finished; `mrm_mf` stopped in synthesis; `mrm_fp`, `mrm_chk` and `mrm_corr` not run (known issues, architecture section "Layout") | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-table` |
+| Routed netlist against its unit testbench | `mrm_regs` (present SDC): 4,744 checks, 0 errors from random initial state, every output known after reset from X in Icarus; `mrm_derot` (earlier round): 27 frames, 1,472,280 samples, 0 errors from random initial state, every output known two cycles after reset from X in Icarus | pass | `make gls UNIT=mrm_regs`, `make gls UNIT=mrm_derot` |
 
 The rate, timestamp and first-path figures, the host policy that produced
 them, what each check adds and where the targets are missed are in the
@@ -333,32 +333,29 @@ wrappers 573.
 - `make rates-full` has not been run on the current model (its last run,
   before the first-path revision and the causal attack model, gave 0.51%
   false alarms and 89.0% Cicada detection on 200 frames of each kind).
-- Layout meets the release criteria for four units of eleven, on the RTL
-  of commit 350082a, before the scheduler's event buffer scrub was added
-  (its layout was not repeated after that). With the
-  ports timed against a virtual clock that carries the neighbouring units'
-  clock tree (250 ps) and the 40 ps hold margin, `make pnr-units` routed
-  `mrm_ingress`, `mrm_derot`, `mrm_sched` and `mrm_dma` with no DRC error
-  and no negative slack at either corner. The fast-corner hold slack of
-  the last two is thin (+9.8 and +8.6 ps on output ports), because the
-  virtual clock keeps its latency there while the unit's own tree is
-  faster, and routing took about 30 ps of the margin. `mrm_regs` did not
-  get through the 40 ps margin, because hold repair in clock tree synthesis
-  reached the resizer's buffer limit (2,516 hold buffers, error RSZ-0060).
-  With 20 ps it reached detailed routing (+364.0 ps setup, +19.3 ps hold
-  after global routing) and was stopped there to leave memory for the
-  other runs, and 20 ps is likely too little for its BC hold once routed.
-  `mrm_seq` and `mrm_stsgen` reached global routing with positive slack in
-  an earlier round and were not finished (detailed routing needs several
-  hours each here), and the latest round did not start them for lack of
-  memory and time. `mrm_mf` stopped in synthesis. `mrm_fp`, `mrm_chk` and
-  the correlator were not run: by the measure of 60,000 cells per 18 GB,
-  the first two and the full-size correlator (325,702 cells) need more
-  than the 24 GB of one machine. A round before the virtual clock was added
-  routed `mrm_regs` and `mrm_derot` clean with the old SDC. `make pnr` on a whole
-  build has never run, and the gate-level run covers `mrm_derot` only, on
-  a netlist of an earlier round, because the other unit testbenches read
-  internal signals. The layout that a release needs is therefore not met.
+- Layout meets the release criteria for one unit of eleven on the present
+  SDC. The port delays now start at the clock arrival at one of the unit's
+  own flops. The earlier virtual clock kept a fixed 250 ps latency at BC,
+  where a unit's tree is about 120 ps, so hold repair put a buffer chain on
+  every output. That was the whole cause of the hold-buffer overflow of
+  `mrm_regs` (1,232 outputs and no input below the 40 ps margin at BC after
+  clock tree synthesis, 2,516 buffers and error RSZ-0060 in its earlier
+  run). On the present SDC `mrm_regs` (RTL of commit 82f08d4) routed with
+  no DRC error, +352.0 ps setup at WC and +38.2 ps hold at BC, with 166
+  hold buffers. `mrm_ingress`, `mrm_derot`, `mrm_sched` and `mrm_dma` were
+  routed clean on the earlier SDC and the RTL of commit 350082a, before the
+  scheduler's event buffer scrub was added, and were not repeated. That
+  SDC was optimistic for output setup and input hold, so those results do
+  not show that the four units meet the present one. `mrm_stsgen` was
+  started on the present SDC and had not finished. `mrm_seq` reached
+  global routing in an earlier round and was not finished. `mrm_mf` stopped
+  in synthesis. `mrm_fp`, `mrm_chk` and the correlator were not run: by
+  the measure of 60,000 cells per 18 GB, the first two and the full-size
+  correlator (325,702 cells) need more than the 24 GB of one machine, and
+  no hierarchical run with hard blocks has been made. `make pnr` on a whole
+  build has never run, and the gate-level runs cover `mrm_regs` and
+  `mrm_derot` only, because the other unit testbenches read internal
+  signals. The layout that a release needs is therefore not met.
 - The correlator's CIR banks at the sizes of its unit tests (4 and 8
   lanes) and of its proof (2 lanes) stay in flops, because each bank is
   below the RAM wrapper's limit there. Only `corr_full` and the top-level
