@@ -1474,14 +1474,16 @@ ports with the same SDC on ideal clocks.
      - Not routed
      - Not finished, stopped before detailed routing for lack of memory
        and time
-   * - ``mrm_stsgen`` (786ab24)
-     - 31,244 after global routing
+   * - ``mrm_stsgen`` (RTL of 82f08d4, port delays from a unit flop, margin 40 ps)
+     - 31,445 after global routing
      - Not routed
-     - +271.0 setup, +20.1 hold after global routing
+     - +180.6 setup, +40.5 hold after global routing
      - Not routed
      - Not routed
-     - Not finished, stopped before detailed routing for lack of memory
-       and time
+     - Not finished, in detailed routing when this table was written,
+       1.2 GB peak so far. 388 hold buffers in clock tree synthesis. An
+       earlier round (786ab24) reached global routing with +271.0 ps setup
+       and +20.1 ps hold
    * - ``mrm_mf``
      - 81,233 after synthesis
      - Not routed

@@ -177,7 +177,7 @@ requirement's targets are given beside them.
 | DMA alone, one 52-bit CIR lane at its port | 11,779 cells, 1,690 um2 and 1,105 port bits (25,948 cells and 7,703 port bits with the whole row), worst setup slack +152.7 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_dma` |
 | Checker alone at full size, sample window in 16 macros, descriptor registered at the input | 159,488 cells (191,128 with flop banks), 31,476 um2, worst setup slack +433.6 ps before placement, on an unbuffered enable of the sample window (+164.8 ps from the descriptor port before it was registered) | 2.003 ns at the slow corner | `make synth DESIGN=mrm_chk` |
 | Full-size synthesis, verify, at commit 350082a | 318,928 cells, 52,669 um2 with 23 RAM macros, worst setup slack +315.8 ps before placement (data pins only), 1 h 39 min and 1.3 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f NUM_CORES=2` |
-| Unit layouts in the stock flow, WC and BC corners, port delays from the clock arrival at a unit flop (earlier runs: a virtual clock with a fixed 250 ps latency) | `mrm_regs` routed clean on the present SDC with the 40 ps hold margin (12,749 cells, 0 DRC errors, worst setup +352.0 ps at WC, worst hold +38.2 ps at BC, 166 hold buffers, 4.7 GB peak); `mrm_ingress`, `mrm_derot`, `mrm_sched` and `mrm_dma` routed clean on the earlier SDC (5,482, 8,464, 13,674 and 15,219 cells, 0 DRC errors, worst setup +352.7, +207.0, +162.5 and +30.2 ps at WC, worst hold +17.1, +16.6, +9.8 and +8.6 ps at BC), not repeated; `mrm_stsgen` started on the present SDC, not finished; `mrm_seq` through global routing in an earlier round, not finished; `mrm_mf` stopped in synthesis; `mrm_fp`, `mrm_chk` and `mrm_corr` not run (known issues, architecture section "Layout") | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-table` |
+| Unit layouts in the stock flow, WC and BC corners, port delays from the clock arrival at a unit flop (earlier runs: a virtual clock with a fixed 250 ps latency) | `mrm_regs` routed clean on the present SDC with the 40 ps hold margin (12,749 cells, 0 DRC errors, worst setup +352.0 ps at WC, worst hold +38.2 ps at BC, 166 hold buffers, 4.7 GB peak); `mrm_ingress`, `mrm_derot`, `mrm_sched` and `mrm_dma` routed clean on the earlier SDC (5,482, 8,464, 13,674 and 15,219 cells, 0 DRC errors, worst setup +352.7, +207.0, +162.5 and +30.2 ps at WC, worst hold +17.1, +16.6, +9.8 and +8.6 ps at BC), not repeated; `mrm_stsgen` on the present SDC through global routing (31,445 cells, +180.6 ps setup, +40.5 ps hold, 388 hold buffers), in detailed routing, not finished; `mrm_seq` through global routing in an earlier round, not finished; `mrm_mf` stopped in synthesis; `mrm_fp`, `mrm_chk` and `mrm_corr` not run (known issues, architecture section "Layout") | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-table` |
 | Routed netlist against its unit testbench | `mrm_regs` (present SDC): 4,744 checks, 0 errors from random initial state, every output known after reset from X in Icarus; `mrm_derot` (earlier round): 27 frames, 1,472,280 samples, 0 errors from random initial state, every output known two cycles after reset from X in Icarus | pass | `make gls UNIT=mrm_regs`, `make gls UNIT=mrm_derot` |
 
 The rate, timestamp and first-path figures, the host policy that produced
@@ -346,8 +346,9 @@ wrappers 573.
   routed clean on the earlier SDC and the RTL of commit 350082a, before the
   scheduler's event buffer scrub was added, and were not repeated. That
   SDC was optimistic for output setup and input hold, so those results do
-  not show that the four units meet the present one. `mrm_stsgen` was
-  started on the present SDC and had not finished. `mrm_seq` reached
+  not show that the four units meet the present one. `mrm_stsgen` on the
+  present SDC passed global routing (+180.6 ps setup, +40.5 ps hold) and
+  had not finished detailed routing. `mrm_seq` reached
   global routing in an earlier round and was not finished. `mrm_mf` stopped
   in synthesis. `mrm_fp`, `mrm_chk` and the correlator were not run: by
   the measure of 60,000 cells per 18 GB, the first two and the full-size
