@@ -396,6 +396,19 @@ wrappers 573.
   lanes) and of its proof (2 lanes) stay in flops, because each bank is
   below the RAM wrapper's limit there. Only `corr_full` and the top-level
   tests run the macro form, and no proof covers it.
+- The event buffer's macro rows are clean from the fourth cycle after a
+  job end because the scheduler writes the next job's first event no
+  earlier than the third cycle, which the bound assertion
+  `a_first_write_late` checks in simulation only. The buffer's `ROW_DEPTH`
+  repeats the RAM wrapper's choice of macro, which only `sched_unit`
+  checks, and with more than two rows only the last row would get the
+  job-end write, so a middle row would have no stated bound.
+- The read data poison cannot act on an array that is read in every
+  cycle (the FIFO's RAM form, the checker's delay line and the
+  correlator's window banks), and it cannot flag a late sample that lands
+  in the valid cycle of a later read. Its valid flag and mask counter are
+  not reset, so a four-state simulation of the RTL shows unknown data
+  outside the valid cycle instead of the pattern.
 - The fp placement pass needs write-back rows at least 32 cycles apart.
   `mrm_fp_rows` proves that the reader then never overlaps two rows, but
   the correlator's side, rows at least (128 - B) / 2 cycles apart with B
