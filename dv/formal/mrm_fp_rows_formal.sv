@@ -67,7 +67,7 @@ module mrm_fp_rows_formal #(
       .fp_done         (),
       .fp_no_path      (),
       .fp_lag          (),
-      .fp_q6           (),
+      .fp_q10          (),
       .fp_peak_lag     (),
       .fp_floor        (),
       .fp_thr          (),
