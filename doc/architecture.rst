@@ -1562,15 +1562,15 @@ ports with the same SDC on ideal clocks.
      - Not finished, stopped before detailed routing for lack of memory
        and time
    * - ``mrm_stsgen`` (RTL of 82f08d4, port delays from a unit flop, margin 40 ps)
-     - 31,445 after global routing
-     - Not routed
-     - +180.6 setup, +40.5 hold after global routing
-     - Not routed
-     - Not routed
-     - Not finished, in detailed routing when this table was written,
-       1.2 GB peak so far. 388 hold buffers in clock tree synthesis. An
-       earlier round (786ab24) reached global routing with +271.0 ps setup
-       and +20.1 ps hold
+     - 31,445
+     - 3,872, 36.9%
+     - +212.2, +85.6
+     - +712.9, +37.8
+     - 0
+     - Pass, peak memory 10.2 GB, power 3.56 and 5.64 mW, about 1 h 45 min
+       on 4 cores. 388 hold buffers in clock tree synthesis. An earlier
+       round (786ab24) reached global routing with +271.0 ps setup and
+       +20.1 ps hold
    * - ``mrm_mf``
      - 81,233 after synthesis
      - Not routed
@@ -1600,8 +1600,8 @@ ports with the same SDC on ideal clocks.
      - Not run
      - Not run
 
-The ``mrm_regs`` run is the latest. It was made on commit 258d4e7, whose
-RTL is that of 82f08d4 and, for this unit, of 350082a, on 4 cores of a
+The ``mrm_regs`` and ``mrm_stsgen`` runs are the latest. They were made on commits 258d4e7 and
+750a6d0, whose RTL is that of 82f08d4 (for ``mrm_regs`` also that of 350082a), on 4 cores of a
 machine at a load of about 30. The other runs at commit 350082a are the
 round before. The RTL of
 ``mrm_ingress``, ``mrm_regs``, ``mrm_seq`` and ``mrm_stsgen`` is the same at

@@ -138,12 +138,12 @@ that measured it.
 
 | Check | In CI (`make ci`) | Only outside CI | Last figure |
 |---|---|---|---|
-| Lint and elaboration of both builds | tests `lint` and `elab` | `make lint` and `make elab` alone | pass, 31.2 CPU-seconds, two-core CI run at 55b864a |
-| Unit and top-level tests of both builds, directed and random, with the latency, bit-exact, long-STS, heavy-load and full-rate measurements | every test of `dv/tests.txt` | `make test` alone | 127 passed, 0 failed, 1 known issue (`model_rates`), the whole run 30.2 min and 58.2 CPU-minutes, two-core CI run at 55b864a |
-| Proofs | test `formal`, every task at its stated depth | `make formal` alone | 22 tasks of 11 proofs pass, 19.8 CPU-minutes, two-core CI run at 55b864a |
-| Mutants | test `mutants` (`make mutants MUTANT_CI=1`): the 30 sign-off rows m001 to m032, and every row of a unit whose RTL differs from the record `dv/mutants/last_run.tsv` | `make mutants`: the whole table, which writes that record | CI: 30 rows, 23 killed, 6 equivalent, 1 waived, 11.9 CPU-minutes, two-core CI run at 55b864a. Whole table: the results table below |
+| Lint and elaboration of both builds | tests `lint` and `elab` | `make lint` and `make elab` alone | pass, two-core CI run at f06752d |
+| Unit and top-level tests of both builds, directed and random, with the latency, bit-exact, long-STS, heavy-load and full-rate measurements | every test of `dv/tests.txt` | `make test` alone | 130 passed, 0 failed, 1 known issue (`model_rates`), the whole run 30.3 min and 60.2 CPU-minutes, two-core CI run at f06752d |
+| Proofs | test `formal`, every task at its stated depth | `make formal` alone | 26 tasks of 13 proofs pass, 20.1 CPU-minutes, two-core CI run at f06752d |
+| Mutants | test `mutants` (`make mutants MUTANT_CI=1`): the 30 sign-off rows m001 to m032, and every row of a unit whose RTL differs from the record `dv/mutants/last_run.tsv` | `make mutants`: the whole table, which writes that record | CI: 30 rows, no unit differing from the record, 23 killed, 6 equivalent, 1 waived, 13.2 CPU-minutes, two-core CI run at f06752d. Whole table: the results table below |
 | Check rates | test `model_rates`, 500 frames of each kind (a known issue) | `make rates` (2,000 frames), `make rates-full` (up to 16,384 pulses) | results table below |
-| Timestamp accuracy | test `model_ts_accuracy`, 2,000 frames of up to 1,024 pulses | `make ts-full` (up to 16,384 pulses) | results table below |
+| Timestamp accuracy | tests `model_ts_accuracy`, `model_ts_accuracy_seed8` and `model_ts_accuracy_seed9`, 2,000 frames each of up to 1,024 pulses | `make ts-full` (up to 16,384 pulses) | results table below |
 | First path against the true delay | | `make fp-error` | results table below |
 | Line, branch and functional coverage | | `make coverage` | results table below, at commit 350082a |
 | Synthesis, layout and gate-level simulation | | `make synth`, `make pnr`, `make pnr-units`, `make pnr-table`, `make gls` | results table below |
@@ -185,7 +185,7 @@ requirement's targets are given beside them.
 
 | Measure | Result | Target | Measured by |
 |---|---|---|---|
-| Checks in CI (lint and elab of both builds, the unit and top-level tests, the sign-off mutants, the proofs and the model's measurements in their CI form) | 127 passed, 0 failed, 1 known issue (`model_rates`), 30.2 min and 58.2 CPU-minutes on two cores (the mutants 11.9, the proofs 19.8), 225 MB in `build/` at the end, at commit 55b864a | all pass within 60 minutes on two cores | `.ci/run` on a clean clone with an empty HOME under `taskset -c 0,1` |
+| Checks in CI (lint and elab of both builds, the unit and top-level tests, the sign-off mutants, the proofs and the model's measurements in their CI form) | 130 passed, 0 failed, 1 known issue (`model_rates`), 30.3 min and 60.2 CPU-minutes on two cores (the mutants 13.2, the proofs 20.1), 255 MB in `build/` at the end, at commit f06752d | all pass within 60 minutes on two cores | `.ci/run` on a clean clone with an empty HOME under `taskset -c 0,1` |
 | Bit-exact frames against the model, inline | 40 of 40 random frames, 8,919 words | 40 frames | test `top_random40` |
 | Bit-exact frames against the model, verify | 40 of 40 random frames, 2,384 words | 40 frames | test `top_verify_random40` |
 | Bit-exact attacked frames, Cicada and the three early-detect/late-commit variants at spacings 4, 8 and 16, -10 to +20 dB, 64 to 4,096 pulses | 12 of 12 frames in each build (9,720 words inline, 1,644 verify), and 3 of 3 aliased spacing-4 multipath frames (1,438 words) | every kind and variant | tests `top_attack_variants`, `top_verify_attack_variants`, `top_alias_s4` |
@@ -212,7 +212,7 @@ requirement's targets are given beside them.
 | DMA alone, one 52-bit CIR lane at its port | 11,779 cells, 1,690 um2 and 1,105 port bits (25,948 cells and 7,703 port bits with the whole row), worst setup slack +152.7 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_dma` |
 | Checker alone at full size, sample window in 16 macros, descriptor registered at the input | 159,488 cells (191,128 with flop banks), 31,476 um2, worst setup slack +433.6 ps before placement, on an unbuffered enable of the sample window (+164.8 ps from the descriptor port before it was registered) | 2.003 ns at the slow corner | `make synth DESIGN=mrm_chk` |
 | Full-size synthesis, verify, at commit 350082a | 318,928 cells, 52,669 um2 with 23 RAM macros, worst setup slack +315.8 ps before placement (data pins only), 1 h 39 min and 1.3 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f NUM_CORES=2` |
-| Unit layouts in the stock flow, WC and BC corners, port delays from the clock arrival at a unit flop (earlier runs: a virtual clock with a fixed 250 ps latency) | `mrm_regs` routed clean on the present SDC with the 40 ps hold margin (12,749 cells, 0 DRC errors, worst setup +352.0 ps at WC, worst hold +38.2 ps at BC, 166 hold buffers, 4.7 GB peak); `mrm_ingress`, `mrm_derot`, `mrm_sched` and `mrm_dma` routed clean on the earlier SDC (5,482, 8,464, 13,674 and 15,219 cells, 0 DRC errors, worst setup +352.7, +207.0, +162.5 and +30.2 ps at WC, worst hold +17.1, +16.6, +9.8 and +8.6 ps at BC), not repeated; `mrm_stsgen` on the present SDC through global routing (31,445 cells, +180.6 ps setup, +40.5 ps hold, 388 hold buffers), in detailed routing, not finished; `mrm_seq` through global routing in an earlier round, not finished; `mrm_mf` stopped in synthesis; `mrm_fp`, `mrm_chk` and `mrm_corr` not run (known issues, architecture section "Layout") | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-table` |
+| Unit layouts in the stock flow, WC and BC corners, port delays from the clock arrival at a unit flop (earlier runs: a virtual clock with a fixed 250 ps latency) | `mrm_regs` routed clean on the present SDC with the 40 ps hold margin (12,749 cells, 0 DRC errors, worst setup +352.0 ps at WC, worst hold +38.2 ps at BC, 166 hold buffers, 4.7 GB peak); `mrm_ingress`, `mrm_derot`, `mrm_sched` and `mrm_dma` routed clean on the earlier SDC (5,482, 8,464, 13,674 and 15,219 cells, 0 DRC errors, worst setup +352.7, +207.0, +162.5 and +30.2 ps at WC, worst hold +17.1, +16.6, +9.8 and +8.6 ps at BC), not repeated; `mrm_stsgen` routed clean on the present SDC (31,445 cells, 0 DRC errors, worst setup +212.2 ps at WC and +712.9 ps at BC, worst hold +85.6 ps at WC and +37.8 ps at BC, 10.2 GB peak); `mrm_seq` through global routing in an earlier round, not finished; `mrm_mf` stopped in synthesis; `mrm_fp`, `mrm_chk` and `mrm_corr` not run (known issues, architecture section "Layout") | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-table` |
 | Routed netlist against its unit testbench | `mrm_regs` (present SDC): 4,744 checks, 0 errors from random initial state, every output known after reset from X in Icarus; `mrm_derot` (earlier round): 27 frames, 1,472,280 samples, 0 errors from random initial state, every output known two cycles after reset from X in Icarus | pass | `make gls UNIT=mrm_regs`, `make gls UNIT=mrm_derot` |
 
 The rate, timestamp and first-path figures, the host policy that produced
@@ -368,7 +368,7 @@ wrappers 573.
 - `make rates-full` has not been run on the current model (its last run,
   before the first-path revision and the causal attack model, gave 0.51%
   false alarms and 89.0% Cicada detection on 200 frames of each kind).
-- Layout meets the release criteria for one unit of eleven on the present
+- Layout meets the release criteria for two units of eleven on the present
   SDC. The port delays now start at the clock arrival at one of the unit's
   own flops. The earlier virtual clock kept a fixed 250 ps latency at BC,
   where a unit's tree is about 120 ps, so hold repair put a buffer chain on
@@ -381,9 +381,10 @@ wrappers 573.
   routed clean on the earlier SDC and the RTL of commit 350082a, before the
   scheduler's event buffer scrub was added, and were not repeated. That
   SDC was optimistic for output setup and input hold, so those results do
-  not show that the four units meet the present one. `mrm_stsgen` on the
-  present SDC passed global routing (+180.6 ps setup, +40.5 ps hold) and
-  had not finished detailed routing. `mrm_seq` reached
+  not show that the four units meet the present one. `mrm_stsgen` (RTL of
+  commit 82f08d4, whose keystream files have not changed since) routed on
+  the present SDC with no DRC error, +212.2 ps setup at WC and +37.8 ps
+  hold at BC. `mrm_seq` reached
   global routing in an earlier round and was not finished. `mrm_mf` stopped
   in synthesis. `mrm_fp`, `mrm_chk` and the correlator were not run: by
   the measure of 60,000 cells per 18 GB, the first two and the full-size
