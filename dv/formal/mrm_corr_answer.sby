@@ -24,6 +24,7 @@ opt -fast
 
 [files]
 include/mrm_defs.vh ../../rtl/include/mrm_defs.vh
+include/mrm_ram_macros.vh ../../rtl/include/mrm_ram_macros.vh
 ../../rtl/common/mrm_ram_1r1w.v
 ../../rtl/corr/mrm_corr_issue.v
 ../../rtl/corr/mrm_corr_window.v

@@ -27,6 +27,7 @@ prep -top mrm_fp_rows_formal
 
 [files]
 include/mrm_defs.vh ../../rtl/include/mrm_defs.vh
+include/mrm_ram_macros.vh ../../rtl/include/mrm_ram_macros.vh
 fp/mrm_fp_defs.vh ../../rtl/fp/mrm_fp_defs.vh
 ../../rtl/common/macros_sim/fakeram7_128x64.v
 ../../rtl/common/macros_sim/fakeram7_2048x39.v
