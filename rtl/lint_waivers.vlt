@@ -10,6 +10,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/mrm_ram_*.v" -match "*'poison_wor
 // Only the macro path of the two-port RAM has a write stage to reset
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/mrm_ram_1r1w.v" -match "*'rst_n'*"
 
+// Only the event buffer needs to know which reads the two-port RAM forwards
+// from its write stage
+lint_off -rule PINCONNECTEMPTY -file "*" -match "*'forward'*"
+
 // Shared include files: every module includes the whole set and uses a subset
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'MRM_*"
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'STS_*"

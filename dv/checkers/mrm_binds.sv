@@ -33,10 +33,11 @@ bind mrm_ram_1r1w mrm_ram_checker #(
     .wr_data(wr_data),
     .rd_en  (rd_en),
     .rd_addr(rd_addr),
-    .rd_data(rd_data)
+    .rd_data(rd_data),
+    .forward(forward)
 );
 
-// The single-port wrapper has no reset port
+// The single-port wrapper has no reset port and forwards nothing
 bind mrm_ram_sp mrm_ram_checker #(
     .DEPTH     (DEPTH),
     .WIDTH     (WIDTH),
@@ -50,7 +51,8 @@ bind mrm_ram_sp mrm_ram_checker #(
     .wr_data(wr_data),
     .rd_en  (en && !wr_en),
     .rd_addr(addr),
-    .rd_data(rd_data)
+    .rd_data(rd_data),
+    .forward(1'b0)
 );
 
 bind mrm_ram_tiles mrm_ram_tiles_checker #(

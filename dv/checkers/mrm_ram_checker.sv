@@ -13,7 +13,8 @@ module mrm_ram_checker #(
     input logic [     WIDTH-1:0] wr_data,
     input logic                  rd_en,
     input logic [ADDR_WIDTH-1:0] rd_addr,
-    input logic [     WIDTH-1:0] rd_data
+    input logic [     WIDTH-1:0] rd_data,
+    input logic                  forward
 );
 
   // Wait for a reset edge where the wrapper has one. The single-port wrapper
@@ -89,5 +90,12 @@ module mrm_ram_checker #(
   a_forward_pending :
   assert property (@(posedge clk) disable iff (!checking) forward_q |-> rd_data == forward_data_q)
   else $error("mrm_ram %m: read after write returned %h, expected %h", rd_data, forward_data_q);
+
+  // Only a read of the entry written one edge earlier can be flagged as
+  // forwarded
+  a_forward_flag :
+  assert property (@(posedge clk) disable iff (!checking)
+      forward |-> pending_q && pending_addr_q == rd_addr)
+  else $error("mrm_ram %m: read of entry %0d flagged as forwarded", rd_addr);
 
 endmodule

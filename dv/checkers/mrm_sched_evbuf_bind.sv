@@ -1,9 +1,10 @@
 // Pulse event buffer checker bind
 
 bind mrm_sched_evbuf mrm_sched_evbuf_checker #(
-    .DEPTH    (DEPTH),
-    .ROW_DEPTH(ROW_DEPTH),
-    .EV_W     (MRM_EV_W)
+    .DEPTH     (DEPTH),
+    .ROW_DEPTH (ROW_DEPTH),
+    .EV_W      (MRM_EV_W),
+    .MACRO_FORM(RAM_IN_FLOPS == 0)
 ) evbuf_checker (
     .clk           (clk),
     .rst_n         (rst_n),

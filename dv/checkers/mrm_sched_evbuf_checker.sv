@@ -6,6 +6,7 @@ module mrm_sched_evbuf_checker #(
     parameter int EV_W = 52,
     parameter int WAIT_LIMIT = 4,
     parameter int QUEUE_DEPTH = 4,
+    parameter bit MACRO_FORM = 1,
     parameter int ROWS_IN_RAM = (DEPTH + ROW_DEPTH - 1) / ROW_DEPTH
 ) (
     input logic                     clk,
@@ -191,7 +192,6 @@ module mrm_sched_evbuf_checker #(
   // write for a cycle, and a read of that entry is forwarded and leaves the
   // macro unread. Any other read loads the entry as of the writes before it.
   localparam int ROWS = ROWS_IN_RAM;
-  localparam bit MACRO_FORM = DEPTH * EV_W > 4096;
   localparam int RESET_READ_BACK_LIMIT = 3 * DEPTH + 4;
 
   logic [         ROWS-1:0] row_dirty_q;

@@ -3,9 +3,10 @@
 # needs, and offers a written event to each reader within four cycles. The
 # scrub that zeroes the RAM after a flush never falls behind the job's writes,
 # and a RAM row leaves its read-back only after a read that reaches it.
-# Small configuration: the buffer is 8 events deep (DEPTH = 8) in two rows of
-# 4 for the read-back, jobs have fewer than 200 events, and the producer
-# issues when it sees room and writes two cycles later, as the scheduler does. The solver watches one
+# Small configuration: the buffer is 8 events deep (DEPTH = 8), its RAM is in
+# flops and split into two rows of 4 for the read-back (FLOP_ROWS = 2), jobs
+# have fewer than 200 events, and the producer issues when it sees room and
+# writes two cycles later, as the scheduler does. The solver watches one
 # event of its choice, so every event is covered.
 # prove: k-induction at depth 4, so the result holds at any depth
 # reach: a full buffer with a stalled producer at step 12, and a wrap of
@@ -29,6 +30,7 @@ prep -top mrm_sched_evbuf_formal
 
 [files]
 include/mrm_defs.vh ../../rtl/include/mrm_defs.vh
+include/mrm_ram_macros.vh ../../rtl/include/mrm_ram_macros.vh
 ../../rtl/common/macros_sim/fakeram7_128x64.v
 ../../rtl/common/macros_sim/fakeram7_2048x39.v
 ../../rtl/common/macros_sim/fakeram7_256x256.v

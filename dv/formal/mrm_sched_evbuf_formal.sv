@@ -55,7 +55,7 @@ module mrm_sched_evbuf_formal #(
 
   mrm_sched_evbuf #(
       .DEPTH    (Depth),
-      .ROW_DEPTH(Depth / 2)
+      .FLOP_ROWS(2)
   ) dut (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -233,36 +233,29 @@ module mrm_sched_evbuf_formal #(
   end
 
   // Follow the read-back of each half, the rows of the RAM. A row leaves the
-  // read-back only after a read of it that does not meet the write of the
-  // cycle before, and the read-back reads the first entry of a row only
-  // once it was written after the job end.
+  // read-back only after a read of it that reaches the read register, and
+  // the read-back reads the first entry of a row only once it was written
+  // after the job end. At this depth the RAM is in flops, where every read
+  // loads the read register and none is forwarded.
   localparam int RowDepth = Depth / 2;
 
-  logic [     1:0] base_write;
-  logic [     1:0] base_written_q;
-  logic            last_write_q;
-  logic [PtrW-2:0] last_addr_q;
-  logic            read_clean;
-  logic [     1:0] row_read_q;
+  logic [1:0] base_write;
+  logic [1:0] base_written_q;
+  logic [1:0] row_read_q;
 
   assign base_write[0] = dut.ram_wr_en && dut.ram_wr_addr == '0;
   assign base_write[1] = dut.ram_wr_en && int'(dut.ram_wr_addr) == RowDepth;
-  assign read_clean = dut.rd_en && !(last_write_q && last_addr_q == dut.rd_addr);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_written_q <= '0;
-      last_write_q   <= 1'b0;
       row_read_q     <= '0;
     end else begin
       base_written_q <= (flush ? 2'b00 : base_written_q) | base_write;
-      last_write_q   <= dut.ram_wr_en;
       if (flush) row_read_q <= '0;
-      else if (read_clean) row_read_q[int'(dut.rd_addr)/RowDepth] <= 1'b1;
+      else if (dut.rd_en) row_read_q[int'(dut.rd_addr)/RowDepth] <= 1'b1;
     end
   end
-
-  always_ff @(posedge clk) last_addr_q <= dut.ram_wr_addr;
 
   always_ff @(posedge clk) begin
     if (rst_n && running_q) begin
@@ -271,8 +264,7 @@ module mrm_sched_evbuf_formal #(
       a_row_base_last : assert (!dut.scrub_read || int'(dut.rd_addr) != RowDepth ||
           base_written_q[1]);
       a_row_written : assert (dut.row_written_q == base_written_q);
-      a_row_last_write : assert (dut.last_wr_en_q == last_write_q &&
-          (!last_write_q || dut.last_wr_addr_q == last_addr_q));
+      a_row_flops : assert (dut.ROW_DEPTH == RowDepth && !dut.rd_collide);
     end
   end
 

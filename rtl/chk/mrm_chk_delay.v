@@ -58,7 +58,8 @@ module mrm_chk_delay #(
       .wr_data({in_valid, in_data}),
       .rd_en  (1'b1),
       .rd_addr(pointer_q),
-      .rd_data(ram_rd_data)
+      .rd_data(ram_rd_data),
+      .forward()
   );
 
   assign out_valid = ram_rd_data[WIDTH] && (quiet_q == {QUIET_WIDTH{1'b0}});

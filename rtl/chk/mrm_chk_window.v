@@ -74,7 +74,8 @@ module mrm_chk_window #(
           .wr_data(bank_wr_data),
           .rd_en  (rd_en),
           .rd_addr(bank_rd_row[bank*ROW_W+:ROW_W]),
-          .rd_data(bank_data[bank*SAMPLE_W+:SAMPLE_W])
+          .rd_data(bank_data[bank*SAMPLE_W+:SAMPLE_W]),
+          .forward()
       );
     end
   endgenerate

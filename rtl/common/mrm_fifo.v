@@ -127,7 +127,8 @@ module mrm_fifo #(
           .wr_data(in_data),
           .rd_en  (1'b1),
           .rd_addr(head_addr),
-          .rd_data(out_data)
+          .rd_data(out_data),
+          .forward()
       );
     end
   endgenerate

@@ -13,20 +13,17 @@ module mrm_ram_1r1w #(
     input  wire [     WIDTH-1:0] wr_data,
     input  wire                  rd_en,
     input  wire [ADDR_WIDTH-1:0] rd_addr,
-    output wire [     WIDTH-1:0] rd_data
+    output wire [     WIDTH-1:0] rd_data,
+    output wire                  forward
 );
 
-  localparam FLOP_LIMIT = 4096;
+  `include "mrm_ram_macros.vh"
 
-  // Keep small arrays in flops unless the instance asks for macros. A read
-  // of the address being written returns the old data in both forms. Read
-  // data is valid only in the cycle after a read, and a consumer must take
-  // it then. Simulation poisons it in every other cycle, in both forms,
-  // because the flop register and the macro output latch would both hold
-  // it and hide a late consumer. Synthesis defines SYNTHESIS and keeps the
-  // plain data.
+  wire [WIDTH-1:0] held_data;
+
+  // A read of the address being written returns the old data in both forms
   generate
-    if (FORCE_MACROS == 0 && DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
+    if (mrm_ram_in_flops(DEPTH, WIDTH, FORCE_MACROS) != 0) begin : g_flops
       reg [WIDTH-1:0] memory[0:DEPTH-1];
       reg [WIDTH-1:0] rd_data_q;
 
@@ -43,19 +40,8 @@ module mrm_ram_1r1w #(
         end
       end
 
-`ifdef SYNTHESIS
-      assign rd_data = rd_data_q;
-`else
-      // Poison late read data
-      mrm_ram_poison #(
-          .WIDTH(WIDTH)
-      ) poison (
-          .clk      (clk),
-          .rd_en    (rd_en),
-          .held_data(rd_data_q),
-          .rd_data  (rd_data)
-      );
-`endif
+      assign held_data = rd_data_q;
+      assign forward   = 1'b0;
     end else begin : g_macros
       reg                   pending_valid_q;
       reg  [ADDR_WIDTH-1:0] pending_addr_q;
@@ -64,7 +50,6 @@ module mrm_ram_1r1w #(
       reg  [     WIDTH-1:0] forward_data_q;
       wire                  tiles_rd_en;
       wire [     WIDTH-1:0] tiles_rd_data;
-      wire [     WIDTH-1:0] held_data;
 
       // Hold each write for one cycle before it reaches the macro. The
       // fakeregfile views give no rule for a read and a write of one address
@@ -92,7 +77,7 @@ module mrm_ram_1r1w #(
         if (!rst_n) begin
           forward_q <= 1'b0;
         end else if (rd_en) begin
-          forward_q <= pending_valid_q && (pending_addr_q == rd_addr);
+          forward_q <= forward;
         end
       end
 
@@ -102,22 +87,9 @@ module mrm_ram_1r1w #(
         end
       end
 
+      assign forward     = pending_valid_q && (pending_addr_q == rd_addr);
       assign held_data   = forward_q ? forward_data_q : tiles_rd_data;
-      assign tiles_rd_en = rd_en && !(pending_valid_q && (pending_addr_q == rd_addr));
-
-      // Poison late read data, forwarded or from the tiles
-`ifdef SYNTHESIS
-      assign rd_data = held_data;
-`else
-      mrm_ram_poison #(
-          .WIDTH(WIDTH)
-      ) poison (
-          .clk      (clk),
-          .rd_en    (rd_en),
-          .held_data(held_data),
-          .rd_data  (rd_data)
-      );
-`endif
+      assign tiles_rd_en = rd_en && !forward;
 
       mrm_ram_tiles #(
           .TWO_PORT  (1),
@@ -135,5 +107,23 @@ module mrm_ram_1r1w #(
       );
     end
   endgenerate
+
+  // Read data is valid only in the cycle after a read, in both forms. The
+  // flop register and the macro output latch both hold it longer, which
+  // would hide a late consumer, so simulation poisons it in every other
+  // cycle, forwarded or not. Synthesis defines SYNTHESIS and keeps the plain
+  // data.
+`ifdef SYNTHESIS
+  assign rd_data = held_data;
+`else
+  mrm_ram_poison #(
+      .WIDTH(WIDTH)
+  ) poison (
+      .clk      (clk),
+      .rd_en    (rd_en),
+      .held_data(held_data),
+      .rd_data  (rd_data)
+  );
+`endif
 
 endmodule

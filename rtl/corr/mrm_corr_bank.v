@@ -64,7 +64,8 @@ module mrm_corr_bank #(
       .wr_data(sum_s4),
       .rd_en  (read_en_s3),
       .rd_addr(read_row_s3),
-      .rd_data(rd_data)
+      .rd_data(rd_data),
+      .forward()
   );
 
 endmodule

@@ -98,7 +98,8 @@ module mrm_corr_window #(
           .wr_data(write_data),
           .rd_en  (1'b1),
           .rd_addr(read_row),
-          .rd_data(banks_s2[SAMPLE_W*bank+:SAMPLE_W])
+          .rd_data(banks_s2[SAMPLE_W*bank+:SAMPLE_W]),
+          .forward()
       );
     end
   endgenerate

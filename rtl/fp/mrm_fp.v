@@ -414,7 +414,8 @@ module mrm_fp (
       .wr_data(energy),
       .rd_en  (ram_rd_en),
       .rd_addr(ram_rd_addr),
-      .rd_data(ram_rd_data)
+      .rd_data(ram_rd_data),
+      .forward()
   );
 
   mrm_fp_floor #(

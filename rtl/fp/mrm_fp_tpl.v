@@ -224,7 +224,8 @@ module mrm_fp_tpl (
       .wr_data({sum_num_s2, sum_den_s2}),
       .rd_en  (lookup_en),
       .rd_addr(ram_rd_addr),
-      .rd_data(ram_rd_data)
+      .rd_data(ram_rd_data),
+      .forward()
   );
 
   always @(posedge clk or negedge rst_n) begin

@@ -2,7 +2,7 @@
 
 module mrm_sched_evbuf #(
     parameter integer DEPTH     = 256,
-    parameter integer ROW_DEPTH = 128
+    parameter integer FLOP_ROWS = 1
 ) (
     clk,
     rst_n,
@@ -20,6 +20,7 @@ module mrm_sched_evbuf #(
 );
 
   `include "mrm_defs.vh"
+  `include "mrm_ram_macros.vh"
 
   localparam integer ADDR_W = $clog2(DEPTH);
   localparam integer PTR_W = ADDR_W + 1;
@@ -29,6 +30,14 @@ module mrm_sched_evbuf #(
   localparam integer READERS = 2;
   localparam integer CORR = 0;
   localparam integer CHK = 1;
+
+  // Read back the rows that the RAM wrapper builds. A RAM in flops has one
+  // read register, and more rows there only add reads, which lets a proof
+  // reach two rows at a small depth.
+  localparam integer RAM_FORCE_MACROS = 0;
+  localparam integer RAM_IN_FLOPS = mrm_ram_in_flops(DEPTH, MRM_EV_W, RAM_FORCE_MACROS);
+  localparam integer RAM_ROW_DEPTH = mrm_ram_row_depth(1, DEPTH, MRM_EV_W, RAM_FORCE_MACROS);
+  localparam integer ROW_DEPTH = (RAM_IN_FLOPS != 0) ? RAM_ROW_DEPTH / FLOP_ROWS : RAM_ROW_DEPTH;
   localparam integer ROWS = (DEPTH + ROW_DEPTH - 1) / ROW_DEPTH;
   localparam integer ROW_ADDR_W = $clog2(ROW_DEPTH);
   localparam integer LAST_ROW = ROWS - 1;
@@ -82,8 +91,6 @@ module mrm_sched_evbuf #(
   // Row read-back state
   reg  [         ROWS-1:0] row_due_q;
   reg  [         ROWS-1:0] row_written_q;
-  reg                      last_wr_en_q;
-  reg  [       ADDR_W-1:0] last_wr_addr_q;
   wire                     rd_collide;
   wire [         ROWS-1:0] row_write;
   wire [         ROWS-1:0] row_ready;
@@ -200,11 +207,9 @@ module mrm_sched_evbuf #(
   // job end or reset, a row is clean once a read reaches it, because every
   // entry that a reader fetches holds the next job's event. In a cycle that
   // neither reader wants, read a row still due at its first entry once that
-  // entry holds zero or an event of the next job. A read of the entry in the
-  // wrapper's write stage is forwarded and leaves the macro unread, so it
-  // does not count and the row is read again.
-  assign rd_collide = last_wr_en_q && (last_wr_addr_q == rd_addr);
-
+  // entry holds zero or an event of the next job. A read that the wrapper
+  // forwards from its write stage (rd_collide) leaves the macro unread, so
+  // it does not count and the row is read again.
   genvar row;
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
@@ -213,7 +218,7 @@ module mrm_sched_evbuf #(
 
       assign row_write[row] = ram_wr_en && (ram_wr_addr == BASE);
       assign row_ready[row] = row_due_q[row] && row_written_q[row];
-      assign row_read[row] = rd_en && !rd_collide && ((rd_addr >> ROW_ADDR_W) == INDEX);
+      assign row_read[row]  = rd_en && !rd_collide && ((rd_addr >> ROW_ADDR_W) == INDEX);
     end
   endgenerate
 
@@ -221,16 +226,10 @@ module mrm_sched_evbuf #(
     if (!rst_n) begin
       row_due_q     <= {ROWS{1'b1}};
       row_written_q <= {ROWS{1'b0}};
-      last_wr_en_q  <= 1'b0;
     end else begin
       row_due_q     <= flush ? {ROWS{1'b1}} : row_due_q & ~row_read;
       row_written_q <= (flush ? {ROWS{1'b0}} : row_written_q) | row_write;
-      last_wr_en_q  <= ram_wr_en;
     end
-  end
-
-  always @(posedge clk) begin
-    last_wr_addr_q <= ram_wr_addr;
   end
 
   // Pick the highest ready row
@@ -248,8 +247,9 @@ module mrm_sched_evbuf #(
   assign scrub_done = !scrub_active && !(|row_due_q);
 
   mrm_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(MRM_EV_W)
+      .DEPTH       (DEPTH),
+      .WIDTH       (MRM_EV_W),
+      .FORCE_MACROS(RAM_FORCE_MACROS)
   ) ram (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -258,7 +258,8 @@ module mrm_sched_evbuf #(
       .wr_data(ram_wr_data),
       .rd_en  (rd_en),
       .rd_addr(rd_addr),
-      .rd_data(rd_data)
+      .rd_data(rd_data),
+      .forward(rd_collide)
   );
 
   // Stall the producer when either reader is a whole buffer behind. Room is

@@ -1,6 +1,6 @@
 // Row written flags kept over a job end
 // top: mrm_sched_evbuf
-// parameters: DEPTH=8 ROW_DEPTH=4
+// parameters: DEPTH=8 FLOP_ROWS=2
 // cut: mrm_ram_1r1w mrm_fifo
 // free: row_written_q
 
