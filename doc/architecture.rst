@@ -544,6 +544,15 @@ of one word at the same edge away from the macro. After a reset the second
 row waits until the sweep has zeroed entry 128 and the port is free, or
 until a reader has fetched from that row.
 
+The buffer keeps no copy of the wrapper's rules. It takes ``ROW_DEPTH``
+from the sizing functions of ``rtl/include/mrm_ram_macros.vh``, which also
+choose the wrapper's form and macro, and it learns that a read is forwarded
+from the wrapper's ``forward`` output. A RAM in flops has a single read
+register, so there the whole array is one row. The parameter ``FLOP_ROWS``
+splits a flop RAM into more rows, which adds only reads. The proof
+``mrm_sched_evbuf`` uses it to reach two rows at a depth of 8, and the
+builds leave it at 1.
+
 The scrub runs after every job end and every reset rather than only after
 a zeroize. The scheduler sees ``seq_end`` but not the end reason, and the
 scrub costs the next job no cycle, only 256 RAM writes. A second job end
@@ -1107,7 +1116,9 @@ libraries) and the fast corner (BC, FF libraries), for setup and hold at
 both. The RAM wrappers keep arrays of up to 4,096 bits in flops and tile
 larger ones from the platform's fakeram7 and fakeregfile macros. An
 instance that sets the wrapper parameter ``FORCE_MACROS`` is tiled from
-macros at any size.
+macros at any size. The limit, the macro tables and the choice of macro are
+constant functions in ``rtl/include/mrm_ram_macros.vh``, which the wrappers,
+the tiles and the event buffer include.
 
 Synthesis
 ~~~~~~~~~
@@ -1438,21 +1449,38 @@ cycle and always inverts bit 0, so a consumer that samples late gets wrong
 data in every test that builds the wrapper, whichever form the size
 selects. The mask is a 32-bit counter stepped by an odd constant and mixed
 by a multiply, repeated across the word. It is made in one module,
-``mrm_ram_poison``, which takes the read enable and the held word. In the
-macro form of ``mrm_ram_1r1w`` the held word is the output of the
-forwarding mux, so the forwarded data of a read of the address being
-written is valid in the same cycle as data from the tiles, and is poisoned
-after it in the same way.
+``mrm_ram_poison``, which takes the read enable and the held word. Both
+forms of a wrapper drive one held word (``held_data``), which is the read
+register in flops and the tile output in macros. In the macro form of
+``mrm_ram_1r1w`` it is the output of the forwarding mux, so the forwarded
+data of a read of the address being written is valid in the same cycle as
+data from the tiles, and is poisoned after it in the same way.
 
-Each wrapper instantiates ``mrm_ram_poison`` under ``ifndef SYNTHESIS``
-and otherwise drives its read data straight from the register, the
-forwarding mux or the tiles. Yosys' ``read_slang`` defines SYNTHESIS by
+Each wrapper has one ``mrm_ram_poison`` instance after its generate block,
+under ``ifndef SYNTHESIS``, and otherwise drives its read data straight
+from the held word. Yosys' ``read_slang`` defines SYNTHESIS by
 default and the OpenROAD flow passes it, so ``make elab``, ``make synth``,
 the layout runs, the proofs and the mutant equivalence proofs all see the
 plain read path, and the synthesized netlist of a wrapper is the same as
 without the poison. Verilator and slang do not define it, so ``make lint``
 and every RTL simulation see the poison, except ``common_wrappers_synth``,
 which defines SYNTHESIS to simulate the synthesized wrappers.
+
+The two-port wrapper reports which reads it forwards. Only the event
+buffer connects this output, and every other instance leaves it open.
+
+.. list-table:: Extra output of ``mrm_ram_1r1w``
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``forward``
+     - 1
+     - High when the write of the cycle before went to ``rd_addr``, so a
+       read in this cycle is answered from the write stage and leaves the
+       macros unread. It does not depend on ``rd_en``, and it is always low
+       in the flop form.
 
 The bound checker ``mrm_ram_checker`` is bound to every ``mrm_ram_1r1w``
 and ``mrm_ram_sp`` in every simulation. It mirrors the contents and asserts
@@ -1464,6 +1492,8 @@ the following:
 * a read of the entry written one edge earlier returns that write, which in
   the two-port macro form is the forwarded pending write
   (``a_forward_pending``);
+* ``forward`` is high only when the write of the edge before went to the
+  read address (``a_forward_flag``);
 * every write and read address is below DEPTH, so the row select of the
   tiles stays in range (``a_write_in_range``, ``a_read_in_range``).
 

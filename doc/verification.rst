@@ -713,6 +713,19 @@ different but equally large set of cells. With ``synth -flatten -noabc``,
 as the flow runs it, that netlist differs only in the numbering of two
 internal nets. ``make elab`` and ``make lint`` pass on both builds.
 
+The same six wrapper sizes were checked again when both forms of each
+wrapper were given one held word and one poison instance, and the sizing
+rule moved to ``rtl/include/mrm_ram_macros.vh``. Yosys (``read_slang``
+with SYNTHESIS defined, then ``synth -flatten -noabc``) gave the same
+cells, by type and in total, before and after. ``equiv_make`` and
+``equiv_induct`` then proved each new netlist equivalent to the one before,
+with the new ``forward`` output left out of the two-port compare. The
+flop-form netlists now also carry unconnected wires named after the local
+variables of the include's constant functions, as the macro-form netlists
+did before, and no cell reads them. The event buffer at 256 entries went
+from 1,787 to 1,758 cells, because its own copy of the write stage
+address (8 flops) and its address compare are gone.
+
 At the sizes of the shipped builds, the flop form is used only by the
 correlator's 128 sample window banks in ``mrm_inline``. Every wrapper of
 ``mrm_verify`` and every wrapper of the checker, first path and scheduler
@@ -1355,7 +1368,8 @@ checker that runs in every simulation.
        RAM row leaves the read-back only after a read that reaches it, and
        the read-back reads a row's first entry only once it was written
        after the job end
-     - DEPTH = 8 in two rows of 4, k-induction depth 4, unbounded
+     - DEPTH = 8 with the RAM in flops, split into two rows of 4
+       (FLOP_ROWS = 2), k-induction depth 4, unbounded
    * - ``mrm_sched_pos``
      - Pulse positions follow the specification's Q.30 accumulator, events
        are written in pulse order inside the frame, and each step is the
@@ -1389,6 +1403,13 @@ At the size of ``mrm_corr_accum`` the correlator has one CIR bank of four
 does not cover the wrapper's macro form, with its write stage and
 forwarding. That form is built from 16 lanes and 8 rows up, so only
 ``corr_full`` and the top-level tests run it.
+
+The event buffer's proof has the same limit. At a depth of 8 its RAM is in
+flops, where the wrapper forwards no read, so the proof shows the row
+read-back with ``forward`` low in every cycle (``a_row_flops``). The reads
+that the macro form forwards are covered in simulation only, by
+``sched_unit`` and the assertions ``a_row_due``, ``a_row_early`` and
+``a_forward_flag``.
 
 The position proof is bounded. It runs the scheduler from reset with a
 descriptor whose segments have one or two pulses and whose gaps are below
@@ -1966,13 +1987,20 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
      - 0
      - 0
      - 0
+   * - m740 to m758 (by hand)
+     - The shared RAM sizing include, the wrappers' single poison instance and ``forward``
+       output, and the event buffer's use of both
+     - 17
+     - 2
+     - 0
+     - 0
 
 The macro row read-back replaced the line of m430, the scrub's trailing
 read address, so the row was removed. m429, m431 and m432 keep their faults
 on the changed lines of the read enable, the write enable and the write
 address. m510, which keeps the row-written flags over a job end, is proved
-equivalent by a miter from reset at DEPTH = 8 in two rows
-(``dv/mutants/miter/m510.sv``). The second row's first entry is written in
+equivalent by a miter from reset at DEPTH = 8 in two rows (FLOP_ROWS = 2,
+``dv/mutants/miter/m510.sv``). The second row's first entry is written in
 the job end cycle, so that row is read back first, and entry 0 is written in
 the next cycle, before the first row can be read.
 
@@ -2538,6 +2566,33 @@ run against ``common_ram_form``, which kills both. The 26 rows m600 to
 m619, m520, m529, m516, m517, m199 and m200 were run with ``make mutants
 MUTANT_JOBS=2 MUTANT_IDS="..." TEST_TIMEOUT=3000`` and all were killed, in
 8.3 minutes of CPU time.
+
+When each wrapper was given a single poison instance, the rows on the two
+instances of each wrapper moved to the read enable of the one that is left.
+m608, m611, m612 and m618 plant their faults there in the two-port wrapper,
+and m613, m614, m616, m617 and m619 in the single-port wrapper. m608 and
+m612 are therefore the same change, and so are m616 and m619 apart from
+their tests. m611 feeds the instance ``rd_en && !forward``, which is the
+tile read enable of the macro form. m520 and m529 invert the held word of
+the flop form, and m610 and m615 invert the one synthesized read line of
+each wrapper. m199 and m200 moved to the sizing rule in
+``rtl/include/mrm_ram_macros.vh``, and m516 and m517 to the new tile read
+enable. The event buffer no longer keeps a copy of the wrapper's write
+stage, so m503 drops the collision flag from the row read, and m511 and
+m512 hold the wrapper's ``forward`` low or compare the wrong address. m740
+to m758 cover the other changed lines of the include, the wrappers and the
+event buffer.
+
+All 96 rows of the changed files were run with ``make mutants
+MUTANT_JOBS=3 MUTANT_RECORD=0 TEST_TIMEOUT=1800 MUTANT_IDS="..."`` in 25.2
+minutes of CPU time. These files are the wrappers, the poison module, the
+include, the event buffer, and the FIFO and RAM users of ``rtl/fp``,
+``rtl/corr`` and ``rtl/chk``, which gained an open ``forward`` connection.
+92 rows were killed and the miters of m304 and m510 were proved again.
+m755 and m756 survived, and ``scripts/mutants_eqy.py --method equiv``
+proves both equivalent. With FLOP_ROWS = 1 the form flag of m755 does not
+change the row depth and reaches only the bound checker, and the
+single-port tables of m756 also pick a 128-deep macro for 256 x 52.
 
 m404 loads the correlator's DMA lane register on the row reads of fp too.
 The DMA takes the lane only while ``cor_lane_valid`` is high, which the

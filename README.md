@@ -267,7 +267,7 @@ every gap.
 | `mrm_mf_swap` | The MF tables swap only at the binding of a job that needs the new generation, taps hold while a set waits, a build ends within 16 cycles | k-induction depth 4, unbounded |
 | `mrm_fp_swap` | The fp templates change only at a swap at a binding, the shadow templates hold while a set waits, a build ends within 130 cycles | k-induction depth 4, unbounded |
 | `mrm_seq_desc` | The job descriptor and table generations that every unit reads hold from the key request until the job's record is taken | PDR, unbounded |
-| `mrm_sched_evbuf` | The event buffer gives every event exactly once and in order to each of its two readers and never overwrites one a reader still needs, its RAM scrub never falls behind the job's writes, and a RAM row leaves the read-back only after a read that reaches it | DEPTH = 8 in two rows of 4, k-induction depth 4, unbounded |
+| `mrm_sched_evbuf` | The event buffer gives every event exactly once and in order to each of its two readers and never overwrites one a reader still needs, its RAM scrub never falls behind the job's writes, and a RAM row leaves the read-back only after a read that reaches it | DEPTH = 8 with the RAM in flops, split into two rows of 4 (FLOP_ROWS = 2), k-induction depth 4, unbounded |
 | `mrm_sched_pos` | Pulse positions follow the specification's Q.30 accumulator, in pulse order inside the frame, each step the drifted spacing plus gap within one sample | segments of one or two pulses, gaps below 16 chips, drift up to 2^25, event buffer and gap multiplier cut, BMC depth 13 (two whole segments with a slip at the gap) |
 | `mrm_sched_gapmul` | The gap step multiplier gives S * R + 2 * GAP * R of its operands whenever it is ready | gaps below 16 chips, k-induction depth 1, unbounded |
 | `mrm_seq_order` | Every job yields one record, in push order, within a bound | BMC depth 40 |
@@ -400,10 +400,9 @@ wrappers 573.
 - The event buffer's macro rows are clean from the fourth cycle after a
   job end because the scheduler writes the next job's first event no
   earlier than the third cycle, which the bound assertion
-  `a_first_write_late` checks in simulation only. The buffer's `ROW_DEPTH`
-  repeats the RAM wrapper's choice of macro, which only `sched_unit`
-  checks, and with more than two rows only the last row would get the
-  job-end write, so a middle row would have no stated bound.
+  `a_first_write_late` checks in simulation only. With more than two rows
+  only the last row would get the job-end write, so a middle row would
+  have no stated bound.
 - The read data poison cannot act on an array that is read in every
   cycle (the FIFO's RAM form, the checker's delay line and the
   correlator's window banks), and it cannot flag a late sample that lands
@@ -506,3 +505,9 @@ wrappers 573.
 - CI runs the 30 sign-off mutants and every mutant of a unit whose RTL
   differs from the record of the last whole-table run, which `make mutants`
   writes, so that it finishes within an hour on two cores.
+- Each RAM wrapper drives one held word from either form and has one
+  poison instance. The flop limit, the macro tables and the choice of
+  macro are kept in `rtl/include/mrm_ram_macros.vh`, and the two-port
+  wrapper reports forwarded reads on its `forward` output. The event
+  buffer takes its row depth and its collision flag from these instead of
+  keeping its own copies.
