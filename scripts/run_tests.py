@@ -215,6 +215,26 @@ def disk_note(text, log_dir):
     return ""
 
 
+def own_failure(reason, log_path):
+    """True when a failed test ended by itself with its own TEST FAILED line.
+
+    Only such a failure can be the known issue that a test is listed for. A
+    time-out, a process killed by a signal, a start failure or a log without
+    a verdict fails the run, listed or not.
+    """
+    if reason.startswith("exit code "):
+        code = int(reason.split()[2].rstrip(","))
+        if code < 0 or code >= 128:
+            return False
+    elif not reason.startswith("log contains 'TEST FAILED'"):
+        return False
+    try:
+        with open(log_path, encoding="utf-8", errors="replace") as log:
+            return any(line.strip() == "TEST FAILED" for line in log)
+    except OSError:
+        return False
+
+
 def cpu_label(cpu, reason):
     """CPU time of one test as printed; a killed test's is only a lower bound."""
     if reason and reason.startswith("time-out"):
@@ -332,12 +352,15 @@ def main():
                           "known issue", flush=True)
                 else:
                     print(f"PASS   {name} ({seconds:.1f} s) {cpu_text}", flush=True)
-            elif name in known and started:
+            elif (name in known and started and
+                  own_failure(reason, os.path.join(args.log_dir, name + ".log"))):
                 known_failed.append(name)
                 print(f"KNOWN  {name} ({seconds:.1f} s): {reason}, {cpu_text}; "
                       f"known issue: {known[name]}", flush=True)
             else:
                 failed.append(name)
+                if name in known:
+                    reason += ", not counted as its known issue because the test did not end with its own verdict"
                 print(f"FAIL   {name} ({seconds:.1f} s): {reason}, {cpu_text}", flush=True)
             release(name)
 
