@@ -79,14 +79,13 @@
     int fd, n, kind, frame;
     longint unsigned addr, offset;
     bit [63:0] data, mask, beat;
+    string line;
     int seq;
     fd = $fopen({dir, "/", name}, "r");
     if (fd == 0) return;
-    while (!$feof(
-        fd
-    )) begin
-      n = $fscanf(fd, "%h %h %h %d %d\n", addr, data, mask, kind, frame);
-      if (n != 5) break;
+    while (next_line(fd, line)) begin
+      n = $sscanf(line, "%h %h %h %d %d", addr, data, mask, kind, frame);
+      if (n != 5) continue;
       offset = addr - ring_base;
       if (addr < ring_base || offset >= 64 * longint'(ring_size) || offset % 64 != 0) continue;
       if ((mask & RECORD_KEY_MASK) != RECORD_KEY_MASK || !memory.mem.exists(addr)) continue;
@@ -146,6 +145,13 @@
     end
   endtask
 
+  // Fail a program line with fewer fields than its command needs
+  function automatic void need_fields(int n, int want, int lines, string line);
+    if (n < want)
+      Log::error($sformatf("line %0d: %0d of %0d fields parsed: %s", lines, n < 0 ? 0 : n, want,
+                           line));
+  endfunction
+
   // Run a program command that both builds share; known is 0 for any other
   task automatic run_common(string line, int lines, output bit known);
     int n;
@@ -159,6 +165,7 @@
       "W": begin
         bit [31:0] strobe;
         n = $sscanf(line, "W %h %h %d %h", a, b, c, strobe);
+        need_fields(n, 3, lines, line);
         if (n < 4) strobe = 32'hF;
         host.write(a[11:0], b, strobe[3:0], resp);
         if (resp != c[1:0])
@@ -169,6 +176,7 @@
         bit [31:0] mask;
         bit [31:0] want_resp;
         n = $sscanf(line, "R %h %h %h %d", a, b, mask, want_resp);
+        need_fields(n, 4, lines, line);
         host.read(a[11:0], data, resp);
         if ((data & mask) != b || resp != want_resp[1:0])
           Log::error($sformatf(
@@ -183,10 +191,12 @@
       end
       "P": begin
         n = $sscanf(line, "P %h %h %h %d", a, b, c, d);
+        need_fields(n, 4, lines, line);
         poll(a[11:0], b, c, d);
       end
       "D": begin
         n = $sscanf(line, "D %d", d);
+        need_fields(n, 1, lines, line);
         repeat (int'(d)) @(negedge clk);
       end
       "B": begin
@@ -200,26 +210,31 @@
             lo,
             hi
         );
+        need_fields(n, 5, lines, line);
         memory.err_lo = lo;
         memory.err_hi = hi;
       end
       "K": begin
         longint target;
         n = $sscanf(line, "K %d", d);
+        need_fields(n, 1, lines, line);
         target = memory.w_beats + d;
         while (memory.w_beats < target) @(negedge clk);
       end
       "T": begin
         bit [63:0] addr;
         n = $sscanf(line, "T %h %d", addr, d);
+        need_fields(n, 2, lines, line);
         wait_written(addr, d);
       end
       "X": begin
         n = $sscanf(line, "X %d", d);
+        need_fields(n, 1, lines, line);
         apply_reset(int'(d));
       end
       "C": begin
         n = $sscanf(line, "C %s", name);
+        need_fields(n, 1, lines, line);
         board.check(name);
         cover_records(name);
       end

@@ -60,6 +60,18 @@ package mrm_tb_pkg;
     endfunction
   endclass
 
+  // Next line of a vector file that is not blank, or an empty string at the end
+  function automatic bit next_line(int fd, output string line);
+    line = "";
+    while ($fgets(line, fd) != 0) begin
+      while (line.len() != 0 && (line[line.len()-1] == "\n" || line[line.len()-1] == "\r"))
+        line = line.substr(0, line.len() - 2);
+      if (line.len() != 0) return 1;
+    end
+    line = "";
+    return 0;
+  endfunction
+
   // ADC replay
   class AdcDriver;
     virtual mrm_tb_if vif;
@@ -101,13 +113,14 @@ package mrm_tb_pkg;
     // Drive one cycle at the falling edge
     task drive();
       int v, f, i0, q0, i1, q1, n;
+      string line;
       if (!vif.run) begin
         vif.adc_valid <= 1'b0;
         vif.adc_frame_start <= 1'b0;
         return;
       end
       if (active && vif.cycle >= start_cycle) begin
-        n = $fscanf(fd, "%h %h %h %h %h %h\n", v, f, i0, q0, i1, q1);
+        n = next_line(fd, line) ? $sscanf(line, "%h %h %h %h %h %h", v, f, i0, q0, i1, q1) : 0;
         if (n == 6) begin
           vif.adc_valid <= v[0];
           vif.adc_frame_start <= f[0];
@@ -117,6 +130,11 @@ package mrm_tb_pkg;
           vif.adc_q1 <= q1[7:0];
           return;
         end
+
+        // End the replay at the end of the file, and fail on a line that does not parse
+        if (line.len() != 0)
+          Log::error($sformatf("replay of frame %0d stopped at a bad line: %s",
+                               frame_cycle.size() - 1, line));
         $fclose(fd);
         active = 0;
         frames_done++;

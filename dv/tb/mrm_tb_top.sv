@@ -224,6 +224,7 @@ module mrm_tb_top;
         "F": begin
           string mode;
           n = $sscanf(line, "F %s %d %s", mode, d, name);
+          need_fields(n, 3, lines, line);
           while (adc.active) @(negedge clk);
           if (mode == "R") d = tb.cycle + d;
           adc.schedule(name, d);
@@ -232,6 +233,7 @@ module mrm_tb_top;
           int frame;
           longint sample;
           n = $sscanf(line, "L %d %d %d", frame, sample, d);
+          need_fields(n, 3, lines, line);
           if (latency_armed != 0)
             Log::error($sformatf("line %0d: frame %0d has no verdict yet", lines, latency_frame));
           latency_from = adc.frame_cycle[frame] + sample / 2;
@@ -240,12 +242,14 @@ module mrm_tb_top;
         end
         "I": begin
           n = $sscanf(line, "I %d", a);
+          need_fields(n, 1, lines, line);
           if (tb.irq !== a[0])
             Log::error($sformatf("line %0d: irq is %b, expected %0d", lines, tb.irq, a[0]));
         end
         "N": begin
           bit [63:0] addr;
           n = $sscanf(line, "N %h", addr);
+          need_fields(n, 1, lines, line);
           memory.done.delete(addr);
         end
         "Z": break;

@@ -68,6 +68,7 @@ package mrm_tbv_pkg;
     function void load();
       int n;
       int gap_value, user_value, last_value;
+      string line;
       while (!have) begin
         if (!file_open) begin
           if (files.size() == 0) return;
@@ -81,13 +82,16 @@ package mrm_tbv_pkg;
           void'(files.pop_front());
           file_open = 1;
         end
-        n = $fscanf(fd, "%d %d %d %d %h\n", gap_value, user_value, last_value, flags, data);
+        n = next_line(fd, line) ?
+            $sscanf(line, "%d %d %d %d %h", gap_value, user_value, last_value, flags, data) : 0;
         if (n == 5) begin
           wait_cycles = gap_value;
           user = user_value[0];
           last = last_value[0];
           have = 1;
         end else begin
+          // Stop the file at a line that does not parse, and fail the test
+          if (line.len() != 0) Log::error($sformatf("stream line does not parse: %s", line));
           $fclose(fd);
           file_open = 0;
           $display("[%0d] stream file done, %0d beats accepted so far", vif.cycle, accepted);

@@ -238,6 +238,7 @@ module mrm_tbv_top;
         "G": begin
           longint start;
           n = $sscanf(line, "G %h %h %d", a, b, d);
+          need_fields(n, 3, lines, line);
           start = tb.cycle;
           forever begin
             host.read(a[11:0], data, resp);
@@ -253,11 +254,13 @@ module mrm_tbv_top;
         end
         "S": begin
           n = $sscanf(line, "S %s", name);
+          need_fields(n, 1, lines, line);
           stream.enqueue(name);
         end
         "E": begin
           longint start;
           n = $sscanf(line, "E %d", d);
+          need_fields(n, 1, lines, line);
           start = tb.cycle;
           while (!stream.idle()) begin
             @(negedge clk);
@@ -269,17 +272,20 @@ module mrm_tbv_top;
         end
         "U": begin
           n = $sscanf(line, "U %d", d);
+          need_fields(n, 1, lines, line);
           stream.low_cycles = int'(d);
           repeat (int'(d)) @(negedge clk);
         end
         "L": begin
           n = $sscanf(line, "L %d", latency_limit);
+          need_fields(n, 1, lines, line);
           stream.span_end_seen = 0;
           latency_armed = 1;
         end
         "N": begin
           bit [63:0] addr;
           n = $sscanf(line, "N %h %d", addr, d);
+          need_fields(n, 2, lines, line);
           for (longint k = 0; k < d; k++)
           if (memory.mem.exists(addr + 8 * k))
             Log::error($sformatf("line %0d: %h written, expected untouched", lines, addr + 8 * k));
