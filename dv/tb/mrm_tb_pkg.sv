@@ -340,6 +340,13 @@ package mrm_tb_pkg;
       end
     endtask
 
+    // Fail a burst whose address was taken but whose data never came
+    function void check_closed();
+      if (aw_addr_q.size() != 0)
+        Log::error($sformatf("%0d bursts owe data at the end, the first at %h after %0d beats",
+                             aw_addr_q.size(), aw_addr_q[0], beat_index));
+    endfunction
+
     task drive();
       if (!vif.run) begin
         vif.m_axi_awready <= 1'b0;
@@ -369,6 +376,10 @@ package mrm_tb_pkg;
     string dir;
     int compared;
     int mismatched;
+    int masked;
+
+    // Every address that an expected file names, masked or not
+    bit named[longint unsigned];
 
     function new(MemSlave memory, AdcDriver adc, string dir);
       this.memory = memory;
@@ -377,21 +388,33 @@ package mrm_tb_pkg;
     endfunction
 
     function void check(string name);
-      int fd, n, kind, frame;
+      int fd, n, kind, frame, count, lines;
       longint unsigned addr;
       bit [63:0] data, mask, expected, frame_ts;
+      string line;
       int bad;
-      bad = 0;
-      fd  = $fopen({dir, "/", name}, "r");
+      bad   = 0;
+      count = 0;
+      lines = 0;
+      fd    = $fopen({dir, "/", name}, "r");
       if (fd == 0) begin
         Log::error($sformatf("cannot open %s", name));
         return;
       end
-      while (!$feof(
-          fd
-      )) begin
-        n = $fscanf(fd, "%h %h %h %d %d\n", addr, data, mask, kind, frame);
-        if (n != 5) break;
+      while (next_line(fd, line)) begin
+        lines++;
+        n = $sscanf(line, "%h %h %h %d %d", addr, data, mask, kind, frame);
+        if (n != 5) begin
+          Log::error($sformatf("%s: line %0d does not parse: %s", name, lines, line));
+          continue;
+        end
+        named[addr] = 1;
+
+        // Count a word under a zero mask apart, because it compares nothing
+        if (mask == 0) begin
+          masked++;
+          continue;
+        end
         expected = data;
         if (kind != 0) begin
           if (frame < 0 || frame >= adc.frame_cycle.size()) begin
@@ -403,6 +426,7 @@ package mrm_tb_pkg;
           else expected = data + (frame_ts << 6);
         end
         compared++;
+        count++;
         if (!memory.mem.exists(addr)) begin
           bad++;
           Log::error($sformatf("%s: %h never written, expected %h", name, addr, expected));
@@ -415,8 +439,26 @@ package mrm_tb_pkg;
         end
       end
       $fclose(fd);
+      if (count == 0) Log::error($sformatf("%s compares no word", name));
       mismatched += bad;
-      $display("[%0d] %s: %0d mismatches", adc.vif.cycle, name, bad);
+      $display("[%0d] %s: %0d words compared, %0d mismatches", adc.vif.cycle, name, count, bad);
+    endfunction
+
+    // Fail on every word in memory that no expected file names. The memory
+    // model forgets its words at each reset, as the block abandons them.
+    function void check_unnamed();
+      int count;
+      count = 0;
+      foreach (memory.mem[addr]) begin
+        if (named.exists(addr)) continue;
+        count++;
+        if (count <= 8)
+          Log::error($sformatf("%h written with %h, which no expected file names", addr,
+                               memory.mem[addr]));
+      end
+      if (count > 8) Log::error($sformatf("%0d words written outside the expected words", count));
+      $display("%0d words in memory, %0d of them outside the expected words", memory.mem.size(),
+               count);
     endfunction
   endclass
 

@@ -260,6 +260,8 @@ module mrm_tb_top;
       endcase
     end
     $fclose(fd);
+    board.check_unnamed();
+    memory.check_closed();
     if (latency_armed != 0) Log::error($sformatf("frame %0d ended with no verdict", latency_frame));
     if (latency_worst >= 0)
       $display("worst verdict latency %0d cycles over %0d frames", latency_worst, latency_count);

@@ -298,6 +298,8 @@ module mrm_tbv_top;
       endcase
     end
     $fclose(fd);
+    board.check_unnamed();
+    memory.check_closed();
     if (latency_armed != 0) Log::error("a verdict latency measurement never completed");
     if (latency_worst >= 0)
       $display("worst verdict latency %0d cycles over %0d jobs", latency_worst, latency_count);
