@@ -209,7 +209,8 @@ samples handshakes on the rising edge.
      - Compares memory words with the model's expected words
 
 The testbench also checks that every ready and valid output listed for
-reset is low while the block is in reset, stops the run with a watchdog
+reset is low while the block is in reset and that the ready outputs are
+still low in cycle 0, stops the run with a watchdog
 (4,000,000 cycles unless ``+max_cycles`` is given) and measures verdict
 latency from the cycle that carries the last pulse's nominal sample to the
 first cycle with ``irq`` high, with only VERDICT enabled. A measured job

@@ -90,6 +90,12 @@ module mrm_tb_top;
                    tb.irq
                    ));
     end
+
+    // Check that the register port refuses transfers in cycle 0
+    if (reset_seen && tb.run && tb.cycle == 0 &&
+        (tb.s_axil_awready || tb.s_axil_wready || tb.s_axil_arready))
+      Log::error($sformatf("ready in cycle 0 after reset: aw %b w %b ar %b", tb.s_axil_awready,
+                           tb.s_axil_wready, tb.s_axil_arready));
     if (latency_armed != 0 && tb.run && tb.irq) begin
       longint latency;
       latency = tb.cycle - latency_from;

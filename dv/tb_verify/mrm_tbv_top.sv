@@ -95,6 +95,13 @@ module mrm_tbv_top;
                    st.s_axis_tready
                    ));
     end
+
+    // Check that no port accepts a transfer in cycle 0
+    if (reset_seen && tb.run && tb.cycle == 0 &&
+        (tb.s_axil_awready || tb.s_axil_wready || tb.s_axil_arready || st.s_axis_tready))
+      Log::error($sformatf("ready in cycle 0 after reset: aw %b w %b ar %b tready %b",
+                           tb.s_axil_awready, tb.s_axil_wready, tb.s_axil_arready,
+                           st.s_axis_tready));
     if (latency_armed != 0 && tb.run && tb.irq) begin
       longint latency;
       if (!stream.span_end_seen) begin
