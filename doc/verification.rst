@@ -72,8 +72,10 @@ following reading:
 * When OUTSIDE is set, every checker field of the record is zero except N.
 * A NO_PATH record keeps RESID_Q6, SAT_CNT, FRAME_TS and STROBES, and its N
   is zero.
-* For SAMPLE_GAP and ZEROIZED records only SEQ, STATUS and TAG are
-  compared.
+* How far SAT_CNT counts in a job that ends early is not fixed. The inline
+  tests therefore end such jobs on frames with no saturated sample and
+  compare the whole record, and the verify tests leave SAT_CNT of an
+  ABORTED or ZEROIZED record uncompared.
 
 Channel and attack generator
 ----------------------------

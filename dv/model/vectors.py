@@ -189,20 +189,17 @@ class Scenario:
                                                     frame))
         self.lines.append("C %s" % os.path.basename(path))
 
-    def record_words(self, job, slot, frame_bound=True, masked_beats=()):
+    def record_words(self, job, slot, frame_bound=True):
         beats = fd.pack_record(job.record)
         addr = RING_BASE + 64 * slot
         words = []
         for k, beat in enumerate(beats):
             kind = KIND_EXACT
-            mask = MASK64
             if frame_bound and k == 1:
                 kind = KIND_FRAME_TS
             if frame_bound and k == 2 and job.record.get("STATUS") == fd.ST_OK:
                 kind = KIND_TS_Q6
-            if k in masked_beats:
-                mask = 0
-            words.append((addr + 8 * k, beat, mask, kind))
+            words.append((addr + 8 * k, beat, MASK64, kind))
         return words
 
     def block_words(self, base, data, seq, error=False):
@@ -390,9 +387,9 @@ def _zeroize(sc):
     desc = default_desc(WINDOW=512, SEG_LEN0=2048, FP_SHIFT=auto_fp_shift(2048), TAG=0x0F01)
     job = sc.push(desc)
     sc.block.start(job)
-    frame = sc.frame_samples(job.desc, snr_db=5.0)
+    frame = quiet_frame(sc, job.desc, snr_db=5.0)
     sc.poll(fd.A_STATUS, fd.STATUS_ARMED, fd.STATUS_ARMED)
-    sc.start_frame(frame.x_i, frame.x_q, "R", 16)
+    index = sc.start_frame(frame.x_i, frame.x_q, "R", 16)
     sc.idle(2000)
     sc.write(fd.A_KEY_CMD, (1 << 9) | 3)
     sc.block.keys.zeroize(3)
@@ -401,11 +398,14 @@ def _zeroize(sc):
     sc.write(fd.A_KEY_CMD, (1 << 9) | 0)
     sc.block.keys.zeroize(0)
     sc.poll(fd.A_KEY_STATUS, 0x100FF, 0)
-    job.record = {"SEQ": job.seq, "STATUS": fd.ST_ZEROIZED, "TAG": job.desc["TAG"]}
+
+    # The job has bound, so its record carries FRAME_TS, and SAT_CNT is zero on a quiet frame
+    job.record = {"SEQ": job.seq, "STATUS": fd.ST_ZEROIZED, "TAG": job.desc["TAG"],
+                  "FRAME_TS": 0}
     slot = sc.records % RING_SIZE
     sc.records += 1
     sc.poll(fd.A_CNT_RECORDS, 0xFFFFFFFF, sc.records)
-    sc.expect(sc.record_words(job, slot, frame_bound=False, masked_beats=range(1, 8)))
+    sc.expect(sc.record_words(job, slot), index)
     sc.idle(20000)
     sc.write(fd.A_IRQ_STATUS, 0x1F)
     sc.load_key(0)
@@ -498,21 +498,21 @@ def _abort(sc):
 
 @scenario("sample_gap")
 def _gap(sc):
-    """adc_valid low inside the span; only SEQ, STATUS and TAG are compared."""
+    """adc_valid low inside the span of a frame with no saturated sample."""
     sc.setup()
     desc = default_desc(WINDOW=256, SEG_LEN0=128, FP_SHIFT=0, TAG=0x0C01)
     job = sc.push(desc)
     sc.block.start(job)
-    frame = sc.frame_samples(job.desc, snr_db=5.0)
+    frame = quiet_frame(sc, job.desc, snr_db=5.0)
     valid = np.ones((len(frame.x_i) + 1) // 2, dtype=np.int64)
     valid[len(valid) // 2] = 0
     sc.poll(fd.A_STATUS, fd.STATUS_ARMED, fd.STATUS_ARMED)
-    sc.start_frame(frame.x_i, frame.x_q, "R", 16, valid)
+    index = sc.start_frame(frame.x_i, frame.x_q, "R", 16, valid)
     sc.block.sample_gap(job, 0)
     slot = sc.records % RING_SIZE
     sc.records += 1
     sc.poll(fd.A_CNT_RECORDS, 0xFFFFFFFF, sc.records)
-    sc.expect(sc.record_words(job, slot, frame_bound=False, masked_beats=range(1, 8)))
+    sc.expect(sc.record_words(job, slot), index)
     sc.run_job(dict(desc, TAG=0x0C02, SEED=desc["SEED"] + 1), {"snr_db": 5.0})
 
 
