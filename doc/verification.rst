@@ -286,6 +286,11 @@ Each test generates its vectors at run time from seed 1 unless stated and
 runs from random initial state (``+verilator+rand+reset+2``). A test whose
 design is missing, whose build fails or whose run times out fails.
 
+A test listed in ``dv/known_issues.txt`` is reported as a known issue only
+when it ends by itself with its own TEST FAILED line. If a listed test times
+out, is killed by a signal, cannot start or prints no verdict, it fails the
+run like any other test.
+
 .. list-table::
    :header-rows: 1
 
