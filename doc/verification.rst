@@ -203,10 +203,10 @@ samples handshakes on the rising edge.
      - AXI4-Lite reads and writes, with address and data offered in random
        order and random ready delays on B and R
    * - ``MemSlave``
-     - AXI4 memory with random AWREADY and WREADY, delayed B responses and
-       SLVERR on an address range; checks burst attributes, WLAST, the 4 KB
-       rule, write data ahead of its address and at most four outstanding
-       bursts
+     - AXI4 memory with random AWREADY and WREADY, delayed B responses with
+       a random BID, SLVERR or DECERR on an address range and OKAY or EXOKAY
+       elsewhere; checks burst attributes, WLAST, the 4 KB rule, write data
+       ahead of its address and at most four outstanding bursts
    * - ``Scoreboard``
      - Compares memory words with the model's expected words
 
@@ -256,7 +256,7 @@ A scenario is a program of one command a line:
    * - ``L frame sample limit``
      - Measure the verdict latency of a frame
    * - ``B aw w bdelay lo hi``
-     - Ready percentages, largest B delay and SLVERR address range
+     - Ready percentages, largest B delay and error address range
    * - ``K beats``
      - Wait for that many more write data beats
    * - ``T addr timeout``

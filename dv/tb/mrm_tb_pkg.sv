@@ -277,6 +277,12 @@ package mrm_tb_pkg;
       return addr >= err_lo && addr < err_hi;
     endfunction
 
+    // Mix SLVERR with DECERR and OKAY with EXOKAY, which the block must treat alike
+    function bit [1:0] pick_response(bit error);
+      if (error) return ($urandom_range(0, 1) != 0) ? 2'b11 : 2'b10;
+      return ($urandom_range(0, 7) == 0) ? 2'b01 : 2'b00;
+    endfunction
+
     // Sample handshakes before the rising edge updates the design
     task sample ();
       longint unsigned addr;
@@ -317,7 +323,7 @@ package mrm_tb_pkg;
           if (beat_index == aw_len_q[0]) begin
             b_addr_q.push_back(aw_addr_q[0]);
             b_len_q.push_back(aw_len_q[0]);
-            b_resp_q.push_back(in_error_range(aw_addr_q[0]) ? 2'b10 : 2'b00);
+            b_resp_q.push_back(pick_response(in_error_range(aw_addr_q[0])));
             b_due_q.push_back(vif.cycle + longint'($urandom_range(0, b_delay_max)));
             void'(aw_addr_q.pop_front());
             void'(aw_len_q.pop_front());
@@ -331,7 +337,7 @@ package mrm_tb_pkg;
       // Write response
       if (vif.m_axi_bvalid && vif.m_axi_bready) begin
         for (int k = 0; k <= b_len_q[0]; k++) done[b_addr_q[0]+8*k] = 1;
-        if (b_resp_q[0] != 0) errors_sent++;
+        if (b_resp_q[0][1]) errors_sent++;
         void'(b_addr_q.pop_front());
         void'(b_len_q.pop_front());
         void'(b_resp_q.pop_front());
@@ -345,6 +351,7 @@ package mrm_tb_pkg;
       if (aw_addr_q.size() != 0)
         Log::error($sformatf("%0d bursts owe data at the end, the first at %h after %0d beats",
                              aw_addr_q.size(), aw_addr_q[0], beat_index));
+      $display("%0d write beats, %0d error responses sent", w_beats, errors_sent);
     endfunction
 
     task drive();
@@ -358,7 +365,7 @@ package mrm_tb_pkg;
       end
       vif.m_axi_awready <= ($urandom_range(1, 100) <= aw_ready_pct);
       vif.m_axi_wready <= ($urandom_range(1, 100) <= w_ready_pct);
-      vif.m_axi_bid <= 4'd0;
+      vif.m_axi_bid <= 4'($urandom_range(0, 15));
       if (b_addr_q.size() != 0 && vif.cycle >= b_due_q[0]) begin
         vif.m_axi_bvalid <= 1'b1;
         vif.m_axi_bresp  <= b_resp_q[0];
