@@ -254,7 +254,7 @@ A scenario is a program of one command a line:
    * - ``F A|R cycle file``
      - Replay an ADC file from an absolute cycle or from a delay
    * - ``L frame sample limit``
-     - Measure the verdict latency of a frame
+     - Measure the verdict latency of a frame (the limit must be 2,048)
    * - ``B aw w bdelay lo hi``
      - Ready percentages, largest B delay and error address range
    * - ``K beats``
@@ -783,7 +783,7 @@ The verify scenarios add these commands to the program:
      - Check that ``s_axis_tready`` stays low for that many cycles
    * - ``L limit``
      - Measure the verdict latency from the next beat that carries the
-       span's last sample
+       span's last sample (a limit above 2,048 fails)
    * - ``N addr beats``
      - Check that nothing was written at those addresses
    * - ``G addr value timeout``

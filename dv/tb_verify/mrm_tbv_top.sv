@@ -286,6 +286,9 @@ module mrm_tbv_top;
         "L": begin
           n = $sscanf(line, "L %d", latency_limit);
           need_fields(n, 1, lines, line);
+          if (latency_limit > LATENCY_LIMIT)
+            Log::error($sformatf("line %0d: latency limit %0d above %0d", lines, latency_limit,
+                                 LATENCY_LIMIT));
           stream.span_end_seen = 0;
           latency_armed = 1;
         end
