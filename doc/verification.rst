@@ -248,7 +248,7 @@ A scenario is a program of one command a line:
    * - ``R addr data mask resp``
      - AXI4-Lite read and expected value under the mask
    * - ``P addr mask value timeout``
-     - Read until the masked value matches
+     - Read until the masked value matches. A read that is not OKAY fails.
    * - ``D cycles``
      - Wait
    * - ``F A|R cycle file``
@@ -272,7 +272,7 @@ A scenario is a program of one command a line:
    * - ``I level``
      - Check that ``irq`` is at that level
    * - ``Z``
-     - End
+     - End. A program that has no ``Z`` line fails.
 
 Every job of a scenario measures its verdict latency. ``run_top.py``
 prints each frame's latency with its configuration (spacing, W, segments,
@@ -787,7 +787,8 @@ The verify scenarios add these commands to the program:
    * - ``N addr beats``
      - Check that nothing was written at those addresses
    * - ``G addr value timeout``
-     - Read until a counter register reaches the value
+     - Read until a counter register reaches the value. A read that is not
+       OKAY fails.
 
 Every verify test ends with ``E``, so a beat that the model consumed but the
 port never took fails the test, and with ``N`` over every snapshot address

@@ -121,6 +121,7 @@
     start = tb.cycle;
     forever begin
       host.read(addr, data, resp);
+      if (resp != 2'b00) Log::error($sformatf("poll of %h gave resp %0d", addr, resp));
       if ((data & mask) == value) break;
       if (tb.cycle - start > timeout) begin
         Log::error($sformatf(

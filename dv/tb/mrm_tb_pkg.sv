@@ -254,10 +254,12 @@ package mrm_tb_pkg;
     int beat_index;
     int outstanding;
     longint w_beats;
-    int errors_sent;
+    int responses[4];
 
     function new(virtual mrm_tb_if vif);
       this.vif = vif;
+      w_beats = 0;
+      foreach (responses[k]) responses[k] = 0;
       reset_state();
     endfunction
 
@@ -337,7 +339,7 @@ package mrm_tb_pkg;
       // Write response
       if (vif.m_axi_bvalid && vif.m_axi_bready) begin
         for (int k = 0; k <= b_len_q[0]; k++) done[b_addr_q[0]+8*k] = 1;
-        if (b_resp_q[0][1]) errors_sent++;
+        responses[b_resp_q[0]]++;
         void'(b_addr_q.pop_front());
         void'(b_len_q.pop_front());
         void'(b_resp_q.pop_front());
@@ -351,7 +353,8 @@ package mrm_tb_pkg;
       if (aw_addr_q.size() != 0)
         Log::error($sformatf("%0d bursts owe data at the end, the first at %h after %0d beats",
                              aw_addr_q.size(), aw_addr_q[0], beat_index));
-      $display("%0d write beats, %0d error responses sent", w_beats, errors_sent);
+      $display("%0d write beats, responses OKAY %0d, EXOKAY %0d, SLVERR %0d, DECERR %0d", w_beats,
+               responses[0], responses[1], responses[2], responses[3]);
     endfunction
 
     task drive();

@@ -199,6 +199,7 @@ module mrm_tb_top;
     bit [31:0] a;
     longint d;
     bit known;
+    bit ended;
 
     if (!$value$plusargs("vec=%s", dir)) dir = ".";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 4000000;
@@ -220,6 +221,7 @@ module mrm_tb_top;
       $finish;
     end
     lines = 0;
+    ended = 0;
     while ($fgets(
         line, fd
     ) != 0) begin
@@ -264,7 +266,10 @@ module mrm_tb_top;
           need_fields(n, 1, lines, line);
           memory.done.delete(addr);
         end
-        "Z": break;
+        "Z": begin
+          ended = 1;
+          break;
+        end
         default: begin
           run_common(line, lines, known);
           if (!known) Log::error($sformatf("line %0d: unknown command %s", lines, line));
@@ -272,6 +277,9 @@ module mrm_tb_top;
       endcase
     end
     $fclose(fd);
+
+    // Fail a program cut short before its end line
+    if (!ended) Log::error($sformatf("the program ends after line %0d with no Z line", lines));
     board.check_unnamed();
     memory.check_closed();
     if (latency_armed != 0) Log::error($sformatf("frame %0d ended with no verdict", latency_frame));

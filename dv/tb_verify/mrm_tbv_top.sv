@@ -202,6 +202,7 @@ module mrm_tbv_top;
     bit [31:0] data;
     bit [1:0] resp;
     bit known;
+    bit ended;
 
     if (!$value$plusargs("vec=%s", dir)) dir = ".";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 4000000;
@@ -231,6 +232,7 @@ module mrm_tbv_top;
       $finish;
     end
     lines = 0;
+    ended = 0;
     while ($fgets(
         line, fd
     ) != 0) begin
@@ -249,6 +251,8 @@ module mrm_tbv_top;
           start = tb.cycle;
           forever begin
             host.read(a[11:0], data, resp);
+            if (resp != 2'b00)
+              Log::error($sformatf("line %0d: read of %h gave resp %0d", lines, a, resp));
             if (data >= b) break;
             if (tb.cycle - start > d) begin
               Log::error($sformatf("line %0d: %h stayed at %0d, below %0d", lines, a, data, b));
@@ -300,7 +304,10 @@ module mrm_tbv_top;
           if (memory.mem.exists(addr + 8 * k))
             Log::error($sformatf("line %0d: %h written, expected untouched", lines, addr + 8 * k));
         end
-        "Z": break;
+        "Z": begin
+          ended = 1;
+          break;
+        end
         default: begin
           run_common(line, lines, known);
           if (!known) Log::error($sformatf("line %0d: unknown command %s", lines, line));
@@ -308,6 +315,9 @@ module mrm_tbv_top;
       endcase
     end
     $fclose(fd);
+
+    // Fail a program cut short before its end line
+    if (!ended) Log::error($sformatf("the program ends after line %0d with no Z line", lines));
     board.check_unnamed();
     memory.check_closed();
     if (latency_armed != 0) Log::error("a verdict latency measurement never completed");
