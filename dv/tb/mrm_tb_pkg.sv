@@ -63,9 +63,11 @@ package mrm_tb_pkg;
   // Next line of a vector file that is not blank, or an empty string at the end
   function automatic bit next_line(int fd, output string line);
     line = "";
-    while ($fgets(line, fd) != 0) begin
+    while ($fgets(
+        line, fd
+    ) != 0) begin
       while (line.len() != 0 && (line[line.len()-1] == "\n" || line[line.len()-1] == "\r"))
-        line = line.substr(0, line.len() - 2);
+      line = line.substr(0, line.len() - 2);
       if (line.len() != 0) return 1;
     end
     line = "";
@@ -133,8 +135,9 @@ package mrm_tb_pkg;
 
         // End the replay at the end of the file, and fail on a line that does not parse
         if (line.len() != 0)
-          Log::error($sformatf("replay of frame %0d stopped at a bad line: %s",
-                               frame_cycle.size() - 1, line));
+          Log::error($sformatf(
+                     "replay of frame %0d stopped at a bad line: %s", frame_cycle.size() - 1, line
+                     ));
         $fclose(fd);
         active = 0;
         frames_done++;
@@ -258,7 +261,7 @@ package mrm_tb_pkg;
 
     function new(virtual mrm_tb_if vif);
       this.vif = vif;
-      w_beats = 0;
+      w_beats  = 0;
       foreach (responses[k]) responses[k] = 0;
       reset_state();
     endfunction
@@ -351,8 +354,12 @@ package mrm_tb_pkg;
     // Fail a burst whose address was taken but whose data never came
     function void check_closed();
       if (aw_addr_q.size() != 0)
-        Log::error($sformatf("%0d bursts owe data at the end, the first at %h after %0d beats",
-                             aw_addr_q.size(), aw_addr_q[0], beat_index));
+        Log::error($sformatf(
+                   "%0d bursts owe data at the end, the first at %h after %0d beats",
+                   aw_addr_q.size(),
+                   aw_addr_q[0],
+                   beat_index
+                   ));
       $display("%0d write beats, responses OKAY %0d, EXOKAY %0d, SLVERR %0d, DECERR %0d", w_beats,
                responses[0], responses[1], responses[2], responses[3]);
     endfunction
@@ -411,7 +418,9 @@ package mrm_tb_pkg;
         Log::error($sformatf("cannot open %s", name));
         return;
       end
-      while (next_line(fd, line)) begin
+      while (next_line(
+          fd, line
+      )) begin
         lines++;
         n = $sscanf(line, "%h %h %h %d %d", addr, data, mask, kind, frame);
         if (n != 5) begin
@@ -463,8 +472,8 @@ package mrm_tb_pkg;
         if (named.exists(addr)) continue;
         count++;
         if (count <= 8)
-          Log::error($sformatf("%h written with %h, which no expected file names", addr,
-                               memory.mem[addr]));
+          Log::error($sformatf(
+                     "%h written with %h, which no expected file names", addr, memory.mem[addr]));
       end
       if (count > 8) Log::error($sformatf("%0d words written outside the expected words", count));
       $display("%0d words in memory, %0d of them outside the expected words", memory.mem.size(),

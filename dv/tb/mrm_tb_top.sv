@@ -94,8 +94,12 @@ module mrm_tb_top;
     // Check that the register port refuses transfers in cycle 0
     if (reset_seen && tb.run && tb.cycle == 0 &&
         (tb.s_axil_awready || tb.s_axil_wready || tb.s_axil_arready))
-      Log::error($sformatf("ready in cycle 0 after reset: aw %b w %b ar %b", tb.s_axil_awready,
-                           tb.s_axil_wready, tb.s_axil_arready));
+      Log::error($sformatf(
+                 "ready in cycle 0 after reset: aw %b w %b ar %b",
+                 tb.s_axil_awready,
+                 tb.s_axil_wready,
+                 tb.s_axil_arready
+                 ));
     if (latency_armed != 0 && tb.run && tb.irq) begin
       longint latency;
       latency = tb.cycle - latency_from;
@@ -250,7 +254,7 @@ module mrm_tb_top;
             Log::error($sformatf("line %0d: frame %0d never started", lines, frame));
             continue;
           end
-          latency_from = adc.frame_cycle[frame] + sample / 2;
+          latency_from  = adc.frame_cycle[frame] + sample / 2;
           latency_frame = frame;
           latency_armed = 1;
         end

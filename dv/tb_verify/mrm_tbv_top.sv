@@ -99,9 +99,13 @@ module mrm_tbv_top;
     // Check that no port accepts a transfer in cycle 0
     if (reset_seen && tb.run && tb.cycle == 0 &&
         (tb.s_axil_awready || tb.s_axil_wready || tb.s_axil_arready || st.s_axis_tready))
-      Log::error($sformatf("ready in cycle 0 after reset: aw %b w %b ar %b tready %b",
-                           tb.s_axil_awready, tb.s_axil_wready, tb.s_axil_arready,
-                           st.s_axis_tready));
+      Log::error($sformatf(
+                 "ready in cycle 0 after reset: aw %b w %b ar %b tready %b",
+                 tb.s_axil_awready,
+                 tb.s_axil_wready,
+                 tb.s_axil_arready,
+                 st.s_axis_tready
+                 ));
     if (latency_armed != 0 && tb.run && tb.irq) begin
       longint latency;
       if (!stream.span_end_seen) begin
@@ -291,8 +295,9 @@ module mrm_tbv_top;
           n = $sscanf(line, "L %d", latency_limit);
           need_fields(n, 1, lines, line);
           if (latency_limit > LATENCY_LIMIT)
-            Log::error($sformatf("line %0d: latency limit %0d above %0d", lines, latency_limit,
-                                 LATENCY_LIMIT));
+            Log::error($sformatf(
+                       "line %0d: latency limit %0d above %0d", lines, latency_limit, LATENCY_LIMIT
+                       ));
           stream.span_end_seen = 0;
           latency_armed = 1;
         end
