@@ -359,7 +359,8 @@ run like any other test.
    * - ``top_random40``
      - 40 frames with random spacing, segments, gaps, window, drift, DC
        window, placement, blocks, SNR and attacks
-     - Every record and block bit-exact, mismatches listed per frame
+     - Every record and block bit-exact, mismatches listed per frame,
+       CNT_FRAMES and CNT_SAT
    * - ``top_reset_mid_frame``
      - Reset during a frame
      - Reset values read in the first cycle after reset, ignored edge in
@@ -1137,7 +1138,7 @@ points that the rest of the list missed:
    * - ``top_sat_count_limit``
      - ``mrm_ingress_core``, SAT_CNT held at its 16-bit limit
      - Inline frame of 8,192 pulses clipped almost everywhere, record
-       compared with the model
+       compared with the model, CNT_SAT past 2^16 and CNT_FRAMES
    * - ``top_verify_abort_sweep``
      - ``mrm_ingress_stream``, a data beat of an open capture after its job
        has ended

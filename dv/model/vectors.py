@@ -569,6 +569,7 @@ def _random40(sc):
     """Forty frames with random configurations, channels and attacks."""
     sc.setup()
     rng = sc.rng
+    saturated = 0
     for k in range(40):
         spacing = int(rng.integers(0, 3))
         chips = 4 << spacing
@@ -602,7 +603,10 @@ def _random40(sc):
         inc, phase = channel.nco_fields(probe)
         desc.update({"NCO_INC": inc, "NCO_PHASE0": phase})
         sc.note("random frame %d" % k)
-        sc.run_job(desc, frame_kwargs)
+        job, _ = sc.run_job(desc, frame_kwargs)
+        saturated += job.record["SAT_CNT"]
+    sc.read(fd.A_CNT_FRAMES, 40)
+    sc.read(fd.A_CNT_SAT, saturated)
 
 
 @scenario("s16_w1024_short")

@@ -58,3 +58,7 @@ def _sat_count_limit(sc):
     job, _ = sc.run_job(desc, {"noise_sigma": 2000.0})
     if job.record["SAT_CNT"] < 0xFFFF:
         raise ValueError("%d saturated samples, below the limit" % job.record["SAT_CNT"])
+
+    # CNT_SAT keeps counting past the record field's limit
+    sc.read(fd.A_CNT_SAT, job.record["SAT_CNT"])
+    sc.read(fd.A_CNT_FRAMES, 1)
