@@ -230,9 +230,10 @@ zero.
 The scoreboard fails a line of an expected file that does not parse and a
 file that compares no word under a nonzero mask. When the program ends,
 every word in the memory model must lie at an address that some expected
-file names, so an extra record, a block written past its trailer or a
-block from a job that must write none fails the test. No burst may still
-owe write data at that point. Every program command must carry all of its
+file named since the last reset, and it must not have been written again
+after its last compare. An extra record, a word written twice, a block
+written past its trailer or a block from a job that must write none
+therefore fails the test. No burst may still owe write data at that point. Every program command must carry all of its
 fields, and a line of an ADC or stream file that does not parse fails the
 test instead of ending the replay early.
 

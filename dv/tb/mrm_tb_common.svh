@@ -105,6 +105,8 @@
     host.idle();
     memory.mem.delete();
     memory.done.delete();
+    memory.writes.delete();
+    if (board != null) board.forget();
     forget_jobs();
     repeat (cycles) @(negedge clk);
     tb.rst_n = 1'b1;

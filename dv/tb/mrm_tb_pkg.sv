@@ -240,6 +240,7 @@ package mrm_tb_pkg;
     virtual mrm_tb_if vif;
     bit [63:0] mem[longint unsigned];
     bit done[longint unsigned];
+    int writes[longint unsigned];
     int aw_ready_pct = 100;
     int w_ready_pct = 100;
     int b_delay_max = 0;
@@ -322,6 +323,7 @@ package mrm_tb_pkg;
           addr = aw_addr_q[0] + 8 * beat_index;
           if (vif.m_axi_wstrb != 8'hFF) Log::error("wstrb not FF");
           mem[addr] = vif.m_axi_wdata;
+          writes[addr] = writes.exists(addr) ? writes[addr] + 1 : 1;
           w_beats++;
           if (vif.m_axi_wlast != (beat_index == aw_len_q[0]))
             Log::error($sformatf("wlast wrong at beat %0d of %0d", beat_index, aw_len_q[0]));
@@ -395,8 +397,9 @@ package mrm_tb_pkg;
     int mismatched;
     int masked;
 
-    // Every address that an expected file names, masked or not
-    bit named[longint unsigned];
+    // Write count of every address that an expected file names, masked or
+    // not, when that file was compared
+    int seen[longint unsigned];
 
     function new(MemSlave memory, AdcDriver adc, string dir);
       this.memory = memory;
@@ -427,7 +430,7 @@ package mrm_tb_pkg;
           Log::error($sformatf("%s: line %0d does not parse: %s", name, lines, line));
           continue;
         end
-        named[addr] = 1;
+        seen[addr] = memory.writes.exists(addr) ? memory.writes[addr] : 0;
 
         // Count a word under a zero mask apart, because it compares nothing
         if (mask == 0) begin
@@ -463,21 +466,40 @@ package mrm_tb_pkg;
       $display("[%0d] %s: %0d words compared, %0d mismatches", adc.vif.cycle, name, count, bad);
     endfunction
 
-    // Fail on every word in memory that no expected file names. The memory
-    // model forgets its words at each reset, as the block abandons them.
-    function void check_unnamed();
-      int count;
-      count = 0;
+    // Forget the compared words at a reset, as the memory model forgets its words
+    function void forget();
+      seen.delete();
+    endfunction
+
+    // Fail on every word in memory that no expected file named since the
+    // last reset, and on every word written again after its last compare
+    function void check_unexpected();
+      int outside, again;
+      outside = 0;
+      again   = 0;
       foreach (memory.mem[addr]) begin
-        if (named.exists(addr)) continue;
-        count++;
-        if (count <= 8)
-          Log::error($sformatf(
-                     "%h written with %h, which no expected file names", addr, memory.mem[addr]));
+        if (!seen.exists(addr)) begin
+          outside++;
+          if (outside <= 8)
+            Log::error($sformatf(
+                       "%h written with %h, which no expected file names", addr, memory.mem[addr]));
+        end else if (memory.writes[addr] != seen[addr]) begin
+          again++;
+          if (again <= 8)
+            Log::error($sformatf(
+                       "%h written %0d times, %0d of them after its last compare",
+                       addr,
+                       memory.writes[addr],
+                       memory.writes[addr] - seen[addr]
+                       ));
+        end
       end
-      if (count > 8) Log::error($sformatf("%0d words written outside the expected words", count));
-      $display("%0d words in memory, %0d of them outside the expected words", memory.mem.size(),
-               count);
+      if (outside > 8)
+        Log::error($sformatf("%0d words written outside the expected words", outside));
+      if (again > 8) Log::error($sformatf("%0d words written again after their compare", again));
+      $display(
+          "%0d words in memory, %0d outside the expected words, %0d written after their compare",
+          memory.mem.size(), outside, again);
     endfunction
   endclass
 

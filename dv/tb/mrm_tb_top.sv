@@ -284,7 +284,7 @@ module mrm_tb_top;
 
     // Fail a program cut short before its end line
     if (!ended) Log::error($sformatf("the program ends after line %0d with no Z line", lines));
-    board.check_unnamed();
+    board.check_unexpected();
     memory.check_closed();
     if (latency_armed != 0) Log::error($sformatf("frame %0d ended with no verdict", latency_frame));
     if (latency_worst >= 0)

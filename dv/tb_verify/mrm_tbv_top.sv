@@ -323,7 +323,7 @@ module mrm_tbv_top;
 
     // Fail a program cut short before its end line
     if (!ended) Log::error($sformatf("the program ends after line %0d with no Z line", lines));
-    board.check_unnamed();
+    board.check_unexpected();
     memory.check_closed();
     if (latency_armed != 0) Log::error("a verdict latency measurement never completed");
     if (latency_worst >= 0)
