@@ -248,7 +248,7 @@ module mrm_tb_top;
           need_fields(n, 3, lines, line);
           if (latency_armed != 0)
             Log::error($sformatf("line %0d: frame %0d has no verdict yet", lines, latency_frame));
-          if (d != LATENCY_LIMIT)
+          if (d != longint'(LATENCY_LIMIT))
             Log::error($sformatf("line %0d: latency limit %0d, not %0d", lines, d, LATENCY_LIMIT));
           if (frame < 0 || frame >= adc.frame_cycle.size()) begin
             Log::error($sformatf("line %0d: frame %0d never started", lines, frame));
