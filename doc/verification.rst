@@ -72,8 +72,10 @@ following reading:
 * When OUTSIDE is set, every checker field of the record is zero except N.
 * A NO_PATH record keeps RESID_Q6, SAT_CNT, FRAME_TS and STROBES, and its N
   is zero.
-* For SAMPLE_GAP and ZEROIZED records only SEQ, STATUS and TAG are
-  compared.
+* How far SAT_CNT counts in a job that ends early is not fixed. The inline
+  tests therefore end such jobs on frames with no saturated sample and
+  compare the whole record, and the verify tests leave SAT_CNT of an
+  ABORTED or ZEROIZED record uncompared.
 
 Channel and attack generator
 ----------------------------
@@ -201,15 +203,16 @@ samples handshakes on the rising edge.
      - AXI4-Lite reads and writes, with address and data offered in random
        order and random ready delays on B and R
    * - ``MemSlave``
-     - AXI4 memory with random AWREADY and WREADY, delayed B responses and
-       SLVERR on an address range; checks burst attributes, WLAST, the 4 KB
-       rule, write data ahead of its address and at most four outstanding
-       bursts
+     - AXI4 memory with random AWREADY and WREADY, delayed B responses with
+       a random BID, SLVERR or DECERR on an address range and OKAY or EXOKAY
+       elsewhere; checks burst attributes, WLAST, the 4 KB rule, write data
+       ahead of its address and at most four outstanding bursts
    * - ``Scoreboard``
      - Compares memory words with the model's expected words
 
 The testbench also checks that every ready and valid output listed for
-reset is low while the block is in reset, stops the run with a watchdog
+reset is low while the block is in reset and that the ready outputs are
+still low in cycle 0, stops the run with a watchdog
 (4,000,000 cycles unless ``+max_cycles`` is given) and measures verdict
 latency from the cycle that carries the last pulse's nominal sample to the
 first cycle with ``irq`` high, with only VERDICT enabled. A measured job
@@ -224,6 +227,16 @@ driven. The scoreboard adds that timestamp to FRAME_TS and 64 times it to
 TS_Q6 of the model's record, which the model writes for a frame timestamp of
 zero.
 
+The scoreboard fails a line of an expected file that does not parse and a
+file that compares no word under a nonzero mask. When the program ends,
+every word in the memory model must lie at an address that some expected
+file named since the last reset, and it must not have been written again
+after its last compare. An extra record, a word written twice, a block
+written past its trailer or a block from a job that must write none
+therefore fails the test. No burst may still owe write data at that point. Every program command must carry all of its
+fields, and a line of an ADC or stream file that does not parse fails the
+test instead of ending the replay early.
+
 A scenario is a program of one command a line:
 
 .. list-table::
@@ -236,15 +249,15 @@ A scenario is a program of one command a line:
    * - ``R addr data mask resp``
      - AXI4-Lite read and expected value under the mask
    * - ``P addr mask value timeout``
-     - Read until the masked value matches
+     - Read until the masked value matches. A read that is not OKAY fails.
    * - ``D cycles``
      - Wait
    * - ``F A|R cycle file``
      - Replay an ADC file from an absolute cycle or from a delay
    * - ``L frame sample limit``
-     - Measure the verdict latency of a frame
+     - Measure the verdict latency of a frame (the limit must be 2,048)
    * - ``B aw w bdelay lo hi``
-     - Ready percentages, largest B delay and SLVERR address range
+     - Ready percentages, largest B delay and error address range
    * - ``K beats``
      - Wait for that many more write data beats
    * - ``T addr timeout``
@@ -260,7 +273,7 @@ A scenario is a program of one command a line:
    * - ``I level``
      - Check that ``irq`` is at that level
    * - ``Z``
-     - End
+     - End. A program that has no ``Z`` line fails.
 
 Every job of a scenario measures its verdict latency. ``run_top.py``
 prints each frame's latency with its configuration (spacing, W, segments,
@@ -273,6 +286,11 @@ Tests
 Each test generates its vectors at run time from seed 1 unless stated and
 runs from random initial state (``+verilator+rand+reset+2``). A test whose
 design is missing, whose build fails or whose run times out fails.
+
+A test listed in ``dv/known_issues.txt`` is reported as a known issue only
+when it ends by itself with its own TEST FAILED line. If a listed test times
+out, is killed by a signal, cannot start or prints no verdict, it fails the
+run like any other test.
 
 .. list-table::
    :header-rows: 1
@@ -342,7 +360,8 @@ design is missing, whose build fails or whose run times out fails.
    * - ``top_random40``
      - 40 frames with random spacing, segments, gaps, window, drift, DC
        window, placement, blocks, SNR and attacks
-     - Every record and block bit-exact, mismatches listed per frame
+     - Every record and block bit-exact, mismatches listed per frame,
+       CNT_FRAMES and CNT_SAT
    * - ``top_reset_mid_frame``
      - Reset during a frame
      - Reset values read in the first cycle after reset, ignored edge in
@@ -779,11 +798,12 @@ The verify scenarios add these commands to the program:
      - Check that ``s_axis_tready`` stays low for that many cycles
    * - ``L limit``
      - Measure the verdict latency from the next beat that carries the
-       span's last sample
+       span's last sample (a limit above 2,048 fails)
    * - ``N addr beats``
      - Check that nothing was written at those addresses
    * - ``G addr value timeout``
-     - Read until a counter register reaches the value
+     - Read until a counter register reaches the value. A read that is not
+       OKAY fails.
 
 Every verify test ends with ``E``, so a beat that the model consumed but the
 port never took fails the test, and with ``N`` over every snapshot address
@@ -1132,7 +1152,7 @@ points that the rest of the list missed:
    * - ``top_sat_count_limit``
      - ``mrm_ingress_core``, SAT_CNT held at its 16-bit limit
      - Inline frame of 8,192 pulses clipped almost everywhere, record
-       compared with the model
+       compared with the model, CNT_SAT past 2^16 and CNT_FRAMES
    * - ``top_verify_abort_sweep``
      - ``mrm_ingress_stream``, a data beat of an open capture after its job
        has ended

@@ -60,6 +60,20 @@ package mrm_tb_pkg;
     endfunction
   endclass
 
+  // Next line of a vector file that is not blank, or an empty string at the end
+  function automatic bit next_line(int fd, output string line);
+    line = "";
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      while (line.len() != 0 && (line[line.len()-1] == "\n" || line[line.len()-1] == "\r"))
+      line = line.substr(0, line.len() - 2);
+      if (line.len() != 0) return 1;
+    end
+    line = "";
+    return 0;
+  endfunction
+
   // ADC replay
   class AdcDriver;
     virtual mrm_tb_if vif;
@@ -101,13 +115,14 @@ package mrm_tb_pkg;
     // Drive one cycle at the falling edge
     task drive();
       int v, f, i0, q0, i1, q1, n;
+      string line;
       if (!vif.run) begin
         vif.adc_valid <= 1'b0;
         vif.adc_frame_start <= 1'b0;
         return;
       end
       if (active && vif.cycle >= start_cycle) begin
-        n = $fscanf(fd, "%h %h %h %h %h %h\n", v, f, i0, q0, i1, q1);
+        n = next_line(fd, line) ? $sscanf(line, "%h %h %h %h %h %h", v, f, i0, q0, i1, q1) : 0;
         if (n == 6) begin
           vif.adc_valid <= v[0];
           vif.adc_frame_start <= f[0];
@@ -117,6 +132,12 @@ package mrm_tb_pkg;
           vif.adc_q1 <= q1[7:0];
           return;
         end
+
+        // End the replay at the end of the file, and fail on a line that does not parse
+        if (line.len() != 0)
+          Log::error($sformatf(
+                     "replay of frame %0d stopped at a bad line: %s", frame_cycle.size() - 1, line
+                     ));
         $fclose(fd);
         active = 0;
         frames_done++;
@@ -219,6 +240,7 @@ package mrm_tb_pkg;
     virtual mrm_tb_if vif;
     bit [63:0] mem[longint unsigned];
     bit done[longint unsigned];
+    int writes[longint unsigned];
     int aw_ready_pct = 100;
     int w_ready_pct = 100;
     int b_delay_max = 0;
@@ -236,10 +258,12 @@ package mrm_tb_pkg;
     int beat_index;
     int outstanding;
     longint w_beats;
-    int errors_sent;
+    int responses[4];
 
     function new(virtual mrm_tb_if vif);
       this.vif = vif;
+      w_beats  = 0;
+      foreach (responses[k]) responses[k] = 0;
       reset_state();
     endfunction
 
@@ -257,6 +281,12 @@ package mrm_tb_pkg;
 
     function bit in_error_range(longint unsigned addr);
       return addr >= err_lo && addr < err_hi;
+    endfunction
+
+    // Mix SLVERR with DECERR and OKAY with EXOKAY, which the block must treat alike
+    function bit [1:0] pick_response(bit error);
+      if (error) return ($urandom_range(0, 1) != 0) ? 2'b11 : 2'b10;
+      return ($urandom_range(0, 7) == 0) ? 2'b01 : 2'b00;
     endfunction
 
     // Sample handshakes before the rising edge updates the design
@@ -293,13 +323,14 @@ package mrm_tb_pkg;
           addr = aw_addr_q[0] + 8 * beat_index;
           if (vif.m_axi_wstrb != 8'hFF) Log::error("wstrb not FF");
           mem[addr] = vif.m_axi_wdata;
+          writes[addr] = writes.exists(addr) ? writes[addr] + 1 : 1;
           w_beats++;
           if (vif.m_axi_wlast != (beat_index == aw_len_q[0]))
             Log::error($sformatf("wlast wrong at beat %0d of %0d", beat_index, aw_len_q[0]));
           if (beat_index == aw_len_q[0]) begin
             b_addr_q.push_back(aw_addr_q[0]);
             b_len_q.push_back(aw_len_q[0]);
-            b_resp_q.push_back(in_error_range(aw_addr_q[0]) ? 2'b10 : 2'b00);
+            b_resp_q.push_back(pick_response(in_error_range(aw_addr_q[0])));
             b_due_q.push_back(vif.cycle + longint'($urandom_range(0, b_delay_max)));
             void'(aw_addr_q.pop_front());
             void'(aw_len_q.pop_front());
@@ -313,7 +344,7 @@ package mrm_tb_pkg;
       // Write response
       if (vif.m_axi_bvalid && vif.m_axi_bready) begin
         for (int k = 0; k <= b_len_q[0]; k++) done[b_addr_q[0]+8*k] = 1;
-        if (b_resp_q[0] != 0) errors_sent++;
+        responses[b_resp_q[0]]++;
         void'(b_addr_q.pop_front());
         void'(b_len_q.pop_front());
         void'(b_resp_q.pop_front());
@@ -321,6 +352,19 @@ package mrm_tb_pkg;
         outstanding--;
       end
     endtask
+
+    // Fail a burst whose address was taken but whose data never came
+    function void check_closed();
+      if (aw_addr_q.size() != 0)
+        Log::error($sformatf(
+                   "%0d bursts owe data at the end, the first at %h after %0d beats",
+                   aw_addr_q.size(),
+                   aw_addr_q[0],
+                   beat_index
+                   ));
+      $display("%0d write beats, responses OKAY %0d, EXOKAY %0d, SLVERR %0d, DECERR %0d", w_beats,
+               responses[0], responses[1], responses[2], responses[3]);
+    endfunction
 
     task drive();
       if (!vif.run) begin
@@ -333,7 +377,7 @@ package mrm_tb_pkg;
       end
       vif.m_axi_awready <= ($urandom_range(1, 100) <= aw_ready_pct);
       vif.m_axi_wready <= ($urandom_range(1, 100) <= w_ready_pct);
-      vif.m_axi_bid <= 4'd0;
+      vif.m_axi_bid <= 4'($urandom_range(0, 15));
       if (b_addr_q.size() != 0 && vif.cycle >= b_due_q[0]) begin
         vif.m_axi_bvalid <= 1'b1;
         vif.m_axi_bresp  <= b_resp_q[0];
@@ -351,6 +395,11 @@ package mrm_tb_pkg;
     string dir;
     int compared;
     int mismatched;
+    int masked;
+
+    // Write count of every address that an expected file names, masked or
+    // not, when that file was compared
+    int seen[longint unsigned];
 
     function new(MemSlave memory, AdcDriver adc, string dir);
       this.memory = memory;
@@ -359,21 +408,35 @@ package mrm_tb_pkg;
     endfunction
 
     function void check(string name);
-      int fd, n, kind, frame;
+      int fd, n, kind, frame, count, lines;
       longint unsigned addr;
       bit [63:0] data, mask, expected, frame_ts;
+      string line;
       int bad;
-      bad = 0;
-      fd  = $fopen({dir, "/", name}, "r");
+      bad   = 0;
+      count = 0;
+      lines = 0;
+      fd    = $fopen({dir, "/", name}, "r");
       if (fd == 0) begin
         Log::error($sformatf("cannot open %s", name));
         return;
       end
-      while (!$feof(
-          fd
+      while (next_line(
+          fd, line
       )) begin
-        n = $fscanf(fd, "%h %h %h %d %d\n", addr, data, mask, kind, frame);
-        if (n != 5) break;
+        lines++;
+        n = $sscanf(line, "%h %h %h %d %d", addr, data, mask, kind, frame);
+        if (n != 5) begin
+          Log::error($sformatf("%s: line %0d does not parse: %s", name, lines, line));
+          continue;
+        end
+        seen[addr] = memory.writes.exists(addr) ? memory.writes[addr] : 0;
+
+        // Count a word under a zero mask apart, because it compares nothing
+        if (mask == 0) begin
+          masked++;
+          continue;
+        end
         expected = data;
         if (kind != 0) begin
           if (frame < 0 || frame >= adc.frame_cycle.size()) begin
@@ -385,6 +448,7 @@ package mrm_tb_pkg;
           else expected = data + (frame_ts << 6);
         end
         compared++;
+        count++;
         if (!memory.mem.exists(addr)) begin
           bad++;
           Log::error($sformatf("%s: %h never written, expected %h", name, addr, expected));
@@ -397,8 +461,45 @@ package mrm_tb_pkg;
         end
       end
       $fclose(fd);
+      if (count == 0) Log::error($sformatf("%s compares no word", name));
       mismatched += bad;
-      $display("[%0d] %s: %0d mismatches", adc.vif.cycle, name, bad);
+      $display("[%0d] %s: %0d words compared, %0d mismatches", adc.vif.cycle, name, count, bad);
+    endfunction
+
+    // Forget the compared words at a reset, as the memory model forgets its words
+    function void forget();
+      seen.delete();
+    endfunction
+
+    // Fail on every word in memory that no expected file named since the
+    // last reset, and on every word written again after its last compare
+    function void check_unexpected();
+      int outside, again;
+      outside = 0;
+      again   = 0;
+      foreach (memory.mem[addr]) begin
+        if (!seen.exists(addr)) begin
+          outside++;
+          if (outside <= 8)
+            Log::error($sformatf(
+                       "%h written with %h, which no expected file names", addr, memory.mem[addr]));
+        end else if (memory.writes[addr] != seen[addr]) begin
+          again++;
+          if (again <= 8)
+            Log::error($sformatf(
+                       "%h written %0d times, %0d of them after its last compare",
+                       addr,
+                       memory.writes[addr],
+                       memory.writes[addr] - seen[addr]
+                       ));
+        end
+      end
+      if (outside > 8)
+        Log::error($sformatf("%0d words written outside the expected words", outside));
+      if (again > 8) Log::error($sformatf("%0d words written again after their compare", again));
+      $display(
+          "%0d words in memory, %0d outside the expected words, %0d written after their compare",
+          memory.mem.size(), outside, again);
     endfunction
   endclass
 

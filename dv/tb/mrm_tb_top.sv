@@ -90,6 +90,16 @@ module mrm_tb_top;
                    tb.irq
                    ));
     end
+
+    // Check that the register port refuses transfers in cycle 0
+    if (reset_seen && tb.run && tb.cycle == 0 &&
+        (tb.s_axil_awready || tb.s_axil_wready || tb.s_axil_arready))
+      Log::error($sformatf(
+                 "ready in cycle 0 after reset: aw %b w %b ar %b",
+                 tb.s_axil_awready,
+                 tb.s_axil_wready,
+                 tb.s_axil_arready
+                 ));
     if (latency_armed != 0 && tb.run && tb.irq) begin
       longint latency;
       latency = tb.cycle - latency_from;
@@ -193,6 +203,7 @@ module mrm_tb_top;
     bit [31:0] a;
     longint d;
     bit known;
+    bit ended;
 
     if (!$value$plusargs("vec=%s", dir)) dir = ".";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 4000000;
@@ -214,6 +225,7 @@ module mrm_tb_top;
       $finish;
     end
     lines = 0;
+    ended = 0;
     while ($fgets(
         line, fd
     ) != 0) begin
@@ -224,6 +236,7 @@ module mrm_tb_top;
         "F": begin
           string mode;
           n = $sscanf(line, "F %s %d %s", mode, d, name);
+          need_fields(n, 3, lines, line);
           while (adc.active) @(negedge clk);
           if (mode == "R") d = tb.cycle + d;
           adc.schedule(name, d);
@@ -232,23 +245,35 @@ module mrm_tb_top;
           int frame;
           longint sample;
           n = $sscanf(line, "L %d %d %d", frame, sample, d);
+          need_fields(n, 3, lines, line);
           if (latency_armed != 0)
             Log::error($sformatf("line %0d: frame %0d has no verdict yet", lines, latency_frame));
-          latency_from = adc.frame_cycle[frame] + sample / 2;
+          if (d != longint'(LATENCY_LIMIT))
+            Log::error($sformatf("line %0d: latency limit %0d, not %0d", lines, d, LATENCY_LIMIT));
+          if (frame < 0 || frame >= adc.frame_cycle.size()) begin
+            Log::error($sformatf("line %0d: frame %0d never started", lines, frame));
+            continue;
+          end
+          latency_from  = adc.frame_cycle[frame] + sample / 2;
           latency_frame = frame;
           latency_armed = 1;
         end
         "I": begin
           n = $sscanf(line, "I %d", a);
+          need_fields(n, 1, lines, line);
           if (tb.irq !== a[0])
             Log::error($sformatf("line %0d: irq is %b, expected %0d", lines, tb.irq, a[0]));
         end
         "N": begin
           bit [63:0] addr;
           n = $sscanf(line, "N %h", addr);
+          need_fields(n, 1, lines, line);
           memory.done.delete(addr);
         end
-        "Z": break;
+        "Z": begin
+          ended = 1;
+          break;
+        end
         default: begin
           run_common(line, lines, known);
           if (!known) Log::error($sformatf("line %0d: unknown command %s", lines, line));
@@ -256,6 +281,11 @@ module mrm_tb_top;
       endcase
     end
     $fclose(fd);
+
+    // Fail a program cut short before its end line
+    if (!ended) Log::error($sformatf("the program ends after line %0d with no Z line", lines));
+    board.check_unexpected();
+    memory.check_closed();
     if (latency_armed != 0) Log::error($sformatf("frame %0d ended with no verdict", latency_frame));
     if (latency_worst >= 0)
       $display("worst verdict latency %0d cycles over %0d frames", latency_worst, latency_count);

@@ -95,6 +95,17 @@ module mrm_tbv_top;
                    st.s_axis_tready
                    ));
     end
+
+    // Check that no port accepts a transfer in cycle 0
+    if (reset_seen && tb.run && tb.cycle == 0 &&
+        (tb.s_axil_awready || tb.s_axil_wready || tb.s_axil_arready || st.s_axis_tready))
+      Log::error($sformatf(
+                 "ready in cycle 0 after reset: aw %b w %b ar %b tready %b",
+                 tb.s_axil_awready,
+                 tb.s_axil_wready,
+                 tb.s_axil_arready,
+                 st.s_axis_tready
+                 ));
     if (latency_armed != 0 && tb.run && tb.irq) begin
       longint latency;
       if (!stream.span_end_seen) begin
@@ -195,6 +206,7 @@ module mrm_tbv_top;
     bit [31:0] data;
     bit [1:0] resp;
     bit known;
+    bit ended;
 
     if (!$value$plusargs("vec=%s", dir)) dir = ".";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 4000000;
@@ -224,6 +236,7 @@ module mrm_tbv_top;
       $finish;
     end
     lines = 0;
+    ended = 0;
     while ($fgets(
         line, fd
     ) != 0) begin
@@ -238,9 +251,12 @@ module mrm_tbv_top;
         "G": begin
           longint start;
           n = $sscanf(line, "G %h %h %d", a, b, d);
+          need_fields(n, 3, lines, line);
           start = tb.cycle;
           forever begin
             host.read(a[11:0], data, resp);
+            if (resp != 2'b00)
+              Log::error($sformatf("line %0d: read of %h gave resp %0d", lines, a, resp));
             if (data >= b) break;
             if (tb.cycle - start > d) begin
               Log::error($sformatf("line %0d: %h stayed at %0d, below %0d", lines, a, data, b));
@@ -253,11 +269,13 @@ module mrm_tbv_top;
         end
         "S": begin
           n = $sscanf(line, "S %s", name);
+          need_fields(n, 1, lines, line);
           stream.enqueue(name);
         end
         "E": begin
           longint start;
           n = $sscanf(line, "E %d", d);
+          need_fields(n, 1, lines, line);
           start = tb.cycle;
           while (!stream.idle()) begin
             @(negedge clk);
@@ -269,22 +287,32 @@ module mrm_tbv_top;
         end
         "U": begin
           n = $sscanf(line, "U %d", d);
+          need_fields(n, 1, lines, line);
           stream.low_cycles = int'(d);
           repeat (int'(d)) @(negedge clk);
         end
         "L": begin
           n = $sscanf(line, "L %d", latency_limit);
+          need_fields(n, 1, lines, line);
+          if (latency_limit > LATENCY_LIMIT)
+            Log::error($sformatf(
+                       "line %0d: latency limit %0d above %0d", lines, latency_limit, LATENCY_LIMIT
+                       ));
           stream.span_end_seen = 0;
           latency_armed = 1;
         end
         "N": begin
           bit [63:0] addr;
           n = $sscanf(line, "N %h %d", addr, d);
+          need_fields(n, 2, lines, line);
           for (longint k = 0; k < d; k++)
           if (memory.mem.exists(addr + 8 * k))
             Log::error($sformatf("line %0d: %h written, expected untouched", lines, addr + 8 * k));
         end
-        "Z": break;
+        "Z": begin
+          ended = 1;
+          break;
+        end
         default: begin
           run_common(line, lines, known);
           if (!known) Log::error($sformatf("line %0d: unknown command %s", lines, line));
@@ -292,6 +320,11 @@ module mrm_tbv_top;
       endcase
     end
     $fclose(fd);
+
+    // Fail a program cut short before its end line
+    if (!ended) Log::error($sformatf("the program ends after line %0d with no Z line", lines));
+    board.check_unexpected();
+    memory.check_closed();
     if (latency_armed != 0) Log::error("a verdict latency measurement never completed");
     if (latency_worst >= 0)
       $display("worst verdict latency %0d cycles over %0d jobs", latency_worst, latency_count);
