@@ -7,9 +7,16 @@ module mrm_dma_checker (
     input logic        m_axi_awready,
     input logic [63:0] m_axi_awaddr,
     input logic [ 7:0] m_axi_awlen,
+    input logic [ 3:0] m_axi_awid,
+    input logic [ 2:0] m_axi_awsize,
+    input logic [ 1:0] m_axi_awburst,
+    input logic        m_axi_awlock,
+    input logic [ 3:0] m_axi_awcache,
+    input logic [ 2:0] m_axi_awprot,
     input logic        m_axi_wvalid,
     input logic        m_axi_wready,
     input logic [63:0] m_axi_wdata,
+    input logic [ 7:0] m_axi_wstrb,
     input logic        m_axi_wlast,
     input logic        m_axi_bvalid,
     input logic        m_axi_bready,
@@ -67,6 +74,8 @@ module mrm_dma_checker (
       m_axi_awaddr
   ) && $stable(
       m_axi_awlen
+  ) && $stable(
+      {m_axi_awid, m_axi_awsize, m_axi_awburst, m_axi_awlock, m_axi_awcache, m_axi_awprot}
   ));
 
   mrm_dma_w_stable :
@@ -75,6 +84,8 @@ module mrm_dma_checker (
       m_axi_wdata
   ) && $stable(
       m_axi_wlast
+  ) && $stable(
+      m_axi_wstrb
   ));
 
   // Burst shape
