@@ -105,6 +105,51 @@ def check_variant(variant, spacing, lengths, shift, latency, attack_db):
         check("%s: guessed head carries energy" % name, min(head_energy) > 0.0)
 
 
+def check_delayed(spacing, lengths, advance, latency):
+    period = 8 << spacing
+    name = "delayed copies S%d advance %.1f latency %.1f" % (4 << spacing, advance, latency)
+    rng = np.random.default_rng([spacing, 77, int(10 * advance)])
+    times, pol, length = pulse_train(int(rng.integers(1, 1 << 40)), spacing, lengths, 90.6)
+    length += 200
+    delays = channel.copy_delays(period, advance, 5)
+    commit = channel.commit_times(times, latency)
+
+    def wave(polarity):
+        return channel.delayed_waveform(length, times, 4.0, polarity, delays, latency)
+
+    reference = wave(pol)
+    check("%s: waveform present" % name, np.max(np.abs(reference)) > 0.1)
+
+    # Check the copies sit whole periods after the advanced lag
+    lags = (delays + advance) / period
+    check("%s: copies land on the advanced lag's class" % name,
+          bool(np.allclose(lags, np.round(lags)) and np.all(delays >= channel.COPY_LEAST)),
+          "delays %s" % " ".join("%.1f" % d for d in delays))
+
+    # Flip the true polarities from q on
+    unchanged = True
+    changed = 0
+    for q in sorted(set(rng.integers(0, len(pol), 12).tolist()) | {0, len(pol) - 1}):
+        flipped = pol.copy()
+        flipped[q:] = -flipped[q:]
+        other = wave(flipped)
+        unchanged &= bool(np.array_equal(before(other, commit[q]), before(reference, commit[q])))
+        changed += int(np.max(np.abs(other - reference)) > 0)
+    check("%s: flips after commit leave earlier samples identical" % name, unchanged)
+    check("%s: flips after commit change later samples" % name, changed > 0, "%d of 14" % changed)
+
+    # Flip one pulse alone and find the first sample it moves
+    worst = np.inf
+    for p in rng.integers(0, len(pol), 16):
+        flipped = pol.copy()
+        flipped[p] = -flipped[p]
+        moved = np.nonzero(np.abs(wave(flipped) - reference) > 0)[0]
+        if len(moved):
+            worst = min(worst, moved[0] - commit[p])
+    check("%s: a pulse's polarity shows no earlier than its commit" % name, worst >= 0,
+          "first change %.2f samples after commit" % worst)
+
+
 def check_lobe():
     check("main lobe starts at the first zero of the pulse",
           abs(float(channel.rrc(channel.MAIN_LOBE))) < 1e-9
@@ -139,6 +184,11 @@ def main():
         check_variant(variant, 0, [128, 64], 3.3, 0.5, 20.0)
         check_variant(variant, 1, [200], 6.0, 1.2, 0.0)
         check_variant(variant, 2, [64, 64, 96], 9.7, 2.0, -10.0)
+    check("delayed copies at spacing 4, 5 samples ahead: 11 to 43 samples late",
+          channel.copy_delays(8, 5.0, 5).tolist() == [11, 19, 27, 35, 43])
+    check_delayed(0, [128, 64], 5.0, 0.5)
+    check_delayed(1, [200], 3.3, 1.2)
+    check_delayed(2, [64, 64, 96], 9.7, 2.0)
     if failures:
         print("%d checks failed: %s" % (len(failures), ", ".join(failures)))
         print("TEST FAILED")

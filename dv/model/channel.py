@@ -25,6 +25,17 @@ MF_CENTRE = 7.5
 # Early-detect/late-commit variants
 EDLC_VARIANTS = ("scaled", "raised", "commit_only")
 
+# Delayed copies start at least this many samples after the true pulse, so that
+# most of each copy lies after the commit time
+COPY_LEAST = 8.0
+
+# Far path: delay after the first path in samples and power against it in dB
+FAR_DELAY = (65.0, 100.0)
+FAR_POWER = (-6.0, -3.0)
+
+# Bound of the host's residual carrier and drift error, in ppb
+CARRIER_ERROR_PPB = 60.0
+
 
 def rrc(t):
     """Root-raised-cosine pulse at one chip per two samples, unit peak at 0."""
@@ -47,6 +58,20 @@ def mf_taps():
 def reach_taps(taps, low=6, high=9):
     """Taps with every tap outside low to high cleared."""
     return [int(t) if low <= k <= high else 0 for k, t in enumerate(taps)]
+
+
+def far_path(profile, rng):
+    """The profile with one more path past the alias predictor's reach."""
+    delays, gains = profile
+    delay = delays[0] + rng.uniform(*FAR_DELAY)
+    power = rng.uniform(*FAR_POWER)
+    gain = abs(gains[0]) * 10 ** (power / 20) * np.exp(2j * math.pi * rng.random())
+    return np.append(delays, delay), np.append(gains, gain)
+
+
+def residual_fields(ppm, error_ppb):
+    """DRIFT and NCO_INC of a host whose offset estimate is error_ppb off."""
+    return ppm_fields(ppm + error_ppb * 1e-3)
 
 
 def fit_templates():
@@ -167,6 +192,31 @@ def edlc_waveform(length, true_times, amplitude, guess, pol, shift=ATTACK_SHIFT,
     return signal
 
 
+def copy_delays(period, advance, count):
+    """Delays of count copies whose sidelobes land advance samples ahead of the true path.
+
+    A copy d samples late puts sequence sidelobes at d - m P for every whole m,
+    so delays of j P - advance all put them at the advanced lag.
+    """
+    first = int(math.ceil((COPY_LEAST + advance) / period))
+    return np.array([(first + k) * period - advance for k in range(count)])
+
+
+def delayed_waveform(length, true_times, amplitude, pol, delays, latency=COMMIT_LATENCY):
+    """Copies of every pulse with its true polarity, each delays[k] samples late.
+
+    Samples of a copy before its pulse's commit time are not sent, because the
+    attacker does not know the polarity yet.
+    """
+    signal = np.zeros(length, dtype=np.complex128)
+    commit = commit_times(true_times, latency)
+    for delay in delays:
+        index, shape = pulse_shape(true_times + delay)
+        late = index >= commit[:, None]
+        add_samples(signal, index, np.where(late, (amplitude * pol)[:, None], 0.0) * shape)
+    return signal
+
+
 class Frame:
     """One received frame, frame-relative from n = 0."""
 
@@ -174,7 +224,7 @@ class Frame:
                  noise_sigma=12.0, dc=(3.0, -2.0), attack=None, attack_db=0.0, tail=64,
                  amplitude=None, attack_rng=None, attack_shift=ATTACK_SHIFT,
                  commit_latency=COMMIT_LATENCY, attack_segments=None, edlc_variant="scaled",
-                 commit_raise=0.0, attack_taps=None):
+                 commit_raise=0.0, attack_taps=None, delays=None):
         self.desc = desc
         pos, resid, segment = core.pulse_positions(desc)
         self.exact = pos + resid / float(1 << 30)
@@ -210,6 +260,9 @@ class Frame:
                 signal += edlc_waveform(length, (self.exact + path_lag)[active], attack_amp,
                                         guess[active], pol[active], attack_shift,
                                         commit_latency, edlc_variant, commit_raise, attack_taps)
+            elif attack == "delayed":
+                signal += delayed_waveform(length, (self.exact + path_lag)[active], attack_amp,
+                                           pol[active], delays, commit_latency)
             else:
                 raise ValueError(attack)
 
