@@ -21,13 +21,34 @@ ATTACK_RANGE = (-10.0, 20.0)
 FALSE_ALARM_LIMIT = 0.01
 DETECTION_TARGET = 0.99
 KINDS = ("legit", "cicada", "edlc")
-ATTACK_NAMES = {"cicada": "Cicada", "edlc": "early-detect/late-commit"}
+ATTACK_NAMES = {"cicada": "Cicada", "edlc": "early-detect/late-commit", "delayed": "delayed-copy"}
+
+# Attacks that the requirement names no target for, reported apart
+EXTRA_KINDS = ("delayed",)
+KIND_CODES = {"legit": 0, "cicada": 1, "edlc": 2, "delayed": 3}
 TEST_NAMES = {fd.RSN_COHERENCE: "coherence", fd.RSN_PHASE: "phase agreement",
               fd.RSN_DISPERSION: "dispersion", fd.RSN_EARLY: "early-lag energy",
               fd.RSN_OVER_ENERGY: "over-energy"}
 
-# A frame is attacked when the attack moves the first path 1 m (3.3 samples) earlier
+# A frame is attacked when the attack moves the first path 1 m (3.3 samples) ahead of
+# its unattacked twin's first path, or of the true first path, or both
 MOVE_LEAST = 3.3
+CONDITIONS = ("twin", "true", "both")
+CONDITION_NAMES = {"twin": "ahead of the twin only", "true": "ahead of the true path only",
+                   "both": "ahead of both"}
+
+# Delayed-copy attacker: copies of each pulse, each at the drawn attacker power
+COPY_COUNT = (3, 6)
+
+# Share of frames with a path past the alias predictor's reach, and the bound of
+# the host's residual carrier and drift error
+FAR_SHARE = 0.2
+CARRIER_ERROR_PPB = channel.CARRIER_ERROR_PPB
+
+# Two-sided 95% Clopper-Pearson intervals; the targets are decided on runs of
+# DECIDING_FRAMES frames of each kind
+CONFIDENCE = 0.95
+DECIDING_FRAMES = 2000
 
 # Attack geometry in samples: how far ahead of the true first path the attacker's
 # pulses are sent, and how long after the true main lobe arrives the
@@ -361,7 +382,11 @@ def verify_features(desc, info, pairs, corr, depth, spread):
     y = floatref.front_end(info["x_i"], info["x_q"], desc, taps)
     windows = np.lib.stride_tricks.sliding_window_view(y, desc["WINDOW"])
     cir = pol @ windows[pos]
-    found = floatref.first_path(cir, desc, tpl0, tpl1)
+
+    # Take the candidate from the host's own filter, with all 16 taps
+    y = floatref.front_end(info["x_i"], info["x_q"], desc, channel.mf_taps())
+    windows = np.lib.stride_tricks.sliding_window_view(y, desc["WINDOW"])
+    found = floatref.first_path(pol @ windows[pos], desc, tpl0, tpl1)
     if found is None:
         return None
     first = found["L"]
@@ -480,10 +505,14 @@ def frame_fields(desc, taps, sigma=NOISE_SIGMA):
 
 
 def first_path_only(desc, frame):
-    """FP_Q6 of the bit-exact model, without the checker, or None for no path."""
+    """FP_Q6 of the bit-exact model and its timestamp part against the true delay, or None.
+
+    The timestamp part is FP_Q10 - RESID_Q10 rounded to 1/64, as TS_Q6 and
+    make fp-error take it.
+    """
     taps = mf_taps()
     tpl0, tpl1 = channel.fit_templates()
-    pos, _, segment = core.pulse_positions(desc)
+    pos, resid, segment = core.pulse_positions(desc)
     pol = core.polarities(KEY, desc["SEED"], len(pos))
     span_end = int(pos[-1]) + desc["WINDOW"]
     y_i, y_q, _ = core.front_end(frame.x_i, frame.x_q, desc, taps, span_end)
@@ -491,7 +520,40 @@ def first_path_only(desc, frame):
     cir_i = core.correlate(y_i, pos[used], pol[used], desc["WINDOW"])
     cir_q = core.correlate(y_q, pos[used], pol[used], desc["WINDOW"])
     fpr = core.first_path(cir_i, cir_q, desc, tpl0, tpl1)
-    return None if fpr["NO_PATH"] else fpr["FP_Q6"]
+    if fpr["NO_PATH"]:
+        return None, None
+    mean = core.resid_q10(int(resid[used].sum()), int(np.count_nonzero(used)))
+    return fpr["FP_Q6"], core.q10_to_q6(fpr["FP_Q10"] - mean)
+
+
+def host_candidate(desc, frame):
+    """Host's floating-point first path through all 16 MF taps, or None.
+
+    Gives the candidate lag L and the first path in samples against the true
+    delay, with the mean pulse residual taken off.
+    """
+    tpl0, tpl1 = channel.fit_templates()
+    pos, resid, _ = core.pulse_positions(desc)
+    pol = core.polarities(KEY, desc["SEED"], len(pos)).astype(np.float64)
+    y = floatref.front_end(frame.x_i, frame.x_q, desc, channel.mf_taps())
+    windows = np.lib.stride_tricks.sliding_window_view(y, desc["WINDOW"])
+    cir = pol @ windows[pos]
+    found = floatref.first_path(cir, desc, tpl0, tpl1)
+    if found is None:
+        return None
+    return {"L": found["L"], "fp": found["FP"] / 64.0 - float(np.mean(resid)) / (1 << 30)}
+
+
+def frame_draws(seed, kind, index):
+    """Draws of the far path, the carrier error and the delayed copies.
+
+    They come from a stream of their own, so every other draw of a frame is
+    the same as without them.
+    """
+    extra = np.random.default_rng([seed, KIND_CODES[kind], index, 1])
+    return {"far": bool(extra.random() < FAR_SHARE), "far_rng": int(extra.integers(0, 1 << 62)),
+            "carrier_ppb": float(extra.uniform(-CARRIER_ERROR_PPB, CARRIER_ERROR_PPB)),
+            "copies": int(extra.integers(COPY_COUNT[0], COPY_COUNT[1] + 1))}
 
 
 def one_frame(args):
@@ -501,7 +563,8 @@ def one_frame(args):
     """
     index, seed, kind, max_pulses = args
     taps = mf_taps()
-    rng = np.random.default_rng([seed, KINDS.index(kind), index])
+    rng = np.random.default_rng([seed, KIND_CODES[kind], index])
+    extra = frame_draws(seed, kind, index)
     desc, ppm, lag = draw_config(rng, max_pulses)
     frame_fields(desc, taps)
     snr = float(rng.uniform(*SNR_RANGE))
@@ -515,25 +578,46 @@ def one_frame(args):
         segments = (0,)
     variant = str(rng.choice(list(EDLC_SHARES), p=list(EDLC_SHARES.values())))
     commit_raise = float(rng.random())
+
+    # Add the far path
+    if extra["far"]:
+        profile = channel.far_path(profile, np.random.default_rng(extra["far_rng"]))
     common = dict(snr_db=snr, ppm=ppm, path_lag=lag, profile=profile)
     frame = channel.Frame(desc, KEY, np.random.default_rng(noise_seed), **common)
-    inc, phase = channel.nco_fields(frame)
-    desc.update({"NCO_INC": inc, "NCO_PHASE0": phase})
+
+    # Hand over the host's offset estimate with its residual error
+    _, phase = channel.nco_fields(frame)
+    drift, inc = channel.residual_fields(ppm, extra["carrier_ppb"])
+    desc.update({"NCO_INC": inc, "NCO_PHASE0": phase, "DRIFT": drift})
     result = {"index": index, "snr": snr, "kind": kind, "path_lag": lag, "desc": desc,
-              "ppm": ppm}
+              "ppm": ppm, "far": extra["far"], "carrier_ppb": extra["carrier_ppb"]}
     if kind == "legit":
         result["data"] = analyse(desc, frame)
         return result
-    attacked = channel.Frame(desc, KEY, np.random.default_rng(noise_seed), attack=kind,
+
+    # Draw the attacked twin; it is generated at the true DRIFT
+    delays = channel.copy_delays(fd.spacing_samples(desc), shift, extra["copies"])
+    true_desc = dict(desc, DRIFT=channel.ppm_fields(ppm)[0])
+    attacked = channel.Frame(true_desc, KEY, np.random.default_rng(noise_seed), attack=kind,
                              attack_db=attack_db, attack_shift=shift, commit_latency=latency,
                              attack_segments=segments, edlc_variant=variant,
-                             commit_raise=commit_raise, attack_taps=taps,
+                             commit_raise=commit_raise, attack_taps=taps, delays=delays,
                              attack_rng=np.random.default_rng([seed, 9, index]), **common)
+    twin_fp, twin_true = first_path_only(desc, frame)
+    fp, fp_true = first_path_only(desc, attacked)
     result.update({"attack_db": attack_db, "shift": shift, "latency": latency,
                    "variant": variant if kind == "edlc" else None,
-                   "segment1": segments is not None, "twin_fp": first_path_only(desc, frame),
-                   "fp": first_path_only(desc, attacked)})
-    if moved(result):
+                   "copies": extra["copies"] if kind == "delayed" else None,
+                   "segment1": segments is not None, "twin_fp": twin_fp, "fp": fp,
+                   "twin_true": twin_true, "fp_true": fp_true})
+    result["condition"] = condition(result)
+
+    # Draw the verify build's candidate from the host's own unconfined filter
+    if SPAN and not desc["PLACE"]:
+        result["host_twin"] = host_candidate(desc, frame)
+        result["host_fp"] = host_candidate(desc, attacked)
+        result["verify_condition"] = host_condition(result["host_twin"], result["host_fp"], lag)
+    if result["condition"] or result.get("verify_condition"):
         result["data"] = analyse(desc, attacked)
         if result["data"]["record"].get("FP_Q6") != result["fp"]:
             raise RuntimeError("frame %d: first path differs between model runs" % index)
@@ -541,15 +625,49 @@ def one_frame(args):
 
 
 def shift_samples(result):
-    """How far the attacker moved the first path, in samples, or None."""
+    """How far the attacker moved the first path ahead of the twin's, in samples, or None."""
     if result["twin_fp"] is None or result["fp"] is None:
         return None
     return (result["twin_fp"] - result["fp"]) / 64.0
 
 
-def moved(result):
+def ahead(result):
+    """How far the attacked first path lies ahead of the true first path, in samples.
+
+    The true first path is the path delay plus the matched filter's delay. A
+    frame with no first path gives NaN.
+    """
+    if "fp_true" in result:
+        if result["fp_true"] is None:
+            return float("nan")
+        return result["path_lag"] + channel.MF_CENTRE - result["fp_true"] / 64.0
+    return result["path_lag"] + channel.MF_CENTRE - result["fp"] / 64.0
+
+
+def pick_condition(twin, true):
+    """Name of the counting condition from the two tests."""
+    if twin and true:
+        return "both"
+    return "twin" if twin else "true" if true else None
+
+
+def condition(result):
+    """Which counting condition an attacked frame meets: twin, true, both, or None."""
     shift = shift_samples(result)
-    return shift is not None and shift >= MOVE_LEAST
+    early = ahead(result)
+    return pick_condition(shift is not None and shift >= MOVE_LEAST, early >= MOVE_LEAST)
+
+
+def host_condition(twin, attacked, path_lag):
+    """Counting condition of the host's candidates on the twin and the attacked frame."""
+    if attacked is None:
+        return None
+    return pick_condition(twin is not None and twin["fp"] - attacked["fp"] >= MOVE_LEAST,
+                          path_lag + channel.MF_CENTRE - attacked["fp"] >= MOVE_LEAST)
+
+
+def moved(result):
+    return result.get("condition", condition(result)) is not None
 
 
 def verdict(data, desc):
@@ -658,17 +776,124 @@ def print_variants(rows, drawn):
                   MOVE_LEAST))
 
 
-def target_line(name, count, total, target, at_most):
+def binomial_tails(total, p):
+    """P(X <= k) and P(X >= k) for every k, X binomial with total trials."""
+    k = np.arange(total + 1)
+    log_fact = np.concatenate(([0.0], np.cumsum(np.log(np.arange(1, total + 1)))))
+    log_pmf = log_fact[total] - log_fact[k] - log_fact[total - k] + \
+        k * math.log(p) + (total - k) * math.log1p(-p)
+    pmf = np.exp(log_pmf)
+    return np.cumsum(pmf), np.cumsum(pmf[::-1])[::-1]
+
+
+def interval(count, total, confidence=CONFIDENCE):
+    """Two-sided Clopper-Pearson interval of a share of count in total."""
+    alpha = (1.0 - confidence) / 2.0
+
+    # Bisect on p, where P(X >= count) rises and P(X <= count) falls with p
+    def solve(excess):
+        low, high = 0.0, 1.0
+        for _ in range(60):
+            middle = (low + high) / 2.0
+            if excess(middle) < 0:
+                low = middle
+            else:
+                high = middle
+        return (low + high) / 2.0
+
+    lower = 0.0 if count == 0 else solve(lambda p: binomial_tails(total, p)[1][count] - alpha)
+    upper = 1.0 if count == total else solve(lambda p: alpha - binomial_tails(total, p)[0][count])
+    return lower, upper
+
+
+def rate_text(count, total):
+    """count of total with its share and 95% interval."""
+    if not total:
+        return "0 of 0"
+    lower, upper = interval(count, total)
+    return "%d of %d (%.2f%%, 95%% interval %.2f%% to %.2f%%)" % (
+        count, total, 100.0 * count / total, 100.0 * lower, 100.0 * upper)
+
+
+def target_line(name, count, total, target, at_most, decide=True):
+    """Print one target with its interval; it is decided only when decide is set."""
+    bound = "at most" if at_most else "at least"
     if total == 0:
         print("%s: not measured (no counted frame), target %s %.2f%%: MISS" % (
-            name, "at most" if at_most else "at least", 100 * target))
+            name, bound, 100 * target))
         return False
     rate = count / total
     met = rate <= target if at_most else rate >= target
-    print("%s: %.2f%% (%d of %d), target %s %.2f%%: %s" % (
-        name, 100 * rate, count, total, "at most" if at_most else "at least", 100 * target,
-        "PASS" if met else "MISS"))
+    verdict = ("PASS" if met else "MISS") if decide else \
+        "not decided, the target is decided on %d frames of each kind" % DECIDING_FRAMES
+    print("%s: %s, target %s %.2f%%: %s" % (name, rate_text(count, total), bound,
+                                            100 * target, verdict))
     return met
+
+
+def band_groups(rows, field, edges, unit=""):
+    """Named groups of rows by bands of one field."""
+    return [("%s %s%s" % (field, name, unit),
+             [r for r in rows if bin_index(r[field], edges) == b])
+            for b, name in enumerate(bin_names(edges))]
+
+
+def pulse_groups(rows):
+    return [("N %d to %d" % (low, high - 1),
+             [r for r in rows if low <= checked_count(r["desc"]) < high])
+            for low, high in zip(PULSE_BINS[:-1], PULSE_BINS[1:])]
+
+
+def spacing_groups(rows):
+    return [("spacing %d chips" % (4 << spacing),
+             [r for r in rows if r["desc"]["SPACING"] == spacing]) for spacing in range(3)]
+
+
+def condition_groups(rows, key="condition"):
+    return [(CONDITION_NAMES[name], [r for r in rows if r.get(key) == name])
+            for name in CONDITIONS]
+
+
+def far_groups(rows):
+    return [("with a far path", [r for r in rows if r.get("far")]),
+            ("without a far path", [r for r in rows if not r.get("far")])]
+
+
+def print_groups(title, groups, bad):
+    """Print the frames that bad holds for, over each group with any frame."""
+    print("  %s:" % title)
+    for name, rows in groups:
+        if rows:
+            print("    %-36s %s" % (name, rate_text(sum(1 for r in rows if bad(r)), len(rows))))
+
+
+def print_detection(kind, rows):
+    """Detection of one attack by power, SNR, N, spacing, variant and counting condition."""
+    caught = lambda r: r["reason"] != 0
+    print_groups("%s detected by attacker power" % ATTACK_NAMES[kind],
+                 band_groups(rows, "attack_db", ATTACK_BINS, " dB"), caught)
+    print_groups("by SNR", band_groups(rows, "snr", SNR_BINS, " dB"), caught)
+    print_groups("by N", pulse_groups(rows), caught)
+    print_groups("by spacing", spacing_groups(rows), caught)
+    if kind == "edlc":
+        print_groups("by variant", [(VARIANT_NAMES[v], [r for r in rows if r.get("variant") == v])
+                                    for v in EDLC_SHARES], caught)
+    if kind == "delayed":
+        print_groups("by copies", [("%d copies" % c, [r for r in rows if r.get("copies") == c])
+                                   for c in range(COPY_COUNT[0], COPY_COUNT[1] + 1)], caught)
+    print_groups("by counting condition", condition_groups(rows), caught)
+    print_groups("by channel", far_groups(rows), caught)
+
+    # Misses by cause
+    misses = [r for r in rows if not r["reason"]]
+    twin_only = [r for r in misses if r.get("condition") == "twin"]
+    late = [r for r in twin_only if ahead(r) is not None and ahead(r) < 0.0]
+    print("  misses by cause: %d in all, %d ahead of the twin only (%d of them behind the true "
+          "path, a late twin moved back), %d ahead of the true path only (the twin itself "
+          "early), %d ahead of both" % (
+              len(misses), len(twin_only), len(late),
+              sum(1 for r in misses if r.get("condition") == "true"),
+              sum(1 for r in misses if r.get("condition") == "both")))
 
 
 def print_pulse_bins(legit, attacks):
@@ -720,14 +945,18 @@ def contributions(legit, attacks):
             name, alone, ", ".join(lost)))
 
 
-def summarise(legit, drawn, attacks, reevaluate=False):
-    """Print the rates and return True when every target is met."""
+def summarise(legit, drawn, attacks, reevaluate=False, decide=True):
+    """Print the rates; return whether every target is met and the failing counts.
+
+    The counts are the false alarms and the misses of each attack kind.
+    """
     passed = True
     taps = mf_taps()
+    extra = [k for k in EXTRA_KINDS if attacks.get(k)]
 
     # Check that the model's verdicts match the re-evaluated ones
     mismatches = 0
-    for r in legit + [a for kind in KINDS[1:] for a in attacks[kind]]:
+    for r in legit + [a for kind in KINDS[1:] + tuple(extra) for a in attacks[kind]]:
         data = r["data"]
         if reevaluate:
             frame_fields(r["desc"], taps)
@@ -751,25 +980,34 @@ def summarise(legit, drawn, attacks, reevaluate=False):
     reasons = {}
     for r in alarms:
         reasons[r["reason"]] = reasons.get(r["reason"], 0) + 1
-    print("legitimate frames %d, %d with no path, false alarms %d, reasons %s" % (
-        len(legit), len(legit) - len(found), len(alarms),
+    print("legitimate frames %d, %d with no path, false alarms %s, reasons %s" % (
+        len(legit), len(legit) - len(found), rate_text(len(alarms), len(found)),
         ", ".join("%02x x%d" % kv for kv in sorted(reasons.items())) or "none"))
-    for row, label in enumerate(bin_names(SNR_BINS)):
-        chosen = [r for r in found if bin_index(r["snr"], SNR_BINS) == row]
-        print("  SNR %s dB: %d of %d" % (label, sum(1 for r in chosen if r["reason"]),
-                                         len(chosen)))
-    print_spread("false alarms", found, lambda r: r["reason"] != 0)
+    print("  %d frames with a far path (share %.2f), residual carrier error within %.0f ppb" % (
+        sum(1 for r in legit if r.get("far")), FAR_SHARE, CARRIER_ERROR_PPB))
+    alarm = lambda r: r["reason"] != 0
+    print_groups("false alarms by SNR", band_groups(found, "snr", SNR_BINS, " dB"), alarm)
+    print_groups("by N", pulse_groups(found), alarm)
+    print_groups("by spacing", spacing_groups(found), alarm)
+    print_groups("by channel", far_groups(found), alarm)
+    print_spread("false alarms", found, alarm)
     lines = [("false alarms", len(alarms), len(found), FALSE_ALARM_LIMIT, True)]
+    counts = {"legit": len(alarms)}
 
-    # Detection
-    for kind in KINDS[1:]:
+    # Detection, the target kinds first
+    for kind in KINDS[1:] + tuple(extra):
         rows = attacks[kind]
-        print("%s: %d frames drawn, %d moved the first path %.1f samples or more" % (
-            ATTACK_NAMES[kind], drawn[kind], len(rows), MOVE_LEAST))
-        if rows:
-            shifts = [shift_samples(r) for r in rows]
-            print("  counted frames moved %.2f to %.2f samples, median %.2f" % (
+        print("%s: %d frames drawn, %d counted (first path %.1f samples or more ahead of the "
+              "twin's or of the true first path), %s" % (
+                  ATTACK_NAMES[kind], drawn.get(kind, 0), len(rows), MOVE_LEAST,
+                  ", ".join("%d %s" % (sum(1 for r in rows if r.get("condition") == c),
+                                       CONDITION_NAMES[c]) for c in CONDITIONS)))
+        shifts = [v for v in (shift_samples(r) for r in rows) if v is not None]
+        if shifts:
+            print("  ahead of the twin by %.2f to %.2f samples, median %.2f" % (
                 min(shifts), max(shifts), float(np.median(shifts))))
+        print("  detected %s" % rate_text(sum(1 for r in rows if r["reason"]), len(rows)))
+        print_detection(kind, rows)
         print_grid(ATTACK_NAMES[kind], rows)
         print_spread("missed", rows, lambda r: r["reason"] == 0)
         if kind == "edlc":
@@ -777,19 +1015,26 @@ def summarise(legit, drawn, attacks, reevaluate=False):
         misses = [r for r in rows if r["reason"] == 0]
         for r in misses[:20]:
             d = r["desc"]
-            print("  missed: frame %d, S%d, N %d, SNR %+.1f dB, attacker %+.1f dB, "
-                  "moved %.2f" % (r["index"], 4 << d["SPACING"], checked_count(d), r["snr"],
-                                  r["attack_db"], shift_samples(r)))
-        caught = len(rows) - len(misses)
-        lines.append(("%s detection" % ATTACK_NAMES[kind], caught, len(rows),
-                      DETECTION_TARGET, False))
+            twin = shift_samples(r)
+            print("  missed: frame %d, S%d, N %d, SNR %+.1f dB, attacker %+.1f dB, %s ahead of "
+                  "the twin, %.2f ahead of the true path" % (
+                      r["index"], 4 << d["SPACING"], checked_count(d), r["snr"], r["attack_db"],
+                      "no twin path" if twin is None else "%.2f" % twin, ahead(r)))
+        counts[kind] = len(misses)
+        if kind in KINDS:
+            lines.append(("%s detection" % ATTACK_NAMES[kind], len(rows) - len(misses),
+                          len(rows), DETECTION_TARGET, False))
+        else:
+            print("%s detection (no target, reported apart): %s" % (
+                ATTACK_NAMES[kind], rate_text(len(rows) - len(misses), len(rows))))
+    counts["mismatches"] = 0 if reevaluate else mismatches
     contributions(found, attacks)
     print_pulse_bins(found, attacks)
     noise_error_sweep(found, attacks)
 
     for line in lines:
-        passed &= target_line(*line)
-    return passed
+        passed &= target_line(*line, decide=decide)
+    return passed, counts
 
 
 def span_rows(rows, policy, inband, sigma=NOISE_SIGMA):
@@ -950,36 +1195,55 @@ def summarise_span(legit, attacks, policy, inband=False):
 
 
 def verify_rates(found, attacks, policy):
-    """Verify build: the span tests at the host's floating-point first path."""
-    print("verify build, register placement only, span tests at the floating-point first path "
-          "with the host's alias terms:")
-    for kind, rows in [("legit", found)] + [(k, attacks[k]) for k in KINDS[1:]]:
+    """Verify build: the span tests at the host's candidate, with the host's alias terms.
+
+    The host takes its candidate through its own unconfined filter, so an
+    attacked frame counts here when that candidate moves, commit-only frames
+    included.
+    """
+    print("verify build, register placement only, span tests at the host's floating-point "
+          "first path through all 16 MF taps, with the host's alias terms:")
+    verify = attacks.get("verify", {})
+    for kind, rows in [("legit", found)] + [(k, verify.get(k, [])) for k in KINDS[1:] +
+                                            EXTRA_KINDS]:
         chosen = [r for r in rows if not r["desc"]["PLACE"]]
+        if kind != "legit" and not chosen:
+            continue
         hosts = [(r["data"].get("span") or {}).get("verify") for r in chosen]
         moved_lag = sum(1 for r, host in zip(chosen, hosts)
-                        if host and host["L"] != r["data"]["L"])
-        rejected = sum(1 for r in chosen
-                       if span_reason(r["data"], r["desc"], policy, verify=True)[0])
-        print("  %s: %d of %d rejected, %d with the host's lag not the model's" % (
-            ATTACK_NAMES.get(kind, "legitimate"), rejected, len(chosen), moved_lag))
+                        if host and host["L"] != r["data"].get("L"))
+        for r in chosen:
+            r["verify_reason"] = span_reason(r["data"], r["desc"], policy, verify=True)[0]
+        bad = (lambda r: r["verify_reason"] != 0)
+        print("  %s: %s rejected, %d with the host's lag not the model's" % (
+            ATTACK_NAMES.get(kind, "legitimate"), rate_text(sum(1 for r in chosen if bad(r)),
+                                                            len(chosen)), moved_lag))
+        if kind == "legit":
+            continue
+        print_groups("by counting condition of the host's candidate",
+                     condition_groups(chosen, "verify_condition"), bad)
+        if kind == "edlc":
+            print_groups("by variant", [(VARIANT_NAMES[v], [r for r in chosen
+                                                            if r.get("variant") == v])
+                                        for v in EDLC_SHARES], bad)
 
 
-def ahead(result):
-    """How far the attacked first path lies ahead of the true first path's peak, in samples."""
-    return result["path_lag"] + channel.MF_CENTRE - result["fp"] / 64.0
+def run(seed, frames, max_pulses, jobs, log, kinds=KINDS + EXTRA_KINDS):
+    """Legitimate frames and attacked frames of each kind, for one seed set.
 
-
-def run(seed, frames, max_pulses, jobs, log, kinds=KINDS):
-    """Legitimate frames and attacked frames of each kind, for one seed set."""
+    attacks also holds, under "verify", the drawn frames of each kind that
+    the verify build's host candidate counts.
+    """
     with multiprocessing.Pool(jobs) as pool:
         legit = []
         if "legit" in kinds:
             log("seed set %d: %d legitimate frames" % (seed, frames))
             legit, _ = collect(seed, "legit", frames, max_pulses, pool, log)
-        drawn = {kind: 0 for kind in KINDS[1:]}
-        attacks = {kind: [] for kind in KINDS[1:]}
-        for kind in [k for k in KINDS[1:] if k in kinds]:
-            log("seed set %d: drawing %s frames until %d moved the first path" % (
+        drawn = {kind: 0 for kind in KINDS[1:] + EXTRA_KINDS}
+        attacks = {kind: [] for kind in KINDS[1:] + EXTRA_KINDS}
+        attacks["verify"] = {}
+        for kind in [k for k in KINDS[1:] + EXTRA_KINDS if k in kinds]:
+            log("seed set %d: drawing %s frames until %d count" % (
                 seed, ATTACK_NAMES[kind], frames))
             results, hits = collect(seed, kind, frames, max_pulses, pool, log, moved)
             drawn[kind] = len(results)
@@ -987,7 +1251,35 @@ def run(seed, frames, max_pulses, jobs, log, kinds=KINDS):
                 drawn["variants"] = {v: sum(1 for r in results if r["variant"] == v)
                                      for v in EDLC_SHARES}
             attacks[kind] = hits
+            attacks["verify"][kind] = [r for r in results if r.get("verify_condition")]
     return legit, drawn, attacks
+
+
+def parse_limits(text):
+    """Failing counts of a regression run, as kind=count pairs."""
+    limits = {}
+    for item in text.split(","):
+        kind, count = item.split("=")
+        if kind not in KIND_CODES:
+            raise ValueError("unknown kind %s" % kind)
+        limits[kind] = int(count)
+    return limits
+
+
+def regression(counts, limits):
+    """Compare false alarms and misses with their stated limits; every limit must be met."""
+    passed = True
+    for kind, limit in sorted(limits.items(), key=lambda kv: KIND_CODES[kv[0]]):
+        name = "false alarms" if kind == "legit" else "%s misses" % ATTACK_NAMES[kind]
+        if kind not in counts:
+            print("regression, %s: not measured: FAIL" % name)
+            passed = False
+            continue
+        good = counts[kind] <= limit
+        print("regression, %s: %d, at most %d: %s" % (name, counts[kind], limit,
+                                                     "ok" if good else "FAIL"))
+        passed &= good
+    return passed
 
 
 def default_jobs():
@@ -1010,8 +1302,11 @@ def main(argv=None):
                         help="with --load, apply the current policy to the saved values")
     parser.add_argument("--span", action="store_true",
                         help="also run the span study: unexplained energy at F to F + CHK_SPAN")
-    parser.add_argument("--kinds", default=",".join(KINDS),
-                        help="kinds of frame to draw, of %s" % ", ".join(KINDS))
+    parser.add_argument("--kinds", default=",".join(KINDS + EXTRA_KINDS),
+                        help="kinds of frame to draw, of %s" % ", ".join(KINDS + EXTRA_KINDS))
+    parser.add_argument("--regression",
+                        help="pass when the false alarms (legit) and misses of each kind are "
+                        "at most these, for example legit=4,cicada=60")
     parser.add_argument("--reach", action="store_true",
                         help="confine the MF taps to taps 6 to 9")
     args = parser.parse_args(argv)
@@ -1050,7 +1345,17 @@ def main(argv=None):
     else:
         log("host policy %s" % ", ".join("%s %d" % kv for kv in sorted(POLICY.items())))
     log("noise sigma %.1f LSB" % NOISE_SIGMA)
-    passed = summarise(legit, drawn, attacks, args.reevaluate and bool(args.load)) and formula_ok
+    frames = min([len(legit)] + [len(attacks[k]) for k in KINDS[1:]])
+    decide = frames >= DECIDING_FRAMES and not args.regression
+    met, counts = summarise(legit, drawn, attacks, args.reevaluate and bool(args.load), decide)
+    if args.regression:
+        passed = regression(counts, parse_limits(args.regression)) and formula_ok and \
+            counts["mismatches"] == 0
+    elif decide:
+        passed = met and formula_ok
+    else:
+        print("targets not decided: %d frames of each kind, %d needed" % (frames, DECIDING_FRAMES))
+        passed = False
     if SPAN:
         summarise_span(legit, attacks, SPAN_POLICY)
         summarise_span(legit, attacks, SPAN_POLICY, inband=True)
