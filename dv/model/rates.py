@@ -595,13 +595,15 @@ def one_frame(args):
         result["data"] = analyse(desc, frame)
         return result
 
-    # Draw the attacked twin; it is generated at the true DRIFT
+    # Draw the attacked twin at the true DRIFT. A commit-only attacker aims at the
+    # host's own filter with all 16 taps, which is the worst case for the verify build.
     delays = channel.copy_delays(fd.spacing_samples(desc), shift, extra["copies"])
     true_desc = dict(desc, DRIFT=channel.ppm_fields(ppm)[0])
     attacked = channel.Frame(true_desc, KEY, np.random.default_rng(noise_seed), attack=kind,
                              attack_db=attack_db, attack_shift=shift, commit_latency=latency,
                              attack_segments=segments, edlc_variant=variant,
-                             commit_raise=commit_raise, attack_taps=taps, delays=delays,
+                             commit_raise=commit_raise, attack_taps=channel.mf_taps(),
+                             delays=delays,
                              attack_rng=np.random.default_rng([seed, 9, index]), **common)
     twin_fp, twin_true = first_path_only(desc, frame)
     fp, fp_true = first_path_only(desc, attacked)
