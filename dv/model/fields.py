@@ -54,6 +54,9 @@ RSN_EARLY = 3
 RSN_OVER_ENERGY = 4
 RSN_OUTSIDE = 5
 RSN_NO_PATH = 6
+RSN_SPAN = 7
+RSN_PRE = 8
+RSN_WEAK = 9
 
 # Interrupt bits
 IRQ_REC_WRITTEN = 0
@@ -107,7 +110,33 @@ DESC_FIELDS = {
     "DISP_MAX": (21, 16, 7, False),
     "EARLY_THR": (21, 24, 8, False),
     "E_NOISE": (26, 0, 32, False),
+    "EXPL_0": (27, 0, 16, False),
+    "EXPL_1": (27, 16, 16, False),
+    "EXPL_2": (28, 0, 16, False),
+    "EXPL_3": (28, 16, 16, False),
+    "EXPL_4": (29, 0, 16, False),
+    "EXPL_PRE": (29, 16, 16, False),
+    "SPAN_EN": (30, 0, 1, False),
+    "CHK_SPAN": (30, 1, 3, False),
+    "ALIAS_DEPTH": (30, 4, 4, False),
+    "PRE_SPAN": (30, 8, 4, False),
+    "PRE_SCALE": (30, 12, 4, False),
+    "UEX_REL": (30, 16, 8, False),
+    "UEX_GAIN": (30, 24, 8, False),
+    "UEX_THR": (31, 0, 16, False),
+    "COH_MIN": (31, 16, 12, False),
+    "SLF_FRAC": (31, 28, 4, False),
 }
+
+# Span test limits
+CHK_SPAN_MAX = 4
+PRE_SPAN_MAX = 10
+ALIAS_DEPTH_MAX = 8
+EXPL_SHIFT_MAX = 21
+COH_SHIFT_MAX = 24
+
+# Matched-filter taps that may be nonzero with SPAN_EN set
+MF_REACH = (6, 9)
 
 # Multi-word fields
 WIDE_FIELDS = {
@@ -161,8 +190,51 @@ def spacing_samples(desc):
     return 8 << desc["SPACING"]
 
 
-def validate(desc, verify_build=False):
-    """Return True when the descriptor passes every validation rule."""
+def span_checked(desc):
+    """Checked pulses N of a descriptor."""
+    lengths = seg_lengths(desc)
+    return sum(lengths[1:]) if desc["PLACE"] else sum(lengths)
+
+
+def depth_limit(desc):
+    """Largest ALIAS_DEPTH for the job: 8, and 2 D at most N / 8."""
+    return min(ALIAS_DEPTH_MAX, span_checked(desc) // 16)
+
+
+def validate_span(desc, verify_build=False, taps=None):
+    """Rules of the span test fields, which apply only with SPAN_EN set."""
+    if not desc.get("SPAN_EN"):
+        return True
+    if desc["CHK_SPAN"] > CHK_SPAN_MAX or desc["PRE_SPAN"] > PRE_SPAN_MAX:
+        return False
+    if desc["PRE_SPAN"] > desc["PRE_OFFSET"]:
+        return False
+    if desc["UEX_THR"] == 0 or (desc["PRE_SPAN"] and desc["PRE_SCALE"] == 0):
+        return False
+    for name in ("EXPL_0", "EXPL_1", "EXPL_2", "EXPL_3", "EXPL_4", "EXPL_PRE", "UEX_THR"):
+        if desc[name] >> 11 > EXPL_SHIFT_MAX:
+            return False
+    if desc["COH_MIN"] >> 7 > COH_SHIFT_MAX:
+        return False
+    if verify_build:
+        if desc["ALIAS_DEPTH"] or desc["SLF_FRAC"] or desc["COH_MIN"] == 0:
+            return False
+    elif desc["ALIAS_DEPTH"] > depth_limit(desc):
+        return False
+    if taps is not None:
+        low, high = MF_REACH
+        if any(t for k, t in enumerate(taps) if not low <= k <= high):
+            return False
+    return True
+
+
+def validate(desc, verify_build=False, taps=None):
+    """Return True when the descriptor passes every validation rule.
+
+    taps, when given, are the committed MF taps that the job will run with.
+    """
+    if not validate_span(desc, verify_build, taps):
+        return False
     if desc["SPACING"] == 3:
         return False
     for length in seg_lengths(desc):
@@ -211,7 +283,7 @@ def pack_record(rec):
     beats[0] = (_field(rec.get("SEQ", 0), 16)
                 | _field(rec.get("STATUS", 0), 8) << 16
                 | _field(rec.get("PASS", 0), 1) << 24
-                | _field(rec.get("REASON", 0), 7) << 32
+                | _field(rec.get("REASON", 0), 10) << 32
                 | _field(rec.get("TAG", 0), 16) << 48)
     beats[1] = _field(rec.get("FRAME_TS", 0), 48) | _field(min(rec.get("STROBES", 0), 0xFFFF), 16) << 48
     beats[2] = _field(rec.get("TS_Q6", 0), 64)
