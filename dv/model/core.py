@@ -11,10 +11,19 @@ MF_MAX = 2047
 AMP_LIMIT = 1 << 17
 ENERGY_MAX = (1 << 36) - 1
 FIT_BITS = 15
-RSN_SPAN = 7
+RSN_SPAN = fd.RSN_SPAN
 RECIP_BITS = 14
 RECIP_FRACTION = 24
 AMP_MAX = 32767
+
+# Span test widths and fractions
+JITTER_MAX = (1 << 24) - 1
+GAIN_FRACTION = 12
+REL_FRACTION = 10
+REL_FLOOR = 16
+ALIAS_BITS = 80
+TIMING_BITS = 72
+U_BITS = 84
 U32 = (1 << 32) - 1
 
 
@@ -415,8 +424,8 @@ def remove_sidelobes(x_i, x_q, inside, corr, recip, restore=True):
                 for v in square]
         h_i = [h + per_pulse_shift(int(x) * g) for h, x, g in zip(h_i, x_i, gain)]
         h_q = [h + per_pulse_shift(int(x) * g) for h, x, g in zip(h_q, x_q, gain)]
-    h_i = np.where(inside, h_i, 0).astype(np.int64)
-    h_q = np.where(inside, h_q, 0).astype(np.int64)
+    h_i = np.clip(np.where(inside, h_i, 0), -AMP_LIMIT, AMP_LIMIT - 1).astype(np.int64)
+    h_q = np.clip(np.where(inside, h_q, 0), -AMP_LIMIT, AMP_LIMIT - 1).astype(np.int64)
     return h_i, h_q
 
 
@@ -462,11 +471,31 @@ def per_pulse_shift(value):
     return (value + (1 << (RECIP_FRACTION - 1))) >> RECIP_FRACTION
 
 
-def inline_alias(cir_i, cir_q, desc, first, pairs, corr=None):
-    """ALIAS[k] of lags F to F + CHK_SPAN from the CIR, in units of 256 N^2 pe.
+def span_offsets(desc):
+    """Offsets k of the tested lags F + k: PRE_SPAN lags before F, then F to F + CHK_SPAN."""
+    return list(range(-desc.get("PRE_SPAN", 0), desc["CHK_SPAN"] + 1))
+
+
+def class_tail(energy, lag, period, depth, thr, floor):
+    """Class lags past the depth whose energy is above THR: sum of energy less FLOOR.
+
+    The first-path unit forms it as one sum per residue class while it reads
+    the CIR, less the lags within the depth.
+    """
+    total = 0
+    for l in range(lag % period, len(energy), period):
+        if abs(l - lag) > depth * period and int(energy[l]) > thr:
+            total += int(energy[l]) - floor
+    return total
+
+
+def inline_alias(cir_i, cir_q, desc, first, pairs, corr=None, offsets=None, tail=None):
+    """ALIAS of the lags F + k from the CIR, in units of 256 N^2 pe, and |xh(0)|^2 at F.
 
     SIDELOBE 0 uses the class amplitudes as they are, 1 takes out the first-order
-    sidelobes alone, and 2 also gives back their mean second-order share.
+    sidelobes alone, and 2 also gives back their mean second-order share. tail,
+    when given as (energy, THR, FLOOR, N), adds N times the class energy above THR
+    past the depth.
     """
     shift = desc["FP_SHIFT"]
     a_i = span_amplitude(cir_i, shift)
@@ -474,19 +503,31 @@ def inline_alias(cir_i, cir_q, desc, first, pairs, corr=None):
     period = fd.spacing_samples(desc)
     depth = desc["ALIAS_DEPTH"]
     mode = desc.get("SIDELOBE", 2)
+    recip = desc.get("RECIP") or recip_field(int(corr[len(corr) // 2]) if corr is not None
+                                             else 1)
+    if offsets is None:
+        offsets = range(desc["CHK_SPAN"] + 1)
     out = []
-    for k in range(desc["CHK_SPAN"] + 1):
-        if first + k >= len(cir_i):
+    centre = 0
+    for k in offsets:
+        lag = first + k
+        if not 0 <= lag < len(cir_i):
             out.append(0)
             continue
-        x_i, x_q, inside = class_amplitudes(a_i, a_q, first + k, period, depth)
+        x_i, x_q, inside = class_amplitudes(a_i, a_q, lag, period, depth)
         if mode:
-            h_i, h_q = remove_sidelobes(x_i, x_q, inside, corr, desc["RECIP"], mode == 2)
-            alias = class_alias(h_i, h_q, pairs, corr, desc["RECIP"])
+            h_i, h_q = remove_sidelobes(x_i, x_q, inside, corr, recip, mode == 2)
+            alias = class_alias(h_i, h_q, pairs, corr, recip)
         else:
+            h_i, h_q = x_i, x_q
             alias = class_alias(x_i, x_q, pairs, None, 0)
+        if k == 0:
+            centre = (int(h_i[depth]) ** 2 + int(h_q[depth]) ** 2) << (2 * shift)
+        if tail is not None:
+            energy, thr, floor, count = tail
+            alias += count * class_tail(energy, lag, period, depth, thr, floor)
         out.append(alias << (2 * shift))
-    return out
+    return out, centre
 
 
 def expl_encode(value):
@@ -547,45 +588,131 @@ def over_count(pe, t_i, t_q, count, desc):
     return int(np.count_nonzero(octave_code(pe) > limit))
 
 
-def checker_span(acc, desc, first, base, count, alias, over=None, reference=None, slope=None):
-    """Span tests at lags F to F + CHK_SPAN: a mask of the failing lags.
+def coh_encode(value):
+    """COH_MIN field of an energy: a 7-bit mantissa and a 5-bit left shift, rounded."""
+    value = max(int(round(value)), 0)
+    shift = max(0, value.bit_length() - 7)
+    mantissa = (value + ((1 << shift) >> 1)) >> shift
+    if mantissa >> 7:
+        mantissa >>= 1
+        shift += 1
+    return mantissa | shift << 7
 
-    At lag l the energy that neither the coherent sum, the aliases nor the noise
-    explains, scaled by 256 N^2, is U = 256 N^2 (E - EXPL_k) - N |T|^2 - ALIAS less the
-    timing spread.
-    The lag fails when U > 256 N^2 UEX_THR + ((max(ALIAS, 0) * UEX_GAIN) >> 16), or
-    when over[k], its count of pulses above their own coherent energy plus a
-    margin, is above OVR_MAX.
+
+def coh_value(field):
+    """Energy of a COH_MIN field: a 7-bit mantissa shifted left by a 5-bit exponent."""
+    return (field & 0x7F) << (field >> 7)
+
+
+def jitter_field(resid, count):
+    """JITTER as the block forms it: 256 times the spread of the residuals, saturated.
+
+    The residuals are taken in 2^-16 sample, and the mean square uses RECIP.
     """
-    fail = 0
-    values = []
+    r = np.asarray(resid, dtype=np.int64) >> 14
+    first = int(r.sum())
+    second = int((r * r).sum())
+    spread = second - per_pulse(first * first, recip_field(count), count)
+    return min(max(spread, 0) >> 24, JITTER_MAX)
+
+
+def fits(value, bits):
+    """The value fits a signed field of the given width."""
+    return -(1 << (bits - 1)) <= value < (1 << (bits - 1))
+
+
+def span_lag(e, t_i, t_q, count, alias, slope, jitter, expl, thr, desc):
+    """U and its limit at one tested lag, and whether the lag fails.
+
+    A term that does not fit its width fails the lag.
+    """
     square = 256 * count * count
+    coherent = count * (t_i * t_i + t_q * t_q)
+    timing = (slope * jitter) >> 10
+    u = square * (e - expl) - coherent - alias - timing
+    rel = max(desc["UEX_REL"], REL_FLOOR)
+    limit = (square * thr + ((max(alias, 0) * desc["UEX_GAIN"]) >> GAIN_FRACTION)
+             + (((coherent + max(alias, 0)) * rel) >> REL_FRACTION))
+    wide = not (fits(alias, ALIAS_BITS) and fits(timing, TIMING_BITS) and fits(u, U_BITS)
+                and fits(limit, U_BITS))
+    return wide or u > limit, u, limit
 
-    for k in range(desc["CHK_SPAN"] + 1):
+
+def checker_span(lags, desc, count, thr_pre=None):
+    """Span tests over the tested lags: a mask of failing span lags, one of failing
+    earlier lags, and U with its limit at every lag.
+
+    lags maps each offset k to a dictionary of E, T_I, T_Q, ALIAS, SLOPE and,
+    for the verify build, EXPL, the host's expected energy at that lag.
+    """
+    fail_span = 0
+    fail_pre = 0
+    margins = {}
+    jitter = desc.get("JITTER", 0)
+    threshold = expl_value(desc["UEX_THR"])
+    pre_threshold = (threshold * desc["PRE_SCALE"]) >> 2
+    for k in span_offsets(desc):
+        lag = lags[k]
+        if "EXPL" in lag:
+            expl = lag["EXPL"]
+        elif k < 0:
+            expl = expl_value(desc["EXPL_PRE"])
+        else:
+            expl = expl_value(desc["EXPL_%d" % k])
+        fail, u, limit = span_lag(lag["E"], lag["T_I"], lag["T_Q"], count, lag["ALIAS"],
+                                  lag.get("SLOPE", 0), jitter, expl,
+                                  pre_threshold if k < 0 else threshold, desc)
+        margins[k] = (u, limit)
+        if fail and k < 0:
+            fail_pre |= 1 << (-1 - k)
+        elif fail:
+            fail_span |= 1 << k
+    return fail_span, fail_pre, margins
+
+
+def weak_first_path(centre, thr, t_i, t_q, count, desc):
+    """The first path is too weak once its sidelobes are out, or, for the verify
+    build, its coherent energy is below COH_MIN."""
+    weak = centre * 16 < thr * desc["SLF_FRAC"] if desc["SLF_FRAC"] else False
+    if desc["COH_MIN"]:
+        weak |= t_i * t_i + t_q * t_q < 256 * count * coh_value(desc["COH_MIN"])
+    return weak
+
+
+def span_check(desc, info, fpr, acc, base, count):
+    """Reason bits of the span tests of an inline job, and its span metrics beats."""
+    first = fpr["L"]
+    cir_i, cir_q = info["cir"]
+    pos, pol, used = info["pos"], info["pol"], info["used"]
+    period = fd.spacing_samples(desc)
+    depth = desc["ALIAS_DEPTH"]
+    fields = dict(desc, RECIP=recip_field(count),
+                  JITTER=jitter_field(info["resid"][used], count))
+    pairs = alias_pairs(pos, pol, used, period, depth)
+    corr = sequence_correlation(pos, pol, used, period, 2 * depth)
+    offsets = span_offsets(desc)
+    tail = (fpr["energy"], fpr["THR_FULL"], fpr["FLOOR_FULL"], count)
+    alias, centre = inline_alias(cir_i, cir_q, fields, first, pairs, corr, offsets, tail)
+    lags = {}
+    for k, value in zip(offsets, alias):
         i = first - base + k
-        if i > 63:
-            break
+        lags[k] = {"E": int(acc["E"][i]), "T_I": int(acc["T_I"][i]), "T_Q": int(acc["T_Q"][i]),
+                   "ALIAS": value, "SLOPE": slope_energy(cir_i, cir_q, desc, first + k)}
+    fail_span, fail_pre, margins = checker_span(lags, fields, count)
+    reason = 0
+    if fail_span:
+        reason |= 1 << fd.RSN_SPAN
+    if fail_pre:
+        reason |= 1 << fd.RSN_PRE
+    if weak_first_path(centre, fpr["THR_FULL"], lags[0]["T_I"], lags[0]["T_Q"], count, fields):
+        reason |= 1 << fd.RSN_WEAK
+    beats = [saturate64(margins[k][0] - margins[k][1]) & ((1 << 64) - 1) for k in offsets]
+    beats.append(min(centre, (1 << 64) - 1))
+    return reason, beats
 
-        # Take the noise from four reference lags when given, capped by the host's EXPL
-        noise = square * expl_value(desc["EXPL"][k])
-        if reference is not None and len(reference) == 4:
-            noise = min(sum(reference) >> 2, noise)
 
-        left = unexplained(int(acc["E"][i]), int(acc["T_I"][i]), int(acc["T_Q"][i]), count,
-                           alias[k]) - noise
-
-        # Take out the spread of the pulse timing residuals over the CIR slope
-        if slope is not None:
-            left -= (slope[k] * desc["JITTER"]) >> 10
-
-        threshold = expl_value(desc["UEX_THR"])
-        limit = square * threshold + ((max(alias[k], 0) * desc["UEX_GAIN"]) >> 16)
-        values.append(left)
-        if threshold and left > limit:
-            fail |= 1 << k
-        if over is not None and over[k] > desc["OVR_MAX"]:
-            fail |= 1 << k
-    return fail, values
+def saturate64(value):
+    return min(max(value, -(1 << 63)), (1 << 63) - 1)
 
 
 def word32(value):
@@ -639,33 +766,18 @@ def run_frame(desc, key, taps, tpl0, tpl1, x_i, x_q, frame_ts=0, seq=0, strobes=
     else:
         met = checker_metrics(acc, desc, fpr["L"], base, count)
 
-        # Span tests of the measured candidate, off unless SPAN_EN is set
+        # Span tests, off unless SPAN_EN is set
+        span_beats = []
         if desc.get("SPAN_EN") and not met["REASON"] >> fd.RSN_OUTSIDE & 1:
-            first = fpr["L"]
-            if first - base + desc["CHK_SPAN"] > 63:
+            index = fpr["L"] - base
+            if index + desc["CHK_SPAN"] > 63 or index - desc["PRE_SPAN"] < 0:
                 met = {key: 0 for key in met}
                 met["REASON"] = 1 << fd.RSN_OUTSIDE
             else:
-                period = fd.spacing_samples(desc)
-                pairs = alias_pairs(pos, pol, used, period, desc["ALIAS_DEPTH"])
-                corr = sequence_correlation(pos, pol, used, period, 2 * desc["ALIAS_DEPTH"])
-                alias = inline_alias(cir_i, cir_q, desc, first, pairs, corr)
-                slope = [slope_energy(cir_i, cir_q, desc, first + k)
-                         for k in range(desc["CHK_SPAN"] + 1)]
-                over = []
-                for k in range(desc["CHK_SPAN"] + 1):
-                    v_i = pol[used] * y_i[pos[used] + first + k]
-                    v_q = pol[used] * y_q[pos[used] + first + k]
-                    i = first - base + k
-                    over.append(over_count((v_i * v_i + v_q * v_q + 128) >> 8,
-                                           int(acc["T_I"][i]), int(acc["T_Q"][i]), count,
-                                           desc))
-                fail, _ = checker_span(acc, desc, first, base, count, alias, over, slope=slope)
-
-                # Move the over-energy count from F to the span, whose fields it takes
-                met["REASON"] &= ~(1 << fd.RSN_OVER_ENERGY)
-                if fail:
-                    met["REASON"] |= 1 << RSN_SPAN
+                info = {"cir": (cir_i, cir_q), "pos": pos, "pol": pol, "used": used,
+                        "resid": resid}
+                reason, span_beats = span_check(desc, info, fpr, acc, base, count)
+                met["REASON"] |= reason
         ts = timestamp_q6(frame_ts + desc["STS_OFFSET"], fpr["FP_Q10"], resid_fine)
         rec.update({"STATUS": fd.ST_OK, "PASS": int(met["REASON"] == 0), "TS_Q6": ts,
                     "FP_Q6": fpr["FP_Q6"], "N": count})
@@ -677,6 +789,8 @@ def run_frame(desc, key, taps, tpl0, tpl1, x_i, x_q, frame_ts=0, seq=0, strobes=
     for j in range(64):
         metrics.append(word32(int(acc["T_I"][j])) | word32(int(acc["T_Q"][j])) << 32)
         metrics.append(int(acc["E"][j]) | int(acc["CNT"][j]) << 32)
+    if not fpr["NO_PATH"]:
+        metrics.extend(span_beats)
     info = {"base": base, "fp": fpr, "pos": pos, "pol": pol, "resid": resid, "used": used,
             "resid_q10": resid_fine,
             "span_end": span_end, "acc": acc, "y_i": y_i, "y_q": y_q, "cir": (cir_i, cir_q),

@@ -51,6 +51,9 @@ def run_job(desc, key, taps, x_i, x_q, seq=0):
     base = desc["PLACE_LAG"] - desc["PRE_OFFSET"]
     acc = core.checker_accumulate(y_i, y_q, pos, pol, base, desc["OVR_THR"])
     met = core.checker_metrics(acc, desc, desc["PLACE_LAG"], base, npulses)
+    span_beats = []
+    if desc.get("SPAN_EN") and not met["REASON"] >> fd.RSN_OUTSIDE & 1:
+        met, span_beats = span_tests(desc, acc, met, desc["PRE_OFFSET"], npulses)
 
     rec = {"SEQ": seq, "TAG": desc["TAG"], "STATUS": fd.ST_OK,
            "PASS": int(met["REASON"] == 0), "FRAME_TS": desc["EARLIEST"], "STROBES": 0,
@@ -61,9 +64,34 @@ def run_job(desc, key, taps, x_i, x_q, seq=0):
     for j in range(64):
         metrics.append(core.word32(int(acc["T_I"][j])) | core.word32(int(acc["T_Q"][j])) << 32)
         metrics.append(int(acc["E"][j]) | int(acc["CNT"][j]) << 32)
+    metrics.extend(span_beats)
     info = {"base": base, "pos": pos, "pol": pol, "span_end": last, "acc": acc,
             "met": met, "npulses": npulses}
     return rec, metrics, info
+
+
+def span_tests(desc, acc, met, index, count):
+    """Span tests at the host's candidate, with the host's terms in EXPL and COH_MIN."""
+    if index + desc["CHK_SPAN"] > 63 or index - desc["PRE_SPAN"] < 0:
+        met = {key: 0 for key in met}
+        met["REASON"] = 1 << fd.RSN_OUTSIDE
+        return met, []
+    lags = {k: {"E": int(acc["E"][index + k]), "T_I": int(acc["T_I"][index + k]),
+                "T_Q": int(acc["T_Q"][index + k]), "ALIAS": 0}
+            for k in core.span_offsets(desc)}
+    fail_span, fail_pre, margins = core.checker_span(lags, dict(desc, JITTER=0), count)
+    met = dict(met)
+    if fail_span:
+        met["REASON"] |= 1 << fd.RSN_SPAN
+    if fail_pre:
+        met["REASON"] |= 1 << fd.RSN_PRE
+    t_i, t_q = lags[0]["T_I"], lags[0]["T_Q"]
+    if core.weak_first_path(0, 0, t_i, t_q, count, desc):
+        met["REASON"] |= 1 << fd.RSN_WEAK
+    beats = [core.saturate64(u - limit) & ((1 << 64) - 1)
+             for u, limit in (margins[k] for k in core.span_offsets(desc))]
+    beats.append(min(t_i * t_i + t_q * t_q, (1 << 64) - 1))
+    return met, beats
 
 
 def saturated(i, q):
