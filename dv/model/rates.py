@@ -84,8 +84,9 @@ POLICY = dict(COMMON, COH_THR=0, EARLY_SPAN=4, EARLY_THR=0xC0, OVR_FACTOR=10, OV
 
 # First-path fields, the same for every spacing
 FP_POLICY = {"THR_FACTOR": 0xC0, "THR_MIN": 1024, "PK_LOG2": 4, "SB_SPAN": 31}
-# Span study: lags checked after F, and how far back the alias predictor looks
-SPAN_STUDY = 8
+# Span study: lags kept after and before F, and how far back the alias predictor looks
+SPAN_STUDY = 4
+PRE_STUDY = 10
 ALIAS_REACH = 64
 ALIAS_DEPTH_MAX = 8
 SPAN = False
@@ -95,18 +96,24 @@ OVER_KEEP = 512
 # REFERENCE_LAGS of them and no closer than REFERENCE_GUARD lags to F
 REFERENCE_STEP = 4
 REFERENCE_LAGS = 4
-REFERENCE_GUARD = 8
+REFERENCE_GUARD = 12
 
 # The in-band noise may exceed the host's estimate by at most this much
 NOISE_CAP_DB = 1.0
 RSN_SPAN = core.RSN_SPAN
+SPAN_BITS = (1 << fd.RSN_SPAN) | (1 << fd.RSN_PRE) | (1 << fd.RSN_WEAK)
+
+# Carrier frequency error that the host's NCO_INC leaves, at most, in parts per billion.
+# UEX_REL covers the coherent loss that it causes over the checked pulses.
+SPAN_RESIDUAL_PPB = 60.0
+
 # Span policy chosen on the tuning set with dv.model.tune_checks --span 4 --budget 0.005
-# --reach. The over-energy count across the span adds no detection there, so it is
-# off, and SPAN_COUNT measures the best count alone.
-SPAN_POLICY = {"CHK_SPAN": 4, "UEX_K": 3.0, "UEX_G": 0.5, "MARGIN_DB": 0.75, "OVC_MARGIN": 12,
-               "OVC_REL": 8, "OVC_RATE": 0, "JITTER": 1, "SIDELOBE": 2,
+# --reach. The over-energy count across the span is measured alone with SPAN_COUNT.
+SPAN_POLICY = {"CHK_SPAN": 4, "PRE_SPAN": 10, "UEX_K": 3.0, "PRE_K": 4.0, "UEX_G": 0.5,
+               "MARGIN_DB": 0.75, "SLF": 8, "COH_MARGIN_DB": 3.0, "TAIL": 1,
+               "OVC_MARGIN": 12, "OVC_REL": 8, "OVC_RATE": 0, "SIDELOBE": 2,
                "F_CHANGE": {"OVR_FACTOR": 100, "OVR_RATE": 1024, "PHA_MIN": 0, "DISP_MAX": 64}}
-SPAN_COUNT = dict(SPAN_POLICY, UEX_K=1e9, MARGIN_DB=0.0, OVC_RATE=192)
+SPAN_COUNT = dict(SPAN_POLICY, UEX_K=1e9, PRE_K=1e9, SLF=0, MARGIN_DB=0.0, OVC_RATE=192)
 
 # Confine the MF taps to 6 to 9 (the reach study)
 REACH = False
@@ -276,42 +283,49 @@ def analyse(desc, frame):
 
 
 def alias_depth(desc):
-    """Pulses either side that the alias predictor looks at."""
-    return min(ALIAS_DEPTH_MAX, -(-ALIAS_REACH // fd.spacing_samples(desc)))
+    """Pulses either side that the alias predictor looks at, within the N bound."""
+    return min(ALIAS_DEPTH_MAX, -(-ALIAS_REACH // fd.spacing_samples(desc)),
+               fd.depth_limit(desc))
 
 
 def span_features(desc, rec, info):
-    """Checker values at lags F to F + SPAN_STUDY for the span tests, or None."""
+    """Checker values at lags F - PRE_STUDY to F + SPAN_STUDY for the span tests, or None."""
     first = info["fp"]["L"]
     i = first - info["base"]
-    if not 0 <= i <= 63 - SPAN_STUDY:
+    if not 0 <= i <= 63:
         return None
     count = rec["N"]
     period = fd.spacing_samples(desc)
-    study = dict(desc, CHK_SPAN=SPAN_STUDY, ALIAS_DEPTH=alias_depth(desc),
+    depth = alias_depth(desc)
+    study = dict(desc, CHK_SPAN=SPAN_STUDY, ALIAS_DEPTH=depth,
                  SIDELOBE=SPAN_POLICY["SIDELOBE"], RECIP=core.recip_field(count))
-    pairs = core.alias_pairs(info["pos"], info["pol"], info["used"], period,
-                             study["ALIAS_DEPTH"])
-    corr = core.sequence_correlation(info["pos"], info["pol"], info["used"], period,
-                                     2 * study["ALIAS_DEPTH"])
+    pairs = core.alias_pairs(info["pos"], info["pol"], info["used"], period, depth)
+    corr = core.sequence_correlation(info["pos"], info["pol"], info["used"], period, 2 * depth)
     cir_i, cir_q = info["cir"]
-    alias = core.inline_alias(cir_i, cir_q, study, first, pairs, corr)
-    raw = core.inline_alias(cir_i, cir_q, dict(study, SIDELOBE=0), first, pairs, corr)
+    fpr = info["fp"]
+    offsets = list(range(max(-PRE_STUDY, -i), min(SPAN_STUDY, 63 - i) + 1))
+    tail = (fpr["energy"], fpr["THR_FULL"], fpr["FLOOR_FULL"], count)
+    alias, centre = core.inline_alias(cir_i, cir_q, study, first, pairs, corr, offsets)
+    tails = [value - plain for value, plain in zip(
+        core.inline_alias(cir_i, cir_q, study, first, pairs, corr, offsets, tail)[0], alias)]
+    raw = core.inline_alias(cir_i, cir_q, dict(study, SIDELOBE=0), first, pairs, corr,
+                            offsets)[0]
     acc = info["acc"]
     used = info["used"]
     pos = info["pos"][used]
     pol = info["pol"][used]
-    lags = []
-    for k in range(SPAN_STUDY + 1):
+    lags = {}
+    for k, value, extra, plain in zip(offsets, alias, tails, raw):
         lag = first + k
-        t_i = int(acc["T_I"][i + k])
-        t_q = int(acc["T_Q"][i + k])
-        v_i = pol * info["y_i"][pos + lag]
-        v_q = pol * info["y_q"][pos + lag]
-        pe = (v_i * v_i + v_q * v_q + 128) >> 8
-        lags.append({"T_I": t_i, "T_Q": t_q, "E": int(acc["E"][i + k]), "ALIAS": alias[k],
-                     "ALIAS_RAW": raw[k], "SLOPE": core.slope_energy(cir_i, cir_q, desc, lag),
-                     "pe_top": np.sort(pe)[-OVER_KEEP:].astype(np.int32)})
+        entry = {"T_I": int(acc["T_I"][i + k]), "T_Q": int(acc["T_Q"][i + k]),
+                 "E": int(acc["E"][i + k]), "ALIAS": value, "TAIL": extra, "ALIAS_RAW": plain,
+                 "SLOPE": core.slope_energy(cir_i, cir_q, desc, lag)}
+        if k >= 0:
+            v_i = pol * info["y_i"][pos + lag]
+            v_q = pol * info["y_q"][pos + lag]
+            pe = (v_i * v_i + v_q * v_q + 128) >> 8
+            entry["pe_top"] = np.sort(pe)[-OVER_KEEP:].astype(np.int32)
+        lags[k] = entry
 
     # Reference lags ahead of the first path for an in-band noise estimate
     reference = []
@@ -320,19 +334,26 @@ def span_features(desc, rec, info):
         reference.append({"T_I": int(acc["T_I"][j]), "T_Q": int(acc["T_Q"][j]),
                           "E": int(acc["E"][j]),
                           "ALIAS": core.inline_alias(cir_i, cir_q, dict(study, CHK_SPAN=0), lag,
-                                                     pairs, corr)[0]})
+                                                     pairs, corr)[0][0]})
     resid = info["resid"][used] / float(1 << 30)
     spread = float(np.sum((resid - resid.mean()) ** 2))
-    out = {"lags": lags, "reference": reference, "spread": spread}
+    out = {"lags": lags, "reference": reference, "spread": spread,
+           "jitter": core.jitter_field(info["resid"][used], count), "centre": centre,
+           "THR": fpr["THR_FULL"], "duration": int(pos[-1] - pos[0])}
 
     # Verify build: the host's floating-point first path and its alias terms
     if not desc["PLACE"]:
-        out["verify"] = verify_features(desc, info, pairs, corr, study["ALIAS_DEPTH"], spread)
+        out["verify"] = verify_features(desc, info, pairs, corr, depth, spread)
     return out
 
 
-def host_alias(cir, lag, pairs, corr, period, depth, count):
-    """Host's alias term of lag from its floating-point CIR, with the sidelobes solved out."""
+def host_alias(cir, lag, pairs, corr, period, depth, count, tail=None):
+    """Host's alias term of lag from its floating-point CIR, with the sidelobes solved out.
+
+    tail, when given, is the host's threshold and noise energy of one CIR lag: the
+    class lags past the depth above the threshold add N times their energy less the
+    noise.
+    """
     size = 2 * depth + 1
     reach = 2 * depth
     x = np.zeros(size, dtype=np.complex128)
@@ -349,7 +370,14 @@ def host_alias(cir, lag, pairs, corr, period, depth, count):
     g = count * np.linalg.solve(matrix, x)
     alias = np.delete(g, depth)
     c = np.delete(corr[depth:depth + size].astype(np.float64), depth)
-    return float(np.real(np.conj(alias) @ pairs @ alias) - abs(c @ alias) ** 2 / count)
+    total = float(np.real(np.conj(alias) @ pairs @ alias) - abs(c @ alias) ** 2 / count)
+    if tail is not None:
+        threshold, noise = tail
+        far = np.arange(lag % period, len(cir), period)
+        far = far[np.abs(far - lag) > depth * period]
+        energy = np.abs(cir[far]) ** 2
+        total += count * float(np.sum(energy[energy > threshold] - noise))
+    return total
 
 
 def verify_features(desc, info, pairs, corr, depth, spread):
@@ -366,52 +394,85 @@ def verify_features(desc, info, pairs, corr, depth, spread):
         return None
     first = found["L"]
     i = first - info["base"]
-    if not 0 <= i <= 63 - SPAN_STUDY:
+    if not 0 <= i <= 63:
         return {"L": first, "lags": None}
 
     # Scale the host CIR by the gain of the rotator table
     scaled = cir * (255.0 / 256.0)
     period = fd.spacing_samples(desc)
     acc = info["acc"]
-    lags = []
-    for k in range(SPAN_STUDY + 1):
-        alias = host_alias(scaled, first + k, pairs, corr, period, depth, len(pos))
+    energy = np.abs(scaled) ** 2
+    tail = (found["THR"] * 4.0 ** desc["FP_SHIFT"] * (255.0 / 256.0) ** 2,
+            float(energy[:1 << desc["NF_LOG2"]].mean()))
+    lags = {}
+    for k in range(max(-PRE_STUDY, -i), min(SPAN_STUDY, 63 - i) + 1):
+        alias = host_alias(scaled, first + k, pairs, corr, period, depth, len(pos), tail)
         slope = scaled[first + k + 1] - scaled[first + k - 1]
         alias += abs(slope) ** 2 * spread / 4.0
-        lags.append({"T_I": int(acc["T_I"][i + k]), "T_Q": int(acc["T_Q"][i + k]),
-                     "E": int(acc["E"][i + k]), "ALIAS": int(round(alias))})
+        lags[k] = {"T_I": int(acc["T_I"][i + k]), "T_Q": int(acc["T_Q"][i + k]),
+                   "E": int(acc["E"][i + k]), "ALIAS": int(round(alias))}
     return {"L": first, "lags": lags}
 
 
-def span_fields(desc, count, noise, policy, spread=0.0):
-    """Span-test fields that the host writes from its noise estimate, raised by its margin."""
+def residual_share(duration, ppb=SPAN_RESIDUAL_PPB):
+    """Coherent loss over a linear phase error across the checked pulses, as a share of
+    the coherent energy that is left: (1 - sinc^2) / sinc^2 of half the phase run."""
+    half = math.pi * ppb * 1e-9 * channel.CARRIER * duration / channel.SAMPLE_RATE
+    kept = (math.sin(half) / half) ** 2 if half else 1.0
+    return (1.0 - kept) / kept
+
+
+def span_fields(desc, count, noise, policy, duration=0, verify=False):
+    """Span-test fields that the host writes from its noise estimate, raised by its margin.
+
+    duration is the run of the checked pulses in samples, which sets UEX_REL.
+    """
     root = math.sqrt(count)
+    exact = noise
     noise *= 10 ** (policy.get("MARGIN_DB", 0.0) / 10.0)
+    depth = 0 if verify else alias_depth(desc)
 
     # Allow the over-energy count a share of the pulses and three deviations of it
     allowed = count * policy["OVC_RATE"] / 1024.0
     over_max = int(math.ceil(allowed + 3.0 * math.sqrt(allowed))) if policy["OVC_RATE"] else 0
 
     # Take out the noise that the coherent sum and every alias lag carry as well
-    return {
+    expl = core.expl_encode((count - 1 - 2 * depth) * noise)
+    thr = core.expl_encode(policy["UEX_K"] * root * noise)
+    scale = int(round(4.0 * policy["PRE_K"] / policy["UEX_K"]))
+    out = {
+        "SPAN_EN": 1,
         "CHK_SPAN": policy["CHK_SPAN"],
-        "ALIAS_DEPTH": alias_depth(desc),
+        "PRE_SPAN": policy["PRE_SPAN"],
+        "PRE_SCALE": min(max(scale, 1), 15),
+        "ALIAS_DEPTH": depth,
         "SIDELOBE": policy["SIDELOBE"],
-        "RECIP": core.recip_field(count),
-        "EXPL": [core.expl_encode((count - 1 - 2 * alias_depth(desc)) * noise)] * 5,
-        "UEX_THR": core.expl_encode(policy["UEX_K"] * root * noise),
-        "UEX_GAIN": int(round(policy["UEX_G"] * 65536 / root)),
+        "EXPL_0": expl, "EXPL_1": expl, "EXPL_2": expl, "EXPL_3": expl, "EXPL_4": expl,
+        "EXPL_PRE": expl,
+        "UEX_THR": thr,
+        "UEX_GAIN": min(int(round(policy["UEX_G"] * (1 << core.GAIN_FRACTION) / root)), 255),
+        "UEX_REL": min(int(math.ceil(residual_share(duration) * (1 << core.REL_FRACTION))),
+                       255),
+        "SLF_FRAC": 0 if verify else policy["SLF"],
+        "COH_MIN": 0,
         "OVR_THR": int(round(policy["OVC_MARGIN"] * noise)),
         "OVC_REL": policy["OVC_REL"],
-        "JITTER": int(round(256 * spread)) if policy.get("JITTER") else 0,
         "OVR_MAX": min(over_max, 0xFFFF) if policy["OVC_RATE"] else 0xFFFF,
     }
 
+    # Ask the verify build for coherent energy at the candidate near the host's threshold
+    if verify:
+        level = FP_POLICY["THR_FACTOR"] / 16.0 * exact * 10 ** (-policy["COH_MARGIN_DB"] / 10.0)
+        out["COH_MIN"] = core.coh_encode(level)
+    return out
 
-def span_reason(data, desc, policy, sigma=NOISE_SIGMA, verify=False, inband=False, raw=False):
-    """Reason of the tests at F under the study's own F policy, with the span tests as RSN_SPAN.
 
-    raw takes the alias term without the sidelobe removal.
+def span_reason(data, desc, policy, sigma=NOISE_SIGMA, verify=False, inband=False, raw=False,
+                tail=True):
+    """Reason of the tests at F under the study's own F policy, with the span tests' bits.
+
+    raw takes the alias term without the sidelobe removal, and tail=False leaves out
+    the class lags past the depth.
     """
     desc = dict(desc)
     dc_log2 = desc["DC_LOG2"] if desc["DC_EN"] else None
@@ -425,49 +486,68 @@ def span_reason(data, desc, policy, sigma=NOISE_SIGMA, verify=False, inband=Fals
             return reason | (1 << fd.RSN_OUTSIDE), 0, []
     if reason & ((1 << fd.RSN_NO_PATH) | (1 << fd.RSN_OUTSIDE)):
         return reason, 0, []
+    offsets = list(range(-policy["PRE_SPAN"], policy["CHK_SPAN"] + 1))
 
-    # Report OUTSIDE as the model does when the span runs past the checked lags
-    if span is None:
-        if not verify and data["L"] - data["base"] + policy["CHK_SPAN"] > 63:
-            reason |= 1 << fd.RSN_OUTSIDE
-        return reason, 0, []
+    # Report OUTSIDE as the model does when the tested lags leave the checked lags
+    if span is None or any(k not in span["lags"] for k in offsets):
+        return reason | (1 << fd.RSN_OUTSIDE), 0, []
     count = data["record"]["N"]
     noise = noise_pe(sigma, mf_taps(), desc["MF_SHIFT"], dc_log2)
-    fields = span_fields(desc, count, noise, policy, span.get("spread", 0.0))
-    reference = None
+    duration = (data.get("span") or {}).get("duration", 0)
+    fields = span_fields(desc, count, noise, policy, duration, verify)
+    fields["JITTER"] = 0 if verify else data["span"]["jitter"]
+    lags = {}
+    square = 256.0 * count * count
+    for k in offsets:
+        lag = dict(span["lags"][k])
+        if not verify:
+            if raw:
+                lag["ALIAS"] = lag["ALIAS_RAW"]
+            if tail and policy.get("TAIL", 1):
+                lag["ALIAS"] += lag["TAIL"]
+        lags[k] = lag
     if inband and not verify:
         reference = [core.unexplained(r["E"], r["T_I"], r["T_Q"], count, r["ALIAS"])
                      for r in span.get("reference", [])]
-        cap = core.expl_value(fields["EXPL"][0]) * 10 ** (policy.get("CAP_DB", NOISE_CAP_DB)
-                                                         / 10.0)
-        fields["EXPL"] = [core.expl_encode(cap)] * 5
+        cap = core.expl_value(fields["EXPL_0"]) * 10 ** (policy.get("CAP_DB", NOISE_CAP_DB)
+                                                        / 10.0)
+        if len(reference) == REFERENCE_LAGS:
+            cap = min(cap, sum(reference) / square / REFERENCE_LAGS)
+        for name in ("EXPL_0", "EXPL_1", "EXPL_2", "EXPL_3", "EXPL_4", "EXPL_PRE"):
+            fields[name] = core.expl_encode(cap)
         fields["UEX_THR"] = core.expl_encode(core.expl_value(fields["UEX_THR"]) *
                                              math.sqrt(1.25))
-    width = fields["CHK_SPAN"] + 1
-    alias = [l["ALIAS_RAW" if raw else "ALIAS"] for l in span["lags"][:width]]
     if verify:
-        # Fold the host's alias, timing and gain terms into EXPL
-        square = 256.0 * count * count
-        base = core.expl_value(fields["EXPL"][0])
-        fields["EXPL"] = [core.expl_encode(base + (a + max(a, 0) * fields["UEX_GAIN"] / 65536.0)
-                                           / square) for a in alias]
-        alias = [0] * width
-    acc = {"T_I": [l["T_I"] for l in span["lags"][:width]],
-           "T_Q": [l["T_Q"] for l in span["lags"][:width]],
-           "E": [l["E"] for l in span["lags"][:width]]}
-    over = None
-    if not verify:
-        over = [core.over_count(l["pe_top"], l["T_I"], l["T_Q"], count, fields)
-                for l in span["lags"][:width]]
-    fail, values = core.checker_span(acc, dict(desc, **fields), 0, 0, count, alias, over,
-                                     reference,
-                                     None if verify else [l.get("SLOPE", 0)
-                                                          for l in span["lags"][:width]])
-    if fail:
-        reason |= 1 << RSN_SPAN
-    square = 256.0 * count * count
-    deviations = [v / square / (math.sqrt(count) * noise) for v in values]
-    return reason, fail, deviations
+        # Fold the host's alias, timing and gain terms into each lag's expected energy
+        base = core.expl_value(fields["EXPL_0"])
+        pre = max((lags[k]["ALIAS"] for k in offsets if k < 0), default=0)
+        for k in offsets:
+            a = pre if k < 0 else lags[k]["ALIAS"]
+            lags[k]["EXPL"] = core.expl_value(core.expl_encode(
+                base + (a + max(a, 0) * fields["UEX_GAIN"] / 4096.0) / square))
+            lags[k]["ALIAS"] = 0
+            lags[k]["SLOPE"] = 0
+    fail_span, fail_pre, margins = core.checker_span(lags, dict(desc, **fields), count)
+    if fail_span:
+        reason |= 1 << fd.RSN_SPAN
+    if fail_pre:
+        reason |= 1 << fd.RSN_PRE
+    centre = 0 if verify else data["span"]["centre"]
+    thr = 0 if verify else data["span"]["THR"]
+    if core.weak_first_path(centre, thr, lags[0]["T_I"], lags[0]["T_Q"], count,
+                            dict(desc, **fields)):
+        reason |= 1 << fd.RSN_WEAK
+    if not verify and policy["OVC_RATE"]:
+        over = [core.over_count(span["lags"][k]["pe_top"], lags[k]["T_I"], lags[k]["T_Q"],
+                                count, dict(fields, RECIP=core.recip_field(count)))
+                for k in range(policy["CHK_SPAN"] + 1)]
+        if any(v > fields["OVR_MAX"] for v in over):
+            reason |= 1 << fd.RSN_SPAN
+
+    # Give U with the exact noise in noise deviations, for the summaries
+    order = list(range(policy["CHK_SPAN"] + 1)) + list(range(-1, -policy["PRE_SPAN"] - 1, -1))
+    deviations = [margins[k][0] / square / (math.sqrt(count) * noise) for k in order]
+    return reason, fail_span | fail_pre << 8, deviations
 
 
 def frame_fields(desc, taps, sigma=NOISE_SIGMA):
