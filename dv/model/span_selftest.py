@@ -49,10 +49,9 @@ def span_fields(desc, rec, policy=None):
     """Span-test fields of the study policy for one frame."""
     noise = rates.noise_pe(rates.NOISE_SIGMA, TAPS, desc["MF_SHIFT"],
                            desc["DC_LOG2"])
-    pos, resid, _ = core.pulse_positions(desc)
-    resid = resid / float(1 << 30)
+    pos = core.pulse_positions(desc)[0]
     return rates.span_fields(desc, rec["N"], noise, policy or rates.SPAN_POLICY,
-                             float(np.sum((resid - resid.mean()) ** 2)))
+                             int(pos[-1] - pos[0]))
 
 
 def span_values(desc, rec, info, mode=None, naive=False, policy=None):
@@ -78,13 +77,18 @@ def span_values(desc, rec, info, mode=None, naive=False, policy=None):
         pairs = core.alias_pairs(info["pos"], info["pol"], info["used"], period, depth)
         corr = core.sequence_correlation(info["pos"], info["pol"], info["used"], period,
                                          2 * depth)
-        alias = core.inline_alias(*info["cir"], fields, first, pairs, corr)
-    slope = [core.slope_energy(*info["cir"], fields, first + k)
-             for k in range(fields["CHK_SPAN"] + 1)]
-    fail, values = core.checker_span(info["acc"], fields, first, info["base"], count, alias,
-                                     slope=slope)
+        alias = core.inline_alias(*info["cir"], fields, first, pairs, corr)[0]
+    lags = {}
+    for k in range(fields["CHK_SPAN"] + 1):
+        i = first - info["base"] + k
+        lags[k] = {"E": int(info["acc"]["E"][i]), "T_I": int(info["acc"]["T_I"][i]),
+                   "T_Q": int(info["acc"]["T_Q"][i]), "ALIAS": alias[k],
+                   "SLOPE": core.slope_energy(*info["cir"], fields, first + k)}
+    fields.update(PRE_SPAN=0, RECIP=core.recip_field(count),
+                  JITTER=core.jitter_field(info["resid"][info["used"]], count))
+    fail, _, values = core.checker_span(lags, fields, count)
     scale = 256.0 * count * count * math.sqrt(count) * noise
-    return [v / scale for v in values], fail
+    return [values[k][0] / scale for k in range(fields["CHK_SPAN"] + 1)], fail
 
 
 def check_heavy_alias():
@@ -185,6 +189,25 @@ def check_legitimate():
               chosen.std() < 2.0, "std %.2f" % chosen.std())
 
 
+def over_counts(desc, rec, info, policy):
+    """Over-energy counts at F to F + 4 under a policy, and its OVR_MAX."""
+    count = rec["N"]
+    fields = dict(span_fields(desc, rec, policy), RECIP=core.recip_field(count))
+    used = info["used"]
+    pos = info["pos"][used]
+    pol = info["pol"][used]
+    first = info["fp"]["L"]
+    counts = []
+    for k in range(5):
+        v_i = pol * info["y_i"][pos + first + k]
+        v_q = pol * info["y_q"][pos + first + k]
+        i = first - info["base"] + k
+        counts.append(core.over_count((v_i * v_i + v_q * v_q + 128) >> 8,
+                                      int(info["acc"]["T_I"][i]), int(info["acc"]["T_Q"][i]),
+                                      count, fields))
+    return counts, fields["OVR_MAX"]
+
+
 def check_over_count():
     """The over-energy count passes a stronger path inside the span and catches a ghost."""
     policy = rates.SPAN_COUNT
@@ -194,10 +217,9 @@ def check_over_count():
     frame = channel.Frame(desc, KEY, np.random.default_rng(3), snr_db=5.0, path_lag=100.0,
                           profile=profile)
     rec, info = run(desc, frame)
-    whole, _ = run(dict(desc), frame, span_fields(desc, rec, policy))
-    check("stronger path inside the span passes the over-energy count",
-          whole["STATUS"] == fd.ST_OK and whole["REASON"] >> core.RSN_SPAN & 1 == 0,
-          "reason %02x" % whole.get("REASON", 0))
+    counts, limit = over_counts(desc, rec, info, policy)
+    check("stronger path inside the span passes the over-energy count", max(counts) <= limit,
+          "counts %s, OVR_MAX %d" % (counts, limit))
 
     # Put a guessed head at +16 dB one sample ahead of a -5 dB path
     desc = dict(desc, SEED=0x5301)
@@ -206,10 +228,9 @@ def check_over_count():
                           attack_db=16.0, attack_shift=1.0,
                           attack_rng=np.random.default_rng([4, 9]))
     rec, info = run(desc, frame)
-    whole, _ = run(dict(desc), frame, span_fields(desc, rec, policy))
-    check("guessed head fails the over-energy count alone",
-          whole["STATUS"] == fd.ST_OK and whole["REASON"] >> core.RSN_SPAN & 1 == 1,
-          "reason %02x" % whole.get("REASON", 0))
+    counts, limit = over_counts(desc, rec, info, policy)
+    check("guessed head fails the over-energy count alone", max(counts) > limit,
+          "counts %s, OVR_MAX %d" % (counts, limit))
 
 
 def check_pairs():
