@@ -509,6 +509,14 @@ pulse count at 1,024 and ``make rates-full`` at 16,384.
   false alarm is a frame with status OK whose REASON is not zero. A frame
   with status NO_PATH has no first path to check, so it is counted apart
   and is neither a false alarm nor a pass.
+* One frame in five (``FAR_SHARE`` 0.2) has one more path 65 to 100
+  samples after the first path, at -6 to -3 dB relative to it. This path
+  lies past the reach of the span candidate's alias predictor.
+* The host hands over DRIFT and NCO_INC from an offset estimate with a
+  residual error drawn uniformly within plus or minus 60 ppb
+  (``SPAN_RESIDUAL_PPB`` in ``dv/model/rates.py``, the host's tracking
+  accuracy that the span tests allow for). The frame itself is generated at
+  the true offset.
 * An attacked frame is drawn together with its unattacked twin, which
   shares the channel, the noise and the carrier phase. The attacker is at
   -10 to +20 dB relative to the true first path. A Cicada attacker sends
@@ -519,13 +527,33 @@ pulse count at 1,024 and ``make rates-full`` at 16,384.
   arrives. A third of these frames keep head and committed part at one
   scale, a third raise the committed part towards the ADC range and a third
   send only a committed waveform aimed at the advanced lag through the far
-  MF taps. The verification plan describes the model. In a quarter of the
-  frames with previous-segment placement the attacker is active in segment
-  1 only.
-* An attacked frame counts when its first path (FP_Q6) is at least 3.3
-  samples (1 m) earlier than on its twin. Attacked frames are drawn until
-  2,000 of each kind count, and the run reports how many were drawn. A
+  MF taps. The commit-only attacker aims at all 16 taps, as the host's own
+  filter has them. The verification plan describes the model. In a quarter
+  of the frames with previous-segment placement the attacker is active in
+  segment 1 only.
+* A delayed-copy attacker resends every pulse with its true polarity 3 to
+  6 times, each copy at the drawn attacker power. The copies are placed
+  j P - a samples late for whole j, with P the pulse period and a the
+  advance of 3.3 to 10 samples, so the sequence sidelobes of every copy
+  land a samples ahead of the true path. The first copy is at least 8
+  samples late (at spacing 4 and a = 5 the copies are 11, 19, 27, 35 and
+  43 samples late). A copy's samples before the commit time of its pulse
+  are not sent. The requirement sets no target for this attack, so it is
+  reported apart.
+* An attacked frame counts when its first path lies at least 3.3 samples
+  (1 m) ahead of the twin's first path (FP_Q6 against FP_Q6), or at least
+  3.3 samples ahead of the true first path, or both. The true first path
+  is the path delay plus the matched filter's delay of 7.5 samples, and it
+  is compared with FP_Q10 - RESID_Q10 rounded to 1/64, as ``make fp-error``
+  compares it. The report breaks the counted frames and their detection
+  down by which condition holds. Attacked frames are drawn until the given
+  number of each kind count, and the run reports how many were drawn. A
   counted frame is detected when its REASON is not zero.
+
+Every rate is printed with its two-sided 95% Clopper-Pearson interval. The
+targets are decided only on runs of 2,000 frames of each kind. A shorter
+run prints the rates and intervals and fails unless it is given limits to
+check with ``--regression``.
 
 Measured rates
 ~~~~~~~~~~~~~~
@@ -533,15 +561,85 @@ Measured rates
 ``make rates`` runs ``python3 -m dv.model.rates --frames 2000 --seed 12``,
 which measures seed set 12 with the policy above and the first-path
 fields of `Setting the first-path fields`_ at no more than 1,024 pulses per
-frame. It prints one line per target with PASS or MISS and fails when any
-target is missed. The CI test ``model_rates`` runs the same measurement
-with 500 frames of each kind, because 2,000 counted frames of both attacks
-draw about 85,000 frames.
+frame. It prints one line per target with its 95% interval and PASS or
+MISS, and fails when any target is missed. The delayed-copy frames are
+drawn as well and reported after the two target attacks.
+
+The CI test ``model_rates`` is a regression check of the shipped checker,
+not a measurement of the targets. It runs seed set 12 with 500 frames of
+each target kind and 100 delayed-copy frames, and it fails when the false
+alarms or the misses of any kind exceed the counts that this same run gave
+on the committed model. The limits are written in ``dv/tests.txt`` beside
+the test, and they must be measured again and changed in the same commit
+as any change to the checker, the policy or the frame generator.
+
+On the channel and counting described above, the shipped checker gave on
+seed set 12 with 500 frames of each kind:
+
+.. code-block:: sh
+
+   python3 -m dv.model.rates --frames 500 --seed 12 --jobs 3
 
 .. list-table::
    :header-rows: 1
 
-   * - Population (seed set 12, ``make rates``)
+   * - Population (seed set 12, 500 of each kind)
+     - Result, with the 95% Clopper-Pearson interval
+     - Target
+   * - 500 legitimate frames, 23 with no path, 101 with a far path
+     - 2 false alarms in 477 (0.42%, 0.05% to 1.51%)
+     - at most 1%
+   * - Cicada, 9,037 drawn for 500 counted
+     - 422 detected (84.40%, 80.92% to 87.47%)
+     - at least 99%
+   * - Early-detect/late-commit, 11,076 drawn for 500 counted
+     - 353 detected (70.60%, 66.39% to 74.56%)
+     - at least 99%
+   * - Delayed copies, 23,012 drawn for 500 counted
+     - 64 detected (12.80%, 10.00% to 16.05%)
+     - none
+
+The run is too short to decide the targets, but none of the three
+detection intervals reaches 99%. It took 13 minutes with three processes
+(570 CPU-seconds) on a loaded machine. The counted frames and their
+detection by counting condition were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Cicada
+     - Early-detect/late-commit
+     - Delayed copies
+   * - Ahead of the twin only
+     - 2 of 6
+     - 3 of 84
+     - 27 of 430
+   * - Ahead of the true first path only
+     - 9 of 17
+     - 6 of 24
+     - 7 of 17
+   * - Ahead of both
+     - 411 of 477
+     - 344 of 392
+     - 30 of 53
+
+Most counted delayed-copy frames are of the first kind. Their twin reports
+a later path because the true first path is weak (379 of the 500 are at
+-15 to -10 dB), and with the copies present the first path moves back onto
+or near the true one. 322 of the 403 misses among them lie behind the true
+first path. The copies place a first path ahead of the true one in only 70
+counted frames, and 33 of those are missed.
+
+The 2,000-frame figures below were measured at commit f6b715f, before the
+far paths, the residual carrier error, the delayed copies and the union
+of the two counting conditions were added, and have not been measured
+again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Population (seed set 12, ``make rates`` at f6b715f)
      - Result
      - Target
    * - 2,000 legitimate frames, 98 with no path

@@ -180,6 +180,16 @@ be at or after their commit time, and checks that the commit time lies 0.5
 to 2 samples into the main lobe and that only the commit-only variant sends
 nothing before it.
 
+A third attack resends every pulse with its true polarity several times,
+each copy j P - a samples late for whole j (P the pulse period), so that
+the sequence sidelobes of all copies land a samples ahead of the true
+path. A copy's samples before its pulse's commit time are not sent. The
+same test checks it at spacings of 4, 8 and 16 chips with five copies
+(11, 19, 27, 35 and 43 samples late at spacing 4 and a = 5): flips of the
+true polarities from one pulse on leave every earlier sample before that
+pulse's commit time unchanged, a single flip moves no sample before its
+commit time, and every copy lies on the advanced lag's residue class.
+
 The attacker can be kept to chosen segments, which the rate population
 and ``top_attack_seg1`` use for an attacker in segment 1 only.
 

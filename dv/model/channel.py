@@ -33,9 +33,6 @@ COPY_LEAST = 8.0
 FAR_DELAY = (65.0, 100.0)
 FAR_POWER = (-6.0, -3.0)
 
-# Bound of the host's residual carrier and drift error, in ppb
-CARRIER_ERROR_PPB = 60.0
-
 
 def rrc(t):
     """Root-raised-cosine pulse at one chip per two samples, unit peak at 0."""

@@ -40,10 +40,9 @@ CONDITION_NAMES = {"twin": "ahead of the twin only", "true": "ahead of the true 
 # Delayed-copy attacker: copies of each pulse, each at the drawn attacker power
 COPY_COUNT = (3, 6)
 
-# Share of frames with a path past the alias predictor's reach, and the bound of
-# the host's residual carrier and drift error
+# Share of frames with a path past the alias predictor's reach. The host's residual
+# carrier and drift error is drawn within SPAN_RESIDUAL_PPB.
 FAR_SHARE = 0.2
-CARRIER_ERROR_PPB = channel.CARRIER_ERROR_PPB
 
 # Two-sided 95% Clopper-Pearson intervals; the targets are decided on runs of
 # DECIDING_FRAMES frames of each kind
@@ -411,13 +410,16 @@ def verify_features(desc, info, pairs, corr, depth, spread):
     windows = np.lib.stride_tricks.sliding_window_view(y, desc["WINDOW"])
     cir = pol @ windows[pos]
 
-    # Take the candidate from the host's own filter, with all 16 taps
+    # Take the candidate from the host's own filter, with all 16 taps, and the
+    # threshold of the tail terms from the CIR through the block's taps
     y = floatref.front_end(info["x_i"], info["x_q"], desc, channel.mf_taps())
     windows = np.lib.stride_tricks.sliding_window_view(y, desc["WINDOW"])
     found = floatref.first_path(pol @ windows[pos], desc, tpl0, tpl1)
     if found is None:
         return None
     first = found["L"]
+    block = floatref.first_path(cir, desc, tpl0, tpl1)
+    threshold = (block or found)["THR"]
     i = first - info["base"]
     if not 0 <= i <= 63:
         return {"L": first, "lags": None}
@@ -427,7 +429,7 @@ def verify_features(desc, info, pairs, corr, depth, spread):
     period = fd.spacing_samples(desc)
     acc = info["acc"]
     energy = np.abs(scaled) ** 2
-    tail = (found["THR"] * 4.0 ** desc["FP_SHIFT"] * (255.0 / 256.0) ** 2,
+    tail = (threshold * 4.0 ** desc["FP_SHIFT"] * (255.0 / 256.0) ** 2,
             float(energy[:1 << desc["NF_LOG2"]].mean()))
     lags = {}
     for k in range(max(-PRE_STUDY, -i), min(SPAN_STUDY, 63 - i) + 1):
@@ -632,7 +634,7 @@ def frame_draws(seed, kind, index):
     """
     extra = np.random.default_rng([seed, KIND_CODES[kind], index, 1])
     return {"far": bool(extra.random() < FAR_SHARE), "far_rng": int(extra.integers(0, 1 << 62)),
-            "carrier_ppb": float(extra.uniform(-CARRIER_ERROR_PPB, CARRIER_ERROR_PPB)),
+            "carrier_ppb": float(extra.uniform(-SPAN_RESIDUAL_PPB, SPAN_RESIDUAL_PPB)),
             "copies": int(extra.integers(COPY_COUNT[0], COPY_COUNT[1] + 1))}
 
 
@@ -1066,7 +1068,7 @@ def summarise(legit, drawn, attacks, reevaluate=False, decide=True):
         len(legit), len(legit) - len(found), rate_text(len(alarms), len(found)),
         ", ".join("%02x x%d" % kv for kv in sorted(reasons.items())) or "none"))
     print("  %d frames with a far path (share %.2f), residual carrier error within %.0f ppb" % (
-        sum(1 for r in legit if r.get("far")), FAR_SHARE, CARRIER_ERROR_PPB))
+        sum(1 for r in legit if r.get("far")), FAR_SHARE, SPAN_RESIDUAL_PPB))
     alarm = lambda r: r["reason"] != 0
     print_groups("false alarms by SNR", band_groups(found, "snr", SNR_BINS, " dB"), alarm)
     print_groups("by N", pulse_groups(found), alarm)
@@ -1133,15 +1135,15 @@ def span_rows(rows, policy, inband, sigma=NOISE_SIGMA):
 
 
 def share(rows, bad):
-    count = sum(1 for r in rows if bad(r))
-    return "%d of %d (%.2f%%)" % (count, len(rows), 100.0 * count / max(1, len(rows)))
+    return rate_text(sum(1 for r in rows if bad(r)), len(rows))
 
 
-def summarise_span(legit, attacks, policy, inband=False):
+def summarise_span(legit, attacks, policy, inband=False, decide=True):
     """Rates of the checks with the span tests added, and the alias predictor's spread."""
     found = [r for r in legit if r["data"]["record"]["STATUS"] == fd.ST_OK]
+    kinds = KINDS[1:] + tuple(k for k in EXTRA_KINDS if attacks.get(k))
     span_rows(found, policy, inband)
-    for kind in KINDS[1:]:
+    for kind in kinds:
         span_rows(attacks[kind], policy, inband)
     print("span study policy: %s" % ", ".join("%s %s" % kv for kv in sorted(policy.items())))
     print("noise: %s" % ("in-band from four reference lags, capped %.1f dB above the host's" %
@@ -1175,11 +1177,15 @@ def summarise_span(legit, attacks, policy, inband=False):
         rows = [r for r in found if r["desc"]["SPACING"] == spacing]
         print("  spacing %2d chips: %s" % (4 << spacing, share(rows, alarm)))
 
-    # Detection by attacker power, SNR, N, spacing and variant
+    print_groups("false alarms by channel", far_groups(found), alarm)
+
+    # Detection by attacker power, SNR, N, spacing, variant and counting condition
     caught = lambda r: r["span_reason"] != 0
-    for kind in KINDS[1:]:
+    for kind in kinds:
         rows = attacks[kind]
         print("%s with the span tests: detected %s" % (ATTACK_NAMES[kind], share(rows, caught)))
+        print_groups("by counting condition", condition_groups(rows), caught)
+        print_groups("by channel", far_groups(rows), caught)
         for label, index, edges in (("attacker", "attack_db", ATTACK_BINS),
                                     ("SNR", "snr", SNR_BINS)):
             for b, name in enumerate(bin_names(edges)):
@@ -1267,12 +1273,15 @@ def summarise_span(legit, attacks, policy, inband=False):
 
     mode = "in-band noise" if inband else "host noise"
     passed = target_line("span study, %s, false alarms" % mode, sum(1 for r in found if alarm(r)),
-                         len(found), FALSE_ALARM_LIMIT, True)
+                         len(found), FALSE_ALARM_LIMIT, True, decide)
     for kind in KINDS[1:]:
         rows = attacks[kind]
         passed &= target_line("span study, %s, %s detection" % (mode, ATTACK_NAMES[kind]),
                               sum(1 for r in rows if caught(r)), len(rows),
-                              DETECTION_TARGET, False)
+                              DETECTION_TARGET, False, decide)
+    for kind in kinds[len(KINDS) - 1:]:
+        print("span study, %s, %s detection (no target, reported apart): %s" % (
+            mode, ATTACK_NAMES[kind], share(attacks[kind], caught)))
     return passed
 
 
@@ -1310,7 +1319,7 @@ def verify_rates(found, attacks, policy):
                                         for v in EDLC_SHARES], bad)
 
 
-def run(seed, frames, max_pulses, jobs, log, kinds=KINDS + EXTRA_KINDS):
+def run(seed, frames, max_pulses, jobs, log, kinds=KINDS + EXTRA_KINDS, extra_frames=None):
     """Legitimate frames and attacked frames of each kind, for one seed set.
 
     attacks also holds, under "verify", the drawn frames of each kind that
@@ -1325,9 +1334,10 @@ def run(seed, frames, max_pulses, jobs, log, kinds=KINDS + EXTRA_KINDS):
         attacks = {kind: [] for kind in KINDS[1:] + EXTRA_KINDS}
         attacks["verify"] = {}
         for kind in [k for k in KINDS[1:] + EXTRA_KINDS if k in kinds]:
+            wanted = frames if kind in KINDS or extra_frames is None else extra_frames
             log("seed set %d: drawing %s frames until %d count" % (
-                seed, ATTACK_NAMES[kind], frames))
-            results, hits = collect(seed, kind, frames, max_pulses, pool, log, moved)
+                seed, ATTACK_NAMES[kind], wanted))
+            results, hits = collect(seed, kind, wanted, max_pulses, pool, log, moved)
             drawn[kind] = len(results)
             if kind == "edlc":
                 drawn["variants"] = {v: sum(1 for r in results if r["variant"] == v)
@@ -1386,6 +1396,8 @@ def main(argv=None):
                         help="also run the span study: unexplained energy at F to F + CHK_SPAN")
     parser.add_argument("--kinds", default=",".join(KINDS + EXTRA_KINDS),
                         help="kinds of frame to draw, of %s" % ", ".join(KINDS + EXTRA_KINDS))
+    parser.add_argument("--extra-frames", type=int,
+                        help="counted frames of the attacks without a target (default --frames)")
     parser.add_argument("--regression",
                         help="pass when the false alarms (legit) and misses of each kind are "
                         "at most these, for example legit=4,cicada=60")
@@ -1410,7 +1422,7 @@ def main(argv=None):
         log("%s run: seed set %d, at most %d pulses, %d processes" % (
             use, args.seed, args.max_pulses, args.jobs))
         legit, drawn, attacks = run(args.seed, args.frames, args.max_pulses, args.jobs, log,
-                                    args.kinds.split(","))
+                                    args.kinds.split(","), args.extra_frames)
         if args.save:
             with open(args.save, "wb") as out:
                 pickle.dump((legit, drawn, attacks), out)
@@ -1439,8 +1451,8 @@ def main(argv=None):
         print("targets not decided: %d frames of each kind, %d needed" % (frames, DECIDING_FRAMES))
         passed = False
     if SPAN:
-        summarise_span(legit, attacks, SPAN_POLICY)
-        summarise_span(legit, attacks, SPAN_POLICY, inband=True)
+        summarise_span(legit, attacks, SPAN_POLICY, decide=decide)
+        summarise_span(legit, attacks, SPAN_POLICY, inband=True, decide=decide)
     print("TEST PASSED" if passed else "TEST FAILED")
     return 0 if passed else 1
 
