@@ -252,19 +252,22 @@ gls:
 FULL_PULSES ?= 16384
 FULL_FRAMES ?= 2000
 FULL_JOBS ?= $(shell nproc)
+# Counted frames of the delayed-copy attack, which has no target
+EXTRA_FRAMES ?= 500
 
 .PHONY: rates rates-full ts-full fp-error
 rates:
 	@$(call need,$(PYTHON))
 	@mkdir -p build/rates
-	$(PYTHON) -m dv.model.rates --frames $(FULL_FRAMES) --seed 12 \
-	  --jobs $(FULL_JOBS) 2>&1 | tee build/rates/rates.log
+	$(PYTHON) -m dv.model.rates --frames $(FULL_FRAMES) --extra-frames $(EXTRA_FRAMES) \
+	  --seed 12 --jobs $(FULL_JOBS) 2>&1 | tee build/rates/rates.log
 
 rates-full:
 	@$(call need,$(PYTHON))
 	@mkdir -p build/rates
 	$(PYTHON) -m dv.model.rates --frames $(FULL_FRAMES) --max-pulses $(FULL_PULSES) \
-	  --jobs $(FULL_JOBS) --save build/rates/full.pkl 2>&1 | tee build/rates/full.log
+	  --extra-frames $(EXTRA_FRAMES) --jobs $(FULL_JOBS) --save build/rates/full.pkl 2>&1 | \
+	  tee build/rates/full.log
 
 ts-full:
 	@$(call need,$(PYTHON))

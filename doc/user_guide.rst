@@ -558,12 +558,13 @@ check with ``--regression``.
 Measured rates
 ~~~~~~~~~~~~~~
 
-``make rates`` runs ``python3 -m dv.model.rates --frames 2000 --seed 12``,
-which measures seed set 12 with the policy above and the first-path
+``make rates`` runs ``python3 -m dv.model.rates --frames 2000
+--extra-frames 500 --seed 12``, which measures seed set 12 with the policy above and the first-path
 fields of `Setting the first-path fields`_ at no more than 1,024 pulses per
 frame. It prints one line per target with its 95% interval and PASS or
-MISS, and fails when any target is missed. The delayed-copy frames are
-drawn as well and reported after the two target attacks.
+MISS, and fails when any target is missed. It also draws delayed-copy
+frames until 500 count (``EXTRA_FRAMES``) and reports them after the two
+target attacks.
 
 The CI test ``model_rates`` is a regression check of the shipped checker,
 not a measurement of the targets. It runs seed set 12 with 500 frames of
@@ -1388,6 +1389,16 @@ rejected 0 of 291 legitimate frames, 332 of 337 Cicada and 285 of 316
 early-detect/late-commit frames. In 2 legitimate and 8 attacked frames the
 host's lag differs from the model's, and for those the tests at F are
 evaluated at the model's lag. The verify figures have no over-energy count.
+
+The rate script now draws the verify build's candidate differently. The
+host's candidate is the floating-point first path through all 16 MF taps,
+as the host's own filter has them, while the block's values and the host's
+alias terms use the block's confined taps. An attacked frame with register
+placement counts for the verify build when that candidate lies 3.3 samples
+ahead of the host's candidate on the twin or of the true first path, so
+commit-only frames that move the host's filter are counted even when they
+do not move the block's. The commit-only attacker aims at all 16 taps.
+The figures above were measured before this change.
 
 The run of 2,000 frames of each kind on seed set 12 took 50 minutes to draw
 and run with three processes and about 15 more to summarise:

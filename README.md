@@ -142,7 +142,7 @@ that measured it.
 | Unit and top-level tests of both builds, directed and random, with the latency, bit-exact, long-STS, heavy-load and full-rate measurements | every test of `dv/tests.txt` | `make test` alone | 130 passed, 0 failed, 1 known issue (`model_rates`), the whole run 30.3 min and 60.2 CPU-minutes, two-core CI run at f06752d |
 | Proofs | test `formal`, every task at its stated depth | `make formal` alone | 26 tasks of 13 proofs pass, 20.1 CPU-minutes, two-core CI run at f06752d |
 | Mutants | test `mutants` (`make mutants MUTANT_CI=1`): the 30 sign-off rows m001 to m032, and every row of a unit whose RTL differs from the record `dv/mutants/last_run.tsv` | `make mutants`: the whole table, which writes that record | CI: 30 rows, no unit differing from the record, 23 killed, 6 equivalent, 1 waived, 13.2 CPU-minutes, two-core CI run at f06752d. Whole table: the results table below |
-| Check rates | test `model_rates`, 500 frames of each kind (a known issue) | `make rates` (2,000 frames), `make rates-full` (up to 16,384 pulses) | results table below |
+| Check rates | test `model_rates`, a regression check of 500 frames of each target kind and 100 delayed-copy frames against the misses and false alarms of the committed model | `make rates` (2,000 frames, decides the targets), `make rates-full` (up to 16,384 pulses) | results table below |
 | Timestamp accuracy | tests `model_ts_accuracy`, `model_ts_accuracy_seed8` and `model_ts_accuracy_seed9`, 2,000 frames each of up to 1,024 pulses | `make ts-full` (up to 16,384 pulses) | results table below |
 | First path against the true delay | | `make fp-error` | results table below |
 | Line, branch and functional coverage | | `make coverage` | results table below, at commit 350082a |
@@ -199,9 +199,10 @@ requirement's targets are given beside them.
 | Same on seed set 9 | 1,983 of 1,990 (99.65%), 10 with no path in either counted apart, misses 4 at N of 64 to 255 and 3 at 256 to 1,023 | 99% | test `model_ts_accuracy_seed9` |
 | Same as seed 7 at up to 16,384 pulses | 1,991 of 1,992 (99.95%), 8 with no path in either counted apart, the one miss at N of 64 to 255 | 99% | `make ts-full FULL_JOBS=3` |
 | First path against the true path delay, legitimate multipath frames, -10 to +5 dB, up to 16,384 pulses | bias +0.05 sample, spread 0.82 sample, 2.9% of frames beyond 1/2 sample and 2.3% beyond 1 sample (0.3% early, 2.0% late) | none stated | `make fp-error FULL_JOBS=3` (2,000 frames, seed 21) |
-| False alarms, legitimate multipath frames, -15 to +5 dB, across configurations | 13 of 1,902 frames with a path (0.68%), 98 with no path counted apart | at most 1% | `make rates` (2,000 frames, seed set 12; CI's `model_rates` counts 500 of each kind: 0 of 478, Cicada 86.0%, early-detect/late-commit 73.2%) |
-| Detection, Cicada frames that moved the first path 1 m or more | 1,733 of 2,000 (86.65%), 37,195 drawn | at least 99% | `make rates` |
-| Detection, causal early-detect/late-commit frames that moved the first path 1 m or more | 1,455 of 2,000 (72.75%), 47,683 drawn | at least 99% | `make rates` |
+| False alarms, legitimate multipath frames, -15 to +5 dB, across configurations | 13 of 1,902 frames with a path (0.68%), 98 with no path counted apart | at most 1% | `make rates` at f6b715f (2,000 frames, seed set 12, before the far paths, the carrier error and the union counting) |
+| Detection, Cicada frames that moved the first path 1 m or more ahead of the twin | 1,733 of 2,000 (86.65%), 37,195 drawn | at least 99% | `make rates` at f6b715f |
+| Detection, causal early-detect/late-commit frames that moved the first path 1 m or more ahead of the twin | 1,455 of 2,000 (72.75%), 47,683 drawn | at least 99% | `make rates` at f6b715f |
+| The same on the present rate channel (one frame in five with a path 65 to 100 samples late, a residual carrier error within 60 ppb), frames counted 1 m ahead of the twin or of the true first path, with 95% Clopper-Pearson intervals | false alarms 2 of 477 (0.42%, 0.05% to 1.51%), Cicada 422 of 500 (84.40%, 80.92% to 87.47%), early-detect/late-commit 353 of 500 (70.60%, 66.39% to 74.56%), delayed copies 64 of 500 (12.80%, no target) | as above, decided on 2,000 frames | `python3 -m dv.model.rates --frames 500 --seed 12 --jobs 3` |
 | Formal proofs | 13 proofs in 26 tasks, all pass (depths below), 25 CPU-minutes with two tasks at a time on a shared machine, of which `mrm_fp_rows` and `mrm_corr_answer` take 10 s | all pass | `make formal` |
 | Mutants (deliberate one-line faults, applied to copies) | the whole table of 378 rows at commit f88c9a5, as `dv/mutants/last_run.tsv` records it: 349 killed, 27 proved equivalent, 2 waived, none open, survived, failed to build, timed out or not run, 109.4 CPU-minutes | every mutant killed or proved equivalent, at most two waived | `make mutants MUTANT_JOBS=5` (the whole table, outside CI, on a machine shared with other jobs) |
 | Line and branch coverage, every test of `dv/tests.txt` that simulates RTL (116 tests), at commit 350082a | 99.4% of lines (1,384 of 1,392) and 99.8% of branches (1,032 of 1,034), every unit at 98% or more, 9 points excluded with reasons, 1 line point uncovered (unreachable after reset, listed in the known issues), 10 of 10 checker cover properties hit | 90% per unit | `make coverage COVERAGE_JOBS=3 COVERAGE_TIMEOUT=12000` |
@@ -284,8 +285,11 @@ wrappers 573.
 ## Known issues
 
 - Detection misses the 99% target for both attacks: Cicada 86.65% and
-  causal early-detect/late-commit 72.75% (`make rates`, test `model_rates`,
-  listed in `dv/known_issues.txt`). False alarms (0.68%) meet the target
+  causal early-detect/late-commit 72.75% (`make rates` at f6b715f, listed
+  in `dv/known_issues.txt`). On the present rate channel and counting, 500
+  frames of each kind give 84.40% and 70.60%, and the delayed-copy attack
+  (no target) 12.80%. The test `model_rates` checks only that these do not
+  get worse. False alarms (0.68%) meet the target
   overall but not for frames of fewer than 256 checked pulses (1.21%). Two
   attempts were made with today's checker design, a threshold search over
   every test and a per-group policy. A weak guessed head leaves less energy
