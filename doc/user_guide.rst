@@ -567,12 +567,14 @@ frames until 500 count (``EXTRA_FRAMES``) and reports them after the two
 target attacks.
 
 The CI test ``model_rates`` is a regression check of the shipped checker,
-not a measurement of the targets. It runs seed set 12 with 500 frames of
-each target kind and 100 delayed-copy frames, and it fails when the false
-alarms or the misses of any kind exceed the counts that this same run gave
-on the committed model. The limits are written in ``dv/tests.txt`` beside
-the test, and they must be measured again and changed in the same commit
-as any change to the checker, the policy or the frame generator.
+not a measurement of the targets. It runs seed set 12 with 500
+legitimate frames and 500 counted frames of each target attack, and it
+fails when the false alarms or the misses exceed the counts that this same
+run gave on the committed model (2 false alarms, 78 Cicada and 147
+early-detect/late-commit misses). The limits are written in
+``dv/tests.txt`` beside the test, and they must be measured again and
+changed in the same commit as any change to the checker, the policy or the
+frame generator. It leaves out the delayed copies to keep its CPU time.
 
 On the channel and counting described above, the shipped checker gave on
 seed set 12 with 500 frames of each kind:

@@ -142,7 +142,7 @@ that measured it.
 | Unit and top-level tests of both builds, directed and random, with the latency, bit-exact, long-STS, heavy-load and full-rate measurements | every test of `dv/tests.txt` | `make test` alone | 130 passed, 0 failed, 1 known issue (`model_rates`), the whole run 30.3 min and 60.2 CPU-minutes, two-core CI run at f06752d |
 | Proofs | test `formal`, every task at its stated depth | `make formal` alone | 26 tasks of 13 proofs pass, 20.1 CPU-minutes, two-core CI run at f06752d |
 | Mutants | test `mutants` (`make mutants MUTANT_CI=1`): the 30 sign-off rows m001 to m032, and every row of a unit whose RTL differs from the record `dv/mutants/last_run.tsv` | `make mutants`: the whole table, which writes that record | CI: 30 rows, no unit differing from the record, 23 killed, 6 equivalent, 1 waived, 13.2 CPU-minutes, two-core CI run at f06752d. Whole table: the results table below |
-| Check rates | test `model_rates`, a regression check of 500 frames of each target kind and 100 delayed-copy frames against the misses and false alarms of the committed model | `make rates` (2,000 frames, decides the targets), `make rates-full` (up to 16,384 pulses) | results table below |
+| Check rates | test `model_rates`, a regression check of 500 legitimate frames and 500 frames of each target attack against the misses and false alarms of the committed model | `make rates` (2,000 frames, decides the targets), `make rates-full` (up to 16,384 pulses) | results table below |
 | Timestamp accuracy | tests `model_ts_accuracy`, `model_ts_accuracy_seed8` and `model_ts_accuracy_seed9`, 2,000 frames each of up to 1,024 pulses | `make ts-full` (up to 16,384 pulses) | results table below |
 | First path against the true delay | | `make fp-error` | results table below |
 | Line, branch and functional coverage | | `make coverage` | results table below, at commit 350082a |
