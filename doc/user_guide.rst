@@ -574,7 +574,9 @@ run gave on the committed model (2 false alarms, 78 Cicada and 147
 early-detect/late-commit misses). The limits are written in
 ``dv/tests.txt`` beside the test, and they must be measured again and
 changed in the same commit as any change to the checker, the policy or the
-frame generator. It leaves out the delayed copies to keep its CPU time.
+frame generator. It leaves out the delayed copies to keep its CPU time,
+which was 232 CPU-seconds with one process on a loaded machine, against
+303 for the earlier 500-frame run with three processes.
 
 On the channel and counting described above, the shipped checker gave on
 seed set 12 with 500 frames of each kind:
