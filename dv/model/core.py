@@ -471,9 +471,15 @@ def per_pulse_shift(value):
     return (value + (1 << (RECIP_FRACTION - 1))) >> RECIP_FRACTION
 
 
-def span_offsets(desc):
-    """Offsets k of the tested lags F + k: PRE_SPAN lags before F, then F to F + CHK_SPAN."""
-    return list(range(-desc.get("PRE_SPAN", 0), desc["CHK_SPAN"] + 1))
+def span_offsets(desc, index=None):
+    """Offsets k of the tested lags F + k: PRE_SPAN lags before F, then F to F + CHK_SPAN.
+
+    With F at checked lag index, the earlier lags stop at the first checked lag.
+    """
+    low = -desc.get("PRE_SPAN", 0)
+    if index is not None:
+        low = max(low, -index)
+    return list(range(low, desc["CHK_SPAN"] + 1))
 
 
 def class_tail(energy, lag, period, depth, thr, floor):
@@ -630,7 +636,7 @@ def span_lag(e, t_i, t_q, count, alias, slope, jitter, expl, thr, desc):
     coherent = count * (t_i * t_i + t_q * t_q)
     timing = (slope * jitter) >> 10
     u = square * (e - expl) - coherent - alias - timing
-    rel = max(desc["UEX_REL"], REL_FLOOR)
+    rel = desc["UEX_REL"] + REL_FLOOR
     limit = (square * thr + ((max(alias, 0) * desc["UEX_GAIN"]) >> GAIN_FRACTION)
              + (((coherent + max(alias, 0)) * rel) >> REL_FRACTION))
     wide = not (fits(alias, ALIAS_BITS) and fits(timing, TIMING_BITS) and fits(u, U_BITS)
@@ -643,7 +649,8 @@ def checker_span(lags, desc, count, thr_pre=None):
     earlier lags, and U with its limit at every lag.
 
     lags maps each offset k to a dictionary of E, T_I, T_Q, ALIAS, SLOPE and,
-    for the verify build, EXPL, the host's expected energy at that lag.
+    for the verify build, EXPL, the host's expected energy at that lag. An
+    earlier lag missing from lags is not tested.
     """
     fail_span = 0
     fail_pre = 0
@@ -652,6 +659,8 @@ def checker_span(lags, desc, count, thr_pre=None):
     threshold = expl_value(desc["UEX_THR"])
     pre_threshold = (threshold * desc["PRE_SCALE"]) >> 2
     for k in span_offsets(desc):
+        if k not in lags:
+            continue
         lag = lags[k]
         if "EXPL" in lag:
             expl = lag["EXPL"]
@@ -690,7 +699,7 @@ def span_check(desc, info, fpr, acc, base, count):
                   JITTER=jitter_field(info["resid"][used], count))
     pairs = alias_pairs(pos, pol, used, period, depth)
     corr = sequence_correlation(pos, pol, used, period, 2 * depth)
-    offsets = span_offsets(desc)
+    offsets = span_offsets(desc, first - base)
     tail = (fpr["energy"], fpr["THR_FULL"], fpr["FLOOR_FULL"], count)
     alias, centre = inline_alias(cir_i, cir_q, fields, first, pairs, corr, offsets, tail)
     lags = {}
@@ -770,7 +779,7 @@ def run_frame(desc, key, taps, tpl0, tpl1, x_i, x_q, frame_ts=0, seq=0, strobes=
         span_beats = []
         if desc.get("SPAN_EN") and not met["REASON"] >> fd.RSN_OUTSIDE & 1:
             index = fpr["L"] - base
-            if index + desc["CHK_SPAN"] > 63 or index - desc["PRE_SPAN"] < 0:
+            if index + desc["CHK_SPAN"] > 63:
                 met = {key: 0 for key in met}
                 met["REASON"] = 1 << fd.RSN_OUTSIDE
             else:

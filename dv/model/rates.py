@@ -104,13 +104,17 @@ RSN_SPAN = core.RSN_SPAN
 SPAN_BITS = (1 << fd.RSN_SPAN) | (1 << fd.RSN_PRE) | (1 << fd.RSN_WEAK)
 
 # Carrier frequency error that the host's NCO_INC leaves, at most, in parts per billion.
-# UEX_REL covers the coherent loss that it causes over the checked pulses.
+# UEX_REL covers the coherent loss that it causes over the checked pulses, raised by
+# RESIDUAL_GAIN because on the slope of a strong path the loss also spoils the timing
+# term (up to 1.45 times the linear-phase loss in model_span_review).
 SPAN_RESIDUAL_PPB = 60.0
+RESIDUAL_GAIN = 1.5
 
-# Span policy chosen on the tuning set with dv.model.tune_checks --span 4 --budget 0.005
-# --reach. The over-energy count across the span is measured alone with SPAN_COUNT.
-SPAN_POLICY = {"CHK_SPAN": 4, "PRE_SPAN": 10, "UEX_K": 3.0, "PRE_K": 4.0, "UEX_G": 0.5,
-               "MARGIN_DB": 0.75, "SLF": 8, "COH_MARGIN_DB": 3.0, "TAIL": 1,
+# Span policy chosen on seed set 11 with dv.model.tune_checks --span 4 --budget 0.005
+# --reach. The over-energy count across the span adds no detection there, so it is
+# off, and SPAN_COUNT measures the best count alone.
+SPAN_POLICY = {"CHK_SPAN": 4, "PRE_SPAN": 10, "UEX_K": 3.5, "PRE_K": 4.0, "UEX_G": 0.5,
+               "MARGIN_DB": 0.5, "SLF": 8, "COH_MARGIN_DB": 3.0, "TAIL": 1,
                "OVC_MARGIN": 12, "OVC_REL": 8, "OVC_RATE": 0, "SIDELOBE": 2,
                "F_CHANGE": {"OVR_FACTOR": 100, "OVR_RATE": 1024, "PHA_MIN": 0, "DISP_MAX": 64}}
 SPAN_COUNT = dict(SPAN_POLICY, UEX_K=1e9, PRE_K=1e9, SLF=0, MARGIN_DB=0.0, OVC_RATE=192)
@@ -451,8 +455,8 @@ def span_fields(desc, count, noise, policy, duration=0, verify=False):
         "EXPL_PRE": expl,
         "UEX_THR": thr,
         "UEX_GAIN": min(int(round(policy["UEX_G"] * (1 << core.GAIN_FRACTION) / root)), 255),
-        "UEX_REL": min(int(math.ceil(residual_share(duration) * (1 << core.REL_FRACTION))),
-                       255),
+        "UEX_REL": min(int(math.ceil(RESIDUAL_GAIN * residual_share(duration)
+                                     * (1 << core.REL_FRACTION))), 255),
         "SLF_FRAC": 0 if verify else policy["SLF"],
         "COH_MIN": 0,
         "OVR_THR": int(round(policy["OVC_MARGIN"] * noise)),
@@ -486,11 +490,11 @@ def span_reason(data, desc, policy, sigma=NOISE_SIGMA, verify=False, inband=Fals
             return reason | (1 << fd.RSN_OUTSIDE), 0, []
     if reason & ((1 << fd.RSN_NO_PATH) | (1 << fd.RSN_OUTSIDE)):
         return reason, 0, []
-    offsets = list(range(-policy["PRE_SPAN"], policy["CHK_SPAN"] + 1))
-
-    # Report OUTSIDE as the model does when the tested lags leave the checked lags
-    if span is None or any(k not in span["lags"] for k in offsets):
+    # Report OUTSIDE as the model does when the span lags leave the checked lags
+    if span is None or any(k not in span["lags"] for k in range(policy["CHK_SPAN"] + 1)):
         return reason | (1 << fd.RSN_OUTSIDE), 0, []
+    offsets = [k for k in range(-policy["PRE_SPAN"], policy["CHK_SPAN"] + 1)
+               if k in span["lags"]]
     count = data["record"]["N"]
     noise = noise_pe(sigma, mf_taps(), desc["MF_SHIFT"], dc_log2)
     duration = (data.get("span") or {}).get("duration", 0)
@@ -546,7 +550,8 @@ def span_reason(data, desc, policy, sigma=NOISE_SIGMA, verify=False, inband=Fals
 
     # Give U with the exact noise in noise deviations, for the summaries
     order = list(range(policy["CHK_SPAN"] + 1)) + list(range(-1, -policy["PRE_SPAN"] - 1, -1))
-    deviations = [margins[k][0] / square / (math.sqrt(count) * noise) for k in order]
+    deviations = [margins[k][0] / square / (math.sqrt(count) * noise) for k in order
+                  if k in margins]
     return reason, fail_span | fail_pre << 8, deviations
 
 

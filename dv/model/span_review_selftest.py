@@ -269,9 +269,9 @@ def check_residual_carrier():
     phase = 2 * math.pi * rates.SPAN_RESIDUAL_PPB * 1e-9 * channel.CARRIER / \
         channel.SAMPLE_RATE * pos
     kept = abs(np.mean(np.exp(1j * phase))) ** 2
-    direct = (1 - kept) / kept
+    direct = rates.RESIDUAL_GAIN * (1 - kept) / kept
     field = desc["UEX_REL"] / float(1 << core.REL_FRACTION)
-    check("UEX_REL covers the direct coherent loss at the stated residual",
+    check("UEX_REL holds the raised loss of a direct sum at the stated residual",
           direct <= field <= direct + 2.0 / (1 << core.REL_FRACTION),
           "%.4f against %.4f" % (field, direct))
 
@@ -417,7 +417,7 @@ def check_validation():
 
 
 def check_outside():
-    """Tested lags past the 64 checked lags, or before the first, end as OUTSIDE."""
+    """Span lags past the 64 checked lags end as OUTSIDE, and earlier lags stop at the first."""
     profile = (np.array([0.0]), np.array([1.0]))
     for name, place_lag, pre_offset in (("after", 104, 60), ("before", 112, 10)):
         desc = job(1, [256], place_lag=place_lag, seed=0x6900)
@@ -425,12 +425,18 @@ def check_outside():
                               profile=profile)
         rec, metrics, info = run(desc, frame, after={"PRE_OFFSET": pre_offset,
                                                      "EARLY_SPAN": 0})
-        check("descriptor with F at B + %d is valid" % (info["fp"]["L"] - info["base"]),
-              fd.validate(desc, taps=TAPS))
         index = info["fp"]["L"] - info["base"]
-        check("tested lags %s the checked lags (F at B + %d) end as OUTSIDE" % (name, index),
-              rec.get("STATUS") == fd.ST_OK and rec["REASON"] == 1 << fd.RSN_OUTSIDE
-              and rec["PASS"] == 0 and len(metrics) == 128, bits(rec))
+        check("descriptor with F at B + %d is valid" % index, fd.validate(desc, taps=TAPS))
+        if name == "after":
+            check("span lags after the checked lags (F at B + %d) end as OUTSIDE" % index,
+                  rec.get("STATUS") == fd.ST_OK and rec["REASON"] == 1 << fd.RSN_OUTSIDE
+                  and rec["PASS"] == 0 and len(metrics) == 128, bits(rec))
+        else:
+            beats = index + desc["CHK_SPAN"] + 2
+            check("earlier lags before the checked lags (F at B + %d) are left out" % index,
+                  rec.get("STATUS") == fd.ST_OK and rec["REASON"] == 0
+                  and len(metrics) == 128 + beats,
+                  "%s, %d span beats" % (bits(rec), len(metrics) - 128))
 
 
 def main():

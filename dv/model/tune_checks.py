@@ -212,8 +212,10 @@ def report(features, starts, budget):
 
 # Span study grid: the unexplained-energy bound in noise deviations and its alias gain
 SPAN_GRID = {
-    "UEX_K": (2.0, 3.0, 4.0, 5.0, 6.0, 8.0, 10.0, 12.0, 16.0, 24.0, 32.0, 1e9),
-    "UEX_G": (0.0, 0.5, 1.0, 2.0, 3.0, 4.0, 6.0, 8.0),
+    "UEX_K": (2.0, 2.5, 3.0, 3.5, 4.0, 5.0, 6.0, 8.0, 1e9),
+    "PRE_K": (2.0, 2.5, 3.0, 4.0, 5.0, 6.0, 8.0, 1e9),
+    "UEX_G": (0.0, 0.5, 1.0),
+    "SLF": (0, 2, 4, 6, 8, 10, 12),
 }
 
 # Largest alias share of the limit that the policy may take. A larger share lets the
@@ -234,20 +236,27 @@ F_POLICIES = {
 }
 
 
-def span_arrays(rows, span):
-    """Per-frame arrays of the span tests: deviations, alias share and the over-energy inputs."""
+def span_arrays(rows, span, pre):
+    """Per-frame arrays of the span tests over F - pre to F + span.
+
+    U is in noise deviations with the exact noise and without EXPL. The alias and
+    relative shares of the limit are in the units of the K settings.
+    """
     taps = rates.mf_taps()
     count = len(rows)
-    dev = np.full((count, span + 1), -np.inf)
-    alias = np.zeros((count, span + 1))
+    offsets = list(range(-pre, span + 1))
+    dev = np.full((count, len(offsets)), -np.inf)
+    alias = np.zeros((count, len(offsets)))
+    relative = np.zeros((count, len(offsets)))
     above = np.zeros((count, span + 1, CODES + 1), dtype=np.int64)
     coherent = np.zeros((count, span + 1), dtype=np.int64)
     n = np.zeros(count)
     noise_of = np.zeros(count)
     floor = np.zeros(count)
+    centre = np.full(count, np.inf)
     for j, (_, r, data) in enumerate(rows):
         found = data.get("span")
-        if found is None:
+        if found is None or any(k not in found["lags"] for k in range(span + 1)):
             continue
         desc = r["desc"]
         dc_log2 = desc["DC_LOG2"] if desc["DC_EN"] else None
@@ -256,19 +265,30 @@ def span_arrays(rows, span):
         n[j] = size
         noise_of[j] = noise
         square = 256.0 * size * size
+        deviation = math.sqrt(size) * noise
+        rel = rates.span_fields(desc, size, noise, rates.SPAN_POLICY,
+                                found.get("duration", 0))["UEX_REL"]
+        rel = (rel + rates.core.REL_FLOOR) / float(1 << rates.core.REL_FRACTION)
+        floor[j] = (size - 1 - 2 * rates.alias_depth(desc)) / math.sqrt(size)
+        centre[j] = 16.0 * found["centre"] / max(found["THR"], 1)
         recip = {"RECIP": rates.core.recip_field(size), "OVC_REL": 0, "OVR_THR": 0}
-        for k, lag in enumerate(found["lags"][:span + 1]):
-            energy = (lag["T_I"] ** 2 + lag["T_Q"] ** 2) / (256.0 * size)
-            predicted = lag["ALIAS"] / square
-            jitter = lag.get("SLOPE", 0) * found.get("spread", 0.0) / 4.0 / square
-            dev[j, k] = (lag["E"] - energy - predicted - jitter) / (math.sqrt(size) * noise)
-            floor[j] = (size - 1 - 2 * rates.alias_depth(desc)) / math.sqrt(size)
-            alias[j, k] = max(predicted, 0.0) / (size * noise)
-            histogram = np.bincount(rates.core.octave_code(lag["pe_top"].astype(np.int64)) + 1,
-                                    minlength=CODES + 1)[:CODES + 1]
-            above[j, k] = histogram.sum() - np.cumsum(histogram)
-            coherent[j, k] = rates.core.over_threshold(lag["T_I"], lag["T_Q"], size, recip)
-    return dev, alias, above, coherent, n, noise_of, floor
+        for c, k in enumerate(offsets):
+            if k not in found["lags"]:
+                continue
+            lag = found["lags"][k]
+            coh = size * float(lag["T_I"] ** 2 + lag["T_Q"] ** 2)
+            predicted = float(lag["ALIAS"] + lag["TAIL"])
+            timing = (lag.get("SLOPE", 0) * found["jitter"]) >> 10
+            dev[j, c] = (square * lag["E"] - coh - predicted - timing) / square / deviation
+            alias[j, c] = max(predicted, 0.0) / square / (size * noise)
+            relative[j, c] = rel * (coh + max(predicted, 0.0)) / square / deviation
+            if k >= 0:
+                histogram = np.bincount(
+                    rates.core.octave_code(lag["pe_top"].astype(np.int64)) + 1,
+                    minlength=CODES + 1)[:CODES + 1]
+                above[j, k] = histogram.sum() - np.cumsum(histogram)
+                coherent[j, k] = rates.core.over_threshold(lag["T_I"], lag["T_Q"], size, recip)
+    return dev, alias, relative, above, coherent, n, noise_of, floor, centre
 
 
 def over_fails(above, coherent, n, noise_of, setting, scale):
@@ -290,18 +310,23 @@ MARGINS_DB = (0.0, 0.25, 0.5, 0.75, 1.0)
 NOISE_LOW_DB = -0.5
 
 
-def span_search(legit, attacks, budget, span):
+def span_search(legit, attacks, budget, span, pre=rates.PRE_STUDY):
     """Best span policy on the tuning set: highest weaker detection within the budget.
 
     The false alarms are counted with the host's noise estimate NOISE_LOW_DB low and
-    the detection with an exact estimate, each raised by the host margin.
+    the detection with an exact estimate, each raised by the host margin. A frame
+    whose tested lags leave the checked lags counts as rejected (OUTSIDE).
     """
     rows = frame_rows(legit, attacks)
     kind = np.array([rates.KINDS.index(k) for k, _, _ in rows])
-    raw, alias, above, coherent, n, noise_of, floor = span_arrays(rows, span)
+    dev, alias, relative, above, coherent, n, noise_of, floor, centre = span_arrays(
+        rows, span, pre)
+    outside = n == 0
     legit_count = int(np.count_nonzero(kind == 0))
-    print("span search over %d legitimate and %d attacked frames, budget %.2f%%" % (
-        legit_count, len(rows) - legit_count, 100 * budget), flush=True)
+    print("span search over %d legitimate and %d attacked frames, F - %d to F + %d, budget "
+          "%.2f%%, %d frames with lags outside" % (
+              legit_count, len(rows) - legit_count, pre, span, 100 * budget,
+              int(np.count_nonzero(outside))), flush=True)
 
     # Tests kept at F under each policy
     at_f = {}
@@ -325,40 +350,71 @@ def span_search(legit, attacks, budget, span):
                 for error in (NOISE_LOW_DB, 0.0)]
     print("over-energy counts evaluated", flush=True)
 
+    early = slice(0, pre)
+    late = slice(pre, pre + span + 1)
     results = []
-    for margin_db, k_value, gain in itertools.product(MARGINS_DB, SPAN_GRID["UEX_K"],
-                                                     SPAN_GRID["UEX_G"]):
+    for margin_db, gain in itertools.product(MARGINS_DB, SPAN_GRID["UEX_G"]):
         scales = [10 ** ((margin_db + error) / 10.0) for error in (NOISE_LOW_DB, 0.0)]
-        fails = [np.any(raw - floor[:, None] * f > k_value * f + gain * alias, axis=1)
-                 for f in scales]
-        for setting in OVC_GRID:
-            counted = over[(margin_db, setting)]
+        slack = [dev - floor[:, None] * f - gain * alias - relative for f in scales]
+        fails_late = {k: [np.any(v[:, late] > k * f, axis=1) for v, f in zip(slack, scales)]
+                      for k in SPAN_GRID["UEX_K"]}
+        fails_early = {k: [np.any(v[:, early] > k * f, axis=1) for v, f in zip(slack, scales)]
+                       for k in SPAN_GRID["PRE_K"]}
+        for k_value, pre_k, slf in itertools.product(SPAN_GRID["UEX_K"], SPAN_GRID["PRE_K"],
+                                                     SPAN_GRID["SLF"]):
+            weak = centre < slf
+            tests = [fails_late[k_value][e] | fails_early[pre_k][e] | weak | outside
+                     for e in range(2)]
             for name in F_POLICIES:
-                if gain > UEX_G_MAX and k_value < 1e8:
-                    continue
-                reject_low = at_f[name] | fails[0] | counted[0]
-                reject = at_f[name] | fails[1] | counted[1]
+                reject_low = at_f[name] | tests[0]
+                reject = at_f[name] | tests[1]
                 alarms = int(np.count_nonzero(reject_low & (kind == 0)))
                 if alarms > budget * legit_count:
                     continue
                 found = [float(np.mean(reject[kind == k])) for k in (1, 2)]
-                results.append((min(found), found, alarms, name, k_value, gain, margin_db,
-                                setting))
+                results.append((min(found), found, alarms, name, k_value, pre_k, gain,
+                                slf, margin_db, OVC_GRID[0], tests))
+
+    # Add the over-energy count to the best setting of each margin
+    best = {}
+    for item in sorted(results, key=lambda item: (-item[0], -sum(item[1]), item[2])):
+        best.setdefault(item[8], item)
+    for margin_db, item in best.items():
+        for setting in OVC_GRID[1:]:
+            counted = over[(margin_db, setting)]
+            reject_low = at_f[item[3]] | item[10][0] | counted[0]
+            reject = at_f[item[3]] | item[10][1] | counted[1]
+            alarms = int(np.count_nonzero(reject_low & (kind == 0)))
+            if alarms > budget * legit_count:
+                continue
+            found = [float(np.mean(reject[kind == k])) for k in (1, 2)]
+            results.append((min(found), found, alarms) + item[3:9] + (setting, None))
+        for setting in OVC_GRID[1:]:
+            counted = over[(margin_db, setting)]
+            alarms = int(np.count_nonzero((at_f[item[3]] | counted[0]) & (kind == 0)))
+            if alarms > budget * legit_count:
+                continue
+            reject = at_f[item[3]] | counted[1]
+            found = [float(np.mean(reject[kind == k])) for k in (1, 2)]
+            results.append((min(found), found, alarms, item[3], 1e9, 1e9, 0.0, 0, margin_db,
+                            setting, None))
     results.sort(key=lambda item: (-item[0], -sum(item[1]), item[2]))
+    line = ("Cicada %.2f%%, early-detect/late-commit %.2f%%, false alarms %d with the estimate "
+            "%.1f dB low: F tests %s, UEX_K %g, PRE_K %g, UEX_G %g, SLF %d, host margin "
+            "%.2f dB, over-energy margin %d, OVC_REL %d, OVC_RATE %d")
     for item in results[:12]:
-        print("  Cicada %.2f%%, early-detect/late-commit %.2f%%, false alarms %d with the "
-              "estimate %.1f dB low: F tests %s, UEX_K %g, UEX_G %g, host margin %.2f dB, "
-              "over-energy margin %d, OVC_REL %d, OVC_RATE %d" % (
-                  100 * item[1][0], 100 * item[1][1], item[2], -NOISE_LOW_DB, *item[3:7],
-                  *item[7]))
-    for name, keep in (("without the over-energy count", lambda item: item[7][2] == 0),
-                       ("with the over-energy count on", lambda item: item[7][2] != 0),
-                       ("with the over-energy count alone", lambda item: item[4] > 1e8)):
+        print("  " + line % (100 * item[1][0], 100 * item[1][1], item[2], -NOISE_LOW_DB,
+                             *item[3:9], *item[9]))
+    for name, keep in (("without the over-energy count", lambda item: item[9][2] == 0),
+                       ("with the over-energy count on", lambda item: item[9][2] != 0),
+                       ("without the earlier lags", lambda item: item[5] > 1e8),
+                       ("without the weak first-path test", lambda item: item[7] == 0),
+                       ("with the over-energy count alone",
+                        lambda item: item[4] > 1e8 and item[5] > 1e8 and item[7] == 0)):
         for item in [item for item in results if keep(item)][:1]:
-            print("  best %s: Cicada %.2f%%, early-detect/late-commit %.2f%%, false alarms %d: "
-                  "F tests %s, UEX_K %g, UEX_G %g, host margin %.2f dB, over-energy margin %d, "
-                  "OVC_REL %d, OVC_RATE %d" % (name, 100 * item[1][0], 100 * item[1][1],
-                                               item[2], *item[3:7], *item[7]))
+            print("  best %s: " % name + line % (
+                100 * item[1][0], 100 * item[1][1], item[2], -NOISE_LOW_DB, *item[3:9],
+                *item[9]))
     return results[0] if results else None
 
 

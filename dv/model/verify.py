@@ -72,13 +72,13 @@ def run_job(desc, key, taps, x_i, x_q, seq=0):
 
 def span_tests(desc, acc, met, index, count):
     """Span tests at the host's candidate, with the host's terms in EXPL and COH_MIN."""
-    if index + desc["CHK_SPAN"] > 63 or index - desc["PRE_SPAN"] < 0:
+    if index + desc["CHK_SPAN"] > 63:
         met = {key: 0 for key in met}
         met["REASON"] = 1 << fd.RSN_OUTSIDE
         return met, []
     lags = {k: {"E": int(acc["E"][index + k]), "T_I": int(acc["T_I"][index + k]),
                 "T_Q": int(acc["T_Q"][index + k]), "ALIAS": 0}
-            for k in core.span_offsets(desc)}
+            for k in core.span_offsets(desc, index)}
     fail_span, fail_pre, margins = core.checker_span(lags, dict(desc, JITTER=0), count)
     met = dict(met)
     if fail_span:
@@ -89,7 +89,7 @@ def span_tests(desc, acc, met, index, count):
     if core.weak_first_path(0, 0, t_i, t_q, count, desc):
         met["REASON"] |= 1 << fd.RSN_WEAK
     beats = [core.saturate64(u - limit) & ((1 << 64) - 1)
-             for u, limit in (margins[k] for k in core.span_offsets(desc))]
+             for u, limit in (margins[k] for k in core.span_offsets(desc, index))]
     beats.append(min(t_i * t_i + t_q * t_q, (1 << 64) - 1))
     return met, beats
 
