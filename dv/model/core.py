@@ -715,9 +715,20 @@ def span_check(desc, info, fpr, acc, base, count):
         reason |= 1 << fd.RSN_PRE
     if weak_first_path(centre, fpr["THR_FULL"], lags[0]["T_I"], lags[0]["T_Q"], count, fields):
         reason |= 1 << fd.RSN_WEAK
-    beats = [saturate64(margins[k][0] - margins[k][1]) & ((1 << 64) - 1) for k in offsets]
-    beats.append(min(centre, (1 << 64) - 1))
-    return reason, beats
+    return reason, span_beats(desc, margins, centre)
+
+
+def span_beats(desc, margins, energy):
+    """Metrics beats of the span tests: U less its limit at F - PRE_SPAN to F + CHK_SPAN,
+    the most negative value at a lag left out, then the first-path energy."""
+    beats = []
+    for k in span_offsets(desc):
+        if k in margins:
+            beats.append(saturate64(margins[k][0] - margins[k][1]) & ((1 << 64) - 1))
+        else:
+            beats.append(1 << 63)
+    beats.append(min(energy, (1 << 64) - 1))
+    return beats
 
 
 def saturate64(value):

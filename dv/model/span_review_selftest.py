@@ -79,7 +79,7 @@ def span_clear(rec):
 def deviations(desc, metrics, count):
     """U less its limit at every tested lag, in noise deviations, from the metrics beats."""
     scale = 256.0 * count * count * math.sqrt(count) * noise_of(desc)
-    beats = metrics[128:-1]
+    beats = [b for b in metrics[128:-1] if b != 1 << 63]
     values = [(b - (1 << 64) if b >> 63 else b) / scale for b in beats]
     return " ".join("%+.1f" % v for v in values)
 
@@ -432,11 +432,13 @@ def check_outside():
                   rec.get("STATUS") == fd.ST_OK and rec["REASON"] == 1 << fd.RSN_OUTSIDE
                   and rec["PASS"] == 0 and len(metrics) == 128, bits(rec))
         else:
-            beats = index + desc["CHK_SPAN"] + 2
+            beats = metrics[128:]
+            left = desc["PRE_SPAN"] - index
             check("earlier lags before the checked lags (F at B + %d) are left out" % index,
                   rec.get("STATUS") == fd.ST_OK and rec["REASON"] == 0
-                  and len(metrics) == 128 + beats,
-                  "%s, %d span beats" % (bits(rec), len(metrics) - 128))
+                  and len(beats) == desc["PRE_SPAN"] + desc["CHK_SPAN"] + 2
+                  and beats[:left] == [1 << 63] * left and (1 << 63) not in beats[left:-1],
+                  "%s, %d span beats" % (bits(rec), len(beats)))
 
 
 def main():

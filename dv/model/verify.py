@@ -88,10 +88,7 @@ def span_tests(desc, acc, met, index, count):
     t_i, t_q = lags[0]["T_I"], lags[0]["T_Q"]
     if core.weak_first_path(0, 0, t_i, t_q, count, desc):
         met["REASON"] |= 1 << fd.RSN_WEAK
-    beats = [core.saturate64(u - limit) & ((1 << 64) - 1)
-             for u, limit in (margins[k] for k in core.span_offsets(desc, index))]
-    beats.append(min(t_i * t_i + t_q * t_q, (1 << 64) - 1))
-    return met, beats
+    return met, core.span_beats(desc, margins, t_i * t_i + t_q * t_q)
 
 
 def saturated(i, q):
