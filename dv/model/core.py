@@ -433,8 +433,8 @@ def class_alias(h_i, h_q, pairs, corr, recip):
     """Alias energy of the tested lag from its class amplitudes, offset 0 in the middle.
 
     It is the quadratic form over R of the alias amplitudes, less the share
-    that the sidelobes put in the coherent sum, |sum over m of C(m) h(m)|^2 / N,
-    which is left in when corr is None.
+    that the sidelobes put in the coherent sum, Re((S / N) conj(S)) with S the
+    sum over m of C(m) h(m), which is left in when corr is None.
     """
     size = len(h_i)
     depth = size // 2
@@ -451,7 +451,8 @@ def class_alias(h_i, h_q, pairs, corr, recip):
     c = [int(corr[m + reach]) for m in range(-depth, depth + 1) if m]
     s_i = sum(v * w for v, w in zip(c, a_i))
     s_q = sum(v * w for v, w in zip(c, a_q))
-    return total - per_pulse(s_i * s_i + s_q * s_q, recip, int(corr[reach]))
+    count = int(corr[reach])
+    return total - per_pulse(s_i, recip, count) * s_i - per_pulse(s_q, recip, count) * s_q
 
 
 def recip_field(count):
