@@ -449,12 +449,13 @@ path") was read by a reviewer who had no part in it, against the
 requirements, the specification and the candidate's model code. The
 reviewer worked six cases, five in the model (one core, two to twenty
 seeds per point, so the samples are small) and the arithmetic by reasoning
-only. The candidate is not in the specification or the RTL, so none of the
-fixes below is made, and no test covers a row unless it says so. The
-attacker in segment 1 only (previous-segment placement moves the checker
-base in 22 of 40 frames and gives OUTSIDE in 11, which costs availability,
-not distance) and ADC clipping caused by the attacker (every moving frame
-at +20 and +28 dB fails with SPAN) came out right and have no row.
+only. The attacker in segment 1 only (previous-segment placement moves the
+checker base in 22 of 40 frames and gives OUTSIDE in 11, which costs
+availability, not distance) and ADC clipping caused by the attacker (every
+moving frame at +20 and +28 dB fails with SPAN) came out right and have no
+row. The fixes below are in the bit-exact model and in the user guide's
+specification of the candidate. None of them is in the RTL or in a
+top-level test yet.
 
 .. list-table::
    :header-rows: 1
@@ -463,7 +464,7 @@ at +20 and +28 dB fails with SPAN) came out right and have no row.
    * - Id
      - Failing case
      - Severity
-     - Proposed fix
+     - Fix
      - Covered by
    * - S1
      - A legitimate path more than 64 samples after a tested lag lies
@@ -474,11 +475,14 @@ at +20 and +28 dB fails with SPAN) came out right and have no row.
        N = 4,096 and 16,384. The test channel ends at 48 samples, so the
        measured rates never meet this case.
      - serious
-     - Extend the predictor to the window end with a diagonal tail that
-       takes out the expected noise and sidelobes, or state a channel
-       limit in the specification. Add a far-path channel to the rate
-       runs.
-     - Not yet covered
+     - ALIAS takes N times TAIL, the energy less FLOOR of every lag of the
+       residue class past the depth whose energy is above THR. The
+       first-path unit forms one such sum per residue class in a second
+       pass over the CIR energies.
+     - ``model_span_review`` (spacing 4 at N = 4,096 and 16,384 with a
+       -6 or -3 dB path 72 samples later, and spacing 8 with a -3 dB path
+       80 samples later, pass, and each fails without the tail); the far
+       paths of the rate channel are measured by the rate runs
    * - S2
      - The limit has no term that grows with the lag's own coherent
        energy. At N = 16,384, spacing 8, a +5 dB path with a path 6 dB
@@ -487,10 +491,15 @@ at +20 and +28 dB fails with SPAN) came out right and have no row.
        2 frames (30 ppb passes on the margin). The rate runs assume exact
        NCO_INC and DRIFT.
      - moderate
-     - Add a limit term proportional to ``N |T|^2`` sized from a stated
-       frequency-offset budget, state the host's tracking accuracy, and
-       measure with drawn residual errors.
-     - Not yet covered
+     - The limit adds (UEX_REL + 16) / 1024 of ``N |T|^2 + max(ALIAS, 0)``.
+       The host's carrier estimate must be within 60 ppb, and the host
+       writes UEX_REL as 1.5 times the coherent loss of a 60 ppb linear
+       phase error over the checked pulses. The factor covers lags on the
+       slope of a strong path, where the loss reached 1.45 times the
+       linear-phase value.
+     - ``model_span_review`` (the case above at 0 and 60 ppb passes, and
+       UEX_REL against the loss of a direct sum over the pulse positions);
+       residual errors within 60 ppb are drawn in the rate runs
    * - S3
      - UEX_THR = 0 turns the test off, so a zero noise estimate leaves only
        the early-lag test: Cicada frames at +20 dB that fail SPAN with the
@@ -498,9 +507,13 @@ at +20 and +28 dB fails with SPAN) came out right and have no row.
        fails instead, because a noise-free legitimate frame leaves 1.2% of
        the lag energy unexplained.
      - moderate
-     - With SPAN_EN set, make UEX_THR = 0 INVALID and give it a floor that
-       covers the residual of S2.
-     - Not yet covered (``top_zero_floor`` does not set SPAN_EN)
+     - With SPAN_EN set, UEX_THR = 0 is INVALID. The relative term of the
+       limit has a fixed floor of 16/1024 in the block, which the host
+       cannot lower. With the timing term in place a noise-free frame
+       leaves at most 0.11% unexplained.
+     - ``model_span_review`` (UEX_THR 0 INVALID, and a noise-free frame
+       below the floor that passes); ``top_zero_floor`` does not set
+       SPAN_EN
    * - S4
      - At N = 64 and spacing 4 the one-pass sidelobe removal leaves an
        error of about 2 D / N of the alias, so the predictor over-subtracts
@@ -508,10 +521,13 @@ at +20 and +28 dB fails with SPAN) came out right and have no row.
        which gives a guessed head slack. No miss was shown (10 moving
        Cicada frames all fail).
      - moderate
-     - Bound D by N (for example 2 D at most N / 16) or add a second
-       removal pass, correct EXPL for the lags left out, and report
-       N of 256 or less at spacing 4 apart.
-     - Not yet covered (``model_span_alias`` pools N up to 1,024)
+     - ALIAS_DEPTH must be at most N / 16, so 2 D / N is at most 1/8, and
+       the tail of S1 covers the class paths past the depth. At N = 64 and
+       spacing 4 this gives D = 4.
+     - ``model_span_review`` (N = 64, spacing 4, a +15 dB path 3 samples
+       after the first, 8 frames: the predictor less an exact
+       floating-point solve is -0.60 to +3.37 deviations at D = 4 and up to
+       +29.4 at D = 8; the check allows 4 deviations)
    * - S5
      - The model gives the sidelobe-free class amplitudes and the
        quadratic-form terms no widths. From their bounds the predictor
@@ -520,11 +536,15 @@ at +20 and +28 dB fails with SPAN) came out right and have no row.
        76-bit claim for U is not derived (ALIAS can reach 2^77). JITTER in
        Q12.8 cannot hold N / 4 at N = 16,384.
      - moderate
-     - Saturate the amplitudes to 18 bits in the model and the
-       specification, derive each width, let overflow resolve towards a
-       failing lag, recount the latency or add multipliers, and saturate
-       JITTER in the host.
-     - Not yet covered
+     - Every width is derived in the user guide's width table. The
+       sidelobe-free amplitudes saturate to 18 bits, U and LIMIT are 84-bit
+       values, and a term that would not fit its width fails the lag.
+       JITTER is formed and saturated to 24 bits by the block, and RECIP
+       is formed by the block. The multiply count is recounted for fifteen
+       tested lags (about 16,500, 48 multipliers for about 350 cycles).
+     - ``model_span_review`` (terms past their widths fail, saturation of
+       xh and JITTER, JITTER and RECIP against floating point); the
+       latency is an estimate, not built
    * - S6
      - The user guide's INVALID rules for SPAN_EN (CHK_SPAN, ALIAS_DEPTH,
        the EXPL exponents, the verify-build rules and the confined MF
@@ -535,7 +555,87 @@ at +20 and +28 dB fails with SPAN) came out right and have no row.
        uses the checked ones. RECIP can be checked with one multiply and a
        compare, where the guide says it cannot be checked.
      - minor
-     - Add the rules to the model's validation with a test, guard the
-       index, use the checked pulses, and check or compute RECIP in the
-       block.
-     - Not yet covered
+     - The rules are in ``validate`` of ``dv/model/fields.py``, which
+       takes the committed taps. The class amplitudes are guarded at both
+       window ends, JITTER is formed from the checked pulses, and RECIP is
+       formed by the block rather than written by the host.
+     - ``model_span_review`` (one descriptor per rule, in both builds)
+
+Review of the span decisions
+----------------------------
+
+A reviewer who had no part in them read the requirements, the span
+candidate, rows S1 to S6 and the decisions that followed them. The fixes
+are in the bit-exact model and the user guide's span specification, not yet
+in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - At N = 1,024 and spacing 8, a -12 dB first path with a +5 dB path 6
+       samples later makes the twin report the later path. A raised
+       attacker at +10 dB sends a guessed head 6 samples early, below THR,
+       and commits on the true path, so the report moves 1.8 m earlier than
+       the twin's. Counting against the true path alone would drop this
+       frame. The head leaves about 20 noise deviations unexplained at
+       F - 6, where no test looks.
+     - serious
+     - Frames count when they are ahead of the twin or of the true path
+       (row P1). The unexplained-energy test also runs at F - PRE_SPAN to
+       F - 1 (PRE_SPAN up to 10) with its own limit, UEX_THR times
+       PRE_SCALE quarters, and sets REASON bit 8 (PRE). Its false alarms
+       are part of the budget of the threshold search.
+     - ``model_span_review`` (four such frames, moved 5.5 samples, fail
+       PRE at F - 6 and F - 5, and their twins pass); the rate runs
+   * - Q2
+     - A twin that reports 3 samples early and a ghost 6 samples ahead of
+       the true path is 1.8 m short but only 3 samples ahead of the twin.
+     - moderate
+     - Closed by the union count of P1.
+     - As P1
+   * - Q3
+     - Spacing 4, N = 128, true path at -5 dB. The attacker resends each
+       pulse with its true polarity 11, 19, 27, 35 and 43 samples late at
+       +11 to +12 dB. Their sequence sidelobes cross THR 5 samples before
+       the true path, the predictor explains all of that energy, and the
+       frame passes 1.5 m short. The generator never drew this attack.
+     - serious
+     - From the class amplitudes and C(d) the block forms the
+       sidelobe-free amplitude xh(0) at F and sets REASON bit 9 (WEAK)
+       when its energy is below SLF_FRAC sixteenths of THR (8 in the
+       measured policy). The delayed-copy attack is added to the
+       generator and the rate runs.
+     - ``model_span_review`` (every frame of 300 seeds whose first path
+       lies 3.3 samples or more ahead fails, 5 of 5 by WEAK at N = 128 and
+       5 of 5 at N = 64; a legitimate first path with a stronger path 16
+       samples later passes); no top-level scenario yet
+   * - Q4
+     - Verify build, row D3's frame (N = 4,096, true path -5 dB,
+       commit-only attacker at +20 dB) with a host whose own unconfined
+       filter puts its candidate 5 samples early. The block's confined
+       filter sees only noise at F, U is noise, and the frame passes 1.5 m
+       short.
+     - serious
+     - The verify build sets REASON bit 9 (WEAK) when ``|T[F]|^2`` is
+       below 256 N COH_MIN. The host writes COH_MIN as its own noise
+       threshold (THR_FACTOR / 16 of pe_noise) less 3 dB, and a verify
+       descriptor with SPAN_EN and COH_MIN = 0 is INVALID.
+     - ``model_span_review`` (a verify job with its candidate on noise
+       fails WEAK, one on the true path keeps it clear); the verify rate
+       run with an unconfined host filter; no top-level scenario yet
+   * - Q5
+     - At 14 misses in 1,738, ``model_rates`` on 500 frames reports MISS
+       with probability 22% and ``make rates`` on 2,000 with 14%. The 95%
+       interval reaches down to 98.65%, so a redrawn channel can flip the
+       verdict with the checker unchanged.
+     - moderate
+     - The targets are decided on the 2,000-frame runs, each rate with its
+       95% interval, and ``model_rates`` in CI is a regression check.
+     - ``make rates``, ``make rates-full``, ``model_rates``
