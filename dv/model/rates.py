@@ -1173,7 +1173,8 @@ def summarise_span(legit, attacks, policy, inband=False, decide=True):
     # False alarms by N band and spacing
     alarm = lambda r: r["span_reason"] != 0
     print("false alarms with the span tests: %s (span tests alone %s)" % (
-        share(found, alarm), share(found, lambda r: r["span_reason"] == 1 << RSN_SPAN)))
+        share(found, alarm), share(found, lambda r: r["span_reason"] & ~SPAN_BITS == 0
+                                    and r["span_reason"] != 0)))
     for low, high in zip(PULSE_BINS[:-1], PULSE_BINS[1:]):
         rows = [r for r in found if low <= checked_count(r["desc"]) < high]
         if rows:
@@ -1253,7 +1254,9 @@ def summarise_span(legit, attacks, policy, inband=False, decide=True):
     # What each test adds
     print("what each test adds with the span tests:")
     names = dict(TEST_NAMES)
-    names[RSN_SPAN] = "span tests"
+    names[RSN_SPAN] = "span lags"
+    names[fd.RSN_PRE] = "earlier lags"
+    names[fd.RSN_WEAK] = "weak first path"
     for bit, name in sorted(names.items()):
         lost = ["%s %d" % (ATTACK_NAMES[kind], sum(1 for r in attacks[kind]
                                                     if r["span_reason"] == 1 << bit))
