@@ -827,163 +827,148 @@ subtracted from an energy in which the signal of a -15 dB path is only 3%
 of the noise.
 
 Checking the span after the first path
---------------------------------------
+---------------------------------------
 
-Today's checks look at one lag, the leading edge F. F lies on the skirt of
-a ghost, where the per-pulse energy of a guessed head is small. The
-redesign below tests every lag from F to F + CHK_SPAN, which covers the
-main lobe of a pulse, and the frame fails when any of them fails. Two tests
-run at each span lag: the unexplained-energy test and an over-energy count
-against the lag's own coherent pulse energy. Coherence, phase agreement,
-dispersion and early-lag energy stay at F, and the over-energy count at F
-is replaced by the one over the span.
+The checks of the previous sections look at one lag, the leading edge F,
+which lies on the skirt of a ghost where the per-pulse energy of a guessed
+head is small. The span check looks at the lags around F as well. It tests
+the energy that no legitimate cause explains at every lag from
+F - PRE_SPAN to F + CHK_SPAN, and it rejects a first path that is made of
+the sequence sidelobes of later paths. Coherence, phase agreement,
+dispersion, early-lag energy and the over-energy count stay at F as
+specified.
 
-The redesign has been measured in the bit-exact model but is not in the
-specification or the RTL. The model keeps it apart from the specified
-checker: the rate script evaluates it with ``--span``, ``run_frame``
-applies it only when SPAN_EN is set, and its fields are zero in every
-existing test. The figures below were measured with the current
-first-path rule and fields.
+The span check is a candidate. It is in the bit-exact model only
+(``span_check`` in ``dv/model/core.py`` and ``span_tests`` in
+``dv/model/verify.py``), it is not in the RTL, and this section is written so
+that it can move into the interface specification when the RTL lands.
+Every existing job has SPAN_EN at 0, and the model then gives exactly the
+records of the specified checker.
 
 Unexplained energy
 ~~~~~~~~~~~~~~~~~~
 
-At lag l the checker already holds the coherent sum T[l] and the summed
-pulse energy E[l] over the N checked pulses. For a legitimate path E[l] is
-``|T[l]|^2 / (256 N)``, plus the noise, plus the energy that the paths of
+At lag l the checker holds the coherent sum T[l] and the summed pulse
+energy E[l] over the N checked pulses. For legitimate signal E[l] is
+``|T[l]|^2 / (256 N)`` plus the noise, plus the energy that the paths of
 neighbouring pulses put on lag l with an unrelated polarity (the aliases),
-plus a small spread caused by the drift of the pulse timing. A guessed
-head adds energy that none of these explain. Scaled by 256 N^2, so that no
-signal is divided, the test forms for k = 0 to CHK_SPAN and l = F + k:
+plus a spread caused by the timing residuals of the pulses. A guessed head
+adds energy that none of these explain. Scaled by 256 N^2, so that no
+signal is divided, the block forms at every tested lag l = F + k:
 
 ``U[k] = 256 N^2 (E[l] - EXPL_k) - N |T[l]|^2 - ALIAS[l] - ((SLOPE[l] * JITTER) >> 10)``
 
-The lag fails when
+and the lag fails when U[k] is above
 
-``U[k] > 256 N^2 UEX_THR + ((max(ALIAS[l], 0) * UEX_GAIN) >> 16)``
+``LIMIT[k] = 256 N^2 THR_k + ((max(ALIAS[l], 0) * UEX_GAIN) >> 12) + (((N |T[l]|^2 + max(ALIAS[l], 0)) * (UEX_REL + 16)) >> 10)``
 
-and every failing lag sets the new reason bit 7 (SPAN).
+with THR_k = UEX_THR for k = 0 to CHK_SPAN and
+``(UEX_THR * PRE_SCALE) >> 2`` for the earlier lags, and EXPL_k = EXPL_PRE
+for the earlier lags. A failing lag from F to F + CHK_SPAN sets REASON
+bit 7 (SPAN), and a failing earlier lag sets bit 8 (PRE).
 
-The timing term is
+The relative term covers the coherent loss that a residual carrier error
+causes, which grows with the lag's own coherent energy. Its floor of
+16/1024 is fixed in the block, so the limit keeps it when UEX_REL is 0. A
+noise-free legitimate frame leaves at most 0.11% of the coherent energy
+unexplained (``model_span_review``), well inside the floor.
 
-``SLOPE[l] = ((a_i[l + 1] - a_i[l - 1])^2 + (a_q[l + 1] - a_q[l - 1])^2) << (2 * FP_SHIFT)``
+Sidelobe-free first path
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-with a[l] the first-path unit's lag amplitude (CIR[l] >> FP_SHIFT rounded,
-clamped to 18 bits) and JITTER = 256 times the sum over the checked pulses
-of (r_p - mean r)^2, r_p the residual of pulse p in samples. The host
-computes JITTER from the descriptor, because the pulse positions follow
-from DRIFT, the spacing and the gaps alone.
+Late copies of every pulse with its true polarity put sequence sidelobes on
+lags ahead of the true path. Where they cross THR, F lies on sidelobes
+alone and the alias predictor explains all of their energy. The block
+therefore forms the amplitude at F with the sidelobes of its class lags
+removed, xh(0) below, and sets REASON bit 9 (WEAK) when
+
+``(|xh(0)|^2 << (2 FP_SHIFT)) * 16 < THR * SLF_FRAC``
+
+with THR the first-path threshold of the record. In the verify build, which
+has no CIR, bit 9 is set instead when the coherent energy at the host's
+candidate is below the host's own noise threshold less a margin:
+
+``|T[F]|^2 < 256 N * COH_MIN``
+
+The inline build can also apply the COH_MIN rule, and it does when COH_MIN
+is not 0.
 
 Alias predictor
 ~~~~~~~~~~~~~~~
 
-The aliases of lag l come from the paths at the lags l + m P of its
-residue class, with P the pulse period in samples and m from -D to D,
-D = ALIAS_DEPTH. The CIR at those lags cannot be used as it is, because it
-also carries the sequence's correlation sidelobes of every other path in
-the class, the tested lag's own path included. With g(m) the per-pulse path
-amplitude at l + m P, the class amplitude is
+The aliases of lag l come from the paths at the lags l + m P of its residue
+class, with P the pulse period in samples and m from -D to D, D =
+ALIAS_DEPTH. The class amplitudes are the first-path unit's lag amplitudes
+a[l + m P] (CIR >> FP_SHIFT rounded, clamped to 18 bits), and 0 outside the
+window. Each one also carries the sequence sidelobes of every other path in
+the class. With g(m) the per-pulse path amplitude at l + m P:
 
-``x(m) = a[l + m P] = N g(m) + sum over k != m of C(k - m) g(k) + noise``
+``x(m) = N g(m) + sum over k != m of C(k - m) g(k) + noise``
 
-where C(d) is the sum over the checked pulses p of s(p) * s(p - d), taken
-only where pulse p - d sits exactly d P samples before pulse p, so pairs
-across a segment gap or a timing slip are left out. C(0) is N. Left in,
-the sidelobes made the predictor over-subtract by 17 to 26 noise deviations
-in the heavy-alias case of design review row D2.
+where C(d) is the sum over the checked pulses p of s(p) s(p - d), taken only
+where pulse p - d sits exactly d P samples before pulse p, so pairs across a
+segment gap or a timing slip are left out. C(0) is N.
 
-The block removes them in one pass, with the reciprocal RECIP so that no
-signal is divided (``v / N`` stands for ``(v * RECIP) >> (14 + bit length of
-N)``, rounded):
+The block removes the sidelobes in one pass. In the formulas ``v / N`` stands
+for ``(v * RECIP + 2^(13 + L)) >> (14 + L)``, with L the bit length of N:
 
-``xh(m) = x(m) - (sum over k != m of C(k - m) x(k)) / N + x(m) * (sum over k != m of C(k - m) C(m - k)) / N^2``
+``xh(m) = sat18(x(m) - (sum over k != m of C(k - m) x(k)) / N + ((x(m) * G(m) + 2^23) >> 24))``
 
-The last term gives back the mean of the second-order error that the first
-pass leaves, which would otherwise under-predict a strong alias by about
-2 D / N of itself. The sums over k take the class lags inside the window
-only, and xh is 0 outside it. With R[j, k] the sum over the checked pulses
-p of s(p - m_j) * s(p - m_k), again for exact partners only:
+``G(m) = (((sum over k != m of C(k - m) C(m - k)) << 24) / N) / N``
 
-``ALIAS[l] = (sum over j, k != 0 of R[j, k] * Re(xh(m_j) * conj(xh(m_k))) - |sum over m != 0 of C(m) xh(m)|^2 / N) << (2 * FP_SHIFT)``
+The sums over k take the class lags inside the window only. The last term
+gives back the mean of the second-order error that the first pass leaves,
+which would otherwise under-predict a strong alias by about 2 D / N of
+itself. The error that is left grows with 2 D / N, so D is bounded by N
+(see the validation rules). With R[j, k] the sum over the checked pulses p
+of s(p - m_j) s(p - m_k), again for exact partners only:
 
-The second term is the share that the sidelobes of the alias paths put in
-the coherent sum T[l], which ``N |T|^2`` already takes off.
+``ALIAS[l] = (sum over j, k != 0 of R[j, k] Re(xh(m_j) conj(xh(m_k))) - Re((S / N) conj(S)) + N * TAIL[l]) << (2 FP_SHIFT)``
 
-``python3 -m dv.model.span_selftest`` (test ``model_span_alias``) prints
-the predictor's error with the exact noise, in noise deviations
-sqrt(N) * pe_noise, with the class amplitudes as read, after the first pass
-alone and after the full removal. In the heavy-alias case of row D2
-(spacing 4, W = 512, 1,024 pulses, a +5 dB path and a +11 dB path 8
-samples later, six frames) the largest error is 26.2, 14.1 and 2.9
-deviations. On 45 legitimate frames drawn as the rate script draws them
-(seed set 13) it gives:
+The second term, formed as ``Re((S / N) conj(S))`` with S the sum over m of
+C(m) xh(m), is the share that the sidelobes of the alias paths put in the
+coherent sum T[l], which ``N |T|^2`` already takes off. TAIL[l] covers
+the paths of the class that lie past the depth:
 
-.. list-table::
-   :header-rows: 1
+``TAIL[l] = sum over lags j = l mod P, |j - l| > D P, e[j] > THR of (e[j] - FLOOR)``
 
-   * - Spacing (15 frames each)
-     - Class amplitudes as read
-     - First pass alone
-     - Full removal
-   * - 4 chips
-     - mean -0.75, std 2.25, -14.60 to +2.05
-     - mean +0.63, std 1.72, -2.40 to +11.27
-     - mean +0.14, std 1.04, -2.57 to +2.23
-   * - 8 chips
-     - mean -0.06, std 1.04, -2.22 to +2.83
-     - mean +0.14, std 1.01, -1.89 to +2.97
-     - mean +0.10, std 1.01, -1.89 to +2.93
-   * - 16 chips
-     - mean -0.22, std 0.97, -2.25 to +1.66
-     - mean -0.04, std 0.93, -2.24 to +1.66
-     - mean -0.05, std 0.93, -2.25 to +1.66
+with e[j] the first-path unit's lag energy and FLOOR and THR those of the
+record. Each such path adds about N times its energy over the pulses, and
+FLOOR takes off its noise. A path below THR is left out, which costs less
+than THR / FLOOR / sqrt(N) noise deviations.
 
-The self-test runs with the MF taps confined to 6 to 9, as SPAN_EN
-requires.
+Timing term
+~~~~~~~~~~~
 
-Over-energy count across the span
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+``SLOPE[l] = ((a_i[l + 1] - a_i[l - 1])^2 + (a_q[l + 1] - a_q[l - 1])^2) << (2 FP_SHIFT)``
 
-At every span lag the block also counts the pulses whose energy pe lies
-above the lag's own coherent pulse energy plus a margin:
+and JITTER is 256 times the sum over the checked pulses of
+``(r_p - mean r)^2``, with r_p the residual of pulse p in samples. The
+block forms JITTER from the residuals that the scheduler already delivers:
 
-``c[l] = |T[l]|^2 / N^2 / 256``, ``THR_OVC[l] = c[l] + ((c[l] * OVC_REL) >> 3) + OVR_THR``
+``JITTER = min((S2 - (S1 * S1) / N) >> 24, 2^24 - 1)``
 
-with both divisions by N done by RECIP. The relative share OVC_REL covers
-the spread of ``|g + w|^2`` around ``|g|^2`` on a strong path, which grows
-with its amplitude. A pulse counts when its quarter-octave energy code (four
-times the position of its leading one, plus the next two bits) is above the
-code of THR_OVC[l], which is what a per-lag histogram of those codes gives
-once T is known. The lag fails when the count is above OVR_MAX. The host
-sets OVR_MAX to ``ceil(r + 3 sqrt(r))`` with r = N * OVC_RATE / 1024, so the
-allowance grows with N as the count of a legitimate frame does. The model
-counts against the code without a limit on the histogram's range.
+with S1 and S2 the sums of ``r_p >> 14`` and of its square, the residuals
+taken in units of 2^-30 sample.
 
-Noise
-~~~~~
+Tested lags
+~~~~~~~~~~~
 
-EXPL_k is the energy at lag F + k that the block does not predict itself.
-In the inline build it is the noise, (N - 1 - 2 D) * pe_noise, because the
-coherent sum and each of the 2 D alias lags carry one pe_noise of noise
-each. In the verify build it is the noise plus the host's own alias and
-timing terms at that lag.
+The tested lags must lie inside the checker's 64 lags from the base B.
+When F + CHK_SPAN is past B + 63, the record reports OUTSIDE alone, as it
+does for F itself. An earlier lag before B is not tested, and its metrics
+beat holds the most negative value. The validation rule PRE_SPAN at most
+PRE_OFFSET keeps every earlier lag inside when F lies at or after the
+placement lag. ``model_span_review`` covers both ends.
 
-The test needs an accurate noise estimate, because the noise is N *
-pe_noise and the test resolves a few times sqrt(N) * pe_noise. The host
-raises its estimate by a margin MARGIN_DB, which covers an estimate that is
-low by as much, so false alarms stay flat across N. The price is slack for
-the attacker that grows as sqrt(N): a margin of m dB is about 0.23 m sqrt(N)
-noise deviations. An in-band estimate from four checked lags ahead of F,
-capped above the host's estimate, is measured beside it (``--span`` prints
-both). It has no such slack, but an attacker who adds incoherent energy at
-those lags raises it up to the cap.
+Descriptor fields
+~~~~~~~~~~~~~~~~~
 
-Proposed fields
-~~~~~~~~~~~~~~~
-
-The new fields use the free words 27 to 31, and all of them are zero in
-today's jobs. With SPAN_EN set, OVR_THR and OVR_MAX (word 18) serve the
-over-energy count across the span, and the count at F is not applied.
+The fields use the free descriptor words 27 to 31, and all of them are 0
+in today's jobs. EXPL_k, EXPL_PRE and UEX_THR are energies in pe units over
+the N pulses, coded as an 11-bit mantissa (bits 10:0) shifted left by a
+5-bit exponent (bits 15:11). COH_MIN is coded the same way with a 7-bit
+mantissa and a 5-bit exponent.
 
 .. list-table::
    :header-rows: 1
@@ -993,27 +978,33 @@ over-energy count across the span, and the count at F is not applied.
      - Field
      - Meaning
    * - 27
-     - 15:0, 31:16
-     - EXPL_0, EXPL_1
-     - Energy expected at F and F + 1 that the block does not compute, in
-       pe units over the N pulses, as a mantissa (bits 10:0) shifted left
-       by an exponent (bits 15:11, at most 21)
+     - 15:0
+     - EXPL_0
+     - Energy expected at F that the block does not compute
+   * - 27
+     - 31:16
+     - EXPL_1
+     - As EXPL_0, at F + 1
    * - 28
-     - 15:0, 31:16
-     - EXPL_2, EXPL_3
-     - As EXPL_0, at F + 2 and F + 3
+     - 15:0
+     - EXPL_2
+     - As EXPL_0, at F + 2
+   * - 28
+     - 31:16
+     - EXPL_3
+     - As EXPL_0, at F + 3
    * - 29
      - 15:0
      - EXPL_4
      - As EXPL_0, at F + 4
    * - 29
      - 31:16
-     - UEX_GAIN
-     - Share of the alias term added to the limit, unsigned Q0.16
+     - EXPL_PRE
+     - As EXPL_0, at every earlier lag
    * - 30
      - 0
      - SPAN_EN
-     - Run the span tests
+     - Run the span check
    * - 30
      - 3:1
      - CHK_SPAN
@@ -1021,41 +1012,221 @@ over-energy count across the span, and the count at F is not applied.
    * - 30
      - 7:4
      - ALIAS_DEPTH
-     - Neighbour pulses D on each side, 0 to 8 (inline build only)
+     - Neighbour pulses D on each side, 0 to 8 (inline build)
    * - 30
-     - 27:8
-     - JITTER
-     - Timing spread, unsigned Q12.8 (inline build only)
+     - 11:8
+     - PRE_SPAN
+     - Tested lags before F, 0 to 10
    * - 30
-     - 31:28
-     - OVC_REL
-     - Raise of the over-energy threshold above the coherent pulse
-       energy, in eighths
+     - 15:12
+     - PRE_SCALE
+     - Limit of the earlier lags in quarters of UEX_THR
+   * - 30
+     - 23:16
+     - UEX_REL
+     - Share of the coherent and alias energy added to the limit, in
+       1/1024, above the fixed 16/1024
+   * - 30
+     - 31:24
+     - UEX_GAIN
+     - Share of the alias energy added to the limit, in 1/4096
    * - 31
      - 15:0
      - UEX_THR
-     - Limit on the unexplained energy, in pe units, coded as EXPL_0
+     - Limit on the unexplained energy at F to F + CHK_SPAN
    * - 31
-     - 31:16
-     - RECIP
-     - ``2^(14 + L) / N`` rounded, with L the bit length of N
+     - 27:16
+     - COH_MIN
+     - Least coherent energy at F in pe units, 0 for no test
+   * - 31
+     - 31:28
+     - SLF_FRAC
+     - Least sidelobe-free energy at F in sixteenths of THR, 0 for no
+       test (inline build)
 
-U and the limit are exact in 76-bit signed arithmetic. A descriptor with
-SPAN_EN set would be INVALID when CHK_SPAN is above 4, ALIAS_DEPTH is above
-8, an EXPL or UEX_THR exponent is above 21, or, in the verify build,
-ALIAS_DEPTH or JITTER is not zero. The block cannot check RECIP without a
-divide, so it takes the host's value, and a wrong one degrades the
-predictor and the count. When F + CHK_SPAN is past B + 63 the record
-reports OUTSIDE. The record's REASON field would grow to bits 39:32.
+RECIP (``2^(14 + L) / N`` rounded, in 16 bits) and JITTER are formed by the
+block, so the host cannot get them wrong. RECIP takes a 16-step
+shift-and-subtract once per job, while the pulses stream.
 
-The host policy of the measurement raises its noise estimate by 0.75 dB,
-so pe_noise below is that raised value. It sets EXPL_k = (N - 1 - 2 D) *
-pe_noise, UEX_THR = 3 * sqrt(N) * pe_noise, UEX_GAIN = 0.5 * 2^16 /
-sqrt(N) and ALIAS_DEPTH = min(8, ceil(64 / P)), which is 8, 4 and 2 at
-spacing 4, 8 and 16 chips and covers the delay spread of the test channel.
-It leaves the over-energy count off (OVR_MAX at 0xFFFF), and at F it keeps
-the early-lag test alone (PHA_MIN 0, DISP_MAX 64). ``span_fields`` in
-``dv/model/rates.py`` writes the fields.
+Validation
+~~~~~~~~~~
+
+With SPAN_EN set, a descriptor is INVALID when any of these holds:
+
+* CHK_SPAN is above 4 or PRE_SPAN is above 10.
+* PRE_SPAN is above PRE_OFFSET.
+* UEX_THR is 0, or PRE_SCALE is 0 while PRE_SPAN is not.
+* An exponent of EXPL_0 to EXPL_4, EXPL_PRE or UEX_THR is above 21, or that
+  of COH_MIN is above 24.
+* ALIAS_DEPTH is above 8 or above N / 16 (rounded down), so 2 D is at most
+  N / 8.
+* A committed MF tap outside taps 6 to 9 is not 0 (the matched filter
+  reach rule below).
+* In the verify build, ALIAS_DEPTH or SLF_FRAC is not 0, or COH_MIN is 0.
+
+With SPAN_EN clear the fields are ignored. ``model_span_review`` runs one
+descriptor for each rule.
+
+Record and metrics
+~~~~~~~~~~~~~~~~~~
+
+The record's REASON field grows from bits 38:32 to bits 41:32 of beat 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 7
+     - SPAN
+     - U is above its limit at a lag from F to F + CHK_SPAN
+   * - 8
+     - PRE
+     - U is above its limit at a lag from F - PRE_SPAN to F - 1
+   * - 9
+     - WEAK
+     - The sidelobe-free energy at F is below SLF_FRAC sixteenths of THR,
+       or the coherent energy at F is below COH_MIN
+
+With SPAN_EN set and MET_EN set, the metrics block gets PRE_SPAN +
+CHK_SPAN + 2 more beats after its 128 beats, whenever the span check ran.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Contents
+   * - 128 to 128 + PRE_SPAN + CHK_SPAN
+     - U[k] - LIMIT[k] for k = -PRE_SPAN to CHK_SPAN in order, saturated to
+       a 64-bit two's complement value, and the most negative value for a
+       lag that was not tested
+   * - 129 + PRE_SPAN + CHK_SPAN
+     - The energy of the WEAK test, ``|xh(0)|^2 << (2 FP_SHIFT)`` in the
+       inline build and ``|T[F]|^2`` in the verify build, saturated to 64
+       bits
+
+Widths
+~~~~~~
+
+The widths follow from N at most 2^14, lag amplitudes of 18 bits, MF
+outputs of at most 2^11 per component, FP_SHIFT at most 10 and D at most 8.
+Every product and sum is exact at these widths. A term that would not fit
+its width makes its lag fail, so an overflow always resolves towards a
+rejected frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Bound
+     - Width
+   * - C(d), R[j, k]
+     - at most N
+     - 16 bits signed
+   * - RECIP
+     - 2^14 to 2^15
+     - 16 bits unsigned
+   * - Sidelobe sum over k of C(k - m) x(k)
+     - 16 * 2^14 * 2^17 = 2^35
+     - 37 bits signed
+   * - Its product with RECIP
+     - 2^50
+     - 52 bits signed
+   * - Sum over k of C(k - m) C(m - k), shifted by 24, times RECIP (17
+       times per job)
+     - 2^71
+     - 72 bits unsigned
+   * - G(m)
+     - 16 * 2^24
+     - 29 bits unsigned
+   * - x(m) G(m)
+     - 2^45
+     - 47 bits signed
+   * - xh(m)
+     - saturated
+     - 18 bits signed
+   * - Quadratic form over R
+     - 256 * 2^14 * 2^35 = 2^57
+     - 59 bits signed
+   * - S, the sum over m of C(m) xh(m)
+     - 16 * 2^14 * 2^17 = 2^35
+     - 37 bits signed
+   * - Re((S / N) conj(S)), the sidelobe share
+     - 2^57
+     - 59 bits signed
+   * - N * TAIL
+     - 2^14 * 63 * 2^35
+     - 56 bits unsigned
+   * - ALIAS, after the shift by 2 FP_SHIFT
+     - 2^78.2
+     - 80 bits signed
+   * - SLOPE
+     - 2^57
+     - 58 bits unsigned
+   * - JITTER
+     - saturated
+     - 24 bits unsigned
+   * - Timing term
+     - 2^71
+     - 72 bits unsigned
+   * - 256 N^2 E, 256 N^2 EXPL_k, N |T|^2
+     - 2^65, 2^68, 2^65
+     - 69 bits unsigned
+   * - U and LIMIT
+     - below 2^79
+     - 84 bits signed
+
+``model_span_review`` checks that a term past its width fails the lag, that
+xh saturates, and that JITTER and RECIP match a floating-point calculation.
+
+Host policy
+~~~~~~~~~~~
+
+``span_fields`` in ``dv/model/rates.py`` writes the fields from the modem's
+noise estimate, raised by a margin MARGIN_DB, with pe_noise the raised value:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value written
+   * - EXPL_0 to EXPL_4, EXPL_PRE
+     - ``(N - 1 - 2 D) pe_noise``, because the coherent sum and each of the
+       2 D alias lags already carry one pe_noise of noise
+   * - UEX_THR
+     - ``UEX_K sqrt(N) pe_noise``
+   * - PRE_SCALE
+     - ``4 PRE_K / UEX_K`` rounded
+   * - ALIAS_DEPTH
+     - ``min(8, ceil(64 / P), N / 16)``, which is 8, 4 and 2 at spacing 4,
+       8 and 16 chips when N allows
+   * - UEX_GAIN
+     - ``UEX_G * 4096 / sqrt(N)``, at most 255
+   * - UEX_REL
+     - 1.5 times ``(1 - s^2) / s^2`` in 1/1024, rounded up, with
+       ``s = sin(x) / x`` and ``x = pi * 60e-9 * 7987.2 MHz * duration``,
+       the duration of the checked pulses in seconds
+   * - SLF_FRAC
+     - SLF
+   * - COH_MIN
+     - verify build only, ``THR_FACTOR / 16 * pe_noise`` less
+       COH_MARGIN_DB, with the unraised pe_noise
+
+The host's estimate of the carrier frequency must be within 60 ppb of the
+truth (the residual that NCO_INC leaves), and UEX_REL covers the coherent
+loss that such an error causes over the checked pulses. The factor 1.5
+covers the lags on the slope of a strong path, where the phase error also
+spoils the timing term, so the loss there reached 1.45 times the
+linear-phase value. At spacing 8 and N = 16,384 UEX_REL is 83, and it
+saturates at 255 for the longest jobs at spacing 16. The drift error of the
+same size moves a pulse by at most 0.03 samples over the longest frame and
+needs no term of its own.
+
+The policy of the measured candidate is UEX_K 3.5, PRE_K 4 (PRE_SCALE 4),
+UEX_G 0.5, MARGIN_DB 0.5, SLF 8, COH_MARGIN_DB 3, CHK_SPAN 4 and
+PRE_SPAN 10. At F it keeps the early-lag test alone (PHA_MIN 0, DISP_MAX 64,
+over-energy count off).
 
 Matched filter reach
 ~~~~~~~~~~~~~~~~~~~~
@@ -1064,46 +1235,42 @@ A commit-only attacker sends correct-polarity energy only after the true
 main lobe has arrived, and the far MF taps carry it to a lag several
 samples earlier, where every energy test passes. No energy test can tell
 that energy from a real path, so the candidate confines the taps' reach
-instead: with SPAN_EN set, MF taps 0 to 5 and 10 to 15 must be zero and a
-job whose committed taps break the rule would be INVALID. Committed energy
-starts no earlier than 1.25 samples before the true peak (the first zero of
-the pulse at 1.747 samples plus the shortest latency of 0.5 samples), and
-taps 6 to 9 carry it at most 1.5 samples earlier, so it reaches no lag more
-than 2.75 samples ahead of the true peak. For the test channel the four
-taps 20, 127, 127, 20 keep 97.5% of the MF energy, a loss of 0.11 dB. The
-rates below are measured with these taps (``--reach``).
+instead: with SPAN_EN set, MF taps 0 to 5 and 10 to 15 must be zero. Committed
+energy starts no earlier than 1.25 samples before the true peak (the first
+zero of the pulse at 1.747 samples plus the shortest latency of 0.5
+samples), and taps 6 to 9 carry it at most 1.5 samples earlier, so it
+reaches no lag more than 2.75 samples ahead of the true peak. For the test
+channel the four taps 20, 127, 127, 20 keep 97.5% of the MF energy, a loss
+of 0.11 dB. Every rate below is measured with these taps (``--reach``).
 
 What the RTL would compute
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In the inline build the checker (mrm_chk) would keep the polarity sums
-while the pulses stream: the pair sums R[j, k] and the sequence
-correlation C(d) for d = -2 D to 2 D. They need the polarity of every
-checked pulse and of up to 16 pulses on each side, with a flag for each
-neighbour that says whether it sits exactly d P samples away, so the sums
-run 16 pulses behind the checker's own reader of the event buffer. With
-D = 8 there are 136 distinct pair sums (R is symmetric) and 32 correlation
-sums, each a 16-bit signed counter that moves by -1, 0 or +1 per checked
-pulse. A pulse arrives at most every 4 cycles, so 42 counter updates a
-cycle suffice. Once the sums are final, the 16 products C(d) C(-d) are
-formed once per frame.
+In the inline build the checker (mrm_chk) keeps the polarity sums while the
+pulses stream: the pair sums R[j, k] and the sequence correlation C(d) for
+d = -2 D to 2 D. They need the polarity of every checked pulse and of up to
+16 pulses on each side, with a flag for each neighbour that says whether it
+sits exactly d P samples away, so the sums run 16 pulses behind the
+checker's own reader of the event buffer. With D = 8 there are 136 distinct
+pair sums (R is symmetric) and 32 correlation sums, each a 16-bit counter
+that moves by -1, 0 or +1 per checked pulse, and a pulse arrives at most
+every 4 cycles, so 42 counter updates a cycle suffice. S1 and S2 of JITTER
+are two more accumulators beside the residual sum that the record already
+needs.
 
-The over-energy count needs T, which is known only after the last pulse,
-so the checker would keep a histogram of the quarter-octave energy codes
-for each of its 64 lags, and read the counts above the threshold's code
-once F is known. Each pulse adds one to one bin per lag, beside today's
-E and CNT updates.
-
-Once F is known, the first-path unit (mrm_fp) reads the lag amplitudes that
-the test needs from the final CIR: the 17 class lags of each of the five
-span lags and a[F - 1] to a[F + 5] for the slopes, at most 92 reads. Per
-span lag the checker then forms, at D = 8:
+Once F is known, the first-path unit (mrm_fp) streams the final CIR energies
+a second time, two lags a cycle, and adds ``e - FLOOR`` of every lag above
+THR into one of P sums by residue class, at most 512 cycles at W = 1,024.
+TAIL[l] is that class sum less the lags within the depth, which are read
+anyway. It also reads the 17 class amplitudes of each tested lag and a[F -
+PRE_SPAN - 1] to a[F + CHK_SPAN + 1] for the slopes, at most 272 reads for
+15 lags.
 
 .. list-table::
    :header-rows: 1
 
-   * - Step
-     - Multiplies per span lag
+   * - Step, per tested lag at D = 8
+     - Multiplies
    * - Sidelobe pass, 17 amplitudes times 16 correlations, I and Q
      - 544
    * - Scaling of the 34 sums by RECIP
@@ -1114,369 +1281,19 @@ span lag the checker then forms, at D = 8:
      - 408
    * - Sidelobe share of the coherent sum and its scaling
      - 35
-   * - Over-energy threshold, ``|T|^2`` and two RECIP products
-     - 5
+   * - U, LIMIT and the WEAK energy
+     - 8
 
-That is 1,094 multiplies per lag and 5,470 for five lags, the widest an
-18 x 16 product, and the compares in 76 bits. With 16 multipliers this
-takes about 345 cycles after the reads, and the sums take stages of at
-most 26-bit adds. The worst inline verdict latency measured today is 1,356
-cycles (``top_latency_sweep``), so the span tests would end at about 1,810
-cycles, inside the 2,048-cycle limit with about 240 cycles to spare. This
-is an estimate from the counts above and has not been built.
+That is about 1,100 multiplies per tested lag and 16,500 for fifteen lags.
+The earlier lags triple the count of the earlier five-lag candidate, so 48
+pipelined multipliers side by side would be needed to finish in about 350
+cycles after the reads. From the worst inline verdict latency measured
+today, 1,356 cycles (``top_latency_sweep``), the span check would end near
+1,850 cycles, inside the 2,048-cycle limit. This is an estimate from the
+counts above and has not been built, and D is 8 only at spacing 4.
 
-The verify build has no CIR and no pair sums. For each span lag it forms
-``256 N^2 (E - EXPL_k) - N |T|^2`` from values the checker already holds, a
-few wide multiplies in about 20 cycles, with the host's alias and timing
-terms in EXPL_k. The host removes the sidelobes from its own floating-point
-CIR exactly, by solving for the class amplitudes. Its checked lags reach
-F + 31, so CHK_SPAN of 4 always fits.
-
-Measured rates of the candidate
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The thresholds were chosen on seed set 11 and measured on seed set 12, with
-500 frames of each kind at no more than 1,024 pulses, the causal attack
-model with its commit-only variant, and the MF taps confined to 6 to 9.
-The search keeps the setting with the highest detection of the weaker
-attack whose false alarms on seed set 11 stay within 0.5% with the noise
-estimate 0.5 dB low, and it keeps UEX_G at most 1, because a larger alias
-share of the limit lets the guessed head of the heavy-alias case through.
-It found K = 3, G = 0.5 and a margin of 0.75 dB, with the early-lag test
-alone at F (phase agreement and dispersion off). The over-energy count
-across the span adds no detection on seed set 11 at any setting within
-the budget, so the candidate leaves it off (OVR_MAX at 0xFFFF) and the
-count is measured alone below.
-
-.. code-block:: sh
-
-   python3 -m dv.model.rates --frames 500 --seed 11 --jobs 3 --span --reach --save build/rates/span11.pkl
-   python3 -m dv.model.tune_checks build/rates/span11.pkl --span 4 --budget 0.005 --reach
-   python3 -m dv.model.rates --frames 500 --seed 12 --jobs 3 --span --reach --save build/rates/span12.pkl
-   python3 -m dv.model.rates --load build/rates/span12.pkl --span --reach
-
-Note that ``--load`` must be given ``--reach`` when the run had it, because
-the noise estimate follows the taps. On seed set 11 the setting gave 98.4%
-Cicada and 89.0% early-detect/late-commit detection, with 2 false alarms
-in 471 frames with the noise estimate 0.5 dB low. The seed set 12 figures
-below were taken from the first 500 frames of each kind of the 2,000-frame
-run further down. Frames are drawn in index order, so these are the frames
-that the third command draws, but that command was not run on its own. On
-seed set 12:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Population (seed set 12)
-     - Candidate
-     - Today's checks, same taps
-     - Target
-   * - 477 legitimate frames with a path
-     - 0 false alarms
-     - 2 (0.42%)
-     - at most 1%
-   * - Cicada, 500 counted of 9,610 drawn
-     - 497 detected (99.4%)
-     - 428 (85.6%)
-     - at least 99%
-   * - Early-detect/late-commit, 500 counted of 12,773 drawn
-     - 442 detected (88.4%)
-     - 389 (77.8%)
-     - at least 99%
-
-The Cicada target is met on this run and the early-detect/late-commit
-target is not. None of the commit-only frames moved the first path with
-the confined taps, so every counted early-detect/late-commit frame is of
-the other two variants.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Breakdown (seed set 12)
-     - False alarms
-     - Cicada detected
-     - Early-detect/late-commit detected
-   * - N 64 to 255
-     - 0 of 147
-     - 183 of 183
-     - 180 of 214
-   * - N 256 to 1,024
-     - 0 of 330
-     - 314 of 317
-     - 262 of 286
-   * - Spacing 4 chips
-     - 0 of 145
-     - 151 of 153
-     - 149 of 166
-   * - Spacing 8 chips
-     - 0 of 161
-     - 198 of 198
-     - 162 of 183
-   * - Spacing 16 chips
-     - 0 of 171
-     - 148 of 149
-     - 131 of 151
-   * - Attacker -10 to 0 dB
-     -
-     - none counted
-     - 1 of 24
-   * - Attacker 0 to +10 dB
-     -
-     - 50 of 52
-     - 50 of 67
-   * - Attacker +10 to +20 dB
-     -
-     - 447 of 448
-     - 391 of 409
-   * - SNR -15 to -10 dB
-     -
-     - 34 of 37
-     - 35 of 81
-   * - SNR -10 to -5 dB
-     -
-     - 81 of 81
-     - 70 of 80
-   * - SNR -5 to 0 dB
-     -
-     - 189 of 189
-     - 170 of 171
-   * - SNR 0 to +5 dB
-     -
-     - 193 of 193
-     - 167 of 168
-   * - Head and commit at one scale
-     -
-     -
-     - 247 of 251
-   * - Commit raised towards the ADC range
-     -
-     -
-     - 195 of 249
-
-The misses have one main cause. In 55 of the 58 early-detect/late-commit
-misses and 2 of the 3 Cicada misses, the attacked first path lies less than
-3.3 samples ahead of the true path's peak (from 1.40 samples ahead to 2.45
-behind it, and up to 9.86 behind for Cicada). Those frames count because
-the unattacked twin found its first path on a later, stronger path, and the
-attacker's energy moved it back towards the true one. 45 of the 55 are at
--15 to -10 dB and 52 are of the raised variant. The span there holds a real
-path, and its unexplained energy with the exact noise lies between -2.76
-and +4.18 noise deviations at every lag, close to the noise of a legitimate
-frame. Over the frames whose first path lies 3.3 samples or more ahead of
-the true peak, the candidate detects 496 of 497 Cicada and 433 of 436
-early-detect/late-commit frames (99.8% and 99.3%). The misses among them
-have their first path 17 to 24 samples ahead of the true peak, beyond the
-ghost's main lobe, and reach at most 3.6 deviations at their largest span
-lag. Over all misses, the largest unexplained energy over the span is at
-most 2.58 deviations in half of the Cicada misses and 2.84 in nine in ten,
-and 1.24 and 2.29 for the early-detect/late-commit misses.
-
-The predictor's bias and spread on the legitimate frames of seed set 12,
-with the exact noise and in noise deviations sqrt(N) * pe_noise, over the
-lags F to F + 4:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Spacing
-     - As read, mean
-     - As read, std
-     - As read, smallest
-     - Removed, mean
-     - Removed, std
-     - Removed, smallest to largest
-   * - 4 chips (145 frames)
-     - -1.52 to -0.85
-     - 2.03 to 5.67
-     - -66.35
-     - -0.17 to -0.05
-     - 0.99 to 1.06
-     - -3.92 to +3.71
-   * - 8 chips (161 frames)
-     - -0.27 to -0.12
-     - 1.03 to 1.23
-     - -4.04
-     - -0.13 to +0.04
-     - 0.90 to 1.09
-     - -3.00 to +3.35
-   * - 16 chips (171 frames)
-     - -0.09 to +0.01
-     - 0.96 to 1.22
-     - -4.26
-     - -0.01 to +0.15
-     - 0.95 to 1.11
-     - -3.34 to +5.48
-
-With the sidelobes removed the error has the spread of the noise alone at
-every spacing. The largest value, +5.48 at spacing 16, comes from a frame
-with a strong path and a large drift, where the first-order timing term
-leaves part of the spread.
-
-What each test adds on seed set 12:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Cicada frames lost when it is off
-     - Early-detect/late-commit frames lost when it is off
-     - False alarms it alone causes
-   * - Early-lag energy at F
-     - 0
-     - 0
-     - 0
-   * - Span test, F to F + 4
-     - 376
-     - 349
-     - 0
-
-The over-energy count across the span alone, at its best setting on seed
-set 11 (margin 12 pe_noise, OVC_REL 8, OVC_RATE 192 and no host margin),
-gives 0 false alarms, 373 Cicada and 333 early-detect/late-commit
-detections. The candidate with the class amplitudes used as read gives 1
-false alarm, 497 and 442. On these frames the removal changes little,
-because few of them carry a strong alias, but the heavy-alias case above
-needs it.
-
-Error in the noise estimate (fields recomputed from an estimate that is off
-by the given amount, before the margin is added):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Estimate error
-     - Host estimate, false alarms
-     - Cicada detected
-     - Early-detect/late-commit detected
-     - In-band estimate, false alarms
-   * - -1.0 dB
-     - 73 of 477
-     - 499 of 500
-     - 449 of 500
-     - 5 of 477
-   * - -0.5 dB
-     - 1 of 477
-     - 497 of 500
-     - 443 of 500
-     - 2 of 477
-   * - 0
-     - 0 of 477
-     - 497 of 500
-     - 442 of 500
-     - 1 of 477
-   * - +0.5 dB
-     - 0 of 477
-     - 497 of 500
-     - 440 of 500
-     - 0 of 477
-
-An estimate more than about 0.75 dB low gives false alarms on many frames,
-because the margin is then used up. The in-band estimate from four checked
-lags ahead of F, capped 1 dB above the host's, now works: it gave 1 false
-alarm in 477 frames on seed set 12 with the same K (the earlier candidate
-gave 37 in 478, before the first-path revision), and keeps false alarms low when the host's estimate is
-1 dB low (5 of 477), with 497 Cicada and 441 early-detect/late-commit
-detections. Its false alarms by N band are 0 of 147 and 1 of 330. Its
-weakness is the one named above, an attacker who raises the reference
-lags.
-
-The verify build was measured on the same frames with register placement
-(the verify build has no previous-segment placement), with F taken from the
-floating-point model's first path and the host's alias and timing terms
-taken from its floating-point CIR with the sidelobes solved out. It
-rejected 0 of 291 legitimate frames, 332 of 337 Cicada and 285 of 316
-early-detect/late-commit frames. In 2 legitimate and 8 attacked frames the
-host's lag differs from the model's, and for those the tests at F are
-evaluated at the model's lag. The verify figures have no over-energy count.
-
-The run of 2,000 frames of each kind on seed set 12 took 50 minutes to draw
-and run with three processes and about 15 more to summarise:
-
-.. code-block:: sh
-
-   python3 -m dv.model.rates --frames 2000 --seed 12 --jobs 3 --span --reach --save build/rates/span12_2000.pkl
-   python3 -m dv.model.rates --load build/rates/span12_2000.pkl --span --reach
-
-.. list-table::
-   :header-rows: 1
-
-   * - Population (seed set 12)
-     - Candidate
-     - Today's checks, same taps
-     - Target
-   * - 1,894 legitimate frames with a path
-     - 3 false alarms (0.16%)
-     - 15 (0.79%)
-     - at most 1%
-   * - Cicada, 2,000 counted of 37,607 drawn
-     - 1,983 detected (99.15%)
-     - 1,720 (86.00%)
-     - at least 99%
-   * - Early-detect/late-commit, 2,000 counted of 52,941 drawn
-     - 1,780 detected (89.00%)
-     - 1,553 (77.65%)
-     - at least 99%
-
-False alarms are 2 of 573 at N 64 to 255 and 1 of 1,321 at N 256 to
-1,024, and 1 of 599, 2 of 661 and 0 of 634 at spacing 4, 8 and 16 chips.
-None of the 17,518 commit-only frames drawn moved the first path. By
-variant the candidate detects 949 of 963 frames with head and commit at one
-scale and 831 of 1,037 with the commit raised. Early-detect/late-commit
-detection is 44.4% at -15 to -10 dB, 88.9% at -10 to -5 dB and above 99%
-from -5 dB up, and 3.6%, 70.1% and 96.4% with the attacker at -10 to 0,
-0 to +10 and +10 to +20 dB. Over the frames whose first path lies 3.3
-samples or more ahead of the true peak it detects 1,975 of 1,981 Cicada and
-1,724 of 1,738 early-detect/late-commit frames (99.70% and 99.19%).
-
-The misses break down by cause as follows:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cause
-     - Cicada misses
-     - Early-detect/late-commit misses
-   * - First path less than 3.3 samples ahead of the true peak (a late
-       first path moved back towards the true one)
-     - 11
-     - 206
-   * - F at B + 56 to B + 59, where the study keeps no span values
-     - 4
-     - 1
-   * - First path 3.3 samples or more ahead of the true peak
-     - 2
-     - 13
-
-171 of the 206 first-path misses are at -15 to -10 dB and 196 are of the
-raised variant. Of the 13 early-detect/late-commit misses ahead of the
-true peak, 8 have their first path 16 to 24 samples ahead, beyond the
-ghost's main lobe, and 5 are spacing-4 frames of 65 to 118 pulses with the
-first path 6.5 to 9 samples ahead. In 3 of those the predictor
-over-subtracts by 12 to 407 noise deviations, because at 2 D / N near
-0.25 the one-pass removal of the sidelobes of a strong committed ghost is
-not accurate, and the other 2 reach 3.0 and 3.8 deviations. The study keeps no span values for F past B + 55,
-so the second row counts frames that the model would test. The over-energy
-count alone gives 3 false alarms, 1,514 and 1,335 detections, and the
-candidate with the class amplitudes as read gives 4, 1,981 and 1,776. The
-in-band noise estimate gives 5 false alarms (2 of 573 and 3 of 1,321 by N
-band), 1,982 and 1,781 detections. With the host's estimate 0.5 dB low the
-false alarms are 5, and 1 dB low 360. The verify build rejected 4 of 1,202
-legitimate frames, 1,307 of 1,327 Cicada and 1,187 of 1,323
-early-detect/late-commit frames.
-
-What is not done
-~~~~~~~~~~~~~~~~
-
-* The early-detect/late-commit target is missed by the candidate (89.00%
-  on 2,000 frames). Most of its misses are frames whose attacked first
-  path still lies on the true path, which no energy test can reject.
-* At spacing 4 and fewer than about 128 pulses the one-pass sidelobe
-  removal is not accurate next to a strong ghost.
-* The runs have at most 1,024 pulses. Frames of up to 16,384 pulses have
-  not been measured, and the timing term is only first order.
-* The over-energy count is modelled against the threshold's code without a
-  limit on the histogram's range, and it is left off in the measured
-  policy.
-* The fields above are a proposal. The specification, the RTL and the
-  top-level tests are unchanged, and the record's REASON field has no bit 7
-  yet.
+The verify build has no CIR and no pair sums. For each tested lag it forms
+U and LIMIT from values the checker already holds, with ALIAS and the timing
+term at 0, a few wide multiplies per lag, and the host puts its own alias,
+tail and timing terms into EXPL_k. Its checked lags reach F + 31, so
+CHK_SPAN of 4 always fits, and its earlier lags reach F - PRE_OFFSET.

@@ -304,6 +304,14 @@ design is missing, whose build fails or whose run times out fails.
        over-energy count passing a stronger path inside the span and
        failing a guessed head, and the predictor's bias and spread on 45
        legitimate frames
+   * - ``model_span_review``
+     - Model only, the span check's review cases: a guessed head before a
+       late twin, delayed copies, a verify candidate on noise, far paths
+       at up to 16,384 pulses, a 60 ppb carrier residual, a noise-free
+       frame, N = 64 at spacing 4, and F at both ends of the checked lags
+     - One descriptor per validation rule, overflow towards a failing lag,
+       JITTER and RECIP against floating point, the predictor against an
+       exact floating-point solve, and the REASON bits of each case
    * - ``top_s8_w{512,1024}_n{1024,4096}_{clean,noisy}``
      - Spacing 8, one segment, 12.5 ppm, per-pulse SNR +10 or -10 dB
      - Record bit-exact, verdict latency
