@@ -130,11 +130,12 @@ SPAN_BITS = (1 << fd.RSN_SPAN) | (1 << fd.RSN_PRE) | (1 << fd.RSN_WEAK)
 SPAN_RESIDUAL_PPB = 60.0
 RESIDUAL_GAIN = 1.5
 
-# Span policy chosen on seed set 11 with dv.model.tune_checks --span 4 --budget 0.005
-# --reach. The over-energy count across the span adds no detection there, so it is
-# off, and SPAN_COUNT measures the best count alone.
+# Span policy chosen on seed set 11 (legitimate frames with far paths and carrier
+# residuals, attacked frames counted against the twin) with dv.model.tune_checks
+# --span 4 --budget 0.005 --reach. The over-energy count across the span adds no
+# detection there, so it is off, and SPAN_COUNT measures the best count alone.
 SPAN_POLICY = {"CHK_SPAN": 4, "PRE_SPAN": 10, "UEX_K": 3.5, "PRE_K": 4.0, "UEX_G": 0.5,
-               "MARGIN_DB": 0.5, "SLF": 8, "COH_MARGIN_DB": 3.0, "TAIL": 1,
+               "MARGIN_DB": 0.5, "SLF": 12, "COH_MARGIN_DB": 3.0, "TAIL": 1,
                "OVC_MARGIN": 12, "OVC_REL": 8, "OVC_RATE": 0, "SIDELOBE": 2,
                "F_CHANGE": {"OVR_FACTOR": 100, "OVR_RATE": 1024, "PHA_MIN": 0, "DISP_MAX": 64}}
 SPAN_COUNT = dict(SPAN_POLICY, UEX_K=1e9, PRE_K=1e9, SLF=0, MARGIN_DB=0.0, OVC_RATE=192)

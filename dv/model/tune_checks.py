@@ -313,7 +313,8 @@ NOISE_LOW_DB = -0.5
 def span_search(legit, attacks, budget, span, pre=rates.PRE_STUDY):
     """Best span policy on the tuning set: highest weaker detection within the budget.
 
-    The false alarms are counted with the host's noise estimate NOISE_LOW_DB low and
+    The budget holds the false alarms that the span tests add to those of the
+    tests at F. They are counted with the host's noise estimate NOISE_LOW_DB low and
     the detection with an exact estimate, each raised by the host margin. A frame
     whose tested lags leave the checked lags counts as rejected (OUTSIDE).
     """
@@ -350,6 +351,11 @@ def span_search(legit, attacks, budget, span, pre=rates.PRE_STUDY):
                 for error in (NOISE_LOW_DB, 0.0)]
     print("over-energy counts evaluated", flush=True)
 
+    # Budget the false alarms that the span tests add to those of the tests at F
+    base_alarms = {name: int(np.count_nonzero(at_f[name] & (kind == 0))) for name in at_f}
+    print("false alarms of the tests at F alone: %s" % ", ".join(
+        "%s %d" % kv for kv in sorted(base_alarms.items())), flush=True)
+
     early = slice(0, pre)
     late = slice(pre, pre + span + 1)
     results = []
@@ -369,7 +375,7 @@ def span_search(legit, attacks, budget, span, pre=rates.PRE_STUDY):
                 reject_low = at_f[name] | tests[0]
                 reject = at_f[name] | tests[1]
                 alarms = int(np.count_nonzero(reject_low & (kind == 0)))
-                if alarms > budget * legit_count:
+                if alarms - base_alarms[name] > budget * legit_count:
                     continue
                 found = [float(np.mean(reject[kind == k])) for k in (1, 2)]
                 results.append((min(found), found, alarms, name, k_value, pre_k, gain,
@@ -385,14 +391,14 @@ def span_search(legit, attacks, budget, span, pre=rates.PRE_STUDY):
             reject_low = at_f[item[3]] | item[10][0] | counted[0]
             reject = at_f[item[3]] | item[10][1] | counted[1]
             alarms = int(np.count_nonzero(reject_low & (kind == 0)))
-            if alarms > budget * legit_count:
+            if alarms - base_alarms[item[3]] > budget * legit_count:
                 continue
             found = [float(np.mean(reject[kind == k])) for k in (1, 2)]
             results.append((min(found), found, alarms) + item[3:9] + (setting, None))
         for setting in OVC_GRID[1:]:
             counted = over[(margin_db, setting)]
             alarms = int(np.count_nonzero((at_f[item[3]] | counted[0]) & (kind == 0)))
-            if alarms > budget * legit_count:
+            if alarms - base_alarms[item[3]] > budget * legit_count:
                 continue
             reject = at_f[item[3]] | counted[1]
             found = [float(np.mean(reject[kind == k])) for k in (1, 2)]
@@ -405,7 +411,9 @@ def span_search(legit, attacks, budget, span, pre=rates.PRE_STUDY):
     for item in results[:12]:
         print("  " + line % (100 * item[1][0], 100 * item[1][1], item[2], -NOISE_LOW_DB,
                              *item[3:9], *item[9]))
-    for name, keep in (("without the over-energy count", lambda item: item[9][2] == 0),
+    for name, keep in (("with the early-lag test alone at F",
+                        lambda item: item[3] == "early-lag only at F"),
+                       ("without the over-energy count", lambda item: item[9][2] == 0),
                        ("with the over-energy count on", lambda item: item[9][2] != 0),
                        ("without the earlier lags", lambda item: item[5] > 1e8),
                        ("without the weak first-path test", lambda item: item[7] == 0),
