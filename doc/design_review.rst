@@ -391,10 +391,11 @@ covers and what is not yet covered.
        The count's threshold is that energy raised by OVC_REL eighths plus
        OVR_THR, compared in quarter-octave energy codes as a per-lag
        histogram would, and OVR_MAX grows with N. Coherence, phase
-       agreement, dispersion and early-lag energy stay at F, and the count
-       at F moves to the span. The false alarms of the span are budgeted
-       by a threshold search on seed set 11. The count adds no detection
-       within that budget, so the measured policy leaves it off.
+       agreement, dispersion and early-lag energy stay at F. The false
+       alarms of the span are budgeted by a threshold search on seed set
+       11. The count across the span adds no detection within that budget,
+       so it was dropped from the candidate and is kept in the rate script
+       as a measurement only, and the count at F stays as specified.
      - ``model_span_alias`` (the +5 dB path with a path 6 dB stronger
        2 samples later passes the count, a +16 dB guessed head one
        sample ahead of a -5 dB path fails it alone),
@@ -609,7 +610,7 @@ in the RTL.
      - serious
      - From the class amplitudes and C(d) the block forms the
        sidelobe-free amplitude xh(0) at F and sets REASON bit 9 (WEAK)
-       when its energy is below SLF_FRAC sixteenths of THR (8 in the
+       when its energy is below SLF_FRAC sixteenths of THR (12 in the
        measured policy). The delayed-copy attack is added to the
        generator and the rate runs.
      - ``model_span_review`` (every frame of 300 seeds whose first path

@@ -1218,13 +1218,14 @@ truth (the residual that NCO_INC leaves), and UEX_REL covers the coherent
 loss that such an error causes over the checked pulses. The factor 1.5
 covers the lags on the slope of a strong path, where the phase error also
 spoils the timing term, so the loss there reached 1.45 times the
-linear-phase value. At spacing 8 and N = 16,384 UEX_REL is 83, and it
-saturates at 255 for the longest jobs at spacing 16. The drift error of the
-same size moves a pulse by at most 0.03 samples over the longest frame and
-needs no term of its own.
+linear-phase value. At spacing 8 and N = 16,384 UEX_REL is 83. It
+saturates at 255 when the checked pulses span more than about 445 us, which
+only the longest jobs at spacing 16 do, and such jobs are not covered. The
+drift error of the same size moves a pulse by at most 0.06 samples over the
+longest frame and needs no term of its own.
 
-The policy of the measured candidate is UEX_K 3.5, PRE_K 4 (PRE_SCALE 4),
-UEX_G 0.5, MARGIN_DB 0.5, SLF 8, COH_MARGIN_DB 3, CHK_SPAN 4 and
+The policy of the measured candidate is UEX_K 3.5, PRE_K 4 (PRE_SCALE 5),
+UEX_G 0.5, MARGIN_DB 0.5, SLF 12, COH_MARGIN_DB 3, CHK_SPAN 4 and
 PRE_SPAN 10. At F it keeps the early-lag test alone (PHA_MIN 0, DISP_MAX 64,
 over-energy count off).
 
