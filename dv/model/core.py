@@ -433,8 +433,8 @@ def class_alias(h_i, h_q, pairs, corr, recip):
     """Alias energy of the tested lag from its class amplitudes, offset 0 in the middle.
 
     It is the quadratic form over R of the alias amplitudes, less the share
-    that the sidelobes put in the coherent sum, |sum over m of C(m) h(m)|^2 / N,
-    which is left in when corr is None.
+    that the sidelobes put in the coherent sum, Re((S / N) conj(S)) with S the
+    sum over m of C(m) h(m), which is left in when corr is None.
     """
     size = len(h_i)
     depth = size // 2
@@ -451,7 +451,8 @@ def class_alias(h_i, h_q, pairs, corr, recip):
     c = [int(corr[m + reach]) for m in range(-depth, depth + 1) if m]
     s_i = sum(v * w for v, w in zip(c, a_i))
     s_q = sum(v * w for v, w in zip(c, a_q))
-    return total - per_pulse(s_i * s_i + s_q * s_q, recip, int(corr[reach]))
+    count = int(corr[reach])
+    return total - per_pulse(s_i, recip, count) * s_i - per_pulse(s_q, recip, count) * s_q
 
 
 def recip_field(count):
@@ -471,9 +472,15 @@ def per_pulse_shift(value):
     return (value + (1 << (RECIP_FRACTION - 1))) >> RECIP_FRACTION
 
 
-def span_offsets(desc):
-    """Offsets k of the tested lags F + k: PRE_SPAN lags before F, then F to F + CHK_SPAN."""
-    return list(range(-desc.get("PRE_SPAN", 0), desc["CHK_SPAN"] + 1))
+def span_offsets(desc, index=None):
+    """Offsets k of the tested lags F + k: PRE_SPAN lags before F, then F to F + CHK_SPAN.
+
+    With F at checked lag index, the earlier lags stop at the first checked lag.
+    """
+    low = -desc.get("PRE_SPAN", 0)
+    if index is not None:
+        low = max(low, -index)
+    return list(range(low, desc["CHK_SPAN"] + 1))
 
 
 def class_tail(energy, lag, period, depth, thr, floor):
@@ -630,7 +637,7 @@ def span_lag(e, t_i, t_q, count, alias, slope, jitter, expl, thr, desc):
     coherent = count * (t_i * t_i + t_q * t_q)
     timing = (slope * jitter) >> 10
     u = square * (e - expl) - coherent - alias - timing
-    rel = max(desc["UEX_REL"], REL_FLOOR)
+    rel = desc["UEX_REL"] + REL_FLOOR
     limit = (square * thr + ((max(alias, 0) * desc["UEX_GAIN"]) >> GAIN_FRACTION)
              + (((coherent + max(alias, 0)) * rel) >> REL_FRACTION))
     wide = not (fits(alias, ALIAS_BITS) and fits(timing, TIMING_BITS) and fits(u, U_BITS)
@@ -643,7 +650,8 @@ def checker_span(lags, desc, count, thr_pre=None):
     earlier lags, and U with its limit at every lag.
 
     lags maps each offset k to a dictionary of E, T_I, T_Q, ALIAS, SLOPE and,
-    for the verify build, EXPL, the host's expected energy at that lag.
+    for the verify build, EXPL, the host's expected energy at that lag. An
+    earlier lag missing from lags is not tested.
     """
     fail_span = 0
     fail_pre = 0
@@ -652,6 +660,8 @@ def checker_span(lags, desc, count, thr_pre=None):
     threshold = expl_value(desc["UEX_THR"])
     pre_threshold = (threshold * desc["PRE_SCALE"]) >> 2
     for k in span_offsets(desc):
+        if k not in lags:
+            continue
         lag = lags[k]
         if "EXPL" in lag:
             expl = lag["EXPL"]
@@ -690,7 +700,7 @@ def span_check(desc, info, fpr, acc, base, count):
                   JITTER=jitter_field(info["resid"][used], count))
     pairs = alias_pairs(pos, pol, used, period, depth)
     corr = sequence_correlation(pos, pol, used, period, 2 * depth)
-    offsets = span_offsets(desc)
+    offsets = span_offsets(desc, first - base)
     tail = (fpr["energy"], fpr["THR_FULL"], fpr["FLOOR_FULL"], count)
     alias, centre = inline_alias(cir_i, cir_q, fields, first, pairs, corr, offsets, tail)
     lags = {}
@@ -706,9 +716,20 @@ def span_check(desc, info, fpr, acc, base, count):
         reason |= 1 << fd.RSN_PRE
     if weak_first_path(centre, fpr["THR_FULL"], lags[0]["T_I"], lags[0]["T_Q"], count, fields):
         reason |= 1 << fd.RSN_WEAK
-    beats = [saturate64(margins[k][0] - margins[k][1]) & ((1 << 64) - 1) for k in offsets]
-    beats.append(min(centre, (1 << 64) - 1))
-    return reason, beats
+    return reason, span_beats(desc, margins, centre)
+
+
+def span_beats(desc, margins, energy):
+    """Metrics beats of the span tests: U less its limit at F - PRE_SPAN to F + CHK_SPAN,
+    the most negative value at a lag left out, then the first-path energy."""
+    beats = []
+    for k in span_offsets(desc):
+        if k in margins:
+            beats.append(saturate64(margins[k][0] - margins[k][1]) & ((1 << 64) - 1))
+        else:
+            beats.append(1 << 63)
+    beats.append(min(energy, (1 << 64) - 1))
+    return beats
 
 
 def saturate64(value):
@@ -770,7 +791,7 @@ def run_frame(desc, key, taps, tpl0, tpl1, x_i, x_q, frame_ts=0, seq=0, strobes=
         span_beats = []
         if desc.get("SPAN_EN") and not met["REASON"] >> fd.RSN_OUTSIDE & 1:
             index = fpr["L"] - base
-            if index + desc["CHK_SPAN"] > 63 or index - desc["PRE_SPAN"] < 0:
+            if index + desc["CHK_SPAN"] > 63:
                 met = {key: 0 for key in met}
                 met["REASON"] = 1 << fd.RSN_OUTSIDE
             else:
