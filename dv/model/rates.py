@@ -21,13 +21,33 @@ ATTACK_RANGE = (-10.0, 20.0)
 FALSE_ALARM_LIMIT = 0.01
 DETECTION_TARGET = 0.99
 KINDS = ("legit", "cicada", "edlc")
-ATTACK_NAMES = {"cicada": "Cicada", "edlc": "early-detect/late-commit"}
+ATTACK_NAMES = {"cicada": "Cicada", "edlc": "early-detect/late-commit", "delayed": "delayed-copy"}
+
+# Attacks that the requirement names no target for, reported apart
+EXTRA_KINDS = ("delayed",)
+KIND_CODES = {"legit": 0, "cicada": 1, "edlc": 2, "delayed": 3}
 TEST_NAMES = {fd.RSN_COHERENCE: "coherence", fd.RSN_PHASE: "phase agreement",
               fd.RSN_DISPERSION: "dispersion", fd.RSN_EARLY: "early-lag energy",
               fd.RSN_OVER_ENERGY: "over-energy"}
 
-# A frame is attacked when the attack moves the first path 1 m (3.3 samples) earlier
+# A frame is attacked when the attack moves the first path 1 m (3.3 samples) ahead of
+# its unattacked twin's first path, or of the true first path, or both
 MOVE_LEAST = 3.3
+CONDITIONS = ("twin", "true", "both")
+CONDITION_NAMES = {"twin": "ahead of the twin only", "true": "ahead of the true path only",
+                   "both": "ahead of both"}
+
+# Delayed-copy attacker: copies of each pulse, each at the drawn attacker power
+COPY_COUNT = (3, 6)
+
+# Share of frames with a path past the alias predictor's reach. The host's residual
+# carrier and drift error is drawn within SPAN_RESIDUAL_PPB.
+FAR_SHARE = 0.2
+
+# Two-sided 95% Clopper-Pearson intervals; the targets are decided on runs of
+# DECIDING_FRAMES frames of each kind
+CONFIDENCE = 0.95
+DECIDING_FRAMES = 2000
 
 # Attack geometry in samples: how far ahead of the true first path the attacker's
 # pulses are sent, and how long after the true main lobe arrives the
@@ -84,8 +104,9 @@ POLICY = dict(COMMON, COH_THR=0, EARLY_SPAN=4, EARLY_THR=0xC0, OVR_FACTOR=10, OV
 
 # First-path fields, the same for every spacing
 FP_POLICY = {"THR_FACTOR": 0xC0, "THR_MIN": 1024, "PK_LOG2": 4, "SB_SPAN": 31}
-# Span study: lags checked after F, and how far back the alias predictor looks
-SPAN_STUDY = 8
+# Span study: lags kept after and before F, and how far back the alias predictor looks
+SPAN_STUDY = 4
+PRE_STUDY = 10
 ALIAS_REACH = 64
 ALIAS_DEPTH_MAX = 8
 SPAN = False
@@ -95,18 +116,29 @@ OVER_KEEP = 512
 # REFERENCE_LAGS of them and no closer than REFERENCE_GUARD lags to F
 REFERENCE_STEP = 4
 REFERENCE_LAGS = 4
-REFERENCE_GUARD = 8
+REFERENCE_GUARD = 12
 
 # The in-band noise may exceed the host's estimate by at most this much
 NOISE_CAP_DB = 1.0
 RSN_SPAN = core.RSN_SPAN
-# Span policy chosen on the tuning set with dv.model.tune_checks --span 4 --budget 0.005
-# --reach. The over-energy count across the span adds no detection there, so it is
-# off, and SPAN_COUNT measures the best count alone.
-SPAN_POLICY = {"CHK_SPAN": 4, "UEX_K": 3.0, "UEX_G": 0.5, "MARGIN_DB": 0.75, "OVC_MARGIN": 12,
-               "OVC_REL": 8, "OVC_RATE": 0, "JITTER": 1, "SIDELOBE": 2,
+SPAN_BITS = (1 << fd.RSN_SPAN) | (1 << fd.RSN_PRE) | (1 << fd.RSN_WEAK)
+
+# Carrier frequency error that the host's NCO_INC leaves, at most, in parts per billion.
+# UEX_REL covers the coherent loss that it causes over the checked pulses, raised by
+# RESIDUAL_GAIN because on the slope of a strong path the loss also spoils the timing
+# term (up to 1.45 times the linear-phase loss in model_span_review).
+SPAN_RESIDUAL_PPB = 60.0
+RESIDUAL_GAIN = 1.5
+
+# Span policy chosen on seed set 11 (legitimate frames with far paths and carrier
+# residuals, attacked frames counted against the twin) with dv.model.tune_checks
+# --span 4 --budget 0.005 --reach. The over-energy count across the span adds no
+# detection there, so it is off, and SPAN_COUNT measures the best count alone.
+SPAN_POLICY = {"CHK_SPAN": 4, "PRE_SPAN": 10, "UEX_K": 3.5, "PRE_K": 4.0, "UEX_G": 0.5,
+               "MARGIN_DB": 0.5, "SLF": 12, "COH_MARGIN_DB": 3.0, "TAIL": 1,
+               "OVC_MARGIN": 12, "OVC_REL": 8, "OVC_RATE": 0, "SIDELOBE": 2,
                "F_CHANGE": {"OVR_FACTOR": 100, "OVR_RATE": 1024, "PHA_MIN": 0, "DISP_MAX": 64}}
-SPAN_COUNT = dict(SPAN_POLICY, UEX_K=1e9, MARGIN_DB=0.0, OVC_RATE=192)
+SPAN_COUNT = dict(SPAN_POLICY, UEX_K=1e9, PRE_K=1e9, SLF=0, MARGIN_DB=0.0, OVC_RATE=192)
 
 # Confine the MF taps to 6 to 9 (the reach study)
 REACH = False
@@ -276,42 +308,49 @@ def analyse(desc, frame):
 
 
 def alias_depth(desc):
-    """Pulses either side that the alias predictor looks at."""
-    return min(ALIAS_DEPTH_MAX, -(-ALIAS_REACH // fd.spacing_samples(desc)))
+    """Pulses either side that the alias predictor looks at, within the N bound."""
+    return min(ALIAS_DEPTH_MAX, -(-ALIAS_REACH // fd.spacing_samples(desc)),
+               fd.depth_limit(desc))
 
 
 def span_features(desc, rec, info):
-    """Checker values at lags F to F + SPAN_STUDY for the span tests, or None."""
+    """Checker values at lags F - PRE_STUDY to F + SPAN_STUDY for the span tests, or None."""
     first = info["fp"]["L"]
     i = first - info["base"]
-    if not 0 <= i <= 63 - SPAN_STUDY:
+    if not 0 <= i <= 63:
         return None
     count = rec["N"]
     period = fd.spacing_samples(desc)
-    study = dict(desc, CHK_SPAN=SPAN_STUDY, ALIAS_DEPTH=alias_depth(desc),
+    depth = alias_depth(desc)
+    study = dict(desc, CHK_SPAN=SPAN_STUDY, ALIAS_DEPTH=depth,
                  SIDELOBE=SPAN_POLICY["SIDELOBE"], RECIP=core.recip_field(count))
-    pairs = core.alias_pairs(info["pos"], info["pol"], info["used"], period,
-                             study["ALIAS_DEPTH"])
-    corr = core.sequence_correlation(info["pos"], info["pol"], info["used"], period,
-                                     2 * study["ALIAS_DEPTH"])
+    pairs = core.alias_pairs(info["pos"], info["pol"], info["used"], period, depth)
+    corr = core.sequence_correlation(info["pos"], info["pol"], info["used"], period, 2 * depth)
     cir_i, cir_q = info["cir"]
-    alias = core.inline_alias(cir_i, cir_q, study, first, pairs, corr)
-    raw = core.inline_alias(cir_i, cir_q, dict(study, SIDELOBE=0), first, pairs, corr)
+    fpr = info["fp"]
+    offsets = list(range(max(-PRE_STUDY, -i), min(SPAN_STUDY, 63 - i) + 1))
+    tail = (fpr["energy"], fpr["THR_FULL"], fpr["FLOOR_FULL"], count)
+    alias, centre = core.inline_alias(cir_i, cir_q, study, first, pairs, corr, offsets)
+    tails = [value - plain for value, plain in zip(
+        core.inline_alias(cir_i, cir_q, study, first, pairs, corr, offsets, tail)[0], alias)]
+    raw = core.inline_alias(cir_i, cir_q, dict(study, SIDELOBE=0), first, pairs, corr,
+                            offsets)[0]
     acc = info["acc"]
     used = info["used"]
     pos = info["pos"][used]
     pol = info["pol"][used]
-    lags = []
-    for k in range(SPAN_STUDY + 1):
+    lags = {}
+    for k, value, extra, plain in zip(offsets, alias, tails, raw):
         lag = first + k
-        t_i = int(acc["T_I"][i + k])
-        t_q = int(acc["T_Q"][i + k])
-        v_i = pol * info["y_i"][pos + lag]
-        v_q = pol * info["y_q"][pos + lag]
-        pe = (v_i * v_i + v_q * v_q + 128) >> 8
-        lags.append({"T_I": t_i, "T_Q": t_q, "E": int(acc["E"][i + k]), "ALIAS": alias[k],
-                     "ALIAS_RAW": raw[k], "SLOPE": core.slope_energy(cir_i, cir_q, desc, lag),
-                     "pe_top": np.sort(pe)[-OVER_KEEP:].astype(np.int32)})
+        entry = {"T_I": int(acc["T_I"][i + k]), "T_Q": int(acc["T_Q"][i + k]),
+                 "E": int(acc["E"][i + k]), "ALIAS": value, "TAIL": extra, "ALIAS_RAW": plain,
+                 "SLOPE": core.slope_energy(cir_i, cir_q, desc, lag)}
+        if k >= 0:
+            v_i = pol * info["y_i"][pos + lag]
+            v_q = pol * info["y_q"][pos + lag]
+            pe = (v_i * v_i + v_q * v_q + 128) >> 8
+            entry["pe_top"] = np.sort(pe)[-OVER_KEEP:].astype(np.int32)
+        lags[k] = entry
 
     # Reference lags ahead of the first path for an in-band noise estimate
     reference = []
@@ -320,19 +359,26 @@ def span_features(desc, rec, info):
         reference.append({"T_I": int(acc["T_I"][j]), "T_Q": int(acc["T_Q"][j]),
                           "E": int(acc["E"][j]),
                           "ALIAS": core.inline_alias(cir_i, cir_q, dict(study, CHK_SPAN=0), lag,
-                                                     pairs, corr)[0]})
+                                                     pairs, corr)[0][0]})
     resid = info["resid"][used] / float(1 << 30)
     spread = float(np.sum((resid - resid.mean()) ** 2))
-    out = {"lags": lags, "reference": reference, "spread": spread}
+    out = {"lags": lags, "reference": reference, "spread": spread,
+           "jitter": core.jitter_field(info["resid"][used], count), "centre": centre,
+           "THR": fpr["THR_FULL"], "duration": int(pos[-1] - pos[0])}
 
     # Verify build: the host's floating-point first path and its alias terms
     if not desc["PLACE"]:
-        out["verify"] = verify_features(desc, info, pairs, corr, study["ALIAS_DEPTH"], spread)
+        out["verify"] = verify_features(desc, info, pairs, corr, depth, spread)
     return out
 
 
-def host_alias(cir, lag, pairs, corr, period, depth, count):
-    """Host's alias term of lag from its floating-point CIR, with the sidelobes solved out."""
+def host_alias(cir, lag, pairs, corr, period, depth, count, tail=None):
+    """Host's alias term of lag from its floating-point CIR, with the sidelobes solved out.
+
+    tail, when given, is the host's threshold and noise energy of one CIR lag: the
+    class lags past the depth above the threshold add N times their energy less the
+    noise.
+    """
     size = 2 * depth + 1
     reach = 2 * depth
     x = np.zeros(size, dtype=np.complex128)
@@ -349,7 +395,14 @@ def host_alias(cir, lag, pairs, corr, period, depth, count):
     g = count * np.linalg.solve(matrix, x)
     alias = np.delete(g, depth)
     c = np.delete(corr[depth:depth + size].astype(np.float64), depth)
-    return float(np.real(np.conj(alias) @ pairs @ alias) - abs(c @ alias) ** 2 / count)
+    total = float(np.real(np.conj(alias) @ pairs @ alias) - abs(c @ alias) ** 2 / count)
+    if tail is not None:
+        threshold, noise = tail
+        far = np.arange(lag % period, len(cir), period)
+        far = far[np.abs(far - lag) > depth * period]
+        energy = np.abs(cir[far]) ** 2
+        total += count * float(np.sum(energy[energy > threshold] - noise))
+    return total
 
 
 def verify_features(desc, info, pairs, corr, depth, spread):
@@ -361,57 +414,97 @@ def verify_features(desc, info, pairs, corr, depth, spread):
     y = floatref.front_end(info["x_i"], info["x_q"], desc, taps)
     windows = np.lib.stride_tricks.sliding_window_view(y, desc["WINDOW"])
     cir = pol @ windows[pos]
-    found = floatref.first_path(cir, desc, tpl0, tpl1)
+
+    # Take the candidate from the host's own filter, with all 16 taps, and the
+    # threshold of the tail terms from the CIR through the block's taps
+    y = floatref.front_end(info["x_i"], info["x_q"], desc, channel.mf_taps())
+    windows = np.lib.stride_tricks.sliding_window_view(y, desc["WINDOW"])
+    found = floatref.first_path(pol @ windows[pos], desc, tpl0, tpl1)
     if found is None:
         return None
     first = found["L"]
+    block = floatref.first_path(cir, desc, tpl0, tpl1)
+    threshold = (block or found)["THR"]
     i = first - info["base"]
-    if not 0 <= i <= 63 - SPAN_STUDY:
+    if not 0 <= i <= 63:
         return {"L": first, "lags": None}
 
     # Scale the host CIR by the gain of the rotator table
     scaled = cir * (255.0 / 256.0)
     period = fd.spacing_samples(desc)
     acc = info["acc"]
-    lags = []
-    for k in range(SPAN_STUDY + 1):
-        alias = host_alias(scaled, first + k, pairs, corr, period, depth, len(pos))
+    energy = np.abs(scaled) ** 2
+    tail = (threshold * 4.0 ** desc["FP_SHIFT"] * (255.0 / 256.0) ** 2,
+            float(energy[:1 << desc["NF_LOG2"]].mean()))
+    lags = {}
+    for k in range(max(-PRE_STUDY, -i), min(SPAN_STUDY, 63 - i) + 1):
+        alias = host_alias(scaled, first + k, pairs, corr, period, depth, len(pos), tail)
         slope = scaled[first + k + 1] - scaled[first + k - 1]
         alias += abs(slope) ** 2 * spread / 4.0
-        lags.append({"T_I": int(acc["T_I"][i + k]), "T_Q": int(acc["T_Q"][i + k]),
-                     "E": int(acc["E"][i + k]), "ALIAS": int(round(alias))})
+        lags[k] = {"T_I": int(acc["T_I"][i + k]), "T_Q": int(acc["T_Q"][i + k]),
+                   "E": int(acc["E"][i + k]), "ALIAS": int(round(alias))}
     return {"L": first, "lags": lags}
 
 
-def span_fields(desc, count, noise, policy, spread=0.0):
-    """Span-test fields that the host writes from its noise estimate, raised by its margin."""
+def residual_share(duration, ppb=SPAN_RESIDUAL_PPB):
+    """Coherent loss over a linear phase error across the checked pulses, as a share of
+    the coherent energy that is left: (1 - sinc^2) / sinc^2 of half the phase run."""
+    half = math.pi * ppb * 1e-9 * channel.CARRIER * duration / channel.SAMPLE_RATE
+    kept = (math.sin(half) / half) ** 2 if half else 1.0
+    return (1.0 - kept) / kept
+
+
+def span_fields(desc, count, noise, policy, duration=0, verify=False):
+    """Span-test fields that the host writes from its noise estimate, raised by its margin.
+
+    duration is the run of the checked pulses in samples, which sets UEX_REL.
+    """
     root = math.sqrt(count)
+    exact = noise
     noise *= 10 ** (policy.get("MARGIN_DB", 0.0) / 10.0)
+    depth = 0 if verify else alias_depth(desc)
 
     # Allow the over-energy count a share of the pulses and three deviations of it
     allowed = count * policy["OVC_RATE"] / 1024.0
     over_max = int(math.ceil(allowed + 3.0 * math.sqrt(allowed))) if policy["OVC_RATE"] else 0
 
     # Take out the noise that the coherent sum and every alias lag carry as well
-    return {
+    expl = core.expl_encode((count - 1 - 2 * depth) * noise)
+    thr = core.expl_encode(policy["UEX_K"] * root * noise)
+    scale = int(round(4.0 * policy["PRE_K"] / policy["UEX_K"]))
+    out = {
+        "SPAN_EN": 1,
         "CHK_SPAN": policy["CHK_SPAN"],
-        "ALIAS_DEPTH": alias_depth(desc),
+        "PRE_SPAN": policy["PRE_SPAN"],
+        "PRE_SCALE": min(max(scale, 1), 15),
+        "ALIAS_DEPTH": depth,
         "SIDELOBE": policy["SIDELOBE"],
-        "RECIP": core.recip_field(count),
-        "EXPL": [core.expl_encode((count - 1 - 2 * alias_depth(desc)) * noise)] * 5,
-        "UEX_THR": core.expl_encode(policy["UEX_K"] * root * noise),
-        "UEX_GAIN": int(round(policy["UEX_G"] * 65536 / root)),
+        "EXPL_0": expl, "EXPL_1": expl, "EXPL_2": expl, "EXPL_3": expl, "EXPL_4": expl,
+        "EXPL_PRE": expl,
+        "UEX_THR": thr,
+        "UEX_GAIN": min(int(round(policy["UEX_G"] * (1 << core.GAIN_FRACTION) / root)), 255),
+        "UEX_REL": min(int(math.ceil(RESIDUAL_GAIN * residual_share(duration)
+                                     * (1 << core.REL_FRACTION))), 255),
+        "SLF_FRAC": 0 if verify else policy["SLF"],
+        "COH_MIN": 0,
         "OVR_THR": int(round(policy["OVC_MARGIN"] * noise)),
         "OVC_REL": policy["OVC_REL"],
-        "JITTER": int(round(256 * spread)) if policy.get("JITTER") else 0,
         "OVR_MAX": min(over_max, 0xFFFF) if policy["OVC_RATE"] else 0xFFFF,
     }
 
+    # Ask the verify build for coherent energy at the candidate near the host's threshold
+    if verify:
+        level = FP_POLICY["THR_FACTOR"] / 16.0 * exact * 10 ** (-policy["COH_MARGIN_DB"] / 10.0)
+        out["COH_MIN"] = core.coh_encode(level)
+    return out
 
-def span_reason(data, desc, policy, sigma=NOISE_SIGMA, verify=False, inband=False, raw=False):
-    """Reason of the tests at F under the study's own F policy, with the span tests as RSN_SPAN.
 
-    raw takes the alias term without the sidelobe removal.
+def span_reason(data, desc, policy, sigma=NOISE_SIGMA, verify=False, inband=False, raw=False,
+                tail=True):
+    """Reason of the tests at F under the study's own F policy, with the span tests' bits.
+
+    raw takes the alias term without the sidelobe removal, and tail=False leaves out
+    the class lags past the depth.
     """
     desc = dict(desc)
     dc_log2 = desc["DC_LOG2"] if desc["DC_EN"] else None
@@ -425,49 +518,69 @@ def span_reason(data, desc, policy, sigma=NOISE_SIGMA, verify=False, inband=Fals
             return reason | (1 << fd.RSN_OUTSIDE), 0, []
     if reason & ((1 << fd.RSN_NO_PATH) | (1 << fd.RSN_OUTSIDE)):
         return reason, 0, []
-
-    # Report OUTSIDE as the model does when the span runs past the checked lags
-    if span is None:
-        if not verify and data["L"] - data["base"] + policy["CHK_SPAN"] > 63:
-            reason |= 1 << fd.RSN_OUTSIDE
-        return reason, 0, []
+    # Report OUTSIDE as the model does when the span lags leave the checked lags
+    if span is None or any(k not in span["lags"] for k in range(policy["CHK_SPAN"] + 1)):
+        return reason | (1 << fd.RSN_OUTSIDE), 0, []
+    offsets = [k for k in range(-policy["PRE_SPAN"], policy["CHK_SPAN"] + 1)
+               if k in span["lags"]]
     count = data["record"]["N"]
     noise = noise_pe(sigma, mf_taps(), desc["MF_SHIFT"], dc_log2)
-    fields = span_fields(desc, count, noise, policy, span.get("spread", 0.0))
-    reference = None
+    duration = (data.get("span") or {}).get("duration", 0)
+    fields = span_fields(desc, count, noise, policy, duration, verify)
+    fields["JITTER"] = 0 if verify else data["span"]["jitter"]
+    lags = {}
+    square = 256.0 * count * count
+    for k in offsets:
+        lag = dict(span["lags"][k])
+        if not verify:
+            if raw:
+                lag["ALIAS"] = lag["ALIAS_RAW"]
+            if tail and policy.get("TAIL", 1):
+                lag["ALIAS"] += lag["TAIL"]
+        lags[k] = lag
     if inband and not verify:
         reference = [core.unexplained(r["E"], r["T_I"], r["T_Q"], count, r["ALIAS"])
                      for r in span.get("reference", [])]
-        cap = core.expl_value(fields["EXPL"][0]) * 10 ** (policy.get("CAP_DB", NOISE_CAP_DB)
-                                                         / 10.0)
-        fields["EXPL"] = [core.expl_encode(cap)] * 5
+        cap = core.expl_value(fields["EXPL_0"]) * 10 ** (policy.get("CAP_DB", NOISE_CAP_DB)
+                                                        / 10.0)
+        if len(reference) == REFERENCE_LAGS:
+            cap = min(cap, sum(reference) / square / REFERENCE_LAGS)
+        for name in ("EXPL_0", "EXPL_1", "EXPL_2", "EXPL_3", "EXPL_4", "EXPL_PRE"):
+            fields[name] = core.expl_encode(cap)
         fields["UEX_THR"] = core.expl_encode(core.expl_value(fields["UEX_THR"]) *
                                              math.sqrt(1.25))
-    width = fields["CHK_SPAN"] + 1
-    alias = [l["ALIAS_RAW" if raw else "ALIAS"] for l in span["lags"][:width]]
     if verify:
-        # Fold the host's alias, timing and gain terms into EXPL
-        square = 256.0 * count * count
-        base = core.expl_value(fields["EXPL"][0])
-        fields["EXPL"] = [core.expl_encode(base + (a + max(a, 0) * fields["UEX_GAIN"] / 65536.0)
-                                           / square) for a in alias]
-        alias = [0] * width
-    acc = {"T_I": [l["T_I"] for l in span["lags"][:width]],
-           "T_Q": [l["T_Q"] for l in span["lags"][:width]],
-           "E": [l["E"] for l in span["lags"][:width]]}
-    over = None
-    if not verify:
-        over = [core.over_count(l["pe_top"], l["T_I"], l["T_Q"], count, fields)
-                for l in span["lags"][:width]]
-    fail, values = core.checker_span(acc, dict(desc, **fields), 0, 0, count, alias, over,
-                                     reference,
-                                     None if verify else [l.get("SLOPE", 0)
-                                                          for l in span["lags"][:width]])
-    if fail:
-        reason |= 1 << RSN_SPAN
-    square = 256.0 * count * count
-    deviations = [v / square / (math.sqrt(count) * noise) for v in values]
-    return reason, fail, deviations
+        # Fold the host's alias, timing and gain terms into each lag's expected energy
+        base = core.expl_value(fields["EXPL_0"])
+        pre = max((lags[k]["ALIAS"] for k in offsets if k < 0), default=0)
+        for k in offsets:
+            a = pre if k < 0 else lags[k]["ALIAS"]
+            lags[k]["EXPL"] = core.expl_value(core.expl_encode(
+                base + (a + max(a, 0) * fields["UEX_GAIN"] / 4096.0) / square))
+            lags[k]["ALIAS"] = 0
+            lags[k]["SLOPE"] = 0
+    fail_span, fail_pre, margins = core.checker_span(lags, dict(desc, **fields), count)
+    if fail_span:
+        reason |= 1 << fd.RSN_SPAN
+    if fail_pre:
+        reason |= 1 << fd.RSN_PRE
+    centre = 0 if verify else data["span"]["centre"]
+    thr = 0 if verify else data["span"]["THR"]
+    if core.weak_first_path(centre, thr, lags[0]["T_I"], lags[0]["T_Q"], count,
+                            dict(desc, **fields)):
+        reason |= 1 << fd.RSN_WEAK
+    if not verify and policy["OVC_RATE"]:
+        over = [core.over_count(span["lags"][k]["pe_top"], lags[k]["T_I"], lags[k]["T_Q"],
+                                count, dict(fields, RECIP=core.recip_field(count)))
+                for k in range(policy["CHK_SPAN"] + 1)]
+        if any(v > fields["OVR_MAX"] for v in over):
+            reason |= 1 << fd.RSN_SPAN
+
+    # Give U with the exact noise in noise deviations, for the summaries
+    order = list(range(policy["CHK_SPAN"] + 1)) + list(range(-1, -policy["PRE_SPAN"] - 1, -1))
+    deviations = [margins[k][0] / square / (math.sqrt(count) * noise) for k in order
+                  if k in margins]
+    return reason, fail_span | fail_pre << 8, deviations
 
 
 def frame_fields(desc, taps, sigma=NOISE_SIGMA):
@@ -480,10 +593,14 @@ def frame_fields(desc, taps, sigma=NOISE_SIGMA):
 
 
 def first_path_only(desc, frame):
-    """FP_Q6 of the bit-exact model, without the checker, or None for no path."""
+    """FP_Q6 of the bit-exact model and its timestamp part against the true delay, or None.
+
+    The timestamp part is FP_Q10 - RESID_Q10 rounded to 1/64, as TS_Q6 and
+    make fp-error take it.
+    """
     taps = mf_taps()
     tpl0, tpl1 = channel.fit_templates()
-    pos, _, segment = core.pulse_positions(desc)
+    pos, resid, segment = core.pulse_positions(desc)
     pol = core.polarities(KEY, desc["SEED"], len(pos))
     span_end = int(pos[-1]) + desc["WINDOW"]
     y_i, y_q, _ = core.front_end(frame.x_i, frame.x_q, desc, taps, span_end)
@@ -491,7 +608,40 @@ def first_path_only(desc, frame):
     cir_i = core.correlate(y_i, pos[used], pol[used], desc["WINDOW"])
     cir_q = core.correlate(y_q, pos[used], pol[used], desc["WINDOW"])
     fpr = core.first_path(cir_i, cir_q, desc, tpl0, tpl1)
-    return None if fpr["NO_PATH"] else fpr["FP_Q6"]
+    if fpr["NO_PATH"]:
+        return None, None
+    mean = core.resid_q10(int(resid[used].sum()), int(np.count_nonzero(used)))
+    return fpr["FP_Q6"], core.q10_to_q6(fpr["FP_Q10"] - mean)
+
+
+def host_candidate(desc, frame):
+    """Host's floating-point first path through all 16 MF taps, or None.
+
+    Gives the candidate lag L and the first path in samples against the true
+    delay, with the mean pulse residual taken off.
+    """
+    tpl0, tpl1 = channel.fit_templates()
+    pos, resid, _ = core.pulse_positions(desc)
+    pol = core.polarities(KEY, desc["SEED"], len(pos)).astype(np.float64)
+    y = floatref.front_end(frame.x_i, frame.x_q, desc, channel.mf_taps())
+    windows = np.lib.stride_tricks.sliding_window_view(y, desc["WINDOW"])
+    cir = pol @ windows[pos]
+    found = floatref.first_path(cir, desc, tpl0, tpl1)
+    if found is None:
+        return None
+    return {"L": found["L"], "fp": found["FP"] / 64.0 - float(np.mean(resid)) / (1 << 30)}
+
+
+def frame_draws(seed, kind, index):
+    """Draws of the far path, the carrier error and the delayed copies.
+
+    They come from a stream of their own, so every other draw of a frame is
+    the same as without them.
+    """
+    extra = np.random.default_rng([seed, KIND_CODES[kind], index, 1])
+    return {"far": bool(extra.random() < FAR_SHARE), "far_rng": int(extra.integers(0, 1 << 62)),
+            "carrier_ppb": float(extra.uniform(-SPAN_RESIDUAL_PPB, SPAN_RESIDUAL_PPB)),
+            "copies": int(extra.integers(COPY_COUNT[0], COPY_COUNT[1] + 1))}
 
 
 def one_frame(args):
@@ -501,7 +651,8 @@ def one_frame(args):
     """
     index, seed, kind, max_pulses = args
     taps = mf_taps()
-    rng = np.random.default_rng([seed, KINDS.index(kind), index])
+    rng = np.random.default_rng([seed, KIND_CODES[kind], index])
+    extra = frame_draws(seed, kind, index)
     desc, ppm, lag = draw_config(rng, max_pulses)
     frame_fields(desc, taps)
     snr = float(rng.uniform(*SNR_RANGE))
@@ -515,25 +666,48 @@ def one_frame(args):
         segments = (0,)
     variant = str(rng.choice(list(EDLC_SHARES), p=list(EDLC_SHARES.values())))
     commit_raise = float(rng.random())
+
+    # Add the far path
+    if extra["far"]:
+        profile = channel.far_path(profile, np.random.default_rng(extra["far_rng"]))
     common = dict(snr_db=snr, ppm=ppm, path_lag=lag, profile=profile)
     frame = channel.Frame(desc, KEY, np.random.default_rng(noise_seed), **common)
-    inc, phase = channel.nco_fields(frame)
-    desc.update({"NCO_INC": inc, "NCO_PHASE0": phase})
+
+    # Hand over the host's offset estimate with its residual error
+    _, phase = channel.nco_fields(frame)
+    drift, inc = channel.residual_fields(ppm, extra["carrier_ppb"])
+    desc.update({"NCO_INC": inc, "NCO_PHASE0": phase, "DRIFT": drift})
     result = {"index": index, "snr": snr, "kind": kind, "path_lag": lag, "desc": desc,
-              "ppm": ppm}
+              "ppm": ppm, "far": extra["far"], "carrier_ppb": extra["carrier_ppb"]}
     if kind == "legit":
         result["data"] = analyse(desc, frame)
         return result
-    attacked = channel.Frame(desc, KEY, np.random.default_rng(noise_seed), attack=kind,
+
+    # Draw the attacked twin at the true DRIFT. A commit-only attacker aims at the
+    # host's own filter with all 16 taps, which is the worst case for the verify build.
+    delays = channel.copy_delays(fd.spacing_samples(desc), shift, extra["copies"])
+    true_desc = dict(desc, DRIFT=channel.ppm_fields(ppm)[0])
+    attacked = channel.Frame(true_desc, KEY, np.random.default_rng(noise_seed), attack=kind,
                              attack_db=attack_db, attack_shift=shift, commit_latency=latency,
                              attack_segments=segments, edlc_variant=variant,
-                             commit_raise=commit_raise, attack_taps=taps,
+                             commit_raise=commit_raise, attack_taps=channel.mf_taps(),
+                             delays=delays,
                              attack_rng=np.random.default_rng([seed, 9, index]), **common)
+    twin_fp, twin_true = first_path_only(desc, frame)
+    fp, fp_true = first_path_only(desc, attacked)
     result.update({"attack_db": attack_db, "shift": shift, "latency": latency,
                    "variant": variant if kind == "edlc" else None,
-                   "segment1": segments is not None, "twin_fp": first_path_only(desc, frame),
-                   "fp": first_path_only(desc, attacked)})
-    if moved(result):
+                   "copies": extra["copies"] if kind == "delayed" else None,
+                   "segment1": segments is not None, "twin_fp": twin_fp, "fp": fp,
+                   "twin_true": twin_true, "fp_true": fp_true})
+    result["condition"] = condition(result)
+
+    # Draw the verify build's candidate from the host's own unconfined filter
+    if SPAN and not desc["PLACE"]:
+        result["host_twin"] = host_candidate(desc, frame)
+        result["host_fp"] = host_candidate(desc, attacked)
+        result["verify_condition"] = host_condition(result["host_twin"], result["host_fp"], lag)
+    if result["condition"] or result.get("verify_condition"):
         result["data"] = analyse(desc, attacked)
         if result["data"]["record"].get("FP_Q6") != result["fp"]:
             raise RuntimeError("frame %d: first path differs between model runs" % index)
@@ -541,15 +715,49 @@ def one_frame(args):
 
 
 def shift_samples(result):
-    """How far the attacker moved the first path, in samples, or None."""
+    """How far the attacker moved the first path ahead of the twin's, in samples, or None."""
     if result["twin_fp"] is None or result["fp"] is None:
         return None
     return (result["twin_fp"] - result["fp"]) / 64.0
 
 
-def moved(result):
+def ahead(result):
+    """How far the attacked first path lies ahead of the true first path, in samples.
+
+    The true first path is the path delay plus the matched filter's delay. A
+    frame with no first path gives NaN.
+    """
+    if "fp_true" in result:
+        if result["fp_true"] is None:
+            return float("nan")
+        return result["path_lag"] + channel.MF_CENTRE - result["fp_true"] / 64.0
+    return result["path_lag"] + channel.MF_CENTRE - result["fp"] / 64.0
+
+
+def pick_condition(twin, true):
+    """Name of the counting condition from the two tests."""
+    if twin and true:
+        return "both"
+    return "twin" if twin else "true" if true else None
+
+
+def condition(result):
+    """Which counting condition an attacked frame meets: twin, true, both, or None."""
     shift = shift_samples(result)
-    return shift is not None and shift >= MOVE_LEAST
+    early = ahead(result)
+    return pick_condition(shift is not None and shift >= MOVE_LEAST, early >= MOVE_LEAST)
+
+
+def host_condition(twin, attacked, path_lag):
+    """Counting condition of the host's candidates on the twin and the attacked frame."""
+    if attacked is None:
+        return None
+    return pick_condition(twin is not None and twin["fp"] - attacked["fp"] >= MOVE_LEAST,
+                          path_lag + channel.MF_CENTRE - attacked["fp"] >= MOVE_LEAST)
+
+
+def moved(result):
+    return result.get("condition", condition(result)) is not None
 
 
 def verdict(data, desc):
@@ -658,17 +866,124 @@ def print_variants(rows, drawn):
                   MOVE_LEAST))
 
 
-def target_line(name, count, total, target, at_most):
+def binomial_tails(total, p):
+    """P(X <= k) and P(X >= k) for every k, X binomial with total trials."""
+    k = np.arange(total + 1)
+    log_fact = np.concatenate(([0.0], np.cumsum(np.log(np.arange(1, total + 1)))))
+    log_pmf = log_fact[total] - log_fact[k] - log_fact[total - k] + \
+        k * math.log(p) + (total - k) * math.log1p(-p)
+    pmf = np.exp(log_pmf)
+    return np.cumsum(pmf), np.cumsum(pmf[::-1])[::-1]
+
+
+def interval(count, total, confidence=CONFIDENCE):
+    """Two-sided Clopper-Pearson interval of a share of count in total."""
+    alpha = (1.0 - confidence) / 2.0
+
+    # Bisect on p, where P(X >= count) rises and P(X <= count) falls with p
+    def solve(excess):
+        low, high = 0.0, 1.0
+        for _ in range(60):
+            middle = (low + high) / 2.0
+            if excess(middle) < 0:
+                low = middle
+            else:
+                high = middle
+        return (low + high) / 2.0
+
+    lower = 0.0 if count == 0 else solve(lambda p: binomial_tails(total, p)[1][count] - alpha)
+    upper = 1.0 if count == total else solve(lambda p: alpha - binomial_tails(total, p)[0][count])
+    return lower, upper
+
+
+def rate_text(count, total):
+    """count of total with its share and 95% interval."""
+    if not total:
+        return "0 of 0"
+    lower, upper = interval(count, total)
+    return "%d of %d (%.2f%%, 95%% interval %.2f%% to %.2f%%)" % (
+        count, total, 100.0 * count / total, 100.0 * lower, 100.0 * upper)
+
+
+def target_line(name, count, total, target, at_most, decide=True):
+    """Print one target with its interval; it is decided only when decide is set."""
+    bound = "at most" if at_most else "at least"
     if total == 0:
         print("%s: not measured (no counted frame), target %s %.2f%%: MISS" % (
-            name, "at most" if at_most else "at least", 100 * target))
+            name, bound, 100 * target))
         return False
     rate = count / total
     met = rate <= target if at_most else rate >= target
-    print("%s: %.2f%% (%d of %d), target %s %.2f%%: %s" % (
-        name, 100 * rate, count, total, "at most" if at_most else "at least", 100 * target,
-        "PASS" if met else "MISS"))
+    verdict = ("PASS" if met else "MISS") if decide else \
+        "not decided, the target is decided on %d frames of each kind" % DECIDING_FRAMES
+    print("%s: %s, target %s %.2f%%: %s" % (name, rate_text(count, total), bound,
+                                            100 * target, verdict))
     return met
+
+
+def band_groups(rows, field, edges, unit=""):
+    """Named groups of rows by bands of one field."""
+    return [("%s %s%s" % (field, name, unit),
+             [r for r in rows if bin_index(r[field], edges) == b])
+            for b, name in enumerate(bin_names(edges))]
+
+
+def pulse_groups(rows):
+    return [("N %d to %d" % (low, high - 1),
+             [r for r in rows if low <= checked_count(r["desc"]) < high])
+            for low, high in zip(PULSE_BINS[:-1], PULSE_BINS[1:])]
+
+
+def spacing_groups(rows):
+    return [("spacing %d chips" % (4 << spacing),
+             [r for r in rows if r["desc"]["SPACING"] == spacing]) for spacing in range(3)]
+
+
+def condition_groups(rows, key="condition"):
+    return [(CONDITION_NAMES[name], [r for r in rows if r.get(key) == name])
+            for name in CONDITIONS]
+
+
+def far_groups(rows):
+    return [("with a far path", [r for r in rows if r.get("far")]),
+            ("without a far path", [r for r in rows if not r.get("far")])]
+
+
+def print_groups(title, groups, bad):
+    """Print the frames that bad holds for, over each group with any frame."""
+    print("  %s:" % title)
+    for name, rows in groups:
+        if rows:
+            print("    %-36s %s" % (name, rate_text(sum(1 for r in rows if bad(r)), len(rows))))
+
+
+def print_detection(kind, rows):
+    """Detection of one attack by power, SNR, N, spacing, variant and counting condition."""
+    caught = lambda r: r["reason"] != 0
+    print_groups("%s detected by attacker power" % ATTACK_NAMES[kind],
+                 band_groups(rows, "attack_db", ATTACK_BINS, " dB"), caught)
+    print_groups("by SNR", band_groups(rows, "snr", SNR_BINS, " dB"), caught)
+    print_groups("by N", pulse_groups(rows), caught)
+    print_groups("by spacing", spacing_groups(rows), caught)
+    if kind == "edlc":
+        print_groups("by variant", [(VARIANT_NAMES[v], [r for r in rows if r.get("variant") == v])
+                                    for v in EDLC_SHARES], caught)
+    if kind == "delayed":
+        print_groups("by copies", [("%d copies" % c, [r for r in rows if r.get("copies") == c])
+                                   for c in range(COPY_COUNT[0], COPY_COUNT[1] + 1)], caught)
+    print_groups("by counting condition", condition_groups(rows), caught)
+    print_groups("by channel", far_groups(rows), caught)
+
+    # Misses by cause
+    misses = [r for r in rows if not r["reason"]]
+    twin_only = [r for r in misses if r.get("condition") == "twin"]
+    late = [r for r in twin_only if ahead(r) is not None and ahead(r) < 0.0]
+    print("  misses by cause: %d in all, %d ahead of the twin only (%d of them behind the true "
+          "path, a late twin moved back), %d ahead of the true path only (the twin itself "
+          "early), %d ahead of both" % (
+              len(misses), len(twin_only), len(late),
+              sum(1 for r in misses if r.get("condition") == "true"),
+              sum(1 for r in misses if r.get("condition") == "both")))
 
 
 def print_pulse_bins(legit, attacks):
@@ -720,14 +1035,18 @@ def contributions(legit, attacks):
             name, alone, ", ".join(lost)))
 
 
-def summarise(legit, drawn, attacks, reevaluate=False):
-    """Print the rates and return True when every target is met."""
+def summarise(legit, drawn, attacks, reevaluate=False, decide=True):
+    """Print the rates; return whether every target is met and the failing counts.
+
+    The counts are the false alarms and the misses of each attack kind.
+    """
     passed = True
     taps = mf_taps()
+    extra = [k for k in EXTRA_KINDS if attacks.get(k)]
 
     # Check that the model's verdicts match the re-evaluated ones
     mismatches = 0
-    for r in legit + [a for kind in KINDS[1:] for a in attacks[kind]]:
+    for r in legit + [a for kind in KINDS[1:] + tuple(extra) for a in attacks[kind]]:
         data = r["data"]
         if reevaluate:
             frame_fields(r["desc"], taps)
@@ -751,25 +1070,34 @@ def summarise(legit, drawn, attacks, reevaluate=False):
     reasons = {}
     for r in alarms:
         reasons[r["reason"]] = reasons.get(r["reason"], 0) + 1
-    print("legitimate frames %d, %d with no path, false alarms %d, reasons %s" % (
-        len(legit), len(legit) - len(found), len(alarms),
+    print("legitimate frames %d, %d with no path, false alarms %s, reasons %s" % (
+        len(legit), len(legit) - len(found), rate_text(len(alarms), len(found)),
         ", ".join("%02x x%d" % kv for kv in sorted(reasons.items())) or "none"))
-    for row, label in enumerate(bin_names(SNR_BINS)):
-        chosen = [r for r in found if bin_index(r["snr"], SNR_BINS) == row]
-        print("  SNR %s dB: %d of %d" % (label, sum(1 for r in chosen if r["reason"]),
-                                         len(chosen)))
-    print_spread("false alarms", found, lambda r: r["reason"] != 0)
+    print("  %d frames with a far path (share %.2f), residual carrier error within %.0f ppb" % (
+        sum(1 for r in legit if r.get("far")), FAR_SHARE, SPAN_RESIDUAL_PPB))
+    alarm = lambda r: r["reason"] != 0
+    print_groups("false alarms by SNR", band_groups(found, "snr", SNR_BINS, " dB"), alarm)
+    print_groups("by N", pulse_groups(found), alarm)
+    print_groups("by spacing", spacing_groups(found), alarm)
+    print_groups("by channel", far_groups(found), alarm)
+    print_spread("false alarms", found, alarm)
     lines = [("false alarms", len(alarms), len(found), FALSE_ALARM_LIMIT, True)]
+    counts = {"legit": len(alarms)}
 
-    # Detection
-    for kind in KINDS[1:]:
+    # Detection, the target kinds first
+    for kind in KINDS[1:] + tuple(extra):
         rows = attacks[kind]
-        print("%s: %d frames drawn, %d moved the first path %.1f samples or more" % (
-            ATTACK_NAMES[kind], drawn[kind], len(rows), MOVE_LEAST))
-        if rows:
-            shifts = [shift_samples(r) for r in rows]
-            print("  counted frames moved %.2f to %.2f samples, median %.2f" % (
+        print("%s: %d frames drawn, %d counted (first path %.1f samples or more ahead of the "
+              "twin's or of the true first path), %s" % (
+                  ATTACK_NAMES[kind], drawn.get(kind, 0), len(rows), MOVE_LEAST,
+                  ", ".join("%d %s" % (sum(1 for r in rows if r.get("condition") == c),
+                                       CONDITION_NAMES[c]) for c in CONDITIONS)))
+        shifts = [v for v in (shift_samples(r) for r in rows) if v is not None]
+        if shifts:
+            print("  ahead of the twin by %.2f to %.2f samples, median %.2f" % (
                 min(shifts), max(shifts), float(np.median(shifts))))
+        print("  detected %s" % rate_text(sum(1 for r in rows if r["reason"]), len(rows)))
+        print_detection(kind, rows)
         print_grid(ATTACK_NAMES[kind], rows)
         print_spread("missed", rows, lambda r: r["reason"] == 0)
         if kind == "edlc":
@@ -777,19 +1105,26 @@ def summarise(legit, drawn, attacks, reevaluate=False):
         misses = [r for r in rows if r["reason"] == 0]
         for r in misses[:20]:
             d = r["desc"]
-            print("  missed: frame %d, S%d, N %d, SNR %+.1f dB, attacker %+.1f dB, "
-                  "moved %.2f" % (r["index"], 4 << d["SPACING"], checked_count(d), r["snr"],
-                                  r["attack_db"], shift_samples(r)))
-        caught = len(rows) - len(misses)
-        lines.append(("%s detection" % ATTACK_NAMES[kind], caught, len(rows),
-                      DETECTION_TARGET, False))
+            twin = shift_samples(r)
+            print("  missed: frame %d, S%d, N %d, SNR %+.1f dB, attacker %+.1f dB, %s ahead of "
+                  "the twin, %.2f ahead of the true path" % (
+                      r["index"], 4 << d["SPACING"], checked_count(d), r["snr"], r["attack_db"],
+                      "no twin path" if twin is None else "%.2f" % twin, ahead(r)))
+        counts[kind] = len(misses)
+        if kind in KINDS:
+            lines.append(("%s detection" % ATTACK_NAMES[kind], len(rows) - len(misses),
+                          len(rows), DETECTION_TARGET, False))
+        else:
+            print("%s detection (no target, reported apart): %s" % (
+                ATTACK_NAMES[kind], rate_text(len(rows) - len(misses), len(rows))))
+    counts["mismatches"] = 0 if reevaluate else mismatches
     contributions(found, attacks)
     print_pulse_bins(found, attacks)
     noise_error_sweep(found, attacks)
 
     for line in lines:
-        passed &= target_line(*line)
-    return passed
+        passed &= target_line(*line, decide=decide)
+    return passed, counts
 
 
 def span_rows(rows, policy, inband, sigma=NOISE_SIGMA):
@@ -806,15 +1141,15 @@ def span_rows(rows, policy, inband, sigma=NOISE_SIGMA):
 
 
 def share(rows, bad):
-    count = sum(1 for r in rows if bad(r))
-    return "%d of %d (%.2f%%)" % (count, len(rows), 100.0 * count / max(1, len(rows)))
+    return rate_text(sum(1 for r in rows if bad(r)), len(rows))
 
 
-def summarise_span(legit, attacks, policy, inband=False):
+def summarise_span(legit, attacks, policy, inband=False, decide=True):
     """Rates of the checks with the span tests added, and the alias predictor's spread."""
     found = [r for r in legit if r["data"]["record"]["STATUS"] == fd.ST_OK]
+    kinds = KINDS[1:] + tuple(k for k in EXTRA_KINDS if attacks.get(k))
     span_rows(found, policy, inband)
-    for kind in KINDS[1:]:
+    for kind in kinds:
         span_rows(attacks[kind], policy, inband)
     print("span study policy: %s" % ", ".join("%s %s" % kv for kv in sorted(policy.items())))
     print("noise: %s" % ("in-band from four reference lags, capped %.1f dB above the host's" %
@@ -839,7 +1174,8 @@ def summarise_span(legit, attacks, policy, inband=False):
     # False alarms by N band and spacing
     alarm = lambda r: r["span_reason"] != 0
     print("false alarms with the span tests: %s (span tests alone %s)" % (
-        share(found, alarm), share(found, lambda r: r["span_reason"] == 1 << RSN_SPAN)))
+        share(found, alarm), share(found, lambda r: r["span_reason"] & ~SPAN_BITS == 0
+                                    and r["span_reason"] != 0)))
     for low, high in zip(PULSE_BINS[:-1], PULSE_BINS[1:]):
         rows = [r for r in found if low <= checked_count(r["desc"]) < high]
         if rows:
@@ -848,11 +1184,15 @@ def summarise_span(legit, attacks, policy, inband=False):
         rows = [r for r in found if r["desc"]["SPACING"] == spacing]
         print("  spacing %2d chips: %s" % (4 << spacing, share(rows, alarm)))
 
-    # Detection by attacker power, SNR, N, spacing and variant
+    print_groups("false alarms by channel", far_groups(found), alarm)
+
+    # Detection by attacker power, SNR, N, spacing, variant and counting condition
     caught = lambda r: r["span_reason"] != 0
-    for kind in KINDS[1:]:
+    for kind in kinds:
         rows = attacks[kind]
         print("%s with the span tests: detected %s" % (ATTACK_NAMES[kind], share(rows, caught)))
+        print_groups("by counting condition", condition_groups(rows), caught)
+        print_groups("by channel", far_groups(rows), caught)
         for label, index, edges in (("attacker", "attack_db", ATTACK_BINS),
                                     ("SNR", "snr", SNR_BINS)):
             for b, name in enumerate(bin_names(edges)):
@@ -915,7 +1255,9 @@ def summarise_span(legit, attacks, policy, inband=False):
     # What each test adds
     print("what each test adds with the span tests:")
     names = dict(TEST_NAMES)
-    names[RSN_SPAN] = "span tests"
+    names[RSN_SPAN] = "span lags"
+    names[fd.RSN_PRE] = "earlier lags"
+    names[fd.RSN_WEAK] = "weak first path"
     for bit, name in sorted(names.items()):
         lost = ["%s %d" % (ATTACK_NAMES[kind], sum(1 for r in attacks[kind]
                                                     if r["span_reason"] == 1 << bit))
@@ -940,54 +1282,105 @@ def summarise_span(legit, attacks, policy, inband=False):
 
     mode = "in-band noise" if inband else "host noise"
     passed = target_line("span study, %s, false alarms" % mode, sum(1 for r in found if alarm(r)),
-                         len(found), FALSE_ALARM_LIMIT, True)
+                         len(found), FALSE_ALARM_LIMIT, True, decide)
     for kind in KINDS[1:]:
         rows = attacks[kind]
         passed &= target_line("span study, %s, %s detection" % (mode, ATTACK_NAMES[kind]),
                               sum(1 for r in rows if caught(r)), len(rows),
-                              DETECTION_TARGET, False)
+                              DETECTION_TARGET, False, decide)
+    for kind in kinds[len(KINDS) - 1:]:
+        print("span study, %s, %s detection (no target, reported apart): %s" % (
+            mode, ATTACK_NAMES[kind], share(attacks[kind], caught)))
     return passed
 
 
 def verify_rates(found, attacks, policy):
-    """Verify build: the span tests at the host's floating-point first path."""
-    print("verify build, register placement only, span tests at the floating-point first path "
-          "with the host's alias terms:")
-    for kind, rows in [("legit", found)] + [(k, attacks[k]) for k in KINDS[1:]]:
+    """Verify build: the span tests at the host's candidate, with the host's alias terms.
+
+    The host takes its candidate through its own unconfined filter, so an
+    attacked frame counts here when that candidate moves, commit-only frames
+    included.
+    """
+    print("verify build, register placement only, span tests at the host's floating-point "
+          "first path through all 16 MF taps, with the host's alias terms:")
+    verify = attacks.get("verify", {})
+    for kind, rows in [("legit", found)] + [(k, verify.get(k, [])) for k in KINDS[1:] +
+                                            EXTRA_KINDS]:
         chosen = [r for r in rows if not r["desc"]["PLACE"]]
+        if kind != "legit" and not chosen:
+            continue
         hosts = [(r["data"].get("span") or {}).get("verify") for r in chosen]
         moved_lag = sum(1 for r, host in zip(chosen, hosts)
-                        if host and host["L"] != r["data"]["L"])
-        rejected = sum(1 for r in chosen
-                       if span_reason(r["data"], r["desc"], policy, verify=True)[0])
-        print("  %s: %d of %d rejected, %d with the host's lag not the model's" % (
-            ATTACK_NAMES.get(kind, "legitimate"), rejected, len(chosen), moved_lag))
+                        if host and host["L"] != r["data"].get("L"))
+        for r in chosen:
+            r["verify_reason"] = span_reason(r["data"], r["desc"], policy, verify=True)[0]
+        bad = (lambda r: r["verify_reason"] != 0)
+        print("  %s: %s rejected, %d with the host's lag not the model's" % (
+            ATTACK_NAMES.get(kind, "legitimate"), rate_text(sum(1 for r in chosen if bad(r)),
+                                                            len(chosen)), moved_lag))
+        if kind == "legit":
+            continue
+        print_groups("by counting condition of the host's candidate",
+                     condition_groups(chosen, "verify_condition"), bad)
+        if kind == "edlc":
+            print_groups("by variant", [(VARIANT_NAMES[v], [r for r in chosen
+                                                            if r.get("variant") == v])
+                                        for v in EDLC_SHARES], bad)
 
 
-def ahead(result):
-    """How far the attacked first path lies ahead of the true first path's peak, in samples."""
-    return result["path_lag"] + channel.MF_CENTRE - result["fp"] / 64.0
+def run(seed, frames, max_pulses, jobs, log, kinds=KINDS + EXTRA_KINDS, extra_frames=None):
+    """Legitimate frames and attacked frames of each kind, for one seed set.
 
-
-def run(seed, frames, max_pulses, jobs, log, kinds=KINDS):
-    """Legitimate frames and attacked frames of each kind, for one seed set."""
+    attacks also holds, under "verify", the drawn frames of each kind that
+    the verify build's host candidate counts.
+    """
     with multiprocessing.Pool(jobs) as pool:
         legit = []
         if "legit" in kinds:
             log("seed set %d: %d legitimate frames" % (seed, frames))
             legit, _ = collect(seed, "legit", frames, max_pulses, pool, log)
-        drawn = {kind: 0 for kind in KINDS[1:]}
-        attacks = {kind: [] for kind in KINDS[1:]}
-        for kind in [k for k in KINDS[1:] if k in kinds]:
-            log("seed set %d: drawing %s frames until %d moved the first path" % (
-                seed, ATTACK_NAMES[kind], frames))
-            results, hits = collect(seed, kind, frames, max_pulses, pool, log, moved)
+        drawn = {kind: 0 for kind in KINDS[1:] + EXTRA_KINDS}
+        attacks = {kind: [] for kind in KINDS[1:] + EXTRA_KINDS}
+        attacks["verify"] = {}
+        for kind in [k for k in KINDS[1:] + EXTRA_KINDS if k in kinds]:
+            wanted = frames if kind in KINDS or extra_frames is None else extra_frames
+            log("seed set %d: drawing %s frames until %d count" % (
+                seed, ATTACK_NAMES[kind], wanted))
+            results, hits = collect(seed, kind, wanted, max_pulses, pool, log, moved)
             drawn[kind] = len(results)
             if kind == "edlc":
                 drawn["variants"] = {v: sum(1 for r in results if r["variant"] == v)
                                      for v in EDLC_SHARES}
             attacks[kind] = hits
+            attacks["verify"][kind] = [r for r in results if r.get("verify_condition")]
     return legit, drawn, attacks
+
+
+def parse_limits(text):
+    """Failing counts of a regression run, as kind=count pairs."""
+    limits = {}
+    for item in text.split(","):
+        kind, count = item.split("=")
+        if kind not in KIND_CODES:
+            raise ValueError("unknown kind %s" % kind)
+        limits[kind] = int(count)
+    return limits
+
+
+def regression(counts, limits):
+    """Compare false alarms and misses with their stated limits; every limit must be met."""
+    passed = True
+    for kind, limit in sorted(limits.items(), key=lambda kv: KIND_CODES[kv[0]]):
+        name = "false alarms" if kind == "legit" else "%s misses" % ATTACK_NAMES[kind]
+        if kind not in counts:
+            print("regression, %s: not measured: FAIL" % name)
+            passed = False
+            continue
+        good = counts[kind] <= limit
+        print("regression, %s: %d, at most %d: %s" % (name, counts[kind], limit,
+                                                     "ok" if good else "FAIL"))
+        passed &= good
+    return passed
 
 
 def default_jobs():
@@ -1010,8 +1403,13 @@ def main(argv=None):
                         help="with --load, apply the current policy to the saved values")
     parser.add_argument("--span", action="store_true",
                         help="also run the span study: unexplained energy at F to F + CHK_SPAN")
-    parser.add_argument("--kinds", default=",".join(KINDS),
-                        help="kinds of frame to draw, of %s" % ", ".join(KINDS))
+    parser.add_argument("--kinds", default=",".join(KINDS + EXTRA_KINDS),
+                        help="kinds of frame to draw, of %s" % ", ".join(KINDS + EXTRA_KINDS))
+    parser.add_argument("--extra-frames", type=int,
+                        help="counted frames of the attacks without a target (default --frames)")
+    parser.add_argument("--regression",
+                        help="pass when the false alarms (legit) and misses of each kind are "
+                        "at most these, for example legit=4,cicada=60")
     parser.add_argument("--reach", action="store_true",
                         help="confine the MF taps to taps 6 to 9")
     args = parser.parse_args(argv)
@@ -1033,7 +1431,7 @@ def main(argv=None):
         log("%s run: seed set %d, at most %d pulses, %d processes" % (
             use, args.seed, args.max_pulses, args.jobs))
         legit, drawn, attacks = run(args.seed, args.frames, args.max_pulses, args.jobs, log,
-                                    args.kinds.split(","))
+                                    args.kinds.split(","), args.extra_frames)
         if args.save:
             with open(args.save, "wb") as out:
                 pickle.dump((legit, drawn, attacks), out)
@@ -1050,10 +1448,20 @@ def main(argv=None):
     else:
         log("host policy %s" % ", ".join("%s %d" % kv for kv in sorted(POLICY.items())))
     log("noise sigma %.1f LSB" % NOISE_SIGMA)
-    passed = summarise(legit, drawn, attacks, args.reevaluate and bool(args.load)) and formula_ok
+    frames = min([len(legit)] + [len(attacks[k]) for k in KINDS[1:]])
+    decide = frames >= DECIDING_FRAMES and not args.regression
+    met, counts = summarise(legit, drawn, attacks, args.reevaluate and bool(args.load), decide)
+    if args.regression:
+        passed = regression(counts, parse_limits(args.regression)) and formula_ok and \
+            counts["mismatches"] == 0
+    elif decide:
+        passed = met and formula_ok
+    else:
+        print("targets not decided: %d frames of each kind, %d needed" % (frames, DECIDING_FRAMES))
+        passed = False
     if SPAN:
-        summarise_span(legit, attacks, SPAN_POLICY)
-        summarise_span(legit, attacks, SPAN_POLICY, inband=True)
+        summarise_span(legit, attacks, SPAN_POLICY, decide=decide)
+        summarise_span(legit, attacks, SPAN_POLICY, inband=True, decide=decide)
     print("TEST PASSED" if passed else "TEST FAILED")
     return 0 if passed else 1
 
