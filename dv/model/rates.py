@@ -1384,8 +1384,8 @@ def regression(counts, limits):
 
 
 def default_jobs():
-    """Worker processes: every core but one, and at least one."""
-    return max(1, (os.cpu_count() or 2) - 1)
+    """Worker processes: every core this process may run on but one, and at least one."""
+    return max(1, len(os.sched_getaffinity(0)) - 1)
 
 
 def main(argv=None):
