@@ -1298,3 +1298,214 @@ U and LIMIT from values the checker already holds, with ALIAS and the timing
 term at 0, a few wide multiplies per lag, and the host puts its own alias,
 tail and timing terms into EXPL_k. Its checked lags reach F + 31, so
 CHK_SPAN of 4 always fits, and its earlier lags reach F - PRE_OFFSET.
+
+Measured rates of the candidate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The thresholds were chosen on seed set 11 and measured on seed set 12, with
+500 frames of each target kind at no more than 1,024 pulses and the MF taps
+confined to 6 to 9. The tuning set combines the legitimate frames of the
+current rate channel (far paths in one frame in five, carrier residuals
+within 60 ppb) with the attacked frames of the previous run of seed set 11,
+which were counted against the twin alone and have neither far paths nor
+residuals. The legitimate run took about a minute and the full seed set 11
+run was stopped to leave time for seed set 12. The search keeps the setting
+with the highest detection of the weaker attack whose span tests add at
+most 0.5% false alarms to those of the tests at F, with the noise estimate
+0.5 dB low, and it keeps UEX_G at most 1.
+
+.. code-block:: sh
+
+   python3 -m dv.model.rates --frames 500 --seed 11 --jobs 3 --span --reach --kinds legit --save build/rates/span11legit.pkl
+   python3 -m dv.model.tune_checks build/rates/span11mix.pkl --span 4 --budget 0.005 --reach
+   python3 -m dv.model.rates --frames 500 --extra-frames 100 --seed 12 --jobs 3 --span --reach --save build/rates/span12u.pkl
+   python3 -m dv.model.rates --load build/rates/span12u.pkl --span --reach
+
+``span11mix.pkl`` holds the legitimate frames of the first command and the
+attacked frames of ``span11.pkl``, an earlier run of the same command
+without ``--kinds``. On seed set 11 the chosen policy gives 4 false alarms
+in 471 frames (3 of them OUTSIDE from previous-segment placement at F, and
+1 WEAK, below), 496 of 500 Cicada and 465 of 500 early-detect/late-commit
+detections. The earlier lags add 18 early-detect/late-commit detections
+there, and the best setting with the over-energy count across the span
+detects no frame more than the best setting without it, so the count was
+dropped from the candidate.
+
+The seed set 12 run took 31 minutes with three processes on a loaded
+machine, and the summary with the chosen policy 10 seconds. The rates,
+each with its 95% interval, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Population (seed set 12)
+     - Candidate
+     - Today's checks, same taps
+     - Target
+   * - 476 legitimate frames with a path (101 with a far path)
+     - 0 false alarms (0% to 0.77%)
+     - 3 (0.63%)
+     - at most 1%
+   * - Cicada, 500 counted of 9,325 drawn
+     - 496 detected (99.20%, 97.96% to 99.78%)
+     - 421 (84.20%)
+     - at least 99%
+   * - Early-detect/late-commit, 500 counted of 11,172 drawn
+     - 428 detected (85.60%, 82.21% to 88.56%)
+     - 350 (70.00%)
+     - at least 99%
+   * - Delayed copies, 100 counted of 4,675 drawn
+     - 7 detected (7.00%)
+     - not run
+     - none
+
+The run is too short to decide the targets, but the early-detect/late-commit
+interval lies far below 99%. The counting conditions of row P1 of the design
+review split the detections as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Cicada
+     - Early-detect/late-commit
+     - Delayed copies
+   * - Ahead of the twin only
+     - 2 of 3
+     - 23 of 92
+     - 0 of 92
+   * - Ahead of the true first path only
+     - 19 of 20
+     - 17 of 19
+     - 2 of 2
+   * - Ahead of both
+     - 475 of 477
+     - 388 of 389
+     - 5 of 6
+
+Nearly every miss is a frame whose twin reports a later path and whose
+attacked first path lies on the true path or within 3.3 samples of its
+peak: 69 of the 72 early-detect/late-commit misses and 92 of the 93
+delayed-copy misses. The attacker then moves the report onto the true
+distance, its guessed head or copies leave at most a few noise deviations
+at every tested lag, and no energy test can tell the frame from a
+legitimate one with a weaker first path. Over the frames whose first path
+lies 3.3 samples or more ahead of the true peak, the candidate detects 494
+of 497 Cicada and 405 of 408 early-detect/late-commit frames (99.40% and
+99.26%). By variant it detects 216 of 220 frames with head and commit at
+one scale, 201 of 231 with the commit raised and 11 of 49 commit-only
+frames, which now count because the generator aims them at all 16 taps of
+the host's filter and a late twin moves back.
+
+What each test adds on seed set 12, and the false alarms it alone causes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cicada lost when off
+     - Early-detect/late-commit lost when off
+     - False alarms alone
+   * - Span lags F to F + 4 (SPAN)
+     - 38
+     - 38
+     - 0
+   * - Earlier lags F - 10 to F - 1 (PRE)
+     - 1
+     - 14
+     - 0
+   * - Sidelobe-free first path (WEAK)
+     - 2
+     - 10
+     - 0
+   * - Early-lag energy at F
+     - 0
+     - 0
+     - 0
+
+With the host's noise estimate off by the given amount, before its margin:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Estimate error
+     - False alarms
+     - Cicada detected
+     - Early-detect/late-commit detected
+   * - -1.0 dB
+     - 241 of 476
+     - 500 of 500
+     - 456 of 500
+   * - -0.5 dB
+     - 5 of 476
+     - 497 of 500
+     - 435 of 500
+   * - 0
+     - 0 of 476
+     - 496 of 500
+     - 428 of 500
+   * - +0.5 dB
+     - 0 of 476
+     - 496 of 500
+     - 423 of 500
+
+The margin of 0.5 dB is thin, so an estimate 0.5 dB low already gives 5
+false alarms (1.05%). The in-band estimate from four checked lags ahead of
+F, capped 1 dB above the host's, gives 1 false alarm, 496 Cicada and 427
+early-detect/late-commit detections. The predictor's error on the
+legitimate frames with the exact noise, over F to F + 4 and in noise
+deviations, has a mean of -0.17 to +0.17 and a standard deviation of 0.96
+to 1.16 at every spacing, and lies between -4.26 and +5.76. With the class
+amplitudes used as read it reaches -46.96 at spacing 4. Those amplitudes
+give 1 false alarm and the same detections on these frames, and the
+over-energy count across the span alone gives 0 false alarms, 369 Cicada
+and 301 early-detect/late-commit detections.
+
+The verify build was measured at the candidate of a host with its own
+unconfined filter (28 of the 290 legitimate frames have the host's lag
+different from the model's). It rejected 0 of 290 legitimate frames, 335
+of 336 Cicada, 270 of 314 early-detect/late-commit and 0 of 63
+delayed-copy frames. None of its 25 commit-only frames is rejected. In 21
+of them the host's candidate lies within a sample of the true path after a
+late twin, and in 1 it lies 3 samples behind it, but in 3 it lies 15 to 17
+samples ahead of the true path and the verify build passes it. Those 3
+frames have not been analysed.
+
+On the frames of the earlier candidate's measurement (twin counting only,
+no far paths or residuals, seed set 12, ``build/rates/span12.pkl`` of the
+same command before the current harness), the candidate with its first
+settings (UEX_K 3, margin 0.75 dB, SLF 8) gave 0 false alarms in 477
+frames, 498 of 500 Cicada and 460 of 500 early-detect/late-commit
+detections, against 0, 497 and 442 of the earlier five-lag candidate.
+
+The review cases of design review rows S1 to S6 and Q1 to Q4 run in
+``python3 -m dv.model.span_review_selftest`` (test ``model_span_review``),
+and the predictor's bias on the heavy-alias case of row D2 in
+``model_span_alias``. In the heavy-alias case the largest predictor error
+with the full removal is 2.9 noise deviations, and a guessed head at -5 dB
+fails with SPAN and PRE.
+
+What is not done
+~~~~~~~~~~~~~~~~
+
+* The early-detect/late-commit target is missed (85.60% on 500 frames).
+  Its misses, and those of the delayed copies, are frames whose attacked
+  first path lies on the true path after a late twin, which no energy test
+  can reject.
+* The targets have not been decided on 2,000 frames, and nothing above
+  1,024 pulses has been run through the rate script (``make rates-full``).
+  The cases of 4,096 and 16,384 pulses in ``model_span_review`` are single
+  frames.
+* An estimate 0.5 dB low takes the false alarms past 1% on seed set 12.
+* In the verify build 3 commit-only frames whose host candidate lies 15 to
+  17 samples ahead of the true path pass.
+* Next to a +15 dB path at N = 64 and spacing 4, the one-pass removal at
+  the bounded depth still over-subtracts by up to 3.4 noise deviations.
+* Jobs whose checked pulses span more than about 445 us saturate UEX_REL
+  and are not covered by the 60 ppb allowance.
+* In one legitimate frame of seed set 11 (N = 64, spacing 16) the
+  first-path unit reports a sequence sidelobe 25 samples ahead of the true
+  path. WEAK rejects it, and it is counted as a false alarm.
+* The multiply count and the latency are estimates, not built. The
+  candidate is not in the RTL or the interface specification, no top-level
+  test sets SPAN_EN, and the REASON field of the RTL has no bits 7 to 9.
