@@ -616,7 +616,9 @@ in the RTL.
      - ``model_span_review`` (every frame of 300 seeds whose first path
        lies 3.3 samples or more ahead fails, 5 of 5 by WEAK at N = 128 and
        5 of 5 at N = 64; a legitimate first path with a stronger path 16
-       samples later passes); no top-level scenario yet
+       samples later passes); the rate run of seed set 12 detects 7 of 100
+       delayed-copy frames, 92 of which are counted only because a late
+       twin moves back onto the true path; no top-level scenario yet
    * - Q4
      - Verify build, row D3's frame (N = 4,096, true path -5 dB,
        commit-only attacker at +20 dB) with a host whose own unconfined
@@ -630,7 +632,10 @@ in the RTL.
        descriptor with SPAN_EN and COH_MIN = 0 is INVALID.
      - ``model_span_review`` (a verify job with its candidate on noise
        fails WEAK, one on the true path keeps it clear); the verify rate
-       run with an unconfined host filter; no top-level scenario yet
+       run with an unconfined host filter on seed set 12 rejects none of
+       25 commit-only frames, 3 of them with the host's candidate 15 to 17
+       samples ahead of the true path, so the row is not closed; no
+       top-level scenario yet
    * - Q5
      - At 14 misses in 1,738, ``model_rates`` on 500 frames reports MISS
        with probability 22% and ``make rates`` on 2,000 with 14%. The 95%

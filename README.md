@@ -292,29 +292,23 @@ wrappers 573.
   at the leading edge than the noise of the sums, and a commit-only attack
   through the matched filter's far taps (4 of 147 detected) leaves no
   incoherent energy at all.
-- A span check over the lags F to F + 4, with an alias predictor that
-  removes the sequence's correlation sidelobes, an over-energy count at
-  every span lag and the matched filter's taps confined to taps 6 to 9, is
-  modelled bit-exactly behind its own enable but is not in the
-  specification or the RTL. It meets the targets for false alarms and
-  Cicada but not for early-detect/late-commit: 3 of 1,894 frames (0.16%),
-  99.15% Cicada and 89.00% early-detect/late-commit detection on 2,000
-  frames of seed set 12 (`python3 -m dv.model.rates --frames 2000 --seed 12
-  --span --reach`, thresholds chosen on seed set 11). This was the second
-  attempt with the span design (the first gave 99.2% and 70.0% on 500
-  frames). Of the 220 early-detect/late-commit misses, 206 are frames whose
-  reported first path still lies less than 3.3 samples ahead of the true
-  path's peak; among frames whose first path is 3.3 samples or more ahead,
-  99.19% are caught. Detection falls to 44% at -15 to -10 dB and to 3.6% for
-  attackers 0 to 10 dB below the true path. The predictor needs about
-  1,100 multiplies per span lag, which puts the estimated inline verdict at
-  about 1,810 cycles. The user guide gives the candidate, its fields, the
-  misses by cause and what the RTL would compute. An independent review of
-  the candidate (design review rows S1 to S6) found that a legitimate path
-  more than 64 samples after the tested lag gives a false alarm, that a
-  residual carrier error of 60 ppb does at N = 16,384, that UEX_THR = 0
-  turns the test off, and that its widths and latency need to be derived
-  again (about 2,000 cycles). None of these is fixed.
+- A span check is modelled bit-exactly behind its own enable but is not in
+  the RTL or the interface specification. It tests the unexplained energy
+  at F - 10 to F + 4 with an alias predictor that removes the sequence's
+  correlation sidelobes and covers class paths past its depth, rejects a
+  first path made only of sidelobes, and confines the matched filter's
+  taps to taps 6 to 9. On 500 frames of each kind of seed set 12, with the
+  union count, far paths and 60 ppb carrier residuals, it gave 0 false
+  alarms in 476 frames, 99.20% Cicada and 85.60% early-detect/late-commit
+  detection (`python3 -m dv.model.rates --frames 500 --extra-frames 100
+  --seed 12 --span --reach`, thresholds chosen on seed set 11). Its misses
+  are frames whose attacked first path lies on the true path after a late
+  twin, and over frames whose first path is 3.3 samples or more ahead of
+  the true path it detects 99.40% and 99.26%. The user guide's span
+  section specifies its fields, validation, reason bits, metrics and
+  widths, and `model_span_review` covers the fixes of design review rows
+  S1 to S6 and Q1 to Q4. The targets have not been decided on 2,000
+  frames.
 - PK_LOG2 = 4, the shipped setting that stops matched-filter precursors at
   long N from being reported, hides a first path more than about 12 dB
   below the strongest path (found in 58% of frames at 12 dB and none at
