@@ -633,9 +633,11 @@ in the RTL.
      - ``model_span_review`` (a verify job with its candidate on noise
        fails WEAK, one on the true path keeps it clear); the verify rate
        run with an unconfined host filter on seed set 12 rejects none of
-       25 commit-only frames, 3 of them with the host's candidate 15 to 17
-       samples ahead of the true path, so the row is not closed; no
-       top-level scenario yet
+       25 commit-only frames. In 21 the candidate lies on the true path
+       after a late twin, and in 3 it lies on a sequence sidelobe 15 to 17
+       samples ahead, which only the host's own sidelobe check (stated,
+       not modelled) would reject, so the row is not closed; no top-level
+       scenario yet
    * - Q5
      - At 14 misses in 1,738, ``model_rates`` on 500 frames reports MISS
        with probability 22% and ``make rates`` on 2,000 with 14%. The 95%

@@ -891,7 +891,8 @@ candidate is below the host's own noise threshold less a margin:
 ``|T[F]|^2 < 256 N * COH_MIN``
 
 The inline build can also apply the COH_MIN rule, and it does when COH_MIN
-is not 0.
+is not 0. Because the verify build cannot form xh(0), the host must apply
+the SLF_FRAC rule to its own CIR and withhold a candidate that fails it.
 
 Alias predictor
 ~~~~~~~~~~~~~~~
@@ -1467,9 +1468,15 @@ different from the model's). It rejected 0 of 290 legitimate frames, 335
 of 336 Cicada, 270 of 314 early-detect/late-commit and 0 of 63
 delayed-copy frames. None of its 25 commit-only frames is rejected. In 21
 of them the host's candidate lies within a sample of the true path after a
-late twin, and in 1 it lies 3 samples behind it, but in 3 it lies 15 to 17
-samples ahead of the true path and the verify build passes it. Those 3
-frames have not been analysed.
+late twin, and in 1 it lies 3 samples behind it. In the other 3 it lies
+15 to 17 samples ahead of the true path, on a sequence sidelobe of a
+stronger path. In two of them the unattacked twin reports the same
+sidelobe, so the attack did not move it. The inline build rejects all
+three with WEAK (sidelobe-free energy 0.6 to 4 sixteenths of THR), but the
+verify build has no CIR and passes them, because a sidelobe carries
+coherent energy above COH_MIN. The host must therefore apply the
+sidelobe-free rule to its own CIR before it hands over a candidate. The
+rate script does not model that rule yet.
 
 On the frames of the earlier candidate's measurement (twin counting only,
 no far paths or residuals, seed set 12, ``build/rates/span12.pkl`` of the
@@ -1497,8 +1504,9 @@ What is not done
   The cases of 4,096 and 16,384 pulses in ``model_span_review`` are single
   frames.
 * An estimate 0.5 dB low takes the false alarms past 1% on seed set 12.
-* In the verify build 3 commit-only frames whose host candidate lies 15 to
-  17 samples ahead of the true path pass.
+* In the verify build 3 frames whose host candidate lies on a sequence
+  sidelobe 15 to 17 samples ahead of the true path pass, because the host
+  rule that would reject them is stated but not modelled.
 * Next to a +15 dB path at N = 64 and spacing 4, the one-pass removal at
   the bounded depth still over-subtracts by up to 3.4 noise deviations.
 * Jobs whose checked pulses span more than about 445 us saturate UEX_REL
