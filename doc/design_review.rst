@@ -496,7 +496,7 @@ top-level test yet.
        The host's carrier estimate must be within 60 ppb, and the host
        writes UEX_REL as 1.5 times the coherent loss of a 60 ppb linear
        phase error over the checked pulses. The factor covers lags on the
-       slope of a strong path, where the loss reached 1.45 times the
+       slope of a strong path, where the loss reached 1.48 times the
        linear-phase value.
      - ``model_span_review`` (the case above at 0 and 60 ppb passes, and
        UEX_REL against the loss of a direct sum over the pulse positions);

@@ -1218,8 +1218,10 @@ The host's estimate of the carrier frequency must be within 60 ppb of the
 truth (the residual that NCO_INC leaves), and UEX_REL covers the coherent
 loss that such an error causes over the checked pulses. The factor 1.5
 covers the lags on the slope of a strong path, where the phase error also
-spoils the timing term, so the loss there reached 1.45 times the
-linear-phase value. At spacing 8 and N = 16,384 UEX_REL is 83. It
+spoils the timing term, so the loss there reached 1.48 times the
+linear-phase value (``model_span_review``, N = 16,384 at spacing 8 with a
++6 dB path 2 samples after the first). The factor leaves little room on
+that frame, and no other frame has been measured. At spacing 8 and N = 16,384 UEX_REL is 83. It
 saturates at 255 when the checked pulses span more than about 445 us, which
 only the longest jobs at spacing 16 do, and such jobs are not covered. The
 drift error of the same size moves a pulse by at most 0.06 samples over the
@@ -1510,7 +1512,9 @@ What is not done
 * Next to a +15 dB path at N = 64 and spacing 4, the one-pass removal at
   the bounded depth still over-subtracts by up to 3.4 noise deviations.
 * Jobs whose checked pulses span more than about 445 us saturate UEX_REL
-  and are not covered by the 60 ppb allowance.
+  and are not covered by the 60 ppb allowance, and the factor 1.5 on the
+  residual loss rests on one frame, where the loss reached 1.48 times the
+  linear-phase value.
 * In one legitimate frame of seed set 11 (N = 64, spacing 16) the
   first-path unit reports a sequence sidelobe 25 samples ahead of the true
   path. WEAK rejects it, and it is counted as a false alarm.

@@ -126,7 +126,7 @@ SPAN_BITS = (1 << fd.RSN_SPAN) | (1 << fd.RSN_PRE) | (1 << fd.RSN_WEAK)
 # Carrier frequency error that the host's NCO_INC leaves, at most, in parts per billion.
 # UEX_REL covers the coherent loss that it causes over the checked pulses, raised by
 # RESIDUAL_GAIN because on the slope of a strong path the loss also spoils the timing
-# term (up to 1.45 times the linear-phase loss in model_span_review).
+# term (up to 1.48 times the linear-phase loss in model_span_review).
 SPAN_RESIDUAL_PPB = 60.0
 RESIDUAL_GAIN = 1.5
 

@@ -250,6 +250,7 @@ def check_far_paths():
 def check_residual_carrier():
     """A 60 ppb residual carrier and drift error with a stronger path inside the span."""
     profile = (np.array([0.0, 2.0]), np.array([1.0, 2.0 * 1j]))
+    shares = {}
     for residual in (0.0, 0.06):
         desc = job(1, [4096] * 4, seed=0x6600)
         ppm = 12.0
@@ -258,7 +259,16 @@ def check_residual_carrier():
                               path_lag=100.0, profile=profile)
         frame_inc, phase = channel.nco_fields(frame)
         inc = channel.ppm_fields(ppm - residual)[1]
-        rec, metrics, _ = run(desc, frame, nco=(inc, phase))
+        rec, metrics, info = run(desc, frame, nco=(inc, phase))
+
+        # Keep the unexplained share of the coherent energy at F to F + 4
+        shares[residual] = []
+        for k in range(5):
+            i = info["fp"]["L"] - info["base"] + k
+            coherent = (float(info["acc"]["T_I"][i]) ** 2 + float(info["acc"]["T_Q"][i]) ** 2) \
+                / (256.0 * rec["N"])
+            left = float(info["acc"]["E"][i]) - coherent - rec["N"] * noise_of(desc)
+            shares[residual].append(left / coherent)
         check("N 16384, %.0f ppb residual, stronger path in the span passes" % (
             residual * 1000), span_clear(rec),
             "%s, UEX_REL %d, U less limit %s" % (bits(rec), desc["UEX_REL"],
@@ -269,8 +279,15 @@ def check_residual_carrier():
     phase = 2 * math.pi * rates.SPAN_RESIDUAL_PPB * 1e-9 * channel.CARRIER / \
         channel.SAMPLE_RATE * pos
     kept = abs(np.mean(np.exp(1j * phase))) ** 2
-    direct = rates.RESIDUAL_GAIN * (1 - kept) / kept
+    loss = (1 - kept) / kept
+    direct = rates.RESIDUAL_GAIN * loss
     field = desc["UEX_REL"] / float(1 << core.REL_FRACTION)
+    rise = [b - a for a, b in zip(shares[0.0], shares[0.06])]
+    print("  unexplained share added by 60 ppb at F to F + 4: %s, %.2f to %.2f times the "
+          "linear-phase loss %.4f" % (" ".join("%.4f" % v for v in rise), min(rise) / loss,
+                                       max(rise) / loss, loss))
+    check("raised loss covers the share that 60 ppb adds at every lag", max(rise) <= direct,
+          "largest %.4f, raised loss %.4f" % (max(rise), direct))
     check("UEX_REL holds the raised loss of a direct sum at the stated residual",
           direct <= field <= direct + 2.0 / (1 << core.REL_FRACTION),
           "%.4f against %.4f" % (field, direct))
