@@ -1171,7 +1171,7 @@ rejected frame.
    * - Timing term
      - 2^71
      - 72 bits unsigned
-   * - 256 N^2 E, 256 N^2 EXPL_k, N |T|^2
+   * - ``256 N^2 E``, ``256 N^2 EXPL_k``, ``N |T|^2``
      - 2^65, 2^68, 2^65
      - 69 bits unsigned
    * - U and LIMIT
