@@ -1,7 +1,6 @@
 // First-path definitions
 
-// Energy words of four lags
-localparam integer MRM_FP_PAR = 4;
+// Energy words of MRM_FP_PAR lags
 localparam integer MRM_FP_PAR_LOG2 = 2;
 localparam integer MRM_FP_HALF_W = MRM_FP_ENERGY_W / 2;
 

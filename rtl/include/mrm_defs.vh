@@ -54,6 +54,10 @@ localparam integer MRM_QUEUE_DEPTH = 4;
 localparam integer MRM_KEY_SLOTS = 8;
 localparam integer MRM_FIT_TAPS = 8;
 localparam integer MRM_DELAY_SAMPLES = 1280;
+
+// Lags that fp takes from a CIR row per cycle. A row lasts LANES / MRM_FP_PAR
+// cycles in fp, so the correlator spaces its write-back rows at least that far.
+localparam integer MRM_FP_PAR = 4;
 localparam integer MRM_ZEROIZE_BOUND = 16;
 
 // Position accumulator, Q.30 samples
