@@ -46,6 +46,8 @@ bind mrm_corr mrm_corr_checker #(
     .table_empty   (table_empty),
     .issue         (u_issue.issue),
     .cand_ready    (u_issue.cand_ready_q),
+    .head_wb       (u_issue.head_wb_q),
+    .wb_hold       (u_issue.wb_hold_q),
     .low_first     (u_issue.low_first_q),
     .head_key      (u_issue.head_key),
     .issue_start   (u_issue.selected_start),
@@ -56,7 +58,7 @@ bind mrm_corr mrm_corr_checker #(
     .ext_valid     (ext_valid_q),
     .task_valid_s4 (task_valid_s4),
     .task_row_s4   (task_row_s4),
-    .task_first_s4 (task_info_s4[1]),
-    .task_pulse_s4 (task_info_s4[16:3]),
+    .task_first_s3 (task_info_s3[1]),
+    .task_pulse_s3 (task_info_s3[16:3]),
     .sum_s4        (u_lanes.sum_s4)
 );

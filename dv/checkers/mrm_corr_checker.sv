@@ -49,6 +49,8 @@ module mrm_corr_checker #(
     table_empty,
     issue,
     cand_ready,
+    head_wb,
+    wb_hold,
     low_first,
     head_key,
     issue_start,
@@ -59,8 +61,8 @@ module mrm_corr_checker #(
     ext_valid,
     task_valid_s4,
     task_row_s4,
-    task_first_s4,
-    task_pulse_s4,
+    task_first_s3,
+    task_pulse_s3,
     sum_s4
 );
 
@@ -115,6 +117,8 @@ module mrm_corr_checker #(
   input logic table_empty;
   input logic [ROWS-1:0] issue;
   input logic [ROWS-1:0] cand_ready;
+  input logic [ROWS-1:0] head_wb;
+  input logic wb_hold;
   input logic [ROWS*(ROWS-1)/2-1:0] low_first;
   input logic [ROWS*KEY_W-1:0] head_key;
   input logic [KEY_W-2:0] issue_start;
@@ -125,8 +129,8 @@ module mrm_corr_checker #(
   input logic ext_valid;
   input logic task_valid_s4;
   input logic [ROW_W-1:0] task_row_s4;
-  input logic task_first_s4;
-  input logic [MRM_EV_PULSE_W-1:0] task_pulse_s4;
+  input logic task_first_s3;
+  input logic [MRM_EV_PULSE_W-1:0] task_pulse_s3;
   input logic [LANES*2*MRM_CIR_W-1:0] sum_s4;
 
   localparam int TRACK_ROW = (TRACK_LAG / LANES) % ROWS;
@@ -161,9 +165,20 @@ module mrm_corr_checker #(
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $onehot0(issue))
   else $error("mrm_corr %m: more than one task issued");
 
+  // A row whose head is a write-back task sits out while the hold is on
+  logic [ROWS-1:0] eligible;
+  logic [ROWS-1:0] wb_held;
+
+  assign wb_held  = cand_ready & head_wb & {ROWS{wb_hold}};
+  assign eligible = cand_ready & ~wb_held;
+
   a_issue_when_ready :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) run && (|cand_ready) |-> (|issue))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) run && (|eligible) |-> (|issue))
   else $error("mrm_corr %m: no task issued while rows are ready");
+
+  a_issue_eligible :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) (issue & ~eligible) == '0)
+  else $error("mrm_corr %m: task issued from a row that is not ready or is held");
 
   // Every pair of ready rows is ordered by its head keys
   for (genvar low = 0; low < ROWS; low++) begin : g_age_low
@@ -266,6 +281,8 @@ module mrm_corr_checker #(
   logic        [         IDX_W-1:0] previous_pos_q;
   logic                             crowded_q;
   logic                             late_seen_q;
+  logic                             seg1_last_seen_q;
+  logic                             seg1_last_again_q;
   int                               shortfall_q;
   int                               backlog_limit;
   int                               issue_age;
@@ -288,20 +305,28 @@ module mrm_corr_checker #(
   // Measure the load that the event stream really gives
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      first_event_q <= 1'b1;
-      crowded_q     <= 1'b0;
-      late_seen_q   <= 1'b0;
-      shortfall_q   <= 0;
+      first_event_q     <= 1'b1;
+      crowded_q         <= 1'b0;
+      late_seen_q       <= 1'b0;
+      shortfall_q       <= 0;
+      seg1_last_seen_q  <= 1'b0;
+      seg1_last_again_q <= 1'b0;
     end else if ($rose(seq_arm) || seq_end) begin
-      first_event_q <= 1'b1;
-      crowded_q     <= 1'b0;
-      late_seen_q   <= 1'b0;
-      shortfall_q   <= 0;
+      first_event_q     <= 1'b1;
+      crowded_q         <= 1'b0;
+      late_seen_q       <= 1'b0;
+      shortfall_q       <= 0;
+      seg1_last_seen_q  <= 1'b0;
+      seg1_last_again_q <= 1'b0;
     end else begin
       if (sch_c_valid && sch_c_ready) begin
         int interval;
         interval = int'(sch_c_event[POS_LSB+:IDX_W]) - int'(previous_pos_q);
         first_event_q <= 1'b0;
+        if (sch_c_event[MRM_EV_SEG1_LAST_LSB]) begin
+          seg1_last_seen_q <= 1'b1;
+          if (seg1_last_seen_q) seg1_last_again_q <= 1'b1;
+        end
         if (!first_event_q && !sch_c_event[MRM_EV_SEG_FIRST_LSB]) begin
           if (interval < 2 * active_rows - 1) begin
             crowded_q <= 1'b1;
@@ -323,7 +348,7 @@ module mrm_corr_checker #(
   end
 
   assign stream_legal = active_rows >= 1 && active_rows <= ROWS && int'(window) % LANES == 0 &&
-      !crowded_q && shortfall_q <= SHORTFALL_MAX && !late_seen_q && !late;
+      !crowded_q && shortfall_q <= SHORTFALL_MAX && !late_seen_q && !late && !seg1_last_again_q;
 
   // Age of the issued task in samples since its last sample arrived
   assign issue_age = int'((wr_count[KEY_W-2:0] - issue_start - (KEY_W - 1)'(LANES)) %
@@ -358,14 +383,15 @@ module mrm_corr_checker #(
         backlog_limit
     );
 
-  // Write-back spacing. Row j + 1 of segment 1's last pulse is ready LANES
-  // samples after row j, each issues within the backlog bound and the writer
-  // adds at most two samples a cycle, so write-back rows lie at least
-  // (LANES - bound) / 2 cycles apart. At LANES = 128 the bound is at most 56
-  // samples, which leaves the 32 cycles that the fp reader needs per row.
-  // The gap is counted across job ends too, as the fp proof assumes it.
+  // Write-back spacing. The issue logic holds a write-back task until the
+  // one before is WB_GAP cycles old, the time the fp reader takes per row,
+  // so the spacing holds for every event stream. The gap is counted across
+  // job ends too, as the fp proof assumes it.
+  localparam int WB_GAP = (LANES > MRM_FP_PAR) ? LANES / MRM_FP_PAR : 1;
+
   int wb_gap_q;
   int wb_gap_min_q;
+  int wb_held_cycles_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,23 +405,40 @@ module mrm_corr_checker #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wb_gap_min_q <= LANES;
+      wb_gap_min_q     <= LANES;
+      wb_held_cycles_q <= 0;
     end else if ($rose(seq_arm)) begin
-      wb_gap_min_q <= LANES;
-    end else if (cor_wb_valid && wb_gap_q < wb_gap_min_q) begin
-      wb_gap_min_q <= wb_gap_q;
+      wb_gap_min_q     <= LANES;
+      wb_held_cycles_q <= 0;
+    end else begin
+      if (cor_wb_valid && wb_gap_q < wb_gap_min_q) wb_gap_min_q <= wb_gap_q;
+      if (run && (|wb_held)) wb_held_cycles_q <= wb_held_cycles_q + 1;
     end
   end
 
   // Report the closest write-back rows of each job
   always @(posedge clk) begin
-    if (reset_seen && rst_n && run && $rose(cor_done) && stream_legal && wb_gap_min_q < LANES) begin
-      $display("mrm_corr %m: write-back rows at least %0d cycles apart, bound %0d", wb_gap_min_q,
-               (LANES - backlog_limit + 1) / 2);
+    if (reset_seen && rst_n && run && $rose(cor_done) && wb_gap_min_q < LANES) begin
+      $display("mrm_corr %m: write-back rows at least %0d cycles apart, held %0d cycles",
+               wb_gap_min_q, wb_held_cycles_q);
     end
   end
 
   a_wb_spacing :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) cor_wb_valid |-> wb_gap_q >= WB_GAP)
+  else
+    $error(
+        "mrm_corr %m: write-back row %0d cycles after the one before, least %0d", wb_gap_q, WB_GAP
+    );
+
+  // Under a legal load row j + 1 of segment 1's last pulse is ready LANES
+  // samples after row j, each issues within the backlog bound and the
+  // writer adds at most two samples a cycle, so write-back rows lie at least
+  // (LANES - bound) / 2 cycles apart. Where that is WB_GAP or more (LANES =
+  // 128, bound at most 56 samples) the hold must never meet a ready
+  // write-back task, so it costs no latency. At smaller LANES the bound is
+  // too coarse to say so.
+  a_wb_spacing_legal :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || seq_end)
       run && stream_legal && cor_wb_valid |-> 2 * wb_gap_q >= LANES - backlog_limit)
   else
@@ -404,6 +447,14 @@ module mrm_corr_checker #(
         wb_gap_q,
         (LANES - backlog_limit + 1) / 2
     );
+
+  a_wb_hold_idle :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || seq_end)
+      run && stream_legal && LANES - backlog_limit >= 2 * WB_GAP |-> wb_held == '0)
+  else $error("mrm_corr %m: write-back hold met a ready task under a legal load");
+
+  c_wb_hold :
+  cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) run && (|wb_held));
 
   a_window_kept :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || seq_end)
@@ -420,27 +471,29 @@ module mrm_corr_checker #(
   // s_p * y[t_p + TRACK_LAG]. Tasks on one row land in pulse order, so each
   // landing on the lag's row pops one term and must write the previous sum of
   // the lag plus that term.
-  logic signed [     25:0] term_i       [TERMS];
-  logic signed [     25:0] term_q       [TERMS];
-  logic        [     13:0] term_pulse   [TERMS];
-  logic        [IDX_W-1:0] pending_pos  [TERMS];
-  logic        [     13:0] pending_pulse[TERMS];
-  logic                    pending_neg  [TERMS];
-  int                      pending_head;
-  int                      pending_tail;
-  int                      term_head;
-  int                      term_tail;
-  logic signed [     25:0] shadow_i;
-  logic signed [     25:0] shadow_q;
-  logic                    track_active;
-  logic                    track_land;
-  logic signed [     25:0] land_i;
-  logic signed [     25:0] land_q;
-  logic signed [     25:0] expect_i;
-  logic signed [     25:0] expect_q;
-  logic                    term_ready;
-  logic                    overrun_seen;
-  logic                    lag_off;
+  logic signed [              25:0] term_i        [TERMS];
+  logic signed [              25:0] term_q        [TERMS];
+  logic        [              13:0] term_pulse    [TERMS];
+  logic        [         IDX_W-1:0] pending_pos   [TERMS];
+  logic        [              13:0] pending_pulse [TERMS];
+  logic                             pending_neg   [TERMS];
+  int                               pending_head;
+  int                               pending_tail;
+  int                               term_head;
+  int                               term_tail;
+  logic signed [              25:0] shadow_i;
+  logic signed [              25:0] shadow_q;
+  logic                             track_active;
+  logic                             track_land;
+  logic signed [              25:0] land_i;
+  logic signed [              25:0] land_q;
+  logic signed [              25:0] expect_i;
+  logic signed [              25:0] expect_q;
+  logic                             term_ready;
+  logic                             task_first_s4;
+  logic        [MRM_EV_PULSE_W-1:0] task_pulse_s4;
+  logic                             overrun_seen;
+  logic                             lag_off;
 
   assign track_active = TRACK_LAG < int'(window);
   assign track_land = task_valid_s4 && (int'(task_row_s4) == TRACK_ROW) && track_active;
@@ -513,6 +566,12 @@ module mrm_corr_checker #(
   end
 
   assign lag_off = !reset_seen || !rst_n || seq_end || overrun_seen || cor_overrun;
+
+  // Carry the task's flags to the landing
+  always_ff @(posedge clk) begin
+    task_first_s4 <= task_first_s3;
+    task_pulse_s4 <= task_pulse_s3;
+  end
 
   always_ff @(posedge clk) begin
     if (track_land) begin

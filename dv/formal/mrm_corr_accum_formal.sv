@@ -258,12 +258,20 @@ module mrm_corr_accum_formal (
   // solver away from comparing two chains of 26-bit adds.
   assign prior_i = lag_q[0] ? dut.u_lanes.g_lane[1].prior_i : dut.u_lanes.g_lane[0].prior_i;
   assign prior_q = lag_q[0] ? dut.u_lanes.g_lane[1].prior_q : dut.u_lanes.g_lane[0].prior_q;
-  assign lane_i = dut.lanes_s4[24*lag_q[0]+:12];
-  assign lane_q = dut.lanes_s4[24*lag_q[0]+12+:12];
+  assign lane_i  = dut.lanes_s4[24*lag_q[0]+:12];
+  assign lane_q  = dut.lanes_s4[24*lag_q[0]+12+:12];
+
+  // Carry the task's pulse and first flag to the landing
+  logic [2:0] task_pulse_s4;
+  logic       task_first_s4;
+  always_ff @(posedge clk) begin
+    task_pulse_s4 <= dut.task_info_s3[3+:3];
+    task_first_s4 <= dut.task_info_s3[1];
+  end
 
   assign land = dut.task_valid_s4 && (dut.task_row_s4 == lag_q[2:1]);
-  assign land_pulse = dut.task_info_s4[3+:3] == pulse_q;
-  assign land_first = dut.task_info_s4[1];
+  assign land_pulse = task_pulse_s4 == pulse_q;
+  assign land_first = task_first_s4;
   assign land_i = dut.u_lanes.sum_s4[SumW*lag_q[0]+:MRM_CIR_W];
   assign land_q = dut.u_lanes.sum_s4[SumW*lag_q[0]+MRM_CIR_W+:MRM_CIR_W];
 

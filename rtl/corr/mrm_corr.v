@@ -53,7 +53,6 @@ module mrm_corr #(
   localparam integer INFO_W = 3 + MRM_EV_PULSE_W;
   localparam integer INFO_NEG = 0;
   localparam integer INFO_FIRST = 1;
-  localparam integer INFO_SEG1_LAST = 2;
   localparam integer START_COPIES = (LANES >= 16) ? LANES / 16 : 1;
 
   input wire clk;
@@ -116,15 +115,18 @@ module mrm_corr #(
   wire                              task_valid_s1;
   wire [                 ROW_W-1:0] task_row_s1;
   wire [START_COPIES*(KEY_W-1)-1:0] task_start_s1;
+  wire                              task_wb_s1;
   reg                               task_valid_s2;
   reg  [                 ROW_W-1:0] task_row_s2;
+  reg                               task_wb_s2;
   wire [                INFO_W-1:0] task_info_s2;
   reg                               task_valid_s3;
   reg  [                 ROW_W-1:0] task_row_s3;
+  reg                               task_wb_s3;
   reg  [                INFO_W-1:0] task_info_s3;
   reg                               task_valid_s4;
   reg  [                 ROW_W-1:0] task_row_s4;
-  reg  [                INFO_W-1:0] task_info_s4;
+  reg                               task_wb_s4;
   wire [        LANES*SAMPLE_W-1:0] lanes_s4;
   wire                              pipe_busy;
 
@@ -172,6 +174,7 @@ module mrm_corr #(
       .rst_n         (rst_n),
       .clear         (clear),
       .run           (run_q),
+      .place         (place_q),
       .row_count     (window[LANE_W+:ROW_W+1]),
       .wr_step       (wr_step),
       .ev_valid      (sch_c_valid),
@@ -183,6 +186,7 @@ module mrm_corr #(
       .task_valid_s1 (task_valid_s1),
       .task_row_s1   (task_row_s1),
       .task_start_s1 (task_start_s1),
+      .task_wb_s1    (task_wb_s1),
       .task_info_s2  (task_info_s2)
   );
 
@@ -219,10 +223,12 @@ module mrm_corr #(
 
   always @(posedge clk) begin
     task_row_s2  <= task_row_s1;
+    task_wb_s2   <= task_wb_s1;
     task_row_s3  <= task_row_s2;
+    task_wb_s3   <= task_wb_s2;
     task_info_s3 <= task_info_s2;
     task_row_s4  <= task_row_s3;
-    task_info_s4 <= task_info_s3;
+    task_wb_s4   <= task_wb_s3;
   end
 
   // Register read requests, fp first
@@ -257,7 +263,7 @@ module mrm_corr #(
       .task_first_s3(task_info_s3[INFO_FIRST]),
       .task_valid_s4(task_valid_s4),
       .task_row_s4  (task_row_s4),
-      .task_wb_s4   (place_q && task_info_s4[INFO_SEG1_LAST]),
+      .task_wb_s4   (task_wb_s4),
       .lanes_s4     (lanes_s4),
       .ext_row_req  (fp_rd_req),
       .ext_lane_req (dma_rd_req),

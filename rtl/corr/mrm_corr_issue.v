@@ -15,6 +15,7 @@ module mrm_corr_issue #(
     rst_n,
     clear,
     run,
+    place,
     row_count,
     wr_step,
     ev_valid,
@@ -26,6 +27,7 @@ module mrm_corr_issue #(
     task_valid_s1,
     task_row_s1,
     task_start_s1,
+    task_wb_s1,
     task_info_s2
 );
 
@@ -37,6 +39,9 @@ module mrm_corr_issue #(
   localparam [31:0] PAIR = 32'd2;
   localparam [31:0] SKIP = 32'd2;
   localparam integer PAIRS = ROWS * (ROWS - 1) / 2;
+  localparam integer WB_GAP = (LANES > MRM_FP_PAR) ? LANES / MRM_FP_PAR : 1;
+  localparam integer WAIT_W = $clog2(WB_GAP) + 1;
+  localparam [31:0] WB_WAIT = WB_GAP - 1;
 
   // Task info fields
   localparam integer INFO_NEG = 0;
@@ -48,6 +53,7 @@ module mrm_corr_issue #(
   input wire rst_n;
   input wire clear;
   input wire run;
+  input wire place;
   input wire [ROW_W:0] row_count;
   input wire wr_step;
   input wire ev_valid;
@@ -59,6 +65,7 @@ module mrm_corr_issue #(
   output reg task_valid_s1;
   output reg [ROW_W-1:0] task_row_s1;
   output reg [COPIES*(KEY_W-1)-1:0] task_start_s1;
+  output reg task_wb_s1;
   output reg [INFO_W-1:0] task_info_s2;
 
   // Open-pulse table, every pulse that still owes a task to some row
@@ -79,15 +86,25 @@ module mrm_corr_issue #(
   reg     [      ROWS-1:0] cand_ready_q;
   reg     [      ROWS-1:0] cand_overrun_q;
   reg     [      ROWS-1:0] row_active_q;
+  reg     [      ROWS-1:0] head_wb_q;
+  reg     [      ROWS-1:0] next_wb_q;
+  reg     [      ROWS-1:0] skip_wb_q;
   wire    [KEY_W*ROWS-1:0] head_key;
   wire    [KEY_W*ROWS-1:0] next_key;
 
   // Pair order
   reg     [     PAIRS-1:0] low_first_q;
 
+  // Write-back spacing
+  reg     [    WAIT_W-1:0] wb_wait_q;
+  reg                      wb_hold_q;
+  wire    [    WAIT_W-1:0] wb_wait_d;
+  wire                     wb_issue;
+
   wire                     accept;
   wire    [     IDX_W-1:0] ev_pos;
   wire    [    INFO_W-1:0] ev_info;
+  wire    [      ROWS-1:0] eligible;
   wire    [      ROWS-1:0] issue;
   wire    [      ROWS-1:0] at_retire;
   wire                     retire;
@@ -108,7 +125,7 @@ module mrm_corr_issue #(
   assign ev_pos = ev_data[MRM_EV_POS_LSB+:IDX_W];
   assign ev_info[INFO_NEG] = ev_data[MRM_EV_NEG_LSB] && !clear;
   assign ev_info[INFO_FIRST] = ev_data[MRM_EV_CIR_FIRST_LSB];
-  assign ev_info[INFO_SEG1_LAST] = ev_data[MRM_EV_SEG1_LAST_LSB];
+  assign ev_info[INFO_SEG1_LAST] = ev_data[MRM_EV_SEG1_LAST_LSB] && place;
   assign ev_info[INFO_W-1:INFO_PULSE_LSB] = ev_data[MRM_EV_PULSE_LSB+:INFO_W-INFO_PULSE_LSB];
 
   // Drop every polarity at a job end. An event taken in the clear cycle is
@@ -187,6 +204,9 @@ module mrm_corr_issue #(
       wire [IDX_W-1:0] step_pos;
       wire [IDX_W-1:0] next_pos;
       wire [IDX_W-1:0] head_pos_d;
+      wire             next_wb;
+      wire             stay_wb;
+      wire             step_wb;
       wire             head_due;
       wire             next_due;
       wire             stay_ready;
@@ -200,15 +220,18 @@ module mrm_corr_issue #(
       assign next_from_event = (next_cursor == write_ptr_q);
       assign skip_from_event = (skip_cursor == write_ptr_q);
       assign next_pos = stepped_q[j] ? skip_pos_q[j] : next_pos_q[j];
+      assign next_wb = stepped_q[j] ? skip_wb_q[j] : next_wb_q[j];
 
       // Keep the head
       assign stay_valid = !head_from_event || accept;
       assign stay_pos = head_from_event ? ev_pos : head_pos_q[j];
+      assign stay_wb = head_from_event ? ev_info[INFO_SEG1_LAST] : head_wb_q[j];
       assign stay_overrun = stay_valid && ($signed({2'b00, stay_pos}) < $signed(keep_limit_q[j]));
 
       // Step to the next pulse
       assign step_valid = !next_from_event || accept;
       assign step_pos = next_from_event ? ev_pos : next_pos;
+      assign step_wb = next_from_event ? ev_info[INFO_SEG1_LAST] : next_wb;
       assign step_overrun = step_valid && ($signed({2'b00, step_pos}) < $signed(keep_limit_q[j]));
 
       // A head taken from the event bus is held back for one cycle, because
@@ -236,6 +259,9 @@ module mrm_corr_issue #(
           cand_ready_q[j]   <= 1'b0;
           cand_overrun_q[j] <= 1'b0;
           row_active_q[j]   <= 1'b0;
+          head_wb_q[j]      <= 1'b0;
+          next_wb_q[j]      <= 1'b0;
+          skip_wb_q[j]      <= 1'b0;
         end else if (clear) begin
           cursor_q[j]       <= {PTR_W{1'b0}};
           head_pos_q[j]     <= {IDX_W{1'b0}};
@@ -247,18 +273,27 @@ module mrm_corr_issue #(
           cand_ready_q[j]   <= 1'b0;
           cand_overrun_q[j] <= 1'b0;
           row_active_q[j]   <= (j < row_count);
+          head_wb_q[j]      <= 1'b0;
+          next_wb_q[j]      <= 1'b0;
+          skip_wb_q[j]      <= 1'b0;
         end else begin
           if (issue[j]) begin
             cursor_q[j] <= next_cursor;
           end
           head_pos_q[j] <= head_pos_d;
           next_pos_q[j] <= step_pos;
-          stepped_q[j]  <= issue[j];
+          stepped_q[j] <= issue[j];
+
+          // Follow the write-back flag of the head
+          head_wb_q[j] <= issue[j] ? step_wb : stay_wb;
+          next_wb_q[j] <= step_wb;
 
           // Fetch the pulse after the next one. It is read every cycle, so
           // synthesis cannot share one table read between the rows and put
           // it behind the choice.
           skip_pos_q[j] <= skip_from_event ? ev_pos : pulse_pos[skip_cursor[OPEN_W-1:0]];
+          skip_wb_q[j] <= skip_from_event ? ev_info[INFO_SEG1_LAST] :
+              pulse_info[skip_cursor[OPEN_W-1:0]][INFO_SEG1_LAST];
           if (wr_step) begin
             ready_limit_q[j] <= ready_limit_q[j] + PAIR[LIM_W-1:0];
             keep_limit_q[j]  <= keep_limit_q[j] + PAIR[LIM_W-1:0];
@@ -310,18 +345,37 @@ module mrm_corr_issue #(
       for (k = 0; k < ROWS; k = k + 1) begin : g_rival
         if (k < j) begin : g_lower
           localparam integer BIT = k * ROWS - k * (k + 1) / 2 + j - k - 1;
-          assign beaten[k] = cand_ready_q[k] && low_first_q[BIT];
+          assign beaten[k] = eligible[k] && low_first_q[BIT];
         end else if (k > j) begin : g_higher
           localparam integer BIT = j * ROWS - j * (j + 1) / 2 + k - j - 1;
-          assign beaten[k] = cand_ready_q[k] && !low_first_q[BIT];
+          assign beaten[k] = eligible[k] && !low_first_q[BIT];
         end else begin : g_self
           assign beaten[k] = 1'b0;
         end
       end
 
-      assign issue[j] = run && cand_ready_q[j] && !(|beaten);
+      assign issue[j] = run && eligible[j] && !(|beaten);
     end
   endgenerate
+
+  // Hold a write-back task until the one issued before is WB_GAP cycles old,
+  // the time fp takes for a row. Its row waits with the task while the other
+  // rows go on issuing. At full size a legal event stream never meets the
+  // hold, and a stream that backs up past the sample window ends in OVERRUN.
+  // A job end leaves the wait running, so the spacing holds across jobs.
+  assign eligible = cand_ready_q & ~({ROWS{wb_hold_q}} & head_wb_q);
+  assign wb_issue = |(issue & head_wb_q);
+  assign wb_wait_d = wb_issue ? WB_WAIT[WAIT_W-1:0] : wb_wait_q - {{(WAIT_W - 1) {1'b0}}, |wb_wait_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_wait_q <= {WAIT_W{1'b0}};
+      wb_hold_q <= 1'b0;
+    end else begin
+      wb_wait_q <= wb_wait_d;
+      wb_hold_q <= |wb_wait_d;
+    end
+  end
 
   // Select the issued row
   always @(*) begin
@@ -348,6 +402,7 @@ module mrm_corr_issue #(
 
   always @(posedge clk) begin
     task_row_s1  <= selected_row;
+    task_wb_s1   <= wb_issue;
     task_slot_s1 <= selected_cursor;
     task_info_s2 <= pulse_info[task_slot_s1];
   end

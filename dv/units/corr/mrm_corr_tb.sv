@@ -717,7 +717,7 @@ module mrm_corr_tb #(
         timeout = span + 20 * pulse_count + 200;
         while (seg1_tasks < end_after && timeout > 0) begin
           @(negedge clk);
-          if (dut.task_valid_s2 && dut.task_info_s2[dut.INFO_SEG1_LAST]) seg1_tasks++;
+          if (dut.task_valid_s2 && dut.task_info_s2[dut.u_issue.INFO_SEG1_LAST]) seg1_tasks++;
           timeout--;
         end
         checks++;
