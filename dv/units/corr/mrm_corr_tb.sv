@@ -18,6 +18,7 @@ module mrm_corr_tb #(
   localparam int MAX_SAMPLES = 1 << 20;
   localparam int MAX_PULSES = 4096;
   localparam longint ONE = 64'd1 << 30;
+  localparam int WB_GAP = (LANES > MRM_FP_PAR) ? LANES / MRM_FP_PAR : 1;
 
   // Frame description
   typedef struct {
@@ -34,6 +35,9 @@ module mrm_corr_tb #(
     int    late_pulse;
     int    valid_gap_pct;
     int    hold_pct;
+    int    burst;
+    int    burst_spacing;
+    bit    all_wb;
   } frame_t;
 
   logic                         clk = 1'b0;
@@ -101,6 +105,8 @@ module mrm_corr_tb #(
   bit                           end_q;
   bit                           wb_closed;
   int                           wb_count;
+  int                           wb_last_cycle;
+  int                           wb_gap_min;
   int                           lane_lags          [       $];
   int                           lane_due           [       $];
   int                           lane_checks = 0;
@@ -201,7 +207,7 @@ module mrm_corr_tb #(
     for (p = 0; p < total; p++) begin
       seg = (p < frame.seg_len[0]) ? 0 : 1;
       if (p > 0) begin
-        acc += frame.spacing * rate;
+        acc += (p < frame.burst ? frame.burst_spacing : frame.spacing) * rate;
         if (p == frame.seg_len[0]) acc += 2 * frame.gap * rate;
       end
       pulse_pos[p] = int'((acc + (ONE >> 1)) >>> 30);
@@ -211,7 +217,8 @@ module mrm_corr_tb #(
     pulse_count = total;
     slips = 0;
     for (p = 1; p < total; p++) begin
-      if (p != frame.seg_len[0] && pulse_pos[p] - pulse_pos[p-1] != frame.spacing) slips++;
+      if (p != frame.seg_len[0] && p >= frame.burst && pulse_pos[p] - pulse_pos[p-1] != frame.spacing)
+        slips++;
     end
     span = pulse_pos[total-1] + frame.window;
     if (span % 2 == 1) span++;
@@ -252,7 +259,8 @@ module mrm_corr_tb #(
     ev[MRM_EV_SEG_LSB+:2] = pulse_seg[p][1:0];
     ev[MRM_EV_CIR_LSB] = !frame.place || pulse_seg[p] == 1;
     ev[MRM_EV_CIR_FIRST_LSB] = restart;
-    ev[MRM_EV_SEG1_LAST_LSB] = (frame.segments > 1) && (p == frame.seg_len[0] - 1);
+    ev[MRM_EV_SEG1_LAST_LSB] = (frame.segments > 1) &&
+        (p == frame.seg_len[0] - 1 || (frame.all_wb && p < frame.seg_len[0]));
     ev[MRM_EV_LAST_LSB] = (p == pulse_count - 1);
     ev[MRM_EV_SEG_FIRST_LSB] = (p == 0) || (p == frame.seg_len[0]);
     return ev;
@@ -321,7 +329,7 @@ module mrm_corr_tb #(
       row = int'(cor_wb_row);
       if (!frame.place) fail("write-back without previous-segment placement");
       if (row >= frame.window / LANES) fail($sformatf("write-back of inactive row %0d", row));
-      else begin
+      else if (!frame.all_wb) begin
         if (wb_seen[row]) fail($sformatf("row %0d written back twice", row));
         wb_seen[row] = 1'b1;
         check_row("write-back", row, cor_wb_i, cor_wb_q, seg1_i, seg1_q);
@@ -349,6 +357,25 @@ module mrm_corr_tb #(
       end_q <= seq_end;
       if (seq_arm && !arm_q) wb_closed <= 1'b0;
       else if (end_q) wb_closed <= 1'b1;
+    end
+  end
+
+  // Space write-back rows by the fp reader's row time, across job ends too
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_last_cycle <= -WB_GAP;
+    end else if (cor_wb_valid) begin
+      checks++;
+      if (cycle - wb_last_cycle < WB_GAP) begin
+        fail($sformatf(
+             "write-back of row %0d %0d cycles after the one before, least %0d",
+             cor_wb_row,
+             cycle - wb_last_cycle,
+             WB_GAP
+             ));
+      end
+      if (cycle - wb_last_cycle < wb_gap_min) wb_gap_min = cycle - wb_last_cycle;
+      wb_last_cycle <= cycle;
     end
   end
 
@@ -484,6 +511,7 @@ module mrm_corr_tb #(
              frame.place, span);
 
     arm_frame();
+    wb_gap_min = MAX_SAMPLES;
     clock(2);
     checks++;
     if (cor_done) fail("done high after arm");
@@ -498,6 +526,8 @@ module mrm_corr_tb #(
     end
     feeding = 1'b0;
     clock(4);
+    if (wb_gap_min < MAX_SAMPLES)
+      $display("  write-back rows at least %0d cycles apart", wb_gap_min);
 
     checks++;
     if (frame.expect_overrun) begin
@@ -517,7 +547,7 @@ module mrm_corr_tb #(
       for (int r = 0; r < rows; r++) begin
         read_row(r, r % 2 == 1, r == 1);
       end
-      if (frame.place) begin
+      if (frame.place && !frame.all_wb) begin
         for (int r = 0; r < rows; r++) begin
           checks++;
           if (!wb_seen[r]) fail($sformatf("row %0d never written back", r));
@@ -551,6 +581,9 @@ module mrm_corr_tb #(
     f.late_pulse = -1;
     f.valid_gap_pct = 0;
     f.hold_pct = 0;
+    f.burst = 0;
+    f.burst_spacing = spacing;
+    f.all_wb = 1'b0;
     return f;
   endfunction
 
@@ -563,6 +596,24 @@ module mrm_corr_tb #(
     f.seg_len[0] = pulses / 2;
     f.seg_len[1] = pulses - pulses / 2;
     f.gap = 3;
+    return f;
+  endfunction
+
+  // Segment 1 opens with a burst of pulses two samples apart, above one task
+  // per cycle, and ends with its last pulse at the full-load spacing. The
+  // burst's backlog delays the last pulse's lower write-back rows, while its
+  // upper rows are ready on time, so without the hold two write-back rows
+  // would come closer than the fp reader's row time.
+  function automatic frame_t burst_frame(string name, int burst, int burst_spacing, int tail);
+    frame_t f;
+    f = default_frame(name, WMAX, WMAX / LANES * 2, burst + tail);
+    f.place = 1'b1;
+    f.segments = 2;
+    f.seg_len[0] = burst + tail;
+    f.seg_len[1] = 4;
+    f.gap = WMAX;
+    f.burst = burst;
+    f.burst_spacing = burst_spacing;
     return f;
   endfunction
 
@@ -737,6 +788,32 @@ module mrm_corr_tb #(
         if (ROWS > 1 && written == 0) fail("no row written back before the end");
       end
       frame = placed_frame("placed after end", pulses);
+      run_frame();
+    end else if (scenario == "wb_space") begin
+      int burst;
+      int burst_spacing;
+      int tail;
+      if (!$value$plusargs("burst=%d", burst)) burst = 64;
+      if (!$value$plusargs("burst_spacing=%d", burst_spacing)) burst_spacing = 2;
+      if (!$value$plusargs("tail=%d", tail)) tail = 8;
+      if (WB_GAP < 2) fail($sformatf("write-back spacing of %0d cycles cannot be held", WB_GAP));
+
+      // Rows held apart, all correct and no overrun
+      frame = burst_frame("write-back burst", burst, burst_spacing, tail);
+      run_frame();
+      checks++;
+      if (dut.corr_checker.wb_held_cycles_q == 0) fail("the burst never met the write-back hold");
+      else $display("  write-back hold met %0d cycles", dut.corr_checker.wb_held_cycles_q);
+
+      // Every pulse of segment 1 writes back, so the held rows fall behind
+      // the writer until the window overruns
+      frame = placed_frame("write-back flood", pulses);
+      frame.all_wb = 1'b1;
+      frame.expect_overrun = 1'b1;
+      run_frame();
+
+      // A clean placed frame afterwards
+      frame = placed_frame("placed after flood", pulses);
       run_frame();
     end else if (scenario == "full") begin
       // Window of 1024 lags at 8 chips
