@@ -1,7 +1,8 @@
 # A row never lands on a busy row buffer of the fp reader, at full size
 # (LANES = 128, WMAX = 1,024). The energy lanes, energy RAM, floor, peak,
 # edge search, fit and templates are cut from the design, so their outputs
-# are free in every cycle. Write-back rows come at least 32 cycles apart,
+# are free in every cycle. Write-back rows come at least LANES / MRM_FP_PAR
+# = 32 cycles apart, as mrm_corr_wb_space proves for the correlator,
 # read answers come two cycles after fp's request or not at all, and the
 # job signals, cor_done and resets are free.
 # prove: PDR, unbounded, with no helper invariants

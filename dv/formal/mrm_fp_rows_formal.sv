@@ -1,8 +1,6 @@
 // First-path row spacing proof harness
 
-module mrm_fp_rows_formal #(
-    parameter int WbGap = 32
-) (
+module mrm_fp_rows_formal (
     input logic          clk,
     input logic          rst_n,
     input logic [1023:0] seq_desc,
@@ -16,8 +14,11 @@ module mrm_fp_rows_formal #(
     input logic [   2:0] cor_rd_row
 );
 
+  `include "mrm_defs.vh"
+
   localparam int Lanes = 128;
-  localparam int Groups = Lanes / 4;
+  localparam int Groups = Lanes / MRM_FP_PAR;
+  localparam int WbGap = Lanes / MRM_FP_PAR;
   localparam int RowBits = Lanes * 26;
 
   logic fp_rd_req;
@@ -86,9 +87,9 @@ module mrm_fp_rows_formal #(
   always_ff @(posedge clk) first_q <= 1'b0;
   always_comb if (first_q) assume (!rst_n);
 
-  // Space the write-back rows by at least WbGap cycles, LANES / 4 by
-  // default, as the correlator checker asserts in simulation. A reset
-  // frees the next row.
+  // Space the write-back rows by at least LANES / MRM_FP_PAR cycles, as
+  // mrm_corr_wb_space proves for the correlator. A reset frees the next
+  // row.
   logic [5:0] wb_age_q = 6'(WbGap);
   always_ff @(posedge clk) begin
     if (!rst_n) wb_age_q <= 6'(WbGap);

@@ -1,0 +1,53 @@
+# Two write-back rows of the correlator are never closer than LANES /
+# MRM_FP_PAR cycles, at LANES = 16 and WMAX = 64 (four rows, 4 cycles),
+# with SWIN = 32, OPEN = 4 and 10-bit sample indices. Every input, the event stream
+# among them, and every reset after the first cycle is free. The sample
+# window and the CIR banks are cut from the design, so their outputs are
+# free too.
+# prove: PDR, unbounded
+# reach: the hold meeting a ready write-back task, and the row after it
+#   exactly 4 cycles after the one before
+[tasks]
+prove
+reach
+
+[options]
+prove: mode prove
+reach: mode cover
+reach: depth 30
+
+[engines]
+prove: abc pdr
+reach: smtbmc yices
+
+[script]
+read_slang -Iinclude --top mrm_corr_wb_space_formal --blackboxed-module mrm_corr_window --blackboxed-module mrm_corr_bank fakeram7_128x64.v fakeram7_2048x39.v fakeram7_256x256.v fakeram7_256x32.v fakeram7_256x34.v fakeram7_64x21.v fakeram7_64x25.v fakeram7_64x256.v fakeram7_64x28.v fakeregfile_128x64.v fakeregfile_32x46.v fakeregfile_64x64.v mrm_sim_regfile.v mrm_sim_sram.v mrm_ram_tiles.v mrm_ram_1r1w.v mrm_corr_issue.v mrm_corr_window.v mrm_corr_bank.v mrm_corr_lanes.v mrm_corr.v mrm_corr_wb_space_formal.sv
+cutpoint -blackbox
+prep -top mrm_corr_wb_space_formal
+memory_map
+opt -fast
+
+[files]
+include/mrm_defs.vh ../../rtl/include/mrm_defs.vh
+../../rtl/common/macros_sim/fakeram7_128x64.v
+../../rtl/common/macros_sim/fakeram7_2048x39.v
+../../rtl/common/macros_sim/fakeram7_256x256.v
+../../rtl/common/macros_sim/fakeram7_256x32.v
+../../rtl/common/macros_sim/fakeram7_256x34.v
+../../rtl/common/macros_sim/fakeram7_64x21.v
+../../rtl/common/macros_sim/fakeram7_64x25.v
+../../rtl/common/macros_sim/fakeram7_64x256.v
+../../rtl/common/macros_sim/fakeram7_64x28.v
+../../rtl/common/macros_sim/fakeregfile_128x64.v
+../../rtl/common/macros_sim/fakeregfile_32x46.v
+../../rtl/common/macros_sim/fakeregfile_64x64.v
+../../rtl/common/macros_sim/mrm_sim_regfile.v
+../../rtl/common/macros_sim/mrm_sim_sram.v
+../../rtl/common/mrm_ram_tiles.v
+../../rtl/common/mrm_ram_1r1w.v
+../../rtl/corr/mrm_corr_issue.v
+../../rtl/corr/mrm_corr_window.v
+../../rtl/corr/mrm_corr_bank.v
+../../rtl/corr/mrm_corr_lanes.v
+../../rtl/corr/mrm_corr.v
+mrm_corr_wb_space_formal.sv
