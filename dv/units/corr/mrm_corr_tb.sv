@@ -805,6 +805,14 @@ module mrm_corr_tb #(
       if (dut.corr_checker.wb_held_cycles_q == 0) fail("the burst never met the write-back hold");
       else $display("  write-back hold met %0d cycles", dut.corr_checker.wb_held_cycles_q);
 
+      // The held row is the oldest ready task, so it must issue as soon as
+      // the spacing has passed
+      checks++;
+      if (wb_gap_min != WB_GAP) begin
+        fail($sformatf("closest write-back rows %0d cycles apart, expected exactly %0d", wb_gap_min,
+                       WB_GAP));
+      end
+
       // Every pulse of segment 1 writes back, so the held rows fall behind
       // the writer until the window overruns
       frame = placed_frame("write-back flood", pulses);
@@ -814,6 +822,11 @@ module mrm_corr_tb #(
 
       // A clean placed frame afterwards
       frame = placed_frame("placed after flood", pulses);
+      run_frame();
+
+      // Two segments without placement write nothing back
+      frame = placed_frame("two segments unplaced", pulses);
+      frame.place = 1'b0;
       run_frame();
     end else if (scenario == "full") begin
       // Window of 1024 lags at 8 chips
