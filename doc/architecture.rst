@@ -590,7 +590,8 @@ Parameters ``LANES`` (128) and ``WMAX`` (1024); rows = WMAX / LANES.
      - out
      - 1, 3, LANES x 26
      - Row written by the last pulse of segment 1 (PLACE = 1 only). Two
-       rows come at least 32 cycles apart
+       rows come at least LANES / MRM_FP_PAR = 32 cycles apart, whatever
+       the event stream
    * - ``fp_rd_req``, ``fp_rd_row``
      - in
      - 1, 3
@@ -637,12 +638,26 @@ log2(WMAX / LANES) bits wide. The open-pulse table holds 128 pulses (W / S
 window holds 256 samples, LANES plus 64 cycles of backlog. An event is late
 when its position is below the number of samples already written.
 
-The write-back rows of segment 1's last pulse become ready LANES samples
-apart, and each task issues within the backlog bound B, which is at most
-56 samples for a legal event stream. The writer adds at most two samples a
-cycle, so two write-back rows come at least (128 - B) / 2 = 36 cycles
-apart. This spacing rests on the backlog bound, which simulation checks
-and no logic enforces.
+The issue logic keeps two write-back rows at least LANES / MRM_FP_PAR
+cycles apart (32 at full size), the time that fp takes for one row.
+MRM_FP_PAR is defined once in ``mrm_defs.vh`` and sizes the fp row reader
+too. Each row of the issue logic keeps a flag that marks its head task as
+a write-back task, which is a task of a SEG1_LAST pulse taken while PLACE
+is set. The flag is carried with the task from issue to the bank update,
+where it raises ``cor_wb_valid`` five cycles after the issue. When a write-back task
+issues, a counter holds every write-back task for the next LANES /
+MRM_FP_PAR - 1 cycles. A held row does not take part in the oldest-first
+choice, so the other rows go on issuing. Only ``rst_n`` clears the
+counter, and the spacing therefore also holds across a job end.
+
+Under a legal event stream the hold never acts. The rows of the last pulse
+become ready LANES samples apart, each task issues within the backlog
+bound B, which is at most 56 samples, and the writer adds at most two
+samples a cycle. Two rows therefore come at least (128 - B) / 2 = 36 cycles
+apart, and the hold costs no latency. A stream outside the specification's
+limits (several SEG1_LAST pulses, or pulses closer than the window allows)
+can hold a task until the writer reaches its samples. The job then ends
+with OVERRUN, as for any other window overrun.
 
 mrm_fp
 ~~~~~~
@@ -704,8 +719,8 @@ rows. It reads the row count from WINDOW above bit log2(LANES), so every
 power-of-two LANES covers the whole window. A row is shifted out four lags
 a cycle, and the next row is requested from registers alone as the last
 group leaves, so ``fp_rd_req`` has no path from an input port. A row
-takes LANES / 4 = 32 cycles, which is why write-back rows must be 32
-cycles apart. A pass
+takes LANES / MRM_FP_PAR = 32 cycles, which is why write-back rows must
+be 32 cycles apart. A pass
 streams W / 4 energy words, which are written to the energy RAM and feed
 the floor and the peak tracker. A job end (``seq_end``) returns the
 passes, the edge search, the fit and its divider to idle in the next

@@ -1383,6 +1383,11 @@ checker that runs in every simulation.
      - The correlator answers an fp row read only two cycles after fp's
        request, with the requested row
      - LANES = 2, WMAX = 8, k-induction depth 5, unbounded
+   * - ``mrm_corr_wb_space``
+     - Two write-back rows of the correlator are never closer than
+       LANES / MRM_FP_PAR cycles, whatever the event stream
+     - LANES = 16, WMAX = 64 (4 cycles, four rows), sample window and CIR
+       banks cut, PDR, unbounded
 
 At the size of ``mrm_corr_accum`` the correlator has one CIR bank of four
 104-bit words, which the RAM wrapper keeps in flops. The proof therefore
@@ -1447,16 +1452,13 @@ cycle are free. Only two rules constrain the correlator's side:
 
    * - Assumption
      - Where it is guaranteed
-   * - Two write-back rows come at least LANES / 4 = 32 cycles apart,
-       across job ends too, and a reset frees the next row
-     - Row j + 1 of segment 1's last pulse becomes ready LANES samples
-       after row j, and each task issues within the backlog bound B of
-       ``a_backlog_bound``. The writer adds at most two samples a cycle, so
-       the rows lie at least (LANES - B) / 2 cycles apart, which the
-       correlator checker asserts (``a_wb_spacing``) in ``corr_full`` and
-       in every top-level test. At LANES = 128, B is at most 2 (8 + 8) + 24
-       = 56 samples for a legal event stream, which gives 36 cycles. No
-       proof covers this side.
+   * - Two write-back rows come at least LANES / MRM_FP_PAR = 32 cycles
+       apart, across job ends too, and a reset frees the next row
+     - The correlator's issue logic holds a write-back task until the one
+       before is that old. ``mrm_corr_wb_space`` proves the spacing with
+       every correlator input free, at LANES = 16. Its concurrent twin is
+       ``a_wb_spacing`` in the correlator checker, which runs in every
+       correlator test and every top-level test
    * - A row answer with tag 0 comes two cycles after fp's request, with
        the requested row, or not at all. Answers with tag 1 are free
      - Proved by ``mrm_corr_answer`` with every correlator input free. The
@@ -1466,15 +1468,10 @@ cycle are free. Only two rules constrain the correlator's side:
 
 The proved rules are ``a_row_free``, ``a_one_read`` and
 ``a_no_request_at_load`` of the fp reader checker, which runs in ``fp_unit``
-and every top-level test. At the 4 and 8 lanes of ``corr_sweep`` the
-bound of ``a_wb_spacing`` is below zero, so only ``corr_full`` and the
-top-level tests check the spacing. There the rows came at least 64
-cycles apart (``corr_full``, bound 52) and 65 cycles apart
-(``top_place_seg4_gaps``, ``top_heavy_s8_w1024`` and every placement job
-of ``top_latency_sweep_fp``, bounds 43 to 54), which the checker reports
-for each job. PDR closes the row proof without helper invariants. The reach task loads
-a write-back row in the last group cycle of the row before (step 35, rows
-exactly 32 cycles apart) and a second read row of a final pass (step 41).
+and every top-level test. PDR closes the row proof without helper
+invariants. The reach task loads a write-back row in the last group cycle
+of the row before (step 35, rows exactly 32 cycles apart) and a second
+read row of a final pass (step 41).
 Three faults planted in a copy each make the proof fail at ``a_row_free``: the
 assumed spacing cut to 31 cycles (step 33), a reader that requests the
 next row as soon as the second group leaves (step 35), and a busy flag
