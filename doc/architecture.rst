@@ -644,20 +644,24 @@ MRM_FP_PAR is defined once in ``mrm_defs.vh`` and sizes the fp row reader
 too. Each row of the issue logic keeps a flag that marks its head task as
 a write-back task, which is a task of a SEG1_LAST pulse taken while PLACE
 is set. The flag is carried with the task from issue to the bank update,
-where it raises ``cor_wb_valid`` five cycles after the issue. When a write-back task
-issues, a counter holds every write-back task for the next LANES /
-MRM_FP_PAR - 1 cycles. A held row does not take part in the oldest-first
-choice, so the other rows go on issuing. Only ``rst_n`` clears the
-counter, and the spacing therefore also holds across a job end.
+where it raises ``cor_wb_valid`` five cycles after the issue. When a
+write-back task issues, a counter holds every write-back task for the next
+LANES / MRM_FP_PAR - 1 cycles. A held row does not take part in the
+oldest-first choice, so the other rows go on issuing. Only ``rst_n``
+clears the counter, and the spacing therefore also holds across a job end.
 
-Under a legal event stream the hold never acts. The rows of the last pulse
-become ready LANES samples apart, each task issues within the backlog
-bound B, which is at most 56 samples, and the writer adds at most two
-samples a cycle. Two rows therefore come at least (128 - B) / 2 = 36 cycles
-apart, and the hold costs no latency. A stream outside the specification's
-limits (several SEG1_LAST pulses, or pulses closer than the window allows)
-can hold a task until the writer reaches its samples. The job then ends
-with OVERRUN, as for any other window overrun.
+At full size a legal event stream never meets the hold. The rows of the
+last pulse become ready LANES samples apart, each task issues within the
+backlog bound B, which is at most 56 samples, and the writer adds at most
+two samples a cycle. Two rows therefore come at least (128 - B) / 2 = 36
+cycles apart, and the hold costs no latency. The bound checker asserts
+this (``a_wb_hold_idle``), and the worst verdict latency is still 1,356
+cycles (``top_latency_sweep``, ``top_latency_sweep_fp``). At the 4 and 8
+lanes of the unit tests the backlog bound is too coarse to say the same. A
+stream outside the specification's limits (several SEG1_LAST pulses, or
+pulses closer than the window allows) can hold a task until the writer
+reaches its samples. The job then ends with OVERRUN, as for any other
+window overrun.
 
 mrm_fp
 ~~~~~~

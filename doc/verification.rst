@@ -506,6 +506,51 @@ segments, PLACE = 0 and a checker base of 960, the same as
 same frames, and on them PK_LOG2 = 1 and SB_SPAN = 1,023 add at most
 8 cycles.
 
+Correlator write-back spacing test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``corr_wb_space`` runs the correlator testbench ``mrm_corr_tb`` at full size
+(LANES = 128, W = 1,024) in the build of ``corr_full``, with the scenario
+``wb_space``. Its expected sums are the testbench's direct sums over the
+pulses and samples it drives. In every correlator test the testbench fails
+any write-back row that comes less than LANES / MRM_FP_PAR cycles after the
+row before, across job ends too, and the bound checker asserts the same
+(``a_wb_spacing``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - Stimulus
+     - Checked
+   * - Write-back burst
+     - Segment 1 of 72 pulses, the first 64 two samples apart, far above
+       one task per cycle, the rest at the full-load spacing of 16 samples,
+       then a gap of 2,048 samples and a segment 2 of 4 pulses, PLACE = 1.
+       The backlog delays the lower rows of segment 1's last pulse, while
+       its upper rows are ready on time
+     - Every write-back row and every row read after the frame equal to
+       the direct sums, no OVERRUN, the hold met at least once, and the
+       closest rows exactly 32 cycles apart, because the held row is then
+       the oldest ready task
+   * - Write-back flood
+     - Two segments of 32 pulses at the full-load spacing, PLACE = 1, with
+       SEG1_LAST on every pulse of segment 1. Every task of segment 1 is
+       then a write-back task, and only one can issue per 32 cycles
+     - OVERRUN, and no two write-back rows closer than 32 cycles
+   * - Placed after flood
+     - A legal placed frame
+     - Write-back rows and every row equal to the direct sums
+   * - Two segments unplaced
+     - The same frame with PLACE = 0
+     - No write-back row, every row equal to the direct sums
+
+The correlator before the hold was added fails the first frame, with two
+write-back rows 9 cycles apart and no OVERRUN, which is the overlap that
+the fp reader cannot take. It was run once on a copy of the tree with the
+correlator and its checker from commit 3cec069 and this testbench, without
+the check on the hold, which reads a counter of the new checker.
+
 Checker unit tests
 ~~~~~~~~~~~~~~~~~~
 
@@ -1386,8 +1431,9 @@ checker that runs in every simulation.
    * - ``mrm_corr_wb_space``
      - Two write-back rows of the correlator are never closer than
        LANES / MRM_FP_PAR cycles, whatever the event stream
-     - LANES = 16, WMAX = 64 (4 cycles, four rows), sample window and CIR
-       banks cut, PDR, unbounded
+     - LANES = 16 with WMAX = 64 (4 cycles, four rows) and LANES = 128
+       with WMAX = 256 (32 cycles, two rows), sample window and CIR banks
+       cut, PDR, unbounded
 
 At the size of ``mrm_corr_accum`` the correlator has one CIR bank of four
 104-bit words, which the RAM wrapper keeps in flops. The proof therefore
@@ -1478,6 +1524,24 @@ next row as soon as the second group leaves (step 35), and a busy flag
 that never clears (step 40). In the answer proof, a copy whose DMA answers
 carry tag 0 fails in step 3 of the base case.
 
+The spacing proof (``mrm_corr_wb_space``) runs the whole ``mrm_corr`` with
+its issue logic, task pipeline and lanes. The sample window and the CIR
+banks are cut out, and every input is free, so the event stream can break
+every rule of the specification (SEG1_LAST on many pulses, pulses closer
+than the window allows, late events, job ends and resets at any time). The
+harness counts the cycles since the last ``cor_wb_valid`` and asserts that
+the next one comes no sooner than LANES / MRM_FP_PAR cycles after it. PDR
+proves it without helper invariants at LANES = 16 with four rows (task
+``prove``) and at LANES = 128 with two rows, which gives the full 32
+cycles (task ``prove_l128``). The full eight rows at LANES = 128 did not
+finish within four minutes. The hold logic is written for any LANES and
+ROWS, and the full size runs it in ``corr_wb_space`` and the top-level
+tests. The reach task finds the hold meeting a ready write-back task in
+step 13, and a held row written back exactly 4 cycles after the row
+before in step 21. Two faults planted in a copy each make the ``prove``
+task fail at ``a_wb_spaced``: no hold at all (step 17), and a hold that
+lets go one cycle early (step 22).
+
 .. list-table::
    :header-rows: 1
 
@@ -1496,6 +1560,15 @@ carry tag 0 fails in step 3 of the base case.
    * - ``mrm_corr_answer`` reach
      - PASS, an answer at step 4
      - 1.1 s
+   * - ``mrm_corr_wb_space`` prove
+     - PASS
+     - 1.4 s
+   * - ``mrm_corr_wb_space`` prove_l128
+     - PASS
+     - 11.2 s
+   * - ``mrm_corr_wb_space`` reach
+     - PASS, the hold at step 13, a held row at step 21
+     - 3.0 s
 
 The times are the user and system time of one run of each task with
 ``sby`` under ``/usr/bin/time``, on a machine shared with other jobs.
