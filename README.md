@@ -202,7 +202,7 @@ requirement's targets are given beside them.
 | False alarms, legitimate multipath frames, -15 to +5 dB, across configurations | 13 of 1,902 frames with a path (0.68%), 98 with no path counted apart | at most 1% | `make rates` (2,000 frames, seed set 12; CI's `model_rates` counts 500 of each kind: 0 of 478, Cicada 86.0%, early-detect/late-commit 73.2%) |
 | Detection, Cicada frames that moved the first path 1 m or more | 1,733 of 2,000 (86.65%), 37,195 drawn | at least 99% | `make rates` |
 | Detection, causal early-detect/late-commit frames that moved the first path 1 m or more | 1,455 of 2,000 (72.75%), 47,683 drawn | at least 99% | `make rates` |
-| Formal proofs | 13 proofs in 26 tasks, all pass (depths below), 25 CPU-minutes with two tasks at a time on a shared machine, of which `mrm_fp_rows` and `mrm_corr_answer` take 10 s | all pass | `make formal` |
+| Formal proofs | 13 proofs in 26 tasks, all pass (depths below), 25 CPU-minutes with two tasks at a time on a shared machine, of which `mrm_fp_rows` and `mrm_corr_answer` take 10 s. `mrm_corr_wb_space`, added since, passes its three tasks in 16 CPU-seconds | all pass | `make formal` |
 | Mutants (deliberate one-line faults, applied to copies) | the whole table of 378 rows at commit f88c9a5, as `dv/mutants/last_run.tsv` records it: 349 killed, 27 proved equivalent, 2 waived, none open, survived, failed to build, timed out or not run, 109.4 CPU-minutes | every mutant killed or proved equivalent, at most two waived | `make mutants MUTANT_JOBS=5` (the whole table, outside CI, on a machine shared with other jobs) |
 | Line and branch coverage, every test of `dv/tests.txt` that simulates RTL (116 tests), at commit 350082a | 99.4% of lines (1,384 of 1,392) and 99.8% of branches (1,032 of 1,034), every unit at 98% or more, 9 points excluded with reasons, 1 line point uncovered (unreachable after reset, listed in the known issues), 10 of 10 checker cover properties hit | 90% per unit | `make coverage COVERAGE_JOBS=3 COVERAGE_TIMEOUT=12000` |
 | Functional coverage of the top-level testbenches (72 tests), at commit 350082a | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
@@ -272,8 +272,9 @@ every gap.
 | `mrm_sched_gapmul` | The gap step multiplier gives S * R + 2 * GAP * R of its operands whenever it is ready | gaps below 16 chips, k-induction depth 1, unbounded |
 | `mrm_seq_order` | Every job yields one record, in push order, within a bound | BMC depth 40 |
 | `mrm_fifo` | Shared FIFO handshakes | BMC depth 24 |
-| `mrm_fp_rows` | A row never lands on a busy row buffer of the fp reader, no row read is requested while one is outstanding or in a cycle that takes a row, with write-back rows assumed at least LANES / 4 cycles apart | LANES = 128, WMAX = 1,024, data path units cut, PDR, unbounded |
+| `mrm_fp_rows` | A row never lands on a busy row buffer of the fp reader, no row read is requested while one is outstanding or in a cycle that takes a row, with write-back rows assumed at least LANES / MRM_FP_PAR cycles apart | LANES = 128, WMAX = 1,024, data path units cut, PDR, unbounded |
 | `mrm_corr_answer` | The correlator answers an fp row read only two cycles after fp's request, with the requested row | LANES = 2, WMAX = 8, k-induction depth 5, unbounded |
+| `mrm_corr_wb_space` | Two write-back rows of the correlator are never closer than LANES / MRM_FP_PAR cycles, whatever the event stream | LANES = 16 with WMAX = 64 and LANES = 128 with WMAX = 256, sample window and CIR banks cut, PDR, unbounded |
 
 The sizes of the units, in lines of RTL without blank and comment lines,
 are: ingress 1,297 (both front ends), derot 515, mf 546, stsgen 1,076,
@@ -322,7 +323,8 @@ wrappers 573.
 - OVERRUN is not reached at the top level. No descriptor that passes
   validation can cause it, which the bound assertion `a_no_overrun` checks
   in every run, and the top-level tests do not force internal signals. The
-  correlator's unit tests force it (`corr_sweep`, `corr_full`), the
+  correlator's unit tests force it (`corr_sweep`, `corr_full`,
+  `corr_wb_space`), the
   checker's unit test raises it (`chk_overrun`) and the sequencer's unit
   tests form its record.
 - The scheduler position proof is bounded at depth 13 at reduced sizes,
@@ -410,13 +412,10 @@ wrappers 573.
   in the valid cycle of a later read. Its valid flag and mask counter are
   not reset, so a four-state simulation of the RTL shows unknown data
   outside the valid cycle instead of the pattern.
-- The fp placement pass needs write-back rows at least 32 cycles apart.
-  `mrm_fp_rows` proves that the reader then never overlaps two rows, but
-  the correlator's side, rows at least (128 - B) / 2 cycles apart with B
-  the backlog bound of at most 56 samples, is checked only in simulation
-  (`a_wb_spacing`, `a_backlog_bound`) and only for a legal event stream.
-  No hardware enforces it, so a backlog above 64 samples, which stays
-  inside the sample window and raises no OVERRUN, would overlap two rows.
+- The write-back spacing proof (`mrm_corr_wb_space`) covers at most two
+  rows at LANES = 128 and four rows at LANES = 16. Eight rows at
+  LANES = 128 did not finish within four minutes, and the full size runs
+  the hold in simulation only (`corr_wb_space` and the top-level tests).
 
 ## Changes in 1.0
 
