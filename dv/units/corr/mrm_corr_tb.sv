@@ -37,7 +37,9 @@ module mrm_corr_tb #(
     int    hold_pct;
     int    burst;
     int    burst_spacing;
-    bit    all_wb;
+    int    wb_every;
+    int    jitter;
+    int    lead;
   } frame_t;
 
   logic                         clk = 1'b0;
@@ -90,6 +92,9 @@ module mrm_corr_tb #(
   int                           seg1_i             [       WMAX];
   int                           seg1_q             [       WMAX];
   bit                           wb_seen            [       ROWS];
+  int                           wb_rows_seen       [       ROWS];
+  int                           partial_i          [  LANES];
+  int                           partial_q          [  LANES];
 
   int                           errors = 0;
   int                           checks = 0;
@@ -208,6 +213,7 @@ module mrm_corr_tb #(
       seg = (p < frame.seg_len[0]) ? 0 : 1;
       if (p > 0) begin
         acc += (p < frame.burst ? frame.burst_spacing : frame.spacing) * rate;
+        if (frame.jitter > 0) acc += longint'($urandom_range(frame.jitter)) * ONE;
         if (p == frame.seg_len[0]) acc += 2 * frame.gap * rate;
       end
       pulse_pos[p] = int'((acc + (ONE >> 1)) >>> 30);
@@ -260,7 +266,8 @@ module mrm_corr_tb #(
     ev[MRM_EV_CIR_LSB] = !frame.place || pulse_seg[p] == 1;
     ev[MRM_EV_CIR_FIRST_LSB] = restart;
     ev[MRM_EV_SEG1_LAST_LSB] = (frame.segments > 1) &&
-        (p == frame.seg_len[0] - 1 || (frame.all_wb && p < frame.seg_len[0]));
+        (p == frame.seg_len[0] - 1 ||
+         (frame.wb_every > 0 && p < frame.seg_len[0] && p % frame.wb_every == frame.wb_every - 1));
     ev[MRM_EV_LAST_LSB] = (p == pulse_count - 1);
     ev[MRM_EV_SEG_FIRST_LSB] = (p == 0) || (p == frame.seg_len[0]);
     return ev;
@@ -278,6 +285,9 @@ module mrm_corr_tb #(
       if (offer && frame.hold_pct > 0 && pulse_pos[event_ptr] > sample_ptr + 64 && $urandom_range(
               99
           ) < frame.hold_pct) begin
+        offer = 1'b0;
+      end
+      if (offer && frame.lead > 0 && pulse_pos[event_ptr] > sample_ptr + frame.lead) begin
         offer = 1'b0;
       end
       if (offer && event_ptr == frame.late_pulse && sample_ptr <= pulse_pos[event_ptr] + 2) begin
@@ -329,10 +339,45 @@ module mrm_corr_tb #(
       row = int'(cor_wb_row);
       if (!frame.place) fail("write-back without previous-segment placement");
       if (row >= frame.window / LANES) fail($sformatf("write-back of inactive row %0d", row));
-      else if (!frame.all_wb) begin
+      else if (frame.wb_every == 0) begin
         if (wb_seen[row]) fail($sformatf("row %0d written back twice", row));
         wb_seen[row] = 1'b1;
         check_row("write-back", row, cor_wb_i, cor_wb_q, seg1_i, seg1_q);
+      end else if (!frame.expect_overrun) begin
+        // The n-th write-back of a row holds the sum up to the n-th pulse
+        // that writes back, because one row takes its pulses in order
+        int n;
+        int last;
+        n = wb_rows_seen[row];
+        last = (n + 1) * frame.wb_every - 1;
+        wb_rows_seen[row]++;
+        for (int k = 0; k < LANES; k++) begin
+          int lag;
+          int got_i;
+          int got_q;
+          lag = row * LANES + k;
+          partial_i[k] = 0;
+          partial_q[k] = 0;
+          for (int p = 0; p <= last && p < frame.seg_len[0]; p++) begin
+            partial_i[k] += (pulse_neg[p] ? -1 : 1) * sample_i[pulse_pos[p]+lag];
+            partial_q[k] += (pulse_neg[p] ? -1 : 1) * sample_q[pulse_pos[p]+lag];
+          end
+          got_i = sext26(cor_wb_i[MRM_CIR_W*k+:MRM_CIR_W]);
+          got_q = sext26(cor_wb_q[MRM_CIR_W*k+:MRM_CIR_W]);
+          checks++;
+          if (last >= frame.seg_len[0] || got_i != partial_i[k] || got_q != partial_q[k]) begin
+            fail($sformatf(
+                 "write-back %0d of row %0d lag %0d got (%0d,%0d) expected (%0d,%0d)",
+                 n,
+                 row,
+                 lag,
+                 got_i,
+                 got_q,
+                 partial_i[k],
+                 partial_q[k]
+                 ));
+          end
+        end
       end
     end
   end
@@ -505,7 +550,10 @@ module mrm_corr_tb #(
     int start_cycle;
     build_frame();
     rows = frame.window / LANES;
-    for (int r = 0; r < ROWS; r++) wb_seen[r] = 1'b0;
+    for (int r = 0; r < ROWS; r++) begin
+      wb_seen[r] = 1'b0;
+      wb_rows_seen[r] = 0;
+    end
     $display("frame %0d [%s]: W=%0d S=%0d pulses=%0d drift=%0d slips=%0d place=%0d span=%0d",
              frames_run, frame.name, frame.window, frame.spacing, pulse_count, frame.drift, slips,
              frame.place, span);
@@ -547,10 +595,19 @@ module mrm_corr_tb #(
       for (int r = 0; r < rows; r++) begin
         read_row(r, r % 2 == 1, r == 1);
       end
-      if (frame.place && !frame.all_wb) begin
+      if (frame.place && frame.wb_every == 0) begin
         for (int r = 0; r < rows; r++) begin
           checks++;
           if (!wb_seen[r]) fail($sformatf("row %0d never written back", r));
+        end
+      end
+      if (frame.place && frame.wb_every > 0) begin
+        for (int r = 0; r < rows; r++) begin
+          checks++;
+          if (wb_rows_seen[r] != frame.seg_len[0] / frame.wb_every) begin
+            fail($sformatf("row %0d written back %0d times for %0d pulses", r, wb_rows_seen[r],
+                           frame.seg_len[0] / frame.wb_every));
+          end
         end
       end
     end
@@ -583,7 +640,9 @@ module mrm_corr_tb #(
     f.hold_pct = 0;
     f.burst = 0;
     f.burst_spacing = spacing;
-    f.all_wb = 1'b0;
+    f.wb_every = 0;
+    f.jitter = 0;
+    f.lead = 0;
     return f;
   endfunction
 
@@ -816,13 +875,39 @@ module mrm_corr_tb #(
       // Every pulse of segment 1 writes back, so the held rows fall behind
       // the writer until the window overruns
       frame = placed_frame("write-back flood", pulses);
-      frame.all_wb = 1'b1;
+      frame.wb_every = 1;
       frame.expect_overrun = 1'b1;
       run_frame();
 
       // A clean placed frame afterwards
       frame = placed_frame("placed after flood", pulses);
       run_frame();
+
+      // Every segment 1 pulse writes back at a load the hold can keep up
+      // with. Pulses come one to two rows apart and each event only just
+      // ahead of its samples, so rows wait on the event bus and the
+      // write-back flag is taken from it.
+      for (int lead = 4; lead <= LANES; lead = lead * 4) begin
+        frame = placed_frame($sformatf("write-back every pulse, lead %0d", lead), pulses);
+        frame.window = 2 * LANES;
+        frame.spacing = LANES;
+        frame.jitter = LANES;
+        frame.lead = lead;
+        frame.wb_every = 1;
+        run_frame();
+      end
+
+      // Every other pulse writes back, so rows with ordinary tasks issue
+      // while a write-back row is held
+      frame = placed_frame("write-back every other pulse", pulses);
+      frame.window = 2 * LANES;
+      frame.spacing = LANES / 2;
+      frame.jitter = LANES / 2;
+      frame.wb_every = 2;
+      run_frame();
+      checks++;
+      if (dut.corr_checker.wb_held_cycles_q == 0) fail("the frame never met the write-back hold");
+      else $display("  write-back hold met %0d cycles", dut.corr_checker.wb_held_cycles_q);
 
       // Two segments without placement write nothing back
       frame = placed_frame("two segments unplaced", pulses);
