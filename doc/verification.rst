@@ -541,6 +541,22 @@ row before, across job ends too, and the bound checker asserts the same
    * - Placed after flood
      - A legal placed frame
      - Write-back rows and every row equal to the direct sums
+   * - Write-back every pulse, lead 4, 16 and 64
+     - Three frames at W = 256, PLACE = 1, SEG1_LAST on every pulse of
+       segment 1, pulses 128 to 256 samples apart, and each event offered
+       only 4, 16 or 64 samples ahead of its pulse, so rows wait on the
+       event bus and take the write-back flag from it
+     - No OVERRUN, every row written back once for each of its pulses
+       that writes back, the n-th write-back of a row equal to the sum
+       over the pulses up to the n-th that writes back, and every row read
+       after the frame
+   * - Write-back every fourth pulse
+     - W = 512, PLACE = 1, SEG1_LAST on every fourth pulse of segment 1,
+       pulses 64 to 80 samples apart, so younger rows with ordinary tasks
+       are ready while an older write-back row is held
+     - As above, and at least one task issued past an older held row
+       (``c_wb_hold_passed``). The checker asserts that a task issues
+       whenever a row that is not held is ready (``a_issue_when_ready``)
    * - Two segments unplaced
      - The same frame with PLACE = 0
      - No write-back row, every row equal to the direct sums

@@ -389,9 +389,24 @@ module mrm_corr_checker #(
   // job ends too, as the fp proof assumes it.
   localparam int WB_GAP = (LANES > MRM_FP_PAR) ? LANES / MRM_FP_PAR : 1;
 
-  int wb_gap_q;
-  int wb_gap_min_q;
-  int wb_held_cycles_q;
+  int   wb_gap_q;
+  int   wb_gap_min_q;
+  int   wb_held_cycles_q;
+  int   wb_passed_cycles_q;
+  logic wb_passed;
+
+  // Flag a younger row that issues past an older held row
+  always_comb begin
+    wb_passed = 1'b0;
+    for (int low = 0; low < ROWS; low++) begin
+      for (int high = low + 1; high < ROWS; high++) begin
+        int pair;
+        pair = low * ROWS - low * (low + 1) / 2 + high - low - 1;
+        if (wb_held[low] && issue[high] && low_first[pair]) wb_passed = 1'b1;
+        if (wb_held[high] && issue[low] && !low_first[pair]) wb_passed = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -405,22 +420,26 @@ module mrm_corr_checker #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wb_gap_min_q     <= LANES;
-      wb_held_cycles_q <= 0;
+      wb_gap_min_q       <= LANES;
+      wb_held_cycles_q   <= 0;
+      wb_passed_cycles_q <= 0;
     end else if ($rose(seq_arm)) begin
-      wb_gap_min_q     <= LANES;
-      wb_held_cycles_q <= 0;
+      wb_gap_min_q       <= LANES;
+      wb_held_cycles_q   <= 0;
+      wb_passed_cycles_q <= 0;
     end else begin
       if (cor_wb_valid && wb_gap_q < wb_gap_min_q) wb_gap_min_q <= wb_gap_q;
       if (run && (|wb_held)) wb_held_cycles_q <= wb_held_cycles_q + 1;
+      if (run && wb_passed) wb_passed_cycles_q <= wb_passed_cycles_q + 1;
     end
   end
 
   // Report the closest write-back rows of each job
   always @(posedge clk) begin
     if (reset_seen && rst_n && run && $rose(cor_done) && wb_gap_min_q < LANES) begin
-      $display("mrm_corr %m: write-back rows at least %0d cycles apart, held %0d cycles",
-               wb_gap_min_q, wb_held_cycles_q);
+      $display(
+          "mrm_corr %m: write-back rows at least %0d cycles apart, held %0d cycles, passed %0d",
+          wb_gap_min_q, wb_held_cycles_q, wb_passed_cycles_q);
     end
   end
 
@@ -455,6 +474,9 @@ module mrm_corr_checker #(
 
   c_wb_hold :
   cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) run && (|wb_held));
+
+  c_wb_hold_passed :
+  cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) run && wb_passed);
 
   a_window_kept :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || seq_end)

@@ -254,6 +254,25 @@ module mrm_corr_tb #(
     end
   endfunction
 
+  // Tell whether a pulse carries SEG1_LAST
+  function automatic bit writes_back(int p);
+    return (frame.segments > 1) && (p == frame.seg_len[0] - 1 ||
+        (frame.wb_every > 0 && p < frame.seg_len[0] && p % frame.wb_every == frame.wb_every - 1));
+  endfunction
+
+  // Give the n-th pulse that carries SEG1_LAST, or -1
+  function automatic int writing_pulse(int n);
+    int seen;
+    seen = 0;
+    for (int p = 0; p < frame.seg_len[0]; p++) begin
+      if (writes_back(p)) begin
+        if (seen == n) return p;
+        seen++;
+      end
+    end
+    return -1;
+  endfunction
+
   function automatic logic [MRM_EV_W-1:0] make_event(int p);
     logic [MRM_EV_W-1:0] ev;
     bit restart;
@@ -265,9 +284,7 @@ module mrm_corr_tb #(
     ev[MRM_EV_SEG_LSB+:2] = pulse_seg[p][1:0];
     ev[MRM_EV_CIR_LSB] = !frame.place || pulse_seg[p] == 1;
     ev[MRM_EV_CIR_FIRST_LSB] = restart;
-    ev[MRM_EV_SEG1_LAST_LSB] = (frame.segments > 1) &&
-        (p == frame.seg_len[0] - 1 ||
-         (frame.wb_every > 0 && p < frame.seg_len[0] && p % frame.wb_every == frame.wb_every - 1));
+    ev[MRM_EV_SEG1_LAST_LSB] = writes_back(p);
     ev[MRM_EV_LAST_LSB] = (p == pulse_count - 1);
     ev[MRM_EV_SEG_FIRST_LSB] = (p == 0) || (p == frame.seg_len[0]);
     return ev;
@@ -349,7 +366,7 @@ module mrm_corr_tb #(
         int n;
         int last;
         n = wb_rows_seen[row];
-        last = (n + 1) * frame.wb_every - 1;
+        last = writing_pulse(n);
         wb_rows_seen[row]++;
         for (int k = 0; k < LANES; k++) begin
           int lag;
@@ -358,14 +375,14 @@ module mrm_corr_tb #(
           lag = row * LANES + k;
           partial_i[k] = 0;
           partial_q[k] = 0;
-          for (int p = 0; p <= last && p < frame.seg_len[0]; p++) begin
+          for (int p = 0; p <= last; p++) begin
             partial_i[k] += (pulse_neg[p] ? -1 : 1) * sample_i[pulse_pos[p]+lag];
             partial_q[k] += (pulse_neg[p] ? -1 : 1) * sample_q[pulse_pos[p]+lag];
           end
           got_i = sext26(cor_wb_i[MRM_CIR_W*k+:MRM_CIR_W]);
           got_q = sext26(cor_wb_q[MRM_CIR_W*k+:MRM_CIR_W]);
           checks++;
-          if (last >= frame.seg_len[0] || got_i != partial_i[k] || got_q != partial_q[k]) begin
+          if (last < 0 || got_i != partial_i[k] || got_q != partial_q[k]) begin
             fail($sformatf(
                  "write-back %0d of row %0d lag %0d got (%0d,%0d) expected (%0d,%0d)",
                  n,
@@ -604,9 +621,8 @@ module mrm_corr_tb #(
       if (frame.place && frame.wb_every > 0) begin
         for (int r = 0; r < rows; r++) begin
           checks++;
-          if (wb_rows_seen[r] != frame.seg_len[0] / frame.wb_every) begin
-            fail($sformatf("row %0d written back %0d times for %0d pulses", r, wb_rows_seen[r],
-                           frame.seg_len[0] / frame.wb_every));
+          if (writing_pulse(wb_rows_seen[r]) >= 0 || writing_pulse(wb_rows_seen[r] - 1) < 0) begin
+            fail($sformatf("row %0d written back %0d times", r, wb_rows_seen[r]));
           end
         end
       end
@@ -897,17 +913,21 @@ module mrm_corr_tb #(
         run_frame();
       end
 
-      // Every other pulse writes back, so rows with ordinary tasks issue
-      // while a write-back row is held
-      frame = placed_frame("write-back every other pulse", pulses);
-      frame.window = 2 * LANES;
+      // Every fourth pulse writes back, so younger rows with ordinary tasks
+      // issue while an older write-back row is held
+      frame = placed_frame("write-back every fourth pulse", pulses);
+      frame.window = (ROWS < 4 ? ROWS : 4) * LANES;
       frame.spacing = LANES / 2;
-      frame.jitter = LANES / 2;
-      frame.wb_every = 2;
+      frame.jitter = LANES / 8;
+      frame.wb_every = 4;
       run_frame();
       checks++;
-      if (dut.corr_checker.wb_held_cycles_q == 0) fail("the frame never met the write-back hold");
-      else $display("  write-back hold met %0d cycles", dut.corr_checker.wb_held_cycles_q);
+      if (dut.corr_checker.wb_passed_cycles_q == 0) begin
+        fail("no row issued past an older held write-back row");
+      end else begin
+        $display("  write-back hold met %0d cycles, passed by a younger row in %0d",
+                 dut.corr_checker.wb_held_cycles_q, dut.corr_checker.wb_passed_cycles_q);
+      end
 
       // Two segments without placement write nothing back
       frame = placed_frame("two segments unplaced", pulses);
