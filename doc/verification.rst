@@ -2052,6 +2052,12 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
      - 0
      - 0
      - 0
+   * - m700 to m733 (by hand)
+     - The correlator's write-back hold, its flag pipeline and MRM_FP_PAR
+     - 34
+     - 0
+     - 0
+     - 0
 
 The macro row read-back replaced the line of m430, the scrub's trailing
 read address, so the row was removed. m429, m431 and m432 keep their faults
@@ -2631,6 +2637,30 @@ fault leaves alone, so no test result differed. The architecture states
 that the lane register holds its value between DMA answers, and the
 correlator's checker asserts it (``a_lane_held``). ``corr_sweep`` kills
 m404 with it in its first frame, at an fp row read that follows DMA reads.
+
+Rows m700 to m733 are written by hand over the lines of the write-back
+hold in ``mrm_corr_issue.v`` and ``mrm_corr.v`` and over MRM_FP_PAR in
+``mrm_defs.vh``. They shorten or lengthen the spacing, let the hold go a
+cycle early or late, drop the PLACE qualifier, take the flag from the wrong
+pipeline stage or table entry, or let a held row still win the
+oldest-first choice. The constant assignments of the flag registers at
+reset and at a job end, and of the hold counter at reset, have no rows.
+Each flag is loaded again in the next cycle, before any issue can read it,
+and no write-back task can be ready within 32 cycles of a reset, so no test
+can tell such a fault apart. They were not proved equivalent.
+
+m708, m709 and m712 lose the flag of a pulse whose event arrives while its
+row waits on the event bus, and survived ``corr_sweep`` and the first
+version of ``corr_wb_space``, whose events always came far ahead. The
+frames with events only just ahead of their pulses kill them, and their
+rows name both tests. m714 and m715 let a held row beat younger rows and
+survived until the frame in which every fourth pulse writes back, where
+``a_issue_when_ready`` kills them. All 34 rows are killed. The rows of
+``rtl/corr`` that moved with the change (m001, m183, m187, m254, m446 to
+m448 and m470 to m474) and m052, which moved in ``mrm_fp_defs.vh``, were run
+again and are killed. The runs took 17.2, 4.6 and 1.2 minutes of CPU time
+(``make mutants MUTANT_JOBS=2 MUTANT_RECORD=0 MUTANT_IDS="..."``), on a
+machine shared with other jobs.
 
 The fraction, the residual and TS_Q6 at 1/1024
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
