@@ -1558,6 +1558,17 @@ before in step 21. Two faults planted in a copy each make the ``prove``
 task fail at ``a_wb_spaced``: no hold at all (step 17), and a hold that
 lets go one cycle early (step 22).
 
+In the tests with a legal event stream the hold never met a ready
+write-back task, as the correlator checker reports for each job. The
+closest write-back rows were 64 cycles apart in ``corr_full``,
+``top_random40`` and ``top_place_seg1_entry0``, and 65 cycles apart in
+``top_latency_sweep``, ``top_latency_sweep_fp``, ``top_place_seg4_gaps``
+and ``top_heavy_s8_w1024``. ``a_wb_hold_idle`` asserts this wherever the
+backlog bound leaves at least 32 cycles between rows, which at LANES = 128
+is every legal job. At the 4 and 8 lanes of ``corr_sweep`` the bound
+leaves less, so there the assertion does not apply, although the hold
+never acted there either.
+
 .. list-table::
    :header-rows: 1
 
@@ -1709,6 +1720,10 @@ correlator's pulse table, and the placement pass sees rows out of order.
 scenario ``top_place_seg1_entry0`` places by a segment 1 of 129 and of 257
 pulses. Both kill m185, and its row names both tests (a row may list
 several tests, separated by commas, and is killed when any of them fails).
+Since the write-back flag is carried from the issue, it is set only for an
+issued task, and the fault then shows only for a task that a job end has
+cleared. ``corr_reset`` still kills m185, and ``top_place_seg1_entry0`` no
+longer does (``make mutants MUTANT_IDS=m185``).
 
 Three rows close the lines that had none. m198 is written by hand for
 line 75 of ``mrm_stsgen_keystore.v`` (key stage word 0 written to the

@@ -278,7 +278,7 @@ every gap.
 
 The sizes of the units, in lines of RTL without blank and comment lines,
 are: ingress 1,297 (both front ends), derot 515, mf 546, stsgen 1,076,
-sched 849, corr 978, fp 2,387 (and 28 in its include), chk 2,088, seq 916,
+sched 849, corr 1,028, fp 2,387 (and 27 in its include), chk 2,088, seq 916,
 regs 883, dma 831, the two tops with the shared core 1,627 and shared
 wrappers 573.
 
