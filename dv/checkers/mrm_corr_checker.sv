@@ -323,6 +323,8 @@ module mrm_corr_checker #(
         int interval;
         interval = int'(sch_c_event[POS_LSB+:IDX_W]) - int'(previous_pos_q);
         first_event_q <= 1'b0;
+
+        // A legal job has one pulse with SEG1_LAST
         if (sch_c_event[MRM_EV_SEG1_LAST_LSB]) begin
           seg1_last_seen_q <= 1'b1;
           if (seg1_last_seen_q) seg1_last_again_q <= 1'b1;
