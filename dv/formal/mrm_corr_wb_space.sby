@@ -6,8 +6,8 @@
 # prove: LANES = 16, WMAX = 64 (four rows, 4 cycles), SWIN = 32, PDR,
 #   unbounded
 # prove_l128: LANES = 128, WMAX = 256 (two rows, the full 32 cycles),
-#   SWIN = 256, PDR, unbounded. Eight rows at LANES = 128 did not finish
-#   within four minutes.
+#   SWIN = 256, PDR, unbounded. Eight rows at LANES = 128 (WMAX = 1,024)
+#   did not finish, and PDR was stopped at frame 39 after 15 minutes.
 # reach: at the size of prove, the hold meeting a ready write-back task,
 #   and a held row written back exactly 4 cycles after the row before
 [tasks]

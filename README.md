@@ -413,8 +413,8 @@ wrappers 573.
   not reset, so a four-state simulation of the RTL shows unknown data
   outside the valid cycle instead of the pattern.
 - The write-back spacing proof (`mrm_corr_wb_space`) covers at most two
-  rows at LANES = 128 and four rows at LANES = 16. Eight rows at
-  LANES = 128 did not finish within four minutes, and the full size runs
+  rows at LANES = 128 and four rows at LANES = 16. With eight rows at
+  LANES = 128 it had not finished after 15 minutes, and the full size runs
   the hold in simulation only (`corr_wb_space` and the top-level tests).
 
 ## Changes in 1.0
