@@ -1549,14 +1549,14 @@ harness counts the cycles since the last ``cor_wb_valid`` and asserts that
 the next one comes no sooner than LANES / MRM_FP_PAR cycles after it. PDR
 proves it without helper invariants at LANES = 16 with four rows (task
 ``prove``) and at LANES = 128 with two rows, which gives the full 32
-cycles (task ``prove_l128``). With the full eight rows at LANES = 128,
-PDR had not finished after 15 minutes (frame 39) and was stopped. The hold logic is written for any LANES and
-ROWS, and the full size runs it in ``corr_wb_space`` and the top-level
-tests. The reach task finds the hold meeting a ready write-back task in
-step 13, and a held row written back exactly 4 cycles after the row
-before in step 21. Two faults planted in a copy each make the ``prove``
-task fail at ``a_wb_spaced``: no hold at all (step 17), and a hold that
-lets go one cycle early (step 22).
+cycles (task ``prove_l128``). With the full eight rows at LANES = 128, PDR
+had not finished after 15 minutes (frame 39) and was stopped. The hold
+logic is written for any LANES and ROWS, and the full size runs it in
+``corr_wb_space`` and the top-level tests. The reach task finds the hold
+meeting a ready write-back task in step 13, and a held row written back
+exactly 4 cycles after the row before in step 21. Two faults planted in a
+copy each make the ``prove`` task fail at ``a_wb_spaced``: no hold at all
+(step 17), and a hold that lets go one cycle early (step 22).
 
 In the tests with a legal event stream the hold never met a ready
 write-back task, as the correlator checker reports for each job. The
