@@ -550,6 +550,67 @@ segments, PLACE = 0 and a checker base of 960, the same as
 same frames, and on them PK_LOG2 = 1 and SB_SPAN = 1,023 add at most
 8 cycles.
 
+Correlator write-back spacing test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``corr_wb_space`` runs the correlator testbench ``mrm_corr_tb`` at full size
+(LANES = 128, W = 1,024) in the build of ``corr_full``, with the scenario
+``wb_space``. Its expected sums are the testbench's direct sums over the
+pulses and samples it drives. In every correlator test the testbench fails
+any write-back row that comes less than LANES / MRM_FP_PAR cycles after the
+row before, across job ends too, and the bound checker asserts the same
+(``a_wb_spacing``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - Stimulus
+     - Checked
+   * - Write-back burst
+     - Segment 1 of 72 pulses, the first 64 two samples apart, far above
+       one task per cycle, the rest at the full-load spacing of 16 samples,
+       then a gap of 2,048 samples and a segment 2 of 4 pulses, PLACE = 1.
+       The backlog delays the lower rows of segment 1's last pulse, while
+       its upper rows are ready on time
+     - Every write-back row and every row read after the frame equal to
+       the direct sums, no OVERRUN, the hold met at least once, and the
+       closest rows exactly 32 cycles apart, because the held row is then
+       the oldest ready task
+   * - Write-back flood
+     - Two segments of 32 pulses at the full-load spacing, PLACE = 1, with
+       SEG1_LAST on every pulse of segment 1. Every task of segment 1 is
+       then a write-back task, and only one can issue per 32 cycles
+     - OVERRUN, and no two write-back rows closer than 32 cycles
+   * - Placed after flood
+     - A legal placed frame
+     - Write-back rows and every row equal to the direct sums
+   * - Write-back every pulse, lead 4, 16 and 64
+     - Three frames at W = 256, PLACE = 1, SEG1_LAST on every pulse of
+       segment 1, pulses 128 to 256 samples apart, and each event offered
+       only 4, 16 or 64 samples ahead of its pulse, so rows wait on the
+       event bus and take the write-back flag from it
+     - No OVERRUN, every row written back once for each of its pulses
+       that writes back, the n-th write-back of a row equal to the sum
+       over the pulses up to the n-th that writes back, and every row read
+       after the frame
+   * - Write-back every fourth pulse
+     - W = 512, PLACE = 1, SEG1_LAST on every fourth pulse of segment 1,
+       pulses 64 to 80 samples apart, so younger rows with ordinary tasks
+       are ready while an older write-back row is held
+     - As above, and at least one task issued past an older held row
+       (``c_wb_hold_passed``). The checker asserts that a task issues
+       whenever a row that is not held is ready (``a_issue_when_ready``)
+   * - Two segments unplaced
+     - The same frame with PLACE = 0
+     - No write-back row, every row equal to the direct sums
+
+The correlator before the hold was added fails the first frame, with two
+write-back rows 9 cycles apart and no OVERRUN, which is the overlap that
+the fp reader cannot take. It was run once on a copy of the tree with the
+correlator and its checker from commit 3cec069 and this testbench, without
+the check on the hold, which reads a counter of the new checker.
+
 Checker unit tests
 ~~~~~~~~~~~~~~~~~~
 
@@ -1442,6 +1503,12 @@ checker that runs in every simulation.
      - The correlator answers an fp row read only two cycles after fp's
        request, with the requested row
      - LANES = 2, WMAX = 8, k-induction depth 5, unbounded
+   * - ``mrm_corr_wb_space``
+     - Two write-back rows of the correlator are never closer than
+       LANES / MRM_FP_PAR cycles, whatever the event stream
+     - LANES = 16 with WMAX = 64 (4 cycles, four rows) and LANES = 128
+       with WMAX = 256 (32 cycles, two rows), sample window and CIR banks
+       cut, PDR, unbounded
 
 At the size of ``mrm_corr_accum`` the correlator has one CIR bank of four
 104-bit words, which the RAM wrapper keeps in flops. The proof therefore
@@ -1513,16 +1580,13 @@ cycle are free. Only two rules constrain the correlator's side:
 
    * - Assumption
      - Where it is guaranteed
-   * - Two write-back rows come at least LANES / 4 = 32 cycles apart,
-       across job ends too, and a reset frees the next row
-     - Row j + 1 of segment 1's last pulse becomes ready LANES samples
-       after row j, and each task issues within the backlog bound B of
-       ``a_backlog_bound``. The writer adds at most two samples a cycle, so
-       the rows lie at least (LANES - B) / 2 cycles apart, which the
-       correlator checker asserts (``a_wb_spacing``) in ``corr_full`` and
-       in every top-level test. At LANES = 128, B is at most 2 (8 + 8) + 24
-       = 56 samples for a legal event stream, which gives 36 cycles. No
-       proof covers this side.
+   * - Two write-back rows come at least LANES / MRM_FP_PAR = 32 cycles
+       apart, across job ends too, and a reset frees the next row
+     - The correlator's issue logic holds a write-back task until the one
+       before is that old. ``mrm_corr_wb_space`` proves the spacing with
+       every correlator input free, at LANES = 16. Its concurrent twin is
+       ``a_wb_spacing`` in the correlator checker, which runs in every
+       correlator test and every top-level test
    * - A row answer with tag 0 comes two cycles after fp's request, with
        the requested row, or not at all. Answers with tag 1 are free
      - Proved by ``mrm_corr_answer`` with every correlator input free. The
@@ -1532,20 +1596,44 @@ cycle are free. Only two rules constrain the correlator's side:
 
 The proved rules are ``a_row_free``, ``a_one_read`` and
 ``a_no_request_at_load`` of the fp reader checker, which runs in ``fp_unit``
-and every top-level test. At the 4 and 8 lanes of ``corr_sweep`` the
-bound of ``a_wb_spacing`` is below zero, so only ``corr_full`` and the
-top-level tests check the spacing. There the rows came at least 64
-cycles apart (``corr_full``, bound 52) and 65 cycles apart
-(``top_place_seg4_gaps``, ``top_heavy_s8_w1024`` and every placement job
-of ``top_latency_sweep_fp``, bounds 43 to 54), which the checker reports
-for each job. PDR closes the row proof without helper invariants. The reach task loads
-a write-back row in the last group cycle of the row before (step 35, rows
-exactly 32 cycles apart) and a second read row of a final pass (step 41).
+and every top-level test. PDR closes the row proof without helper
+invariants. The reach task loads a write-back row in the last group cycle
+of the row before (step 35, rows exactly 32 cycles apart) and a second
+read row of a final pass (step 41).
 Three faults planted in a copy each make the proof fail at ``a_row_free``: the
 assumed spacing cut to 31 cycles (step 33), a reader that requests the
 next row as soon as the second group leaves (step 35), and a busy flag
 that never clears (step 40). In the answer proof, a copy whose DMA answers
 carry tag 0 fails in step 3 of the base case.
+
+The spacing proof (``mrm_corr_wb_space``) runs the whole ``mrm_corr`` with
+its issue logic, task pipeline and lanes. The sample window and the CIR
+banks are cut out, and every input is free, so the event stream can break
+every rule of the specification (SEG1_LAST on many pulses, pulses closer
+than the window allows, late events, job ends and resets at any time). The
+harness counts the cycles since the last ``cor_wb_valid`` and asserts that
+the next one comes no sooner than LANES / MRM_FP_PAR cycles after it. PDR
+proves it without helper invariants at LANES = 16 with four rows (task
+``prove``) and at LANES = 128 with two rows, which gives the full 32
+cycles (task ``prove_l128``). With the full eight rows at LANES = 128, PDR
+had not finished after 15 minutes (frame 39) and was stopped. The hold
+logic is written for any LANES and ROWS, and the full size runs it in
+``corr_wb_space`` and the top-level tests. The reach task finds the hold
+meeting a ready write-back task in step 13, and a held row written back
+exactly 4 cycles after the row before in step 21. Two faults planted in a
+copy each make the ``prove`` task fail at ``a_wb_spaced``: no hold at all
+(step 17), and a hold that lets go one cycle early (step 22).
+
+In the tests with a legal event stream the hold never met a ready
+write-back task, as the correlator checker reports for each job. The
+closest write-back rows were 64 cycles apart in ``corr_full``,
+``top_random40`` and ``top_place_seg1_entry0``, and 65 cycles apart in
+``top_latency_sweep``, ``top_latency_sweep_fp``, ``top_place_seg4_gaps``
+and ``top_heavy_s8_w1024``. ``a_wb_hold_idle`` asserts this wherever the
+backlog bound leaves at least 32 cycles between rows, which at LANES = 128
+is every legal job. At the 4 and 8 lanes of ``corr_sweep`` the bound
+leaves less, so there the assertion does not apply, although the hold
+never acted there either.
 
 .. list-table::
    :header-rows: 1
@@ -1565,6 +1653,15 @@ carry tag 0 fails in step 3 of the base case.
    * - ``mrm_corr_answer`` reach
      - PASS, an answer at step 4
      - 1.1 s
+   * - ``mrm_corr_wb_space`` prove
+     - PASS
+     - 1.4 s
+   * - ``mrm_corr_wb_space`` prove_l128
+     - PASS
+     - 11.2 s
+   * - ``mrm_corr_wb_space`` reach
+     - PASS, the hold at step 13, a held row at step 21
+     - 3.0 s
 
 The times are the user and system time of one run of each task with
 ``sby`` under ``/usr/bin/time``, on a machine shared with other jobs.
@@ -1689,6 +1786,10 @@ correlator's pulse table, and the placement pass sees rows out of order.
 scenario ``top_place_seg1_entry0`` places by a segment 1 of 129 and of 257
 pulses. Both kill m185, and its row names both tests (a row may list
 several tests, separated by commas, and is killed when any of them fails).
+Since the write-back flag is carried from the issue, it is set only for an
+issued task, and the fault then shows only for a task that a job end has
+cleared. ``corr_reset`` still kills m185, and ``top_place_seg1_entry0`` no
+longer does (``make mutants MUTANT_IDS=m185``).
 
 Three rows close the lines that had none. m198 is written by hand for
 line 75 of ``mrm_stsgen_keystore.v`` (key stage word 0 written to the
@@ -2029,6 +2130,12 @@ You can restrict a later draw to the lines changed since a commit with ``--chang
    * - m600 to m619 (by hand)
      - The poison module ``mrm_ram_poison`` and the wrapper lines that feed it in both forms
      - 20
+     - 0
+     - 0
+     - 0
+   * - m700 to m733 (by hand)
+     - The correlator's write-back hold, its flag pipeline and MRM_FP_PAR
+     - 34
      - 0
      - 0
      - 0
@@ -2645,6 +2752,30 @@ fault leaves alone, so no test result differed. The architecture states
 that the lane register holds its value between DMA answers, and the
 correlator's checker asserts it (``a_lane_held``). ``corr_sweep`` kills
 m404 with it in its first frame, at an fp row read that follows DMA reads.
+
+Rows m700 to m733 are written by hand over the lines of the write-back
+hold in ``mrm_corr_issue.v`` and ``mrm_corr.v`` and over MRM_FP_PAR in
+``mrm_defs.vh``. They shorten or lengthen the spacing, let the hold go a
+cycle early or late, drop the PLACE qualifier, take the flag from the wrong
+pipeline stage or table entry, or let a held row still win the
+oldest-first choice. The constant assignments of the flag registers at
+reset and at a job end, and of the hold counter at reset, have no rows.
+Each flag is loaded again in the next cycle, before any issue can read it,
+and no write-back task can be ready within 32 cycles of a reset, so no test
+can tell such a fault apart. They were not proved equivalent.
+
+m708, m709 and m712 lose the flag of a pulse whose event arrives while its
+row waits on the event bus, and survived ``corr_sweep`` and the first
+version of ``corr_wb_space``, whose events always came far ahead. The
+frames with events only just ahead of their pulses kill them, and their
+rows name both tests. m714 and m715 let a held row beat younger rows and
+survived until the frame in which every fourth pulse writes back, where
+``a_issue_when_ready`` kills them. All 34 rows are killed. The rows of
+``rtl/corr`` that moved with the change (m001, m183, m187, m254, m446 to
+m448 and m470 to m474) and m052, which moved in ``mrm_fp_defs.vh``, were run
+again and are killed. The runs took 17.2, 4.6 and 1.2 minutes of CPU time
+(``make mutants MUTANT_JOBS=2 MUTANT_RECORD=0 MUTANT_IDS="..."``), on a
+machine shared with other jobs.
 
 The fraction, the residual and TS_Q6 at 1/1024
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

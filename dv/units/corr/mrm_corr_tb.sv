@@ -18,6 +18,7 @@ module mrm_corr_tb #(
   localparam int MAX_SAMPLES = 1 << 20;
   localparam int MAX_PULSES = 4096;
   localparam longint ONE = 64'd1 << 30;
+  localparam int WB_GAP = (LANES > MRM_FP_PAR) ? LANES / MRM_FP_PAR : 1;
 
   // Frame description
   typedef struct {
@@ -34,6 +35,11 @@ module mrm_corr_tb #(
     int    late_pulse;
     int    valid_gap_pct;
     int    hold_pct;
+    int    burst;
+    int    burst_spacing;
+    int    wb_every;
+    int    jitter;
+    int    lead;
   } frame_t;
 
   logic                         clk = 1'b0;
@@ -86,6 +92,9 @@ module mrm_corr_tb #(
   int                           seg1_i             [       WMAX];
   int                           seg1_q             [       WMAX];
   bit                           wb_seen            [       ROWS];
+  int                           wb_rows_seen       [       ROWS];
+  int                           partial_i          [  LANES];
+  int                           partial_q          [  LANES];
 
   int                           errors = 0;
   int                           checks = 0;
@@ -101,6 +110,8 @@ module mrm_corr_tb #(
   bit                           end_q;
   bit                           wb_closed;
   int                           wb_count;
+  int                           wb_last_cycle;
+  int                           wb_gap_min;
   int                           lane_lags          [       $];
   int                           lane_due           [       $];
   int                           lane_checks = 0;
@@ -201,7 +212,8 @@ module mrm_corr_tb #(
     for (p = 0; p < total; p++) begin
       seg = (p < frame.seg_len[0]) ? 0 : 1;
       if (p > 0) begin
-        acc += frame.spacing * rate;
+        acc += (p < frame.burst ? frame.burst_spacing : frame.spacing) * rate;
+        if (frame.jitter > 0) acc += longint'($urandom_range(frame.jitter)) * ONE;
         if (p == frame.seg_len[0]) acc += 2 * frame.gap * rate;
       end
       pulse_pos[p] = int'((acc + (ONE >> 1)) >>> 30);
@@ -211,7 +223,8 @@ module mrm_corr_tb #(
     pulse_count = total;
     slips = 0;
     for (p = 1; p < total; p++) begin
-      if (p != frame.seg_len[0] && pulse_pos[p] - pulse_pos[p-1] != frame.spacing) slips++;
+      if (p != frame.seg_len[0] && p >= frame.burst && pulse_pos[p] - pulse_pos[p-1] != frame.spacing)
+        slips++;
     end
     span = pulse_pos[total-1] + frame.window;
     if (span % 2 == 1) span++;
@@ -241,6 +254,25 @@ module mrm_corr_tb #(
     end
   endfunction
 
+  // Tell whether a pulse carries SEG1_LAST
+  function automatic bit writes_back(int p);
+    return (frame.segments > 1) && (p == frame.seg_len[0] - 1 ||
+        (frame.wb_every > 0 && p < frame.seg_len[0] && p % frame.wb_every == frame.wb_every - 1));
+  endfunction
+
+  // Give the n-th pulse that carries SEG1_LAST, or -1
+  function automatic int writing_pulse(int n);
+    int seen;
+    seen = 0;
+    for (int p = 0; p < frame.seg_len[0]; p++) begin
+      if (writes_back(p)) begin
+        if (seen == n) return p;
+        seen++;
+      end
+    end
+    return -1;
+  endfunction
+
   function automatic logic [MRM_EV_W-1:0] make_event(int p);
     logic [MRM_EV_W-1:0] ev;
     bit restart;
@@ -252,7 +284,7 @@ module mrm_corr_tb #(
     ev[MRM_EV_SEG_LSB+:2] = pulse_seg[p][1:0];
     ev[MRM_EV_CIR_LSB] = !frame.place || pulse_seg[p] == 1;
     ev[MRM_EV_CIR_FIRST_LSB] = restart;
-    ev[MRM_EV_SEG1_LAST_LSB] = (frame.segments > 1) && (p == frame.seg_len[0] - 1);
+    ev[MRM_EV_SEG1_LAST_LSB] = writes_back(p);
     ev[MRM_EV_LAST_LSB] = (p == pulse_count - 1);
     ev[MRM_EV_SEG_FIRST_LSB] = (p == 0) || (p == frame.seg_len[0]);
     return ev;
@@ -270,6 +302,9 @@ module mrm_corr_tb #(
       if (offer && frame.hold_pct > 0 && pulse_pos[event_ptr] > sample_ptr + 64 && $urandom_range(
               99
           ) < frame.hold_pct) begin
+        offer = 1'b0;
+      end
+      if (offer && frame.lead > 0 && pulse_pos[event_ptr] > sample_ptr + frame.lead) begin
         offer = 1'b0;
       end
       if (offer && event_ptr == frame.late_pulse && sample_ptr <= pulse_pos[event_ptr] + 2) begin
@@ -321,10 +356,45 @@ module mrm_corr_tb #(
       row = int'(cor_wb_row);
       if (!frame.place) fail("write-back without previous-segment placement");
       if (row >= frame.window / LANES) fail($sformatf("write-back of inactive row %0d", row));
-      else begin
+      else if (frame.wb_every == 0) begin
         if (wb_seen[row]) fail($sformatf("row %0d written back twice", row));
         wb_seen[row] = 1'b1;
         check_row("write-back", row, cor_wb_i, cor_wb_q, seg1_i, seg1_q);
+      end else if (!frame.expect_overrun) begin
+        // The n-th write-back of a row holds the sum up to the n-th pulse
+        // that writes back, because one row takes its pulses in order
+        int n;
+        int last;
+        n = wb_rows_seen[row];
+        last = writing_pulse(n);
+        wb_rows_seen[row]++;
+        for (int k = 0; k < LANES; k++) begin
+          int lag;
+          int got_i;
+          int got_q;
+          lag = row * LANES + k;
+          partial_i[k] = 0;
+          partial_q[k] = 0;
+          for (int p = 0; p <= last; p++) begin
+            partial_i[k] += (pulse_neg[p] ? -1 : 1) * sample_i[pulse_pos[p]+lag];
+            partial_q[k] += (pulse_neg[p] ? -1 : 1) * sample_q[pulse_pos[p]+lag];
+          end
+          got_i = sext26(cor_wb_i[MRM_CIR_W*k+:MRM_CIR_W]);
+          got_q = sext26(cor_wb_q[MRM_CIR_W*k+:MRM_CIR_W]);
+          checks++;
+          if (last < 0 || got_i != partial_i[k] || got_q != partial_q[k]) begin
+            fail($sformatf(
+                 "write-back %0d of row %0d lag %0d got (%0d,%0d) expected (%0d,%0d)",
+                 n,
+                 row,
+                 lag,
+                 got_i,
+                 got_q,
+                 partial_i[k],
+                 partial_q[k]
+                 ));
+          end
+        end
       end
     end
   end
@@ -349,6 +419,25 @@ module mrm_corr_tb #(
       end_q <= seq_end;
       if (seq_arm && !arm_q) wb_closed <= 1'b0;
       else if (end_q) wb_closed <= 1'b1;
+    end
+  end
+
+  // Space write-back rows by the fp reader's row time, across job ends too
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_last_cycle <= -WB_GAP;
+    end else if (cor_wb_valid) begin
+      checks++;
+      if (cycle - wb_last_cycle < WB_GAP) begin
+        fail($sformatf(
+             "write-back of row %0d %0d cycles after the one before, least %0d",
+             cor_wb_row,
+             cycle - wb_last_cycle,
+             WB_GAP
+             ));
+      end
+      if (cycle - wb_last_cycle < wb_gap_min) wb_gap_min = cycle - wb_last_cycle;
+      wb_last_cycle <= cycle;
     end
   end
 
@@ -478,12 +567,16 @@ module mrm_corr_tb #(
     int start_cycle;
     build_frame();
     rows = frame.window / LANES;
-    for (int r = 0; r < ROWS; r++) wb_seen[r] = 1'b0;
+    for (int r = 0; r < ROWS; r++) begin
+      wb_seen[r] = 1'b0;
+      wb_rows_seen[r] = 0;
+    end
     $display("frame %0d [%s]: W=%0d S=%0d pulses=%0d drift=%0d slips=%0d place=%0d span=%0d",
              frames_run, frame.name, frame.window, frame.spacing, pulse_count, frame.drift, slips,
              frame.place, span);
 
     arm_frame();
+    wb_gap_min = MAX_SAMPLES;
     clock(2);
     checks++;
     if (cor_done) fail("done high after arm");
@@ -498,6 +591,8 @@ module mrm_corr_tb #(
     end
     feeding = 1'b0;
     clock(4);
+    if (wb_gap_min < MAX_SAMPLES)
+      $display("  write-back rows at least %0d cycles apart", wb_gap_min);
 
     checks++;
     if (frame.expect_overrun) begin
@@ -517,10 +612,18 @@ module mrm_corr_tb #(
       for (int r = 0; r < rows; r++) begin
         read_row(r, r % 2 == 1, r == 1);
       end
-      if (frame.place) begin
+      if (frame.place && frame.wb_every == 0) begin
         for (int r = 0; r < rows; r++) begin
           checks++;
           if (!wb_seen[r]) fail($sformatf("row %0d never written back", r));
+        end
+      end
+      if (frame.place && frame.wb_every > 0) begin
+        for (int r = 0; r < rows; r++) begin
+          checks++;
+          if (writing_pulse(wb_rows_seen[r]) >= 0 || writing_pulse(wb_rows_seen[r] - 1) < 0) begin
+            fail($sformatf("row %0d written back %0d times", r, wb_rows_seen[r]));
+          end
         end
       end
     end
@@ -551,6 +654,11 @@ module mrm_corr_tb #(
     f.late_pulse = -1;
     f.valid_gap_pct = 0;
     f.hold_pct = 0;
+    f.burst = 0;
+    f.burst_spacing = spacing;
+    f.wb_every = 0;
+    f.jitter = 0;
+    f.lead = 0;
     return f;
   endfunction
 
@@ -563,6 +671,24 @@ module mrm_corr_tb #(
     f.seg_len[0] = pulses / 2;
     f.seg_len[1] = pulses - pulses / 2;
     f.gap = 3;
+    return f;
+  endfunction
+
+  // Segment 1 opens with a burst of pulses two samples apart, above one task
+  // per cycle, and ends with its last pulse at the full-load spacing. The
+  // burst's backlog delays the last pulse's lower write-back rows, while its
+  // upper rows are ready on time, so without the hold two write-back rows
+  // would come closer than the fp reader's row time.
+  function automatic frame_t burst_frame(string name, int burst, int burst_spacing, int tail);
+    frame_t f;
+    f = default_frame(name, WMAX, WMAX / LANES * 2, burst + tail);
+    f.place = 1'b1;
+    f.segments = 2;
+    f.seg_len[0] = burst + tail;
+    f.seg_len[1] = 4;
+    f.gap = WMAX;
+    f.burst = burst;
+    f.burst_spacing = burst_spacing;
     return f;
   endfunction
 
@@ -717,7 +843,7 @@ module mrm_corr_tb #(
         timeout = span + 20 * pulse_count + 200;
         while (seg1_tasks < end_after && timeout > 0) begin
           @(negedge clk);
-          if (dut.task_valid_s2 && dut.task_info_s2[dut.INFO_SEG1_LAST]) seg1_tasks++;
+          if (dut.task_valid_s2 && dut.task_info_s2[dut.u_issue.INFO_SEG1_LAST]) seg1_tasks++;
           timeout--;
         end
         checks++;
@@ -737,6 +863,75 @@ module mrm_corr_tb #(
         if (ROWS > 1 && written == 0) fail("no row written back before the end");
       end
       frame = placed_frame("placed after end", pulses);
+      run_frame();
+    end else if (scenario == "wb_space") begin
+      int burst;
+      int burst_spacing;
+      int tail;
+      if (!$value$plusargs("burst=%d", burst)) burst = 64;
+      if (!$value$plusargs("burst_spacing=%d", burst_spacing)) burst_spacing = 2;
+      if (!$value$plusargs("tail=%d", tail)) tail = 8;
+      if (WB_GAP < 2) fail($sformatf("write-back spacing of %0d cycles cannot be held", WB_GAP));
+
+      // Rows held apart, all correct and no overrun
+      frame = burst_frame("write-back burst", burst, burst_spacing, tail);
+      run_frame();
+      checks++;
+      if (dut.corr_checker.wb_held_cycles_q == 0) fail("the burst never met the write-back hold");
+      else $display("  write-back hold met %0d cycles", dut.corr_checker.wb_held_cycles_q);
+
+      // The held row is the oldest ready task, so it must issue as soon as
+      // the spacing has passed
+      checks++;
+      if (wb_gap_min != WB_GAP) begin
+        fail($sformatf("closest write-back rows %0d cycles apart, expected exactly %0d", wb_gap_min,
+                       WB_GAP));
+      end
+
+      // Every pulse of segment 1 writes back, so the held rows fall behind
+      // the writer until the window overruns
+      frame = placed_frame("write-back flood", pulses);
+      frame.wb_every = 1;
+      frame.expect_overrun = 1'b1;
+      run_frame();
+
+      // A clean placed frame afterwards
+      frame = placed_frame("placed after flood", pulses);
+      run_frame();
+
+      // Every segment 1 pulse writes back at a load the hold can keep up
+      // with. Pulses come one to two rows apart and each event only just
+      // ahead of its samples, so rows wait on the event bus and the
+      // write-back flag is taken from it.
+      for (int lead = 4; lead <= LANES; lead = lead * 4) begin
+        frame = placed_frame($sformatf("write-back every pulse, lead %0d", lead), pulses);
+        frame.window = 2 * LANES;
+        frame.spacing = LANES;
+        frame.jitter = LANES;
+        frame.lead = lead;
+        frame.wb_every = 1;
+        run_frame();
+      end
+
+      // Every fourth pulse writes back, so younger rows with ordinary tasks
+      // issue while an older write-back row is held
+      frame = placed_frame("write-back every fourth pulse", pulses);
+      frame.window = (ROWS < 4 ? ROWS : 4) * LANES;
+      frame.spacing = LANES / 2;
+      frame.jitter = LANES / 8;
+      frame.wb_every = 4;
+      run_frame();
+      checks++;
+      if (dut.corr_checker.wb_passed_cycles_q == 0) begin
+        fail("no row issued past an older held write-back row");
+      end else begin
+        $display("  write-back hold met %0d cycles, passed by a younger row in %0d",
+                 dut.corr_checker.wb_held_cycles_q, dut.corr_checker.wb_passed_cycles_q);
+      end
+
+      // Two segments without placement write nothing back
+      frame = placed_frame("two segments unplaced", pulses);
+      frame.place = 1'b0;
       run_frame();
     end else if (scenario == "full") begin
       // Window of 1024 lags at 8 chips
