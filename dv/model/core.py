@@ -25,6 +25,7 @@ ALIAS_BITS = 80
 TIMING_BITS = 72
 U_BITS = 84
 U32 = (1 << 32) - 1
+NARROW_FRACTION = 4
 
 
 def cos_table():
@@ -689,6 +690,25 @@ def weak_first_path(centre, thr, t_i, t_q, count, desc):
     return weak
 
 
+def narrow_peak(before, centre, after, count, desc):
+    """The lags beside F hold less of the path at F than a single band-limited path can.
+
+    Each lag is a (T_I, T_Q) pair, and a missing neighbour is None. The in-phase
+    part of a neighbour, Re(T(F + k) conj T(F)), is compared with NARROW_FRAC / 16
+    of |T(F)|^2, and only when |T(F)|^2 reaches 256 N times the NARROW_MIN energy.
+    """
+    if not desc.get("NARROW_FRAC"):
+        return False
+    c_i, c_q = centre
+    power = c_i * c_i + c_q * c_q
+    if power < 256 * count * coh_value(desc["NARROW_MIN"]):
+        return False
+    side = [t_i * c_i + t_q * c_q for t_i, t_q in (before, after) if t_i is not None]
+    if not side:
+        return False
+    return max(side) << NARROW_FRACTION < desc["NARROW_FRAC"] * power
+
+
 def span_check(desc, info, fpr, acc, base, count):
     """Reason bits of the span tests of an inline job, and its span metrics beats."""
     first = fpr["L"]
@@ -716,6 +736,13 @@ def span_check(desc, info, fpr, acc, base, count):
         reason |= 1 << fd.RSN_PRE
     if weak_first_path(centre, fpr["THR_FULL"], lags[0]["T_I"], lags[0]["T_Q"], count, fields):
         reason |= 1 << fd.RSN_WEAK
+
+    # Report a first path narrower than one path as a span failure
+    i = first - base
+    near = [(int(acc["T_I"][j]), int(acc["T_Q"][j])) if 0 <= j <= 63 else (None, None)
+            for j in (i - 1, i, i + 1)]
+    if narrow_peak(near[0], near[1], near[2], count, fields):
+        reason |= 1 << fd.RSN_SPAN
     return reason, span_beats(desc, margins, centre)
 
 

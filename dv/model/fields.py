@@ -126,6 +126,8 @@ DESC_FIELDS = {
     "UEX_THR": (31, 0, 16, False),
     "COH_MIN": (31, 16, 12, False),
     "SLF_FRAC": (31, 28, 4, False),
+    "NARROW_MIN": (14, 16, 12, False),
+    "NARROW_FRAC": (14, 28, 4, False),
 }
 
 # Span test limits
@@ -158,7 +160,7 @@ def pack_desc(desc):
         words[9 + k] = (seed >> (96 - 32 * k)) & 0xFFFFFFFF
     earliest = desc.get("EARLIEST", 0)
     words[13] = earliest & 0xFFFFFFFF
-    words[14] = (earliest >> 32) & 0xFFFF
+    words[14] |= (earliest >> 32) & 0xFFFF
     for name, base in (("SNAP_ADDR", 22), ("MET_ADDR", 24)):
         addr = desc.get(name, 0)
         words[base] = addr & 0xFFFFFFFF
@@ -214,10 +216,14 @@ def validate_span(desc, verify_build=False, taps=None):
     for name in ("EXPL_0", "EXPL_1", "EXPL_2", "EXPL_3", "EXPL_4", "EXPL_PRE", "UEX_THR"):
         if desc[name] >> 11 > EXPL_SHIFT_MAX:
             return False
-    if desc["COH_MIN"] >> 7 > COH_SHIFT_MAX:
+    if desc["COH_MIN"] >> 7 > COH_SHIFT_MAX or desc.get("NARROW_MIN", 0) >> 7 > COH_SHIFT_MAX:
+        return False
+    if desc.get("NARROW_FRAC", 0) and desc.get("NARROW_MIN", 0) == 0:
         return False
     if verify_build:
         if desc["ALIAS_DEPTH"] or desc["SLF_FRAC"] or desc["COH_MIN"] == 0:
+            return False
+        if desc.get("NARROW_FRAC", 0):
             return False
     elif desc["ALIAS_DEPTH"] > depth_limit(desc):
         return False

@@ -134,11 +134,15 @@ RESIDUAL_GAIN = 1.5
 # residuals, attacked frames counted against the twin) with dv.model.tune_checks
 # --span 4 --budget 0.005 --reach. The over-energy count across the span adds no
 # detection there, so it is off, and SPAN_COUNT measures the best count alone.
+# NARROW_K 40 is the lowest gate of 20, 30 and 40 at which every legitimate frame of
+# seed set 11 keeps its neighbour share two noise deviations above NARROW_FRAC / 16.
 SPAN_POLICY = {"CHK_SPAN": 4, "PRE_SPAN": 10, "UEX_K": 3.5, "PRE_K": 4.0, "UEX_G": 0.5,
                "MARGIN_DB": 0.5, "SLF": 12, "COH_MARGIN_DB": 3.0, "TAIL": 1,
                "OVC_MARGIN": 12, "OVC_REL": 8, "OVC_RATE": 0, "SIDELOBE": 2,
+               "NARROW_K": 40.0, "NARROW_FRAC": 7,
                "F_CHANGE": {"OVR_FACTOR": 100, "OVR_RATE": 1024, "PHA_MIN": 0, "DISP_MAX": 64}}
-SPAN_COUNT = dict(SPAN_POLICY, UEX_K=1e9, PRE_K=1e9, SLF=0, MARGIN_DB=0.0, OVC_RATE=192)
+SPAN_COUNT = dict(SPAN_POLICY, UEX_K=1e9, PRE_K=1e9, SLF=0, MARGIN_DB=0.0, OVC_RATE=192,
+                  NARROW_FRAC=0)
 
 # Confine the MF taps to 6 to 9 (the reach study)
 REACH = False
@@ -490,7 +494,14 @@ def span_fields(desc, count, noise, policy, duration=0, verify=False):
         "OVR_THR": int(round(policy["OVC_MARGIN"] * noise)),
         "OVC_REL": policy["OVC_REL"],
         "OVR_MAX": min(over_max, 0xFFFF) if policy["OVC_RATE"] else 0xFFFF,
+        "NARROW_MIN": 0,
+        "NARROW_FRAC": 0,
     }
+
+    # Test the width of the first path on the inline build only
+    if not verify and policy.get("NARROW_FRAC"):
+        out["NARROW_MIN"] = core.coh_encode(policy["NARROW_K"] * noise)
+        out["NARROW_FRAC"] = policy["NARROW_FRAC"]
 
     # Ask the verify build for coherent energy at the candidate near the host's threshold
     if verify:
@@ -569,6 +580,11 @@ def span_reason(data, desc, policy, sigma=NOISE_SIGMA, verify=False, inband=Fals
     if core.weak_first_path(centre, thr, lags[0]["T_I"], lags[0]["T_Q"], count,
                             dict(desc, **fields)):
         reason |= 1 << fd.RSN_WEAK
+    if not verify:
+        near = [(span["lags"][k]["T_I"], span["lags"][k]["T_Q"]) if k in span["lags"]
+                else (None, None) for k in (-1, 0, 1)]
+        if core.narrow_peak(near[0], near[1], near[2], count, fields):
+            reason |= 1 << fd.RSN_SPAN
     if not verify and policy["OVC_RATE"]:
         over = [core.over_count(span["lags"][k]["pe_top"], lags[k]["T_I"], lags[k]["T_Q"],
                                 count, dict(fields, RECIP=core.recip_field(count)))
@@ -1264,6 +1280,17 @@ def summarise_span(legit, attacks, policy, inband=False, decide=True):
                 for kind in KINDS[1:]]
         print("  %-17s alone rejects %d legitimate frames; switched off, loses %s" % (
             name, sum(1 for r in found if r["span_reason"] == 1 << bit), ", ".join(lost)))
+
+    # Narrow first-path test, which reports under SPAN
+    if not inband and policy.get("NARROW_FRAC"):
+        plain = dict(policy, NARROW_FRAC=0)
+        without = lambda r: span_reason(r["data"], r["desc"], plain)[0]
+        lost = ["%s %d" % (ATTACK_NAMES[kind], sum(1 for r in attacks[kind]
+                                                    if r["span_reason"] and not without(r)))
+                for kind in kinds]
+        print("  %-17s alone rejects %d legitimate frames; switched off, loses %s" % (
+            "narrow first path", sum(1 for r in found if r["span_reason"] and not without(r)),
+            ", ".join(lost)))
 
     # Error in the noise estimate
     print("span tests against an error in the noise estimate:")
