@@ -592,9 +592,17 @@ in the RTL.
        (row P1). The unexplained-energy test also runs at F - PRE_SPAN to
        F - 1 (PRE_SPAN up to 10) with its own limit, UEX_THR times
        PRE_SCALE quarters, and sets REASON bit 8 (PRE). Its false alarms
-       are part of the budget of the threshold search.
+       are part of the budget of the threshold search. In the rate runs
+       most such frames leave only a few noise deviations at every tested
+       lag, because the true path is weak and so is the head. A raised
+       commit on the true path leaves a first path narrower than one path,
+       and the width test (NARROW_FRAC, NARROW_MIN) sets SPAN for it. The
+       rest are not rejected: 57 of 500 early-detect/late-commit frames of
+       seed set 12 lie on the true path after a late twin and pass.
      - ``model_span_review`` (four such frames, moved 5.5 samples, fail
-       PRE at F - 6 and F - 5, and their twins pass); the rate runs
+       PRE at F - 6 and F - 5, and their twins pass);
+       ``model_span_narrow`` (single paths pass the width test at every
+       fraction); the rate runs
    * - Q2
      - A twin that reports 3 samples early and a ghost 6 samples ahead of
        the true path is 1.8 m short but only 3 samples ahead of the twin.

@@ -848,7 +848,7 @@ which lies on the skirt of a ghost where the per-pulse energy of a guessed
 head is small. The span check looks at the lags around F as well. It tests
 the energy that no legitimate cause explains at every lag from
 F - PRE_SPAN to F + CHK_SPAN, and it rejects a first path that is made of
-the sequence sidelobes of later paths. Coherence, phase agreement,
+the sequence sidelobes of later paths or that is narrower than one path. Coherence, phase agreement,
 dispersion, early-lag energy and the over-energy count stay at F as
 specified.
 
@@ -907,6 +907,23 @@ candidate is below the host's own noise threshold less a margin:
 The inline build can also apply the COH_MIN rule, and it does when COH_MIN
 is not 0. Because the verify build cannot form xh(0), the host must apply
 the SLF_FRAC rule to its own CIR and withhold a candidate that fails it.
+
+Width of the first path
+~~~~~~~~~~~~~~~~~~~~~~~
+
+An attacker that raises its late commit towards the ADC range puts the
+tail of an early pulse on the true path. The CIR that this leaves at F is
+narrower than the main lobe of any single path. Through taps 6 to 9, one
+noise-free path keeps at least 0.63 of the in-phase amplitude of F at the
+larger of its two neighbours, for every lag F from a tenth of the peak up
+to the peak. The inline block sets REASON bit 7 (SPAN) when
+
+``max(Re(T[F - 1] conj(T[F])), Re(T[F + 1] conj(T[F]))) << 4 < NARROW_FRAC * |T[F]|^2``
+
+and ``|T[F]|^2`` is at least ``256 N * NARROW_MIN``. The gate keeps the
+noise on the neighbours small against the limit. A neighbour outside the
+checker's 64 lags is left out, and the test passes when both are. A
+NARROW_FRAC of 0 turns the test off. The verify build does not run it.
 
 Alias predictor
 ~~~~~~~~~~~~~~~
@@ -979,11 +996,11 @@ placement lag. ``model_span_review`` covers both ends.
 Descriptor fields
 ~~~~~~~~~~~~~~~~~
 
-The fields use the free descriptor words 27 to 31, and all of them are 0
-in today's jobs. EXPL_k, EXPL_PRE and UEX_THR are energies in pe units over
+The fields use the free descriptor words 27 to 31 and the upper half of
+word 14, and all of them are 0 in today's jobs. EXPL_k, EXPL_PRE and UEX_THR are energies in pe units over
 the N pulses, coded as an 11-bit mantissa (bits 10:0) shifted left by a
-5-bit exponent (bits 15:11). COH_MIN is coded the same way with a 7-bit
-mantissa and a 5-bit exponent.
+5-bit exponent (bits 15:11). COH_MIN and NARROW_MIN are coded the same
+way with a 7-bit mantissa and a 5-bit exponent.
 
 .. list-table::
    :header-rows: 1
@@ -992,6 +1009,16 @@ mantissa and a 5-bit exponent.
      - Bits
      - Field
      - Meaning
+   * - 14
+     - 27:16
+     - NARROW_MIN
+     - Least coherent energy at F, in pe units, for the width test
+       (inline build)
+   * - 14
+     - 31:28
+     - NARROW_FRAC
+     - Least in-phase share of the larger neighbour of F, in sixteenths, 0
+       for no test (inline build)
    * - 27
      - 15:0
      - EXPL_0
@@ -1072,15 +1099,18 @@ With SPAN_EN set, a descriptor is INVALID when any of these holds:
 * PRE_SPAN is above PRE_OFFSET.
 * UEX_THR is 0, or PRE_SCALE is 0 while PRE_SPAN is not.
 * An exponent of EXPL_0 to EXPL_4, EXPL_PRE or UEX_THR is above 21, or that
-  of COH_MIN is above 24.
+  of COH_MIN or NARROW_MIN is above 24.
+* NARROW_FRAC is not 0 while NARROW_MIN is 0.
 * ALIAS_DEPTH is above 8 or above N / 16 (rounded down), so 2 D is at most
   N / 8.
 * A committed MF tap outside taps 6 to 9 is not 0 (the matched filter
   reach rule below).
-* In the verify build, ALIAS_DEPTH or SLF_FRAC is not 0, or COH_MIN is 0.
+* In the verify build, ALIAS_DEPTH, SLF_FRAC or NARROW_FRAC is not 0, or
+  COH_MIN is 0.
 
 With SPAN_EN clear the fields are ignored. ``model_span_review`` runs one
-descriptor for each rule.
+descriptor for each rule, and ``model_span_narrow`` those of the width
+test.
 
 Record and metrics
 ~~~~~~~~~~~~~~~~~~
@@ -1095,7 +1125,8 @@ The record's REASON field grows from bits 38:32 to bits 41:32 of beat 0.
      - Set when
    * - 7
      - SPAN
-     - U is above its limit at a lag from F to F + CHK_SPAN
+     - U is above its limit at a lag from F to F + CHK_SPAN, or the first
+       path fails the width test
    * - 8
      - PRE
      - U is above its limit at a lag from F - PRE_SPAN to F - 1
@@ -1191,6 +1222,15 @@ rejected frame.
    * - U and LIMIT
      - below 2^79
      - 84 bits signed
+   * - ``Re(T[F +- 1] conj(T[F]))`` and ``|T[F]|^2``
+     - below 2^51
+     - 53 bits signed
+   * - Both sides of the width comparison
+     - below 2^55
+     - 57 bits signed
+   * - ``256 N * NARROW_MIN``
+     - below 2^53
+     - 54 bits unsigned
 
 ``model_span_review`` checks that a term past its width fails the lag, that
 xh saturates, and that JITTER and RECIP match a floating-point calculation.
@@ -1227,6 +1267,10 @@ noise estimate, raised by a margin MARGIN_DB, with pe_noise the raised value:
    * - COH_MIN
      - verify build only, ``THR_FACTOR / 16 * pe_noise`` less
        COH_MARGIN_DB, with the unraised pe_noise
+   * - NARROW_MIN
+     - inline build only, ``NARROW_K pe_noise``
+   * - NARROW_FRAC
+     - inline build only, NARROW_FRAC of the policy
 
 The host's estimate of the carrier frequency must be within 60 ppb of the
 truth (the residual that NCO_INC leaves), and UEX_REL covers the coherent
@@ -1242,8 +1286,8 @@ drift error of the same size moves a pulse by at most 0.06 samples over the
 longest frame and needs no term of its own.
 
 The policy of the measured candidate is UEX_K 3.5, PRE_K 4 (PRE_SCALE 5),
-UEX_G 0.5, MARGIN_DB 0.5, SLF 12, COH_MARGIN_DB 3, CHK_SPAN 4 and
-PRE_SPAN 10. At F it keeps the early-lag test alone (PHA_MIN 0, DISP_MAX 64,
+UEX_G 0.5, MARGIN_DB 0.5, SLF 12, COH_MARGIN_DB 3, CHK_SPAN 4,
+PRE_SPAN 10, NARROW_K 40 and NARROW_FRAC 7. At F it keeps the early-lag test alone (PHA_MIN 0, DISP_MAX 64,
 over-energy count off).
 
 Matched filter reach
@@ -1337,6 +1381,7 @@ most 0.5% false alarms to those of the tests at F, with the noise estimate
    python3 -m dv.model.tune_checks build/rates/span11mix.pkl --span 4 --budget 0.005 --reach
    python3 -m dv.model.rates --frames 500 --extra-frames 100 --seed 12 --jobs 3 --span --reach --save build/rates/span12u.pkl
    python3 -m dv.model.rates --load build/rates/span12u.pkl --span --reach
+   python3 -m dv.model.rates --load build/rates/span11mix.pkl --span --reach
 
 ``span11mix.pkl`` holds the legitimate frames of the first command and the
 attacked frames of ``span11.pkl``, an earlier run of the same command
@@ -1348,8 +1393,19 @@ there, and the best setting with the over-energy count across the span
 detects no frame more than the best setting without it, so the count was
 dropped from the candidate.
 
+The width test was added afterwards and chosen on the same saved seed set
+11 frames. Its gate NARROW_K of 40 is the lowest of 20, 30 and 40 at which
+every legitimate frame there keeps the in-phase share of its larger
+neighbour at least two noise deviations above NARROW_FRAC / 16 (the
+smallest share above the gate is 0.71). It adds 7 early-detect/late-commit
+detections there (472 of 500) and no false alarm. Its cost in false alarms
+comes from a later path in antiphase two or three samples after a weak
+first path, which cancels the neighbour at F + 1.
+
 The seed set 12 run took 31 minutes with three processes on a loaded
-machine, and the summary with the chosen policy 10 seconds. The rates,
+machine, and the summary with the chosen policy 10 seconds. The width test
+only reads values that the run saved, so the rates below come from the
+fourth command on the saved frames, with no new frame drawn. The rates,
 each with its 95% interval, are:
 
 .. list-table::
@@ -1360,7 +1416,7 @@ each with its 95% interval, are:
      - Today's checks, same taps
      - Target
    * - 476 legitimate frames with a path (101 with a far path)
-     - 0 false alarms (0% to 0.77%)
+     - 1 false alarm (0.21%, 0.01% to 1.16%)
      - 3 (0.63%)
      - at most 1%
    * - Cicada, 500 counted of 9,325 drawn
@@ -1368,7 +1424,7 @@ each with its 95% interval, are:
      - 421 (84.20%)
      - at least 99%
    * - Early-detect/late-commit, 500 counted of 11,172 drawn
-     - 428 detected (85.60%, 82.21% to 88.56%)
+     - 440 detected (88.00%, 84.82% to 90.72%)
      - 350 (70.00%)
      - at least 99%
    * - Delayed copies, 100 counted of 4,675 drawn
@@ -1389,7 +1445,7 @@ review split the detections as follows:
      - Delayed copies
    * - Ahead of the twin only
      - 2 of 3
-     - 23 of 92
+     - 35 of 92
      - 0 of 92
    * - Ahead of the true first path only
      - 19 of 20
@@ -1402,17 +1458,20 @@ review split the detections as follows:
 
 Nearly every miss is a frame whose twin reports a later path and whose
 attacked first path lies on the true path or within 3.3 samples of its
-peak: 69 of the 72 early-detect/late-commit misses and 92 of the 93
+peak: 57 of the 60 early-detect/late-commit misses and 92 of the 93
 delayed-copy misses. The attacker then moves the report onto the true
-distance, its guessed head or copies leave at most a few noise deviations
-at every tested lag, and no energy test can tell the frame from a
-legitimate one with a weaker first path. Over the frames whose first path
-lies 3.3 samples or more ahead of the true peak, the candidate detects 494
-of 497 Cicada and 405 of 408 early-detect/late-commit frames (99.40% and
-99.26%). By variant it detects 216 of 220 frames with head and commit at
-one scale, 201 of 231 with the commit raised and 11 of 49 commit-only
-frames, which now count because the generator aims them at all 16 taps of
-the host's filter and a late twin moves back.
+distance, and its guessed head or copies leave at most a few noise
+deviations at every tested lag. The width test rejects 12 of these frames,
+where the raised commit leaves a first path narrower than one path. In the
+others the CIR at F has the width of a path, and no test of the candidate
+tells the frame from a legitimate one with a weaker first path. Over the
+frames whose first path lies 3.3 samples or more ahead of the true peak,
+the candidate detects 494 of 497 Cicada and 405 of 408
+early-detect/late-commit frames (99.40% and 99.26%). By variant it detects
+216 of 220 frames with head and commit at one scale, 208 of 231 with the
+commit raised and 16 of 49 commit-only frames, which count because the
+generator aims them at all 16 taps of the host's filter and a late twin
+moves back.
 
 What each test adds on seed set 12, and the false alarms it alone causes:
 
@@ -1423,13 +1482,17 @@ What each test adds on seed set 12, and the false alarms it alone causes:
      - Cicada lost when off
      - Early-detect/late-commit lost when off
      - False alarms alone
-   * - Span lags F to F + 4 (SPAN)
+   * - Span lags F to F + 4 and the width test (SPAN)
      - 38
-     - 38
+     - 50
+     - 1
+   * - Width test alone
      - 0
+     - 12
+     - 1
    * - Earlier lags F - 10 to F - 1 (PRE)
      - 1
-     - 14
+     - 11
      - 0
    * - Sidelobe-free first path (WEAK)
      - 2
@@ -1452,29 +1515,29 @@ With the host's noise estimate off by the given amount, before its margin:
    * - -1.0 dB
      - 241 of 476
      - 500 of 500
-     - 456 of 500
+     - 466 of 500
    * - -0.5 dB
-     - 5 of 476
+     - 6 of 476
      - 497 of 500
-     - 435 of 500
+     - 449 of 500
    * - 0
-     - 0 of 476
+     - 1 of 476
      - 496 of 500
-     - 428 of 500
+     - 440 of 500
    * - +0.5 dB
      - 0 of 476
      - 496 of 500
-     - 423 of 500
+     - 434 of 500
 
-The margin of 0.5 dB is thin, so an estimate 0.5 dB low already gives 5
-false alarms (1.05%). The in-band estimate from four checked lags ahead of
-F, capped 1 dB above the host's, gives 1 false alarm, 496 Cicada and 427
+The margin of 0.5 dB is thin, so an estimate 0.5 dB low already gives 6
+false alarms (1.26%). The in-band estimate from four checked lags ahead of
+F, capped 1 dB above the host's, gives 2 false alarms, 496 Cicada and 439
 early-detect/late-commit detections. The predictor's error on the
 legitimate frames with the exact noise, over F to F + 4 and in noise
 deviations, has a mean of -0.17 to +0.17 and a standard deviation of 0.96
 to 1.16 at every spacing, and lies between -4.26 and +5.76. With the class
 amplitudes used as read it reaches -46.96 at spacing 4. Those amplitudes
-give 1 false alarm and the same detections on these frames, and the
+give 2 false alarms and the same detections on these frames, and the
 over-energy count across the span alone gives 0 false alarms, 369 Cicada
 and 301 early-detect/late-commit detections.
 
@@ -1511,10 +1574,14 @@ fails with SPAN and PRE.
 What is not done
 ~~~~~~~~~~~~~~~~
 
-* The early-detect/late-commit target is missed (85.60% on 500 frames).
+* The early-detect/late-commit target is missed (88.00% on 500 frames).
   Its misses, and those of the delayed copies, are frames whose attacked
-  first path lies on the true path after a late twin, which no energy test
-  can reject.
+  first path lies on the true path after a late twin. The width test
+  rejects those whose raised commit leaves a narrow first path, and no
+  test of the candidate rejects the rest.
+* The width test has not been run in the verify build, and it rejects a
+  legitimate frame whose weak first path is followed two or three samples
+  later by a stronger path in antiphase (1 of 476 frames of seed set 12).
 * The targets have not been decided on 2,000 frames, and nothing above
   1,024 pulses has been run through the rate script (``make rates-full``).
   The cases of 4,096 and 16,384 pulses in ``model_span_review`` are single

@@ -330,6 +330,13 @@ run like any other test.
      - One descriptor per validation rule, overflow towards a failing lag,
        JITTER and RECIP against floating point, the predictor against an
        exact floating-point solve, and the REASON bits of each case
+   * - ``model_span_narrow``
+     - Model only, the width test: single noise-free paths at 64 fractions
+       through taps 6 to 9, hand-worked cases at the limit and the gate,
+       and four noise-free frames at spacing 8
+     - The in-phase neighbour share of one path above NARROW_FRAC / 16,
+       the bit-exact decision against floating point, the field placement
+       and validation, and SPAN clear on the frames
    * - ``top_s8_w{512,1024}_n{1024,4096}_{clean,noisy}``
      - Spacing 8, one segment, 12.5 ppm, per-pulse SNR +10 or -10 dB
      - Record bit-exact, verdict latency
