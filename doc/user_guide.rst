@@ -1473,6 +1473,38 @@ commit raised and 16 of 49 commit-only frames, which count because the
 generator aims them at all 16 taps of the host's filter and a late twin
 moves back.
 
+Of the 60 early-detect/late-commit misses on seed set 12, 38 have a
+coherent energy at F below the gate of the width test (median 29 noise
+energies against about 45), where the neighbours are too noisy to judge.
+The others keep a neighbour share of a real path. Over all 60 the largest
+unexplained energy at F - 10 to F + 4 has a median of 1.9 and a 90th
+percentile of 4.2 noise deviations.
+
+Other tests were tried on the saved seed set 11 frames and dropped there:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result on seed set 11
+   * - Spread of the 64 block sums at F against the noise
+     - Misses lie at -1.3 to +14 deviations and legitimate frames reach
+       +58 (99th percentile +21), so no limit separates them
+   * - Energy at F - 16 to F - 11
+     - Dominated by the class aliases of later paths, and the misses show
+       no other excess there, so it was not built
+   * - PRE_K 3 instead of 4
+     - 3 more early-detect/late-commit detections, and 29 of 471 false
+       alarms with the noise estimate 0.5 dB low
+   * - UEX_K 2.5 instead of 3.5
+     - 1 more detection
+   * - In-phase share of F + 2 below a negative limit
+     - Legitimate shares reach -0.64, so at most 3 misses lie beyond a
+       usable limit
+   * - Width test with NARROW_K 30 and NARROW_FRAC 8
+     - 3 more detections than the chosen setting and no false alarm, with
+       legitimate shares less than two noise deviations from the limit
+
 What each test adds on seed set 12, and the false alarms it alone causes:
 
 .. list-table::
