@@ -898,7 +898,9 @@ removed, xh(0) below, and sets REASON bit 9 (WEAK) when
 
 ``(|xh(0)|^2 << (2 FP_SHIFT)) * 16 < THR * SLF_FRAC``
 
-with THR the first-path threshold of the record. In the verify build, which
+with THR the first-path unit's threshold at its full width. The record's
+THR field is the same value saturated to 32 bits, and the test does not use
+the saturated copy. In the verify build, which
 has no CIR, bit 9 is set instead when the coherent energy at the host's
 candidate is below the host's own noise threshold less a margin:
 
@@ -947,8 +949,9 @@ the paths of the class that lie past the depth:
 
 ``TAIL[l] = sum over lags j = l mod P, |j - l| > D P, e[j] > THR of (e[j] - FLOOR)``
 
-with e[j] the first-path unit's lag energy and FLOOR and THR those of the
-record. Each such path adds about N times its energy over the pulses, and
+with e[j] the first-path unit's lag energy and FLOOR and THR the
+first-path unit's values at full width, not the saturated record fields.
+Each such path adds about N times its energy over the pulses, and
 FLOOR takes off its noise. A path below THR is left out, which costs less
 than THR / FLOOR / sqrt(N) noise deviations.
 
@@ -1106,6 +1109,8 @@ The record's REASON field grows from bits 38:32 to bits 41:32 of beat 0.
 
 With SPAN_EN set and MET_EN set, the metrics block gets PRE_SPAN +
 CHK_SPAN + 2 more beats after its 128 beats, whenever the span check ran.
+The trailer beat follows the last of them and counts them, so the block
+takes up to 145 beats at MET_ADDR.
 
 .. list-table::
    :header-rows: 1
