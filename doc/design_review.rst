@@ -647,3 +647,143 @@ in the RTL.
      - The targets are decided on the 2,000-frame runs, each rate with its
        95% interval, and ``model_rates`` in CI is a regression check.
      - ``make rates``, ``make rates-full``, ``model_rates``
+
+Span corner cases
+-----------------
+
+A reviewer who had no part in the span candidate worked nine cases through
+the user guide's span specification by hand and then through the model,
+with the measured host policy of ``span_fields``, on one to six frames per
+case. The three faults below are not fixed, because the algorithm is the
+designers' to change, and their cases fail in ``model_span_cases`` (listed
+in ``dv/known_issues.txt``). Spacings are in chips.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A -8 dB first path with a path 8 dB stronger 2 samples later, at
+       spacing 4 (N = 256), 8 and 16 (N = 1,024). The text defines every
+       term. All six frames pass with F on the true path, and the WEAK
+       energy beat lies within 1.1% of an exact floating-point solve of the
+       class amplitudes.
+     - none
+     - None needed.
+     - ``model_span_cases``
+   * - T2
+     - Spacing 4, a +3 dB first path and a dense tail of paths every
+       sample from 33 to 199 samples later, each 16 dB (13 dB at N = 256)
+       below the first. F lies on the true path, and 5 of 6 frames at
+       N = 64, 256 and 1,024 fail SPAN and PRE, by up to 10 noise
+       deviations at N = 64. TAIL leaves out every class lag past the depth
+       whose energy is below THR. The guide bounds that loss at
+       THR / FLOOR / sqrt(N) deviations per path (1.5 at N = 64), but about
+       20 class lags past the depth add up. With every such lag counted as
+       ``max(e - FLOOR, 0)`` all six frames pass, but U then lies 9 to 53
+       deviations below its limit, against about 5 without the tail, so
+       that sum runs high. The rate channel ends
+       at 48 samples plus one far path, so the rate runs never meet this.
+     - serious
+     - Proposed: TAIL takes every class lag past the depth above a tail
+       threshold well below THR (for example 2 FLOOR), and the limit
+       allows for the noise that the added lags bring, about
+       sqrt(k / N) deviations for k lags. The designers must remeasure
+       detection with a dense tail in the rate channel.
+     - ``model_span_cases`` (fails, known issue)
+   * - T3
+     - A -3 dB path 70 samples after a +5 dB first path at spacing 16
+       (N = 1,024, reach 2 x 32 samples) and 80 samples later at spacing 4
+       (N = 256, reach 64). The tail of row S1 covers both and the frames
+       pass. A far path below THR costs at most the bound of row T2.
+     - none
+     - None beyond row S1.
+     - ``model_span_cases``
+   * - T4
+     - The residual carrier error alone holds at the bound: spacing 16,
+       4 x 3,400 pulses (435 us, UEX_REL 241) at +60 ppb passes. But
+       spacing 4, 4 x 4,096 pulses (131 us), a +5 dB first path and a
+       +6 dB path 2 samples later fail PRE at 12 ppm offset with 0, 30 or
+       60 ppb residual (+7 to +17 deviations at F - 7 and F - 4) and pass
+       at 0 ppm. The drift sweeps the pulse residuals over a whole sample,
+       and the timing term takes SLOPE of the tested lag only, while the
+       class lags one period later (F + 1 and F + 4) lie on the slopes of
+       the two paths. Summing SLOPE over the class lags l + m P,
+       m = -D to D, makes both frames pass (the two lags at -20 and -13
+       deviations at 0 ppb, -14 and -10 at 60 ppb). The rate runs use at
+       most 1,024 pulses, where the
+       drift stays below a sample.
+     - serious
+     - Proposed: the timing term uses the SLOPE sum over the class lags
+       inside the window, which needs the two neighbours of each class lag
+       (up to 34 more amplitude reads per tested lag), and its width is
+       rederived. A frame above 1,024 pulses with the offset at its bound
+       must join the rate runs.
+     - ``model_span_cases`` (fails, known issue)
+   * - T5
+     - The generator's delayed copies at +12 dB, aimed 5 samples ahead of
+       a -5 dB path at spacing 8 and 16 (N = 256). The report stays on the
+       true path in all six frames, so the case adds nothing to row Q3.
+     - none
+     - None beyond row Q3.
+     - ``model_span_cases``, ``model_span_review``
+   * - T6
+     - A modem noise estimate of 0 on a noise-free frame. The host policy
+       writes UEX_THR 0 (and COH_MIN 0 for the verify build), which the
+       validation makes INVALID, so the job ends without a verdict. The
+       guide's host policy does not say what to write. With the estimate
+       of the rounding noise alone the noise-free frame passes, 40
+       deviations inside its limit.
+     - moderate
+     - Proposed: the host raises its estimate to at least the rounding
+       noise of the ADC, rotator and MF (``noise_pe`` at zero sigma), and
+       the host policy says so.
+     - ``model_span_cases`` (fails, known issue)
+   * - T7
+     - Cicada and early-detect/late-commit attackers at +20 and +28 dB
+       against a 0 dB path (spacing 8, N = 1,024), SAT_CNT 38 to 2,049.
+       No frame passes. At +20 dB they fail SPAN, PRE or EARLY (two move
+       F 19 samples ahead). At +28 dB F lands 140 to 253 samples
+       late and the record is OUTSIDE, which costs availability only.
+     - none
+     - None needed.
+     - ``model_span_cases``
+   * - T8
+     - One segment of 64 pulses at spacing 4, 8 and 16. The host's depth
+       is 4, 4 and 2, RECIP is 32,768 and fits its 16 bits, and the
+       legitimate frames pass. Placement from a single segment leaves no
+       checked pulse and is INVALID.
+     - none
+     - None needed.
+     - ``model_span_cases``
+   * - T9
+     - Zeroize of the running job's slot, abort or reset while the span
+       tests run (about 850 cycles after the last sample). The span needs a
+       window of 33 polarities with their exactness flags in mrm_chk, 168
+       polarity sums, S1, S2 and one tail sum per residue class. The
+       zeroization rules list the stores cleared within 16 cycles and say
+       that no polarity of the ended job remains after the scrub, but
+       neither covers this window or these sums, and the span section does
+       not say what a zeroize, abort or reset in the span phase does. The
+       block has one clock and one reset, so no other domain applies.
+     - moderate
+     - Proposed: the span section states that the job ends ZEROIZED or
+       ABORTED with REASON 0 and no metrics block, that the polarity
+       window and every span sum are cleared within the zeroize bound, and
+       that the sums are cleared at every job start.
+     - Not yet covered (the model has no zeroize inside a job, and the
+       span check is not in the RTL)
+   * - T10
+     - The WEAK test and TAIL named THR and FLOOR "of the record", whose
+       fields saturate at 2^32 - 1, while the first-path unit's values
+       reach 2^36 - 1 and the model uses them at full width. The metrics
+       trailer was not said to follow the span beats and count them.
+     - minor
+     - Text fixed in the user guide. The block takes up to 145 beats at
+       MET_ADDR.
+     - The model's own values (``span_check``, ``block_words``)
