@@ -942,8 +942,8 @@ of s(p - m_j) s(p - m_k), again for exact partners only:
 
 ``ALIAS[l] = (sum over j, k != 0 of R[j, k] Re(xh(m_j) conj(xh(m_k))) - Re((S / N) conj(S)) + N * TAIL[l]) << (2 FP_SHIFT)``
 
-The second term, formed as ``Re((S / N) conj(S))`` with S the sum over m of
-C(m) xh(m), is the share that the sidelobes of the alias paths put in the
+The second term, formed as ``Re((S / N) conj(S))`` with S the sum over
+m != 0 of C(m) xh(m), is the share that the sidelobes of the alias paths put in the
 coherent sum T[l], which ``N |T|^2`` already takes off. TAIL[l] covers
 the paths of the class that lie past the depth:
 
@@ -964,10 +964,12 @@ and JITTER is 256 times the sum over the checked pulses of
 ``(r_p - mean r)^2``, with r_p the residual of pulse p in samples. The
 block forms JITTER from the residuals that the scheduler already delivers:
 
-``JITTER = min((S2 - (S1 * S1) / N) >> 24, 2^24 - 1)``
+``JITTER = min(max(S2 - (S1 * S1) / N, 0) >> 24, 2^24 - 1)``
 
 with S1 and S2 the sums of ``r_p >> 14`` and of its square, the residuals
-taken in units of 2^-30 sample.
+taken in units of 2^-30 sample. The difference is clamped at 0 because the
+rounded ``/ N`` can exceed S2 by a few units when the residuals are nearly
+equal.
 
 Tested lags
 ~~~~~~~~~~~
@@ -986,7 +988,7 @@ The fields use the free descriptor words 27 to 31, and all of them are 0
 in today's jobs. EXPL_k, EXPL_PRE and UEX_THR are energies in pe units over
 the N pulses, coded as an 11-bit mantissa (bits 10:0) shifted left by a
 5-bit exponent (bits 15:11). COH_MIN is coded the same way with a 7-bit
-mantissa and a 5-bit exponent.
+mantissa (bits 6:0 of the field) and a 5-bit exponent (bits 11:7).
 
 .. list-table::
    :header-rows: 1
@@ -1169,7 +1171,7 @@ rejected frame.
    * - Quadratic form over R
      - 256 * 2^14 * 2^35 = 2^57
      - 59 bits signed
-   * - S, the sum over m of C(m) xh(m)
+   * - S, the sum over m != 0 of C(m) xh(m)
      - 16 * 2^14 * 2^17 = 2^35
      - 37 bits signed
    * - Re((S / N) conj(S)), the sidelobe share
@@ -1511,7 +1513,9 @@ The review cases of design review rows S1 to S6 and Q1 to Q4 run in
 and the predictor's bias on the heavy-alias case of row D2 in
 ``model_span_alias``. In the heavy-alias case the largest predictor error
 with the full removal is 2.9 noise deviations, and a guessed head at -5 dB
-fails with SPAN and PRE.
+fails with SPAN and PRE. The corner cases of rows T1 to T10 run in
+``python3 -m dv.model.span_cases_selftest`` (test ``model_span_cases``),
+which fails on the cases of rows T2, T4 and T6.
 
 What is not done
 ~~~~~~~~~~~~~~~~
@@ -1540,3 +1544,14 @@ What is not done
 * The multiply count and the latency are estimates, not built. The
   candidate is not in the RTL or the interface specification, no top-level
   test sets SPAN_EN, and the REASON field of the RTL has no bits 7 to 9.
+* At spacing 4 a dense tail of weak paths past the alias depth gives SPAN
+  and PRE false alarms, because TAIL leaves out the class lags below THR
+  (design review row T2).
+* Above 1,024 pulses at spacing 4, a clock offset whose drift sweeps the
+  pulse residuals over a sample gives PRE false alarms next to a strong
+  path, because the timing term covers the slope of the tested lag only
+  (row T4).
+* A noise estimate of 0 gives UEX_THR 0, so the host policy writes an
+  INVALID descriptor (row T6).
+* The span check's behaviour on a zeroize, abort or reset while it runs is
+  not specified (row T9).
