@@ -779,11 +779,19 @@ in ``dv/known_issues.txt``). Spacings are in chips.
      - Not yet covered (the model has no zeroize inside a job, and the
        span check is not in the RTL)
    * - T10
-     - The WEAK test and TAIL named THR and FLOOR "of the record", whose
-       fields saturate at 2^32 - 1, while the first-path unit's values
-       reach 2^36 - 1 and the model uses them at full width. The metrics
-       trailer was not said to follow the span beats and count them.
+     - Text slips against the model. The WEAK test and TAIL named THR and
+       FLOOR "of the record", whose fields saturate at 2^32 - 1, while the
+       first-path unit's values reach 2^36 - 1 and the model uses them at
+       full width. JITTER had no clamp at 0, and with nearly equal
+       residuals the rounded ``S1 * S1 / N`` exceeds S2 (464 of the counts
+       64 to 2,999 with every residual equal), so the formula as written
+       gave -1 in a 24-bit unsigned field. S was written as a sum over
+       every m, where the model leaves out m = 0. The bit positions of
+       COH_MIN and the metrics trailer after the span beats were not
+       stated.
      - minor
-     - Text fixed in the user guide. The block takes up to 145 beats at
-       MET_ADDR.
-     - The model's own values (``span_check``, ``block_words``)
+     - Text fixed in the user guide to match the model. The block takes
+       up to 145 beats at MET_ADDR.
+     - ``model_span_cases`` (JITTER of equal residuals); the other slips
+       by the model's own code (``span_check``, ``class_alias``,
+       ``coh_value``, ``block_words``)

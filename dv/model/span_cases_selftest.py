@@ -186,6 +186,14 @@ def check_clipping():
         check("%s: no clipped frame passes 1 m ahead" % kind, safe == 4, "%d of 4" % safe)
 
 
+def check_jitter_clamp():
+    """Nearly equal residuals, where the rounded mean square can exceed S2."""
+    wrong = [count for count in range(64, 3000)
+             if core.jitter_field(np.full(count, 5 << 14, dtype=np.int64), count) != 0]
+    check("JITTER of equal residuals is 0 for N 64 to 2,999", not wrong,
+          "%d counts differ" % len(wrong))
+
+
 def check_short_frame():
     """One segment of 64 pulses at every spacing."""
     recip = int(round(2.0 ** 21 / 64))
@@ -213,6 +221,7 @@ def check_short_frame():
 def main():
     print("span test corner cases, policy %s" % ", ".join(
         "%s %s" % kv for kv in sorted(rates.SPAN_POLICY.items())), flush=True)
+    check_jitter_clamp()
     check_short_frame()
     check_zero_estimate()
     check_weak_first_path()
