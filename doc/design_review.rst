@@ -728,7 +728,11 @@ in ``dv/known_issues.txt``). Spacings are in chips.
    * - T5
      - The generator's delayed copies at +12 dB, aimed 5 samples ahead of
        a -5 dB path at spacing 8 and 16 (N = 256). The report stays on the
-       true path in all six frames, so the case adds nothing to row Q3.
+       true path in all six frames. Of 80 seeds each at N = 64 (spacing 8
+       and 16) and N = 128 (spacing 16), with copies up to 156 samples
+       late and so past the alias depth, only 3 frames move (15.6 to 15.8
+       samples ahead, spacing 8), and all 3 fail WEAK. The test replays
+       those 3 frames.
      - none
      - None beyond row Q3.
      - ``model_span_cases``, ``model_span_review``

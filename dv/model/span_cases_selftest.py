@@ -139,6 +139,28 @@ def check_delayed_copies():
         check("spacing %d: no delayed-copy frame passes 1 m ahead" % (4 << spacing), safe == 3,
               "%d of 3" % safe)
 
+    # Reach past the alias depth with copies up to 75 samples late at N = 64
+    moved = 0
+    caught = 0
+    for seed in (14, 50, 53):
+        rng = np.random.default_rng([seed, 31])
+        desc = job(1, [64], seed=0x7A00 + seed)
+        delays = channel.copy_delays(16, float(rng.choice([4.0, 5.0, 6.0])), 5)
+        frame = channel.Frame(desc, KEY, rng, snr_db=-5.0,
+                              profile=(np.array([0.0]), np.array([1.0])), attack="delayed",
+                              attack_db=float(rng.uniform(10, 14)), delays=delays)
+        rec, _, _ = run(desc, frame)
+        ahead = 100.0 + channel.MF_CENTRE - rec.get("FP_Q6", 0) / 64.0
+        print("  spacing 8, N 64, frame %d: copies at %s, first path %.2f samples ahead, %s" % (
+            seed, ", ".join("%.0f" % d for d in delays), ahead, bits(rec)))
+        moved += int(rec.get("STATUS") == fd.ST_OK and ahead >= rates.MOVE_LEAST)
+        caught += int(rec.get("STATUS") == fd.ST_OK and ahead >= rates.MOVE_LEAST
+                      and rec["PASS"] == 0)
+    check("spacing 8, N 64: copies past the depth move the first path", moved == 3,
+          "%d of 3" % moved)
+    check("spacing 8, N 64: every moved delayed-copy frame fails", caught == moved,
+          "%d of %d" % (caught, moved))
+
 
 def check_zero_estimate():
     """A modem noise estimate of 0 on a noise-free frame."""
