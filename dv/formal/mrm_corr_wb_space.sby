@@ -37,6 +37,7 @@ opt -fast
 
 [files]
 include/mrm_defs.vh ../../rtl/include/mrm_defs.vh
+include/mrm_ram_macros.vh ../../rtl/include/mrm_ram_macros.vh
 ../../rtl/common/macros_sim/fakeram7_128x64.v
 ../../rtl/common/macros_sim/fakeram7_2048x39.v
 ../../rtl/common/macros_sim/fakeram7_256x256.v
