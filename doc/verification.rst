@@ -1705,7 +1705,7 @@ minute and a later change of the RTL can break it. A mutant whose
 simulation hangs is stopped at three times the unchanged run of its test,
 and never before ten minutes.
 
-CI does not run the whole table, which took 109.4 CPU-minutes in the run
+CI does not run the whole table, which took 102.4 CPU-minutes in the run
 that the record below holds and 147.2 in the release CI run, more than two
 cores can give within an hour beside the other tests.
 

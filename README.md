@@ -148,7 +148,7 @@ that measured it.
 | Line, branch and functional coverage | | `make coverage` | results table below, at commit 350082a |
 | Synthesis, layout and gate-level simulation | | `make synth`, `make pnr`, `make pnr-units`, `make pnr-table`, `make gls` | results table below |
 
-The whole mutant table took 109.4 CPU-minutes in the run that the record
+The whole mutant table took 102.4 CPU-minutes in the run that the record
 holds (147.2 in the release CI run on eight cores), which two cores cannot
 give within the hour beside the other tests, so CI runs only part of it.
 `make mutants` decides every row and writes the record, which holds the commit it ran on, a
@@ -204,7 +204,7 @@ requirement's targets are given beside them.
 | Detection, causal early-detect/late-commit frames that moved the first path 1 m or more ahead of the twin | 1,455 of 2,000 (72.75%), 47,683 drawn | at least 99% | `make rates` at f6b715f |
 | The same on the present rate channel (one frame in five with a path 65 to 100 samples late, a residual carrier error within 60 ppb), frames counted 1 m ahead of the twin or of the true first path, with 95% Clopper-Pearson intervals | false alarms 2 of 477 (0.42%, 0.05% to 1.51%), Cicada 422 of 500 (84.40%, 80.92% to 87.47%), early-detect/late-commit 353 of 500 (70.60%, 66.39% to 74.56%), delayed copies 64 of 500 (12.80%, no target) | as above, decided on 2,000 frames | `python3 -m dv.model.rates --frames 500 --seed 12 --jobs 3` |
 | Formal proofs | 13 proofs in 26 tasks, all pass (depths below), 25 CPU-minutes with two tasks at a time on a shared machine, of which `mrm_fp_rows` and `mrm_corr_answer` take 10 s. `mrm_corr_wb_space`, added since, passes its three tasks in 16 CPU-seconds | all pass | `make formal` |
-| Mutants (deliberate one-line faults, applied to copies) | the whole table of 378 rows at commit f88c9a5, as `dv/mutants/last_run.tsv` records it: 349 killed, 27 proved equivalent, 2 waived, none open, survived, failed to build, timed out or not run, 109.4 CPU-minutes | every mutant killed or proved equivalent, at most two waived | `make mutants MUTANT_JOBS=5` (the whole table, outside CI, on a machine shared with other jobs) |
+| Mutants (deliberate one-line faults, applied to copies) | the whole table of 431 rows at commit b5b885b, as `dv/mutants/last_run.tsv` records it: 400 killed, 29 proved equivalent, 2 waived, none open, survived, failed to build, timed out or not run, 102.4 CPU-minutes | every mutant killed or proved equivalent, at most two waived | `make mutants MUTANT_JOBS=4` (the whole table, outside CI, in a clean clone on a machine shared with other jobs) |
 | Line and branch coverage, every test of `dv/tests.txt` that simulates RTL (116 tests), at commit 350082a | 99.4% of lines (1,384 of 1,392) and 99.8% of branches (1,032 of 1,034), every unit at 98% or more, 9 points excluded with reasons, 1 line point uncovered (unreachable after reset, listed in the known issues), 10 of 10 checker cover properties hit | 90% per unit | `make coverage COVERAGE_JOBS=3 COVERAGE_TIMEOUT=12000` |
 | Functional coverage of the top-level testbenches (72 tests), at commit 350082a | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
 | Full-size synthesis, inline, at commit 350082a | 750,102 cells, 126,621 um2 with 186 RAM macros, worst setup slack +360.1 ps before placement (data pins only), 2 h 21 min and 3.5 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_inline DESIGN_LIST=rtl/inline.f NUM_CORES=2` |
@@ -335,10 +335,10 @@ wrappers 573.
   No test can reach it after reset. Verilator's line and branch points
   leave out continuous assignments, and toggle and expression coverage are
   not collected.
-- CI runs 30 of the 378 mutant rows while the record matches the RTL. A
+- CI runs 30 of the 431 mutant rows while the record matches the RTL. A
   change to a unit adds every row of that unit, and a change to
   `rtl/include/mrm_defs.vh` adds the rows of every unit that includes it,
-  which is nearly the whole table (109.4 CPU-minutes in the recorded run).
+  which is nearly the whole table (102.4 CPU-minutes in the recorded run).
   On two cores such a run takes well over an hour, so a landing that
   changes the RTL should also commit a record written by `make mutants`.
   A unit's rows try only that unit's own RTL, so a change to `rtl/common`
