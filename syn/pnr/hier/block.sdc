@@ -1,0 +1,28 @@
+# Timing constraints of a hard block, one clock at the chip rate
+
+set clock_period 2003
+set clock_port [get_ports clk]
+create_clock -name clk -period $clock_period $clock_port
+
+# Reference the ports to the clock arrival at the block's first flop by
+# name, as the unit SDC does. The timing model of the block then gives its
+# port arcs from the clock pin, and the unit's layout times them against
+# the unit's own tree.
+set register_clocks {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  set name [get_full_name $pin]
+  if {[string match */CLK $name]} {
+    lappend register_clocks $name
+  }
+}
+set reference [get_pins [lindex [lsort $register_clocks] 0]]
+
+# Budget half of the cycle to the unit's logic on each side. A block port
+# can meet a unit port through a few gates of the unit's own, so the block
+# keeps more of the cycle outside than a unit does.
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+set_input_delay -max [expr {0.50 * $clock_period}] -clock clk -reference_pin $reference $inputs
+set_input_delay -min [expr {0.05 * $clock_period}] -clock clk -reference_pin $reference $inputs
+set_output_delay -max [expr {0.50 * $clock_period}] -clock clk -reference_pin $reference $outputs
+set_output_delay -min [expr {0.02 * $clock_period}] -clock clk -reference_pin $reference $outputs

@@ -1,0 +1,19 @@
+# Settings shared by every unit laid out with hard blocks
+#
+# A unit's config.mk sets DESIGN_NAME and BLOCKS and then includes this file.
+# Each block has its own folder beside the unit's config.mk.
+
+HIER_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+include $(HIER_DIR)/../config.mk
+
+MACRO_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# Read each block's own model at each corner. The flow adds the blocks'
+# _typ models to ADDITIONAL_LIBS after this file, and synthesis reads them
+# there, so the corner lists are written out here instead.
+BLOCK_RESULTS = $(foreach block,$(BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(block)/$(FLOW_VARIANT)/$(block))
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(MACRO_LIBS) $(addsuffix _WC.lib,$(BLOCK_RESULTS))
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) $(addsuffix _BC.lib,$(BLOCK_RESULTS))
