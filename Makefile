@@ -12,6 +12,8 @@
 #   make pnr       OpenROAD flow on one top (PNR_PARAMS for reduced sizes)
 #   make pnr-units OpenROAD flow on each unit (UNITS=...) and the layout table
 #   make pnr-table table of the unit layouts already run
+#   make pnr-hier  OpenROAD flow on a unit's hard blocks and then the unit
+#                  with the blocks as macros (UNIT=..., PNR_PARAMS=...)
 #   make gls       unit testbench and reset from X on a routed unit (UNIT=...)
 #   make rates     check rates on 2,000 frames of each kind, outside CI
 #   make rates-full  check rates at up to 16,384 pulses, outside CI
@@ -95,9 +97,9 @@ need_builds = test -n "$(BUILD_LISTS)" || { echo "$@: FAIL, no build file list e
 need_flow = test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
 	{ echo "$@: FAIL, FLOW_HOME does not point to OpenROAD-flow-scripts"; exit 2; }
 
-.PHONY: help ci lint elab test coverage formal mutants synth pnr pnr-units pnr-table gls clean
+.PHONY: help ci lint elab test coverage formal mutants synth pnr pnr-units pnr-table pnr-hier gls clean
 help:
-	@sed -n '3,19p' Makefile
+	@sed -n '3,21p' Makefile
 
 ci:
 	@$(MAKE) --no-print-directory test REMOVE_BUILDS=1
@@ -242,7 +244,94 @@ pnr-table:
 	@$(call need,$(PYTHON))
 	$(PYTHON) scripts/pnr_table.py --dir $(PNR_UNITS_DIR) $(UNITS)
 
+# A unit laid out with hard blocks has a config.mk in syn/pnr/hier/<unit>
+# that names its BLOCKS, and one in syn/pnr/hier/<unit>/<block> for each
+# block. Every block is routed and abstracted first, and then the unit with
+# the blocks as macros, all in one work folder as the flow's BLOCKS rule
+# expects. PNR_BLOCK_JOBS runs that many blocks at once, each on
+# NUM_CORES / PNR_BLOCK_JOBS cores. A block that is routed but fails a rule
+# is still abstracted and the unit still runs, so that its table row gives
+# the slacks. The abstract has one timing model per corner, and the slow one
+# is copied to the _typ model that the unit's synthesis reads.
+PNR_HIER_DIR ?= build/pnr-hier
+PNR_BLOCK_JOBS ?= 1
 UNIT ?= mrm_derot
+
+pnr-hier:
+	@$(call need,openroad yosys $(PYTHON))
+	@$(need_flow)
+	@test -f syn/pnr/hier/$(UNIT)/config.mk || \
+	  { echo "pnr-hier: FAIL, syn/pnr/hier/$(UNIT)/config.mk does not exist"; exit 1; }
+	@work=$(abspath $(PNR_HIER_DIR))/$(UNIT); \
+	config=$(CURDIR)/syn/pnr/hier/$(UNIT); \
+	blocks=$$(sed -n 's/^export BLOCKS *= *//p' $$config/config.mk); \
+	test -n "$$blocks" || { echo "pnr-hier: FAIL, no BLOCKS in $$config/config.mk"; exit 1; }; \
+	block_cores=$$(( $(NUM_CORES) / $(PNR_BLOCK_JOBS) > 0 ? $(NUM_CORES) / $(PNR_BLOCK_JOBS) : 1 )); \
+	mkdir -p $$work; \
+	echo "$(RTL_COMMIT)" > $$work/rtl_commit.txt; \
+	echo "$(PNR_PARAMS)" > $$work/params.txt; \
+	flow="$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile WORK_HOME=$$work \
+	  DESIGN_LIST=$(CURDIR)/rtl/inline.f RULES_JSON=$(CURDIR)/syn/pnr/rules.json"; \
+	run_block() { \
+	  block=$$1; \
+	  results=$$work/results/asap7/$(UNIT)_$$block/base; \
+	  step() { $$flow DESIGN_CONFIG=$$config/$$block/config.mk UNIT_PARAMS="$(PNR_PARAMS)" \
+	    NUM_CORES=$$block_cores "$$@"; }; \
+	  echo "pnr-hier: block $$block on $$block_cores cores, log in $$work/$$block.log"; \
+	  step metadata > $$work/$$block.log 2>&1 || \
+	    { echo "pnr-hier: block $$block stopped or failed a rule, see $$work/$$block.log"; \
+	      touch $$work/$$block.failed; }; \
+	  if [ ! $$results/6_final.odb -nt $$work/params.txt ]; then return 0; fi; \
+	  step RUN_SCRIPT=$(CURDIR)/syn/pnr/corners.tcl RUN_LOG_NAME_STEM=corners run \
+	    > $$work/$$block.corners.log 2>&1 || \
+	    { echo "pnr-hier: block $$block corner report failed, see $$work/$$block.corners.log"; \
+	      touch $$work/$$block.failed; }; \
+	  step generate_abstract >> $$work/$$block.log 2>&1 && \
+	    test -f $$results/$${block}_WC.lib -a -f $$results/$${block}_BC.lib -a -f $$results/$$block.lef && \
+	    cp -p $$results/$${block}_WC.lib $$results/$${block}_typ.lib || \
+	    { echo "pnr-hier: block $$block has no abstract, see $$work/$$block.log"; \
+	      touch $$work/$$block.failed; return 0; }; \
+	  echo "pnr-hier: block $$block done"; \
+	}; \
+	failed=""; running=0; \
+	rm -f $$work/*.failed $$work/results/asap7/$(UNIT)_*/base/*_typ.lib; \
+	for block in $$blocks; do \
+	  if [ $(PNR_BLOCK_JOBS) -gt 1 ]; then \
+	    run_block $$block & \
+	    running=$$((running + 1)); \
+	    if [ $$running -ge $(PNR_BLOCK_JOBS) ]; then wait -n || true; running=$$((running - 1)); fi; \
+	  else \
+	    run_block $$block; \
+	  fi; \
+	done; \
+	wait; \
+	missing=""; \
+	for block in $$blocks; do \
+	  if [ -f $$work/$$block.failed ]; then failed="$$failed $$block"; fi; \
+	  if [ ! -f $$work/results/asap7/$(UNIT)_$$block/base/$${block}_typ.lib ]; then \
+	    missing="$$missing $$block"; \
+	  fi; \
+	done; \
+	if [ -z "$$missing" ]; then \
+	  echo "pnr-hier: $(UNIT) with blocks $$blocks on $(NUM_CORES) cores, log in $$work/$(UNIT).log"; \
+	  top() { $$flow DESIGN_CONFIG=$$config/config.mk VERILOG_TOP_PARAMS="$(PNR_PARAMS)" \
+	    NUM_CORES=$(NUM_CORES) "$$@"; }; \
+	  top metadata > $$work/$(UNIT).log 2>&1 || \
+	    { echo "pnr-hier: $(UNIT) stopped or failed a rule, see $$work/$(UNIT).log"; failed="$$failed $(UNIT)"; }; \
+	  if [ $$work/results/asap7/$(UNIT)/base/6_final.odb -nt $$work/params.txt ]; then \
+	    top RUN_SCRIPT=$(CURDIR)/syn/pnr/corners.tcl RUN_LOG_NAME_STEM=corners run \
+	      > $$work/$(UNIT).corners.log 2>&1 || \
+	      { echo "pnr-hier: $(UNIT) corner report failed, see $$work/$(UNIT).corners.log"; \
+	        failed="$$failed $(UNIT)"; }; \
+	  fi; \
+	else \
+	  echo "pnr-hier: $(UNIT) not run, because blocks$$missing have no abstract"; \
+	  failed="$$failed $(UNIT)"; \
+	fi; \
+	$(PYTHON) scripts/pnr_table.py --dir $(PNR_HIER_DIR) --hier $(UNIT) $$blocks || failed="$$failed table"; \
+	test -z "$$failed" || { echo "pnr-hier: FAIL,$$failed"; exit 1; }
+	@echo "pnr-hier: PASS"
+
 gls:
 	@$(need_flow)
 	scripts/gls.sh $(UNIT) $(PNR_UNITS_DIR) build/gls/$(UNIT)

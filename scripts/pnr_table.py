@@ -62,6 +62,24 @@ def last_stage(log_dir):
     return reached
 
 
+def step_times(log_dir):
+    # Wall time in seconds and peak memory in GB of each step log
+    steps = []
+    for log in sorted(glob.glob(os.path.join(log_dir, "*.log"))):
+        text = read_text(log)
+        seconds = 0.0
+        peak_gb = 0.0
+        for match in re.finditer(
+            r"Elapsed time: ([\d:.]+)\[h:\]min:sec\..*?Peak memory: (\d+)KB", text
+        ):
+            fields = [float(field) for field in match.group(1).split(":")]
+            seconds += sum(field * 60 ** power for power, field in enumerate(reversed(fields)))
+            peak_gb = max(peak_gb, int(match.group(2)) / 1024 / 1024)
+        if seconds or peak_gb:
+            steps.append((os.path.basename(log)[:-4], seconds, peak_gb))
+    return steps
+
+
 def number(metadata, key, path):
     if key not in metadata:
         raise ReportError(f"{key} missing from {path}")
@@ -109,13 +127,13 @@ def corner_slacks(path):
     return slacks
 
 
-def unit_row(work, unit):
-    base = os.path.join(work, unit)
-    row = {"unit": unit}
+def unit_row(base, unit, nickname=None, label=None):
+    nickname = nickname or unit
+    row = {"unit": label or unit}
     row["commit"] = read_text(os.path.join(base, "rtl_commit.txt")).strip() or "unknown"
     row["params"] = read_text(os.path.join(base, "params.txt")).strip()
-    log_dir = os.path.join(base, "logs", PLATFORM, unit, "base")
-    report_dir = os.path.join(base, "reports", PLATFORM, unit, "base")
+    log_dir = os.path.join(base, "logs", PLATFORM, nickname, "base")
+    report_dir = os.path.join(base, "reports", PLATFORM, nickname, "base")
     row["stage"] = last_stage(log_dir)
     row["memory"] = peak_memory(log_dir)
     metadata_path = os.path.join(report_dir, "metadata.json")
@@ -151,7 +169,7 @@ def unit_row(work, unit):
 
 
 def print_table(rows):
-    header = ["unit", "RTL", "cells", "area um2", "util %", "WC setup", "WC hold",
+    header = ["unit", "RTL", "cells", "macros", "area um2", "util %", "WC setup", "WC hold",
               "BC setup", "BC hold", "DRC", "WC mW", "BC mW", "peak GB", "result"]
     lines = [header]
     for row in rows:
@@ -161,6 +179,7 @@ def print_table(rows):
                 row["unit"] + (f" ({row['params']})" if row["params"] else ""),
                 row["commit"],
                 f"{row['cells']:.0f}",
+                f"{row['macros']:.0f}",
                 f"{row['area']:.0f}",
                 f"{100 * row['utilization']:.1f}" if row["utilization"] <= 1
                 else f"{row['utilization']:.1f}",
@@ -173,34 +192,62 @@ def print_table(rows):
         else:
             cells = f"{row['synth_cells']} synth" if "synth_cells" in row else "-"
             lines.append([row["unit"] + (f" ({row['params']})" if row.get("params") else ""),
-                          row["commit"], cells, *["-"] * 9, f"{row['memory']:.1f}",
+                          row["commit"], cells, *["-"] * 10, f"{row['memory']:.1f}",
                           row["status"]])
     widths = [max(len(line[index]) for line in lines) for index in range(len(header))]
     for line in lines:
         print("  ".join(cell.ljust(width) for cell, width in zip(line, widths)).rstrip())
 
 
+def print_steps(base, designs):
+    for label, nickname in designs:
+        log_dir = os.path.join(base, "logs", PLATFORM, nickname, "base")
+        steps = step_times(log_dir) if os.path.isdir(log_dir) else []
+        total = sum(seconds for _, seconds, _ in steps)
+        print(f"{label}: {total / 60:.1f} min in {len(steps)} step logs")
+        for name, seconds, peak_gb in steps:
+            print(f"  {name:<28} {seconds / 60:7.1f} min {peak_gb:6.2f} GB")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", default="build/pnr", help="folder of the unit work folders")
-    parser.add_argument("units", nargs="+")
+    parser.add_argument("--hier", metavar="UNIT",
+                        help="read the unit's hierarchical layout, whose blocks are the other names")
+    parser.add_argument("units", nargs="*")
     args = parser.parse_args()
+
+    # A hierarchical layout keeps every block and the unit in one work folder
+    if args.hier:
+        base = os.path.join(args.dir, args.hier)
+        designs = [(block, f"{args.hier}_{block}", block) for block in args.units]
+        designs.append((args.hier, args.hier, f"{args.hier} (blocks as macros)"))
+    else:
+        if not args.units:
+            parser.error("name at least one unit")
+        designs = [(unit, unit, unit) for unit in args.units]
 
     rows = []
     errors = 0
-    for unit in args.units:
-        print(f"pnr_table: reading {unit}", file=sys.stderr)
+    for design, nickname, label in designs:
+        print(f"pnr_table: reading {label}", file=sys.stderr)
+        unit_base = base if args.hier else os.path.join(args.dir, design)
         try:
-            rows.append(unit_row(args.dir, unit))
+            rows.append(unit_row(unit_base, design, nickname, label))
         except (ReportError, json.JSONDecodeError) as error:
-            print(f"pnr_table: FAIL, {unit}: {error}", file=sys.stderr)
-            rows.append({"unit": unit, "commit": "?", "memory": 0.0,
+            print(f"pnr_table: FAIL, {label}: {error}", file=sys.stderr)
+            rows.append({"unit": label, "commit": "?", "memory": 0.0,
                          "status": f"FAIL, report not read: {error}"})
             errors += 1
     print_table(rows)
 
+    if args.hier:
+        print("pnr_table: wall time and peak memory of each step")
+        print_steps(base, [(label, nickname) for _, nickname, label in designs])
+
     passed = sum(row["status"] == "PASS" for row in rows)
-    print(f"pnr_table: {passed} of {len(rows)} units routed clean at both corners")
+    kind = "designs" if args.hier else "units"
+    print(f"pnr_table: {passed} of {len(rows)} {kind} routed clean at both corners")
     return 0 if passed == len(rows) and errors == 0 else 1
 
 
