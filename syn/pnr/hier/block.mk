@@ -10,6 +10,9 @@ HIER_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 unit_param = $(or $(shell echo '$(UNIT_PARAMS)' | \
 	awk '{for (i = 1; i < NF; i += 2) if ($$i == "$(1)") print $$(i + 1)}'),$(2))
 
+# Ceiling of the base-2 logarithm, as $clog2 gives it
+clog2 = $(shell awk 'BEGIN {w = 0; while (2 ^ w < $(1) + 0) w++; print w}')
+
 # Name the work folders as the unit's BLOCKS rule expects them
 override export DESIGN_NICKNAME = $(BLOCK_UNIT)_$(DESIGN_NAME)
 
