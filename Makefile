@@ -252,9 +252,12 @@ pnr-table:
 # NUM_CORES / PNR_BLOCK_JOBS cores. A block that is routed but fails a rule
 # is still abstracted and the unit still runs, so that its table row gives
 # the slacks. The abstract has one timing model per corner, and the slow one
-# is copied to the _typ model that the unit's synthesis reads.
+# is copied to the _typ model that the unit's synthesis reads. PNR_BLOCKS
+# runs only the named blocks, whose folders need not be in BLOCKS, and not
+# the unit.
 PNR_HIER_DIR ?= build/pnr-hier
 PNR_BLOCK_JOBS ?= 1
+PNR_BLOCKS ?=
 UNIT ?= mrm_derot
 
 pnr-hier:
@@ -264,7 +267,8 @@ pnr-hier:
 	  { echo "pnr-hier: FAIL, syn/pnr/hier/$(UNIT)/config.mk does not exist"; exit 1; }
 	@work=$(abspath $(PNR_HIER_DIR))/$(UNIT); \
 	config=$(CURDIR)/syn/pnr/hier/$(UNIT); \
-	blocks=$$(sed -n 's/^export BLOCKS *= *//p' $$config/config.mk); \
+	blocks="$(PNR_BLOCKS)"; \
+	if [ -z "$$blocks" ]; then blocks=$$(sed -n 's/^export BLOCKS *= *//p' $$config/config.mk); fi; \
 	test -n "$$blocks" || { echo "pnr-hier: FAIL, no BLOCKS in $$config/config.mk"; exit 1; }; \
 	block_cores=$$(( $(NUM_CORES) / $(PNR_BLOCK_JOBS) > 0 ? $(NUM_CORES) / $(PNR_BLOCK_JOBS) : 1 )); \
 	mkdir -p $$work; \
@@ -312,7 +316,9 @@ pnr-hier:
 	    missing="$$missing $$block"; \
 	  fi; \
 	done; \
-	if [ -z "$$missing" ]; then \
+	if [ -n "$(PNR_BLOCKS)" ]; then \
+	  echo "pnr-hier: $(UNIT) not run, because PNR_BLOCKS names the blocks to run alone"; \
+	elif [ -z "$$missing" ]; then \
 	  echo "pnr-hier: $(UNIT) with blocks $$blocks on $(NUM_CORES) cores, log in $$work/$(UNIT).log"; \
 	  top() { $$flow DESIGN_CONFIG=$$config/config.mk VERILOG_TOP_PARAMS="$(PNR_PARAMS)" \
 	    NUM_CORES=$(NUM_CORES) "$$@"; }; \
@@ -328,7 +334,8 @@ pnr-hier:
 	  echo "pnr-hier: $(UNIT) not run, because blocks$$missing have no abstract"; \
 	  failed="$$failed $(UNIT)"; \
 	fi; \
-	$(PYTHON) scripts/pnr_table.py --dir $(PNR_HIER_DIR) --hier $(UNIT) $$blocks || failed="$$failed table"; \
+	$(PYTHON) scripts/pnr_table.py --dir $(PNR_HIER_DIR) --hier $(UNIT) \
+	  $(if $(PNR_BLOCKS),--blocks-only) $$blocks || failed="$$failed table"; \
 	test -z "$$failed" || { echo "pnr-hier: FAIL,$$failed"; exit 1; }
 	@echo "pnr-hier: PASS"
 

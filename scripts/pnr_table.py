@@ -214,6 +214,8 @@ def main():
     parser.add_argument("--dir", default="build/pnr", help="folder of the unit work folders")
     parser.add_argument("--hier", metavar="UNIT",
                         help="read the unit's hierarchical layout, whose blocks are the other names")
+    parser.add_argument("--blocks-only", action="store_true",
+                        help="with --hier, read the blocks but not the unit")
     parser.add_argument("units", nargs="*")
     args = parser.parse_args()
 
@@ -221,7 +223,8 @@ def main():
     if args.hier:
         base = os.path.join(args.dir, args.hier)
         designs = [(block, f"{args.hier}_{block}", block) for block in args.units]
-        designs.append((args.hier, args.hier, f"{args.hier} (blocks as macros)"))
+        if not args.blocks_only:
+            designs.append((args.hier, args.hier, f"{args.hier} (blocks as macros)"))
     else:
         if not args.units:
             parser.error("name at least one unit")
