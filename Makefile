@@ -254,7 +254,9 @@ pnr-table:
 # the slacks. The abstract has one timing model per corner, and the slow one
 # is copied to the _typ model that the unit's synthesis reads. PNR_BLOCKS
 # runs only the named blocks, whose folders need not be in BLOCKS, and not
-# the unit.
+# the unit. A run with the parameters of the folder's last run resumes it,
+# and one with other parameters needs an empty folder, because the flow does
+# not see a parameter change.
 PNR_HIER_DIR ?= build/pnr-hier
 PNR_BLOCK_JOBS ?= 1
 PNR_BLOCKS ?=
@@ -272,8 +274,10 @@ pnr-hier:
 	test -n "$$blocks" || { echo "pnr-hier: FAIL, no BLOCKS in $$config/config.mk"; exit 1; }; \
 	block_cores=$$(( $(NUM_CORES) / $(PNR_BLOCK_JOBS) > 0 ? $(NUM_CORES) / $(PNR_BLOCK_JOBS) : 1 )); \
 	mkdir -p $$work; \
-	echo "$(RTL_COMMIT)" > $$work/rtl_commit.txt; \
-	echo "$(PNR_PARAMS)" > $$work/params.txt; \
+	if [ "$$(cat $$work/params.txt 2>/dev/null)" != "$(PNR_PARAMS)" ]; then \
+	  echo "$(RTL_COMMIT)" > $$work/rtl_commit.txt; \
+	  echo "$(PNR_PARAMS)" > $$work/params.txt; \
+	fi; \
 	flow="$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile WORK_HOME=$$work \
 	  DESIGN_LIST=$(CURDIR)/rtl/inline.f RULES_JSON=$(CURDIR)/syn/pnr/rules.json"; \
 	run_block() { \
