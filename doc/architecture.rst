@@ -1678,3 +1678,218 @@ flow log in ``flow.log`` and the flow's reports and logs beneath it.
 and lists a unit whose run has not finished with the stage it reached and
 the peak memory of its steps. ``make pnr`` runs the same flow on a whole
 top (``DESIGN``, ``DESIGN_LIST``), with ``PNR_PARAMS`` for reduced sizes.
+
+Hierarchical layout
+~~~~~~~~~~~~~~~~~~~
+
+The correlator and the first-path unit are too large to lay out flat in the
+memory of one machine, so they are laid out with the flow's ``BLOCKS``
+mechanism. Each block is a submodule that is laid out alone, routed and
+reduced to an abstract (a LEF view and a timing model per corner). The
+unit is then synthesized with these submodules as black boxes and laid out
+with the blocks placed as macros. Run it as follows:
+
+.. code-block:: sh
+
+   make pnr-hier UNIT=mrm_corr PNR_PARAMS="LANES 8 WMAX 32 SWIN 32 OPEN 16" \
+     NUM_CORES=2 PNR_BLOCK_JOBS=2
+
+The unit's configuration is ``syn/pnr/hier/<unit>/config.mk``, which names
+the blocks in ``BLOCKS``, and each block has its own
+``syn/pnr/hier/<unit>/<block>/config.mk``. The settings that they share are
+in ``syn/pnr/hier/unit.mk`` and ``syn/pnr/hier/block.mk``, and both start
+from ``syn/pnr/config.mk``, so the corners, macros, utilization and hold
+margin are those of the unit layouts. Every block and the unit share one
+work folder, ``build/pnr-hier/<unit>``, in which the flow finds a block's
+results under ``<unit>_<block>``. The table and the time and peak memory of
+every step are printed at the end, and ``make pnr-hier`` fails unless every
+block and the unit pass the same rules as a unit layout.
+
+.. list-table:: Variables of ``make pnr-hier``
+   :header-rows: 1
+
+   * - Variable
+     - Meaning
+   * - ``UNIT``
+     - Unit with a folder in ``syn/pnr/hier``
+   * - ``PNR_PARAMS``
+     - The unit's parameter overrides as ``NAME value``, full size when empty
+   * - ``PNR_BLOCK_JOBS``
+     - Blocks laid out at once, each on ``NUM_CORES / PNR_BLOCK_JOBS`` cores
+   * - ``PNR_BLOCKS``
+     - Blocks to lay out alone, without the unit
+   * - ``PNR_HIER_DIR``
+     - Folder of the work folders, ``build/pnr-hier`` by default
+
+Synthesis of the unit replaces each block by its timing model, matched by
+module name, so the parameters that the unit passes to a block are not
+seen. Each block's ``config.mk`` therefore derives the block's parameters
+from the unit's own, in the same way as the RTL does. If you change how
+the RTL parameterizes a block, change its ``config.mk`` to match.
+
+The flow writes one timing model per corner (``<block>_WC.lib`` and
+``<block>_BC.lib``), and the unit reads each at its own corner. Synthesis
+and the steps that read one library set read ``<block>_typ.lib``, which
+``make pnr-hier`` copies from the slow model. A block brings its power grid
+out on M5 (the platform's ``BLOCK_grid_strategy.tcl``), and the unit's grid
+(``BLOCKS_grid_strategy.tcl``) lands its M6 straps on it.
+
+A block's ports are timed by ``syn/pnr/hier/block.sdc``. Its ports are
+referenced to the clock arrival at the block's first flop by name, as in the
+unit SDC. A block port can meet a unit port through a few gates of the
+unit, so the block keeps half of the cycle for the logic outside it on
+every input and output, against 40% for a unit. The minimum delays are 5%
+on inputs and 2% on outputs. The unit itself is timed by the unit SDC, with
+the blocks' models in place of their logic.
+
+Block split
+^^^^^^^^^^^
+
+The blocks were chosen from a full-size synthesis of each unit with its
+hierarchy kept (the flow's ``synth`` step with ``SYNTH_HIERARCHICAL=1`` and
+``SYNTH_MINIMUM_KEEP_SIZE=0``, RTL of commit 3cec069). A block should hold
+at most about 50,000 cells, so that it routes in the memory of one machine.
+
+.. list-table:: Blocks of ``mrm_corr`` at full size (324,715 cells, 152 macros)
+   :header-rows: 1
+
+   * - Submodule
+     - Instances
+     - Cells each
+     - Macros each
+     - Contents
+   * - ``mrm_corr_issue``
+     - 1
+     - 68,911
+     - 0
+     - Task issue logic
+   * - ``mrm_corr_lanes``
+     - 1
+     - 147,864
+     - 152
+     - Lane adders, sum selects and forward register (89,680) and the
+       eight CIR banks
+   * - ``mrm_corr_window``
+     - 1
+     - 107,868
+     - 0
+     - 128-lane rotator and read stages (67,548) and 128 window banks of
+       315 cells
+   * - ``mrm_corr_bank``
+     - 8, inside ``mrm_corr_lanes``
+     - 7,273
+     - 19
+     - One CIR bank of 16 lanes, its RAM wrapper and write stage
+
+The correlator's blocks are ``mrm_corr_lanes``, ``mrm_corr_window`` and
+``mrm_corr_issue``, and its own top keeps 72 cells. At the reduced size of
+the ``corr_sweep`` test each block is small, and the lanes block is exactly
+one CIR bank with its eight lanes. At full size none of the three meets the
+50,000-cell limit. The repeated slice of one bank with its 16 lanes would
+hold about 18,500 cells (7,273 for the bank and an eighth of the lanes'
+89,680), but the RTL keeps the lane adders in ``mrm_corr_lanes`` outside
+``mrm_corr_bank``, so the slice is not a module. The window's rotator and
+the issue logic are single modules of 67,548 and 68,911 cells. A full-size
+hierarchical layout of the correlator therefore needs the lanes moved into
+a per-bank module and the rotator and issue logic split in the RTL. This
+has not been done. ``mrm_corr_bank`` has a block configuration of its own
+and runs alone (``PNR_BLOCKS=mrm_corr_bank``).
+
+.. list-table:: Blocks of ``mrm_fp`` at full size (109,726 cells, 8 macros)
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Contents
+   * - ``mrm_fp_edge``
+     - 34,374
+     - Leading-edge detector with its two searches (9,302 and 9,258)
+   * - ``mrm_fp_reader``
+     - 30,515
+     - CIR row reader
+   * - ``mrm_fp_fit``
+     - 14,324
+     - Template fit with its divider (1,123)
+   * - ``mrm_fp_energy``
+     - 13,806
+     - Energy lanes
+   * - ``mrm_fp_peak``
+     - 6,731
+     - Peak search
+   * - ``mrm_fp_floor``
+     - 4,091
+     - Noise floor
+
+Every block of the first-path unit is below the limit. Its top keeps
+5,885 cells with the template table and the energy RAM and their 8 macros.
+The first-path configuration has not been run at any size.
+
+Runs
+^^^^
+
+The correlator was laid out at the size of its ``corr_sweep`` test (LANES 8,
+WMAX 32, SWIN 32 and OPEN 16) on two cores of a machine shared with other
+layouts and simulations:
+
+.. code-block:: sh
+
+   make pnr-hier UNIT=mrm_corr PNR_PARAMS="LANES 8 WMAX 32 SWIN 32 OPEN 16" \
+     NUM_CORES=2 PNR_BLOCK_JOBS=2
+
+.. list-table:: Hierarchical layout of ``mrm_corr`` at LANES 8 (``make pnr-hier``, RTL of commit 3cec069)
+   :header-rows: 1
+
+   * - Design
+     - Cells
+     - Area (um2), utilization
+     - WC setup, hold (ps)
+     - BC setup, hold (ps)
+     - DRC errors
+     - Wall time, peak memory
+   * - ``mrm_corr_window``
+     - 6,713
+     - 995, 36.9%
+     - +358.1, +88.9
+     - +683.4, +45.2
+     - 0
+     - 66 min on 1 core (43 in detailed routing), 2.6 GB
+   * - ``mrm_corr_lanes``
+     - 17,056
+     - 2,281, 37.4%
+     - +296.1, +86.3
+     - +675.8, +50.9
+     - 0
+     - 96 min on 1 core (57 in detailed routing), 5.6 GB
+   * - ``mrm_corr_issue``
+     - 9,083 after synthesis
+     - Not finished
+     - Not finished
+     - Not finished
+     - Not finished
+     - Detailed routing stopped twice, see below
+   * - ``mrm_corr`` with the three blocks as macros
+     - Not run
+     - Not run
+     - Not run
+     - Not run
+     - Not run
+     - Not started by the time of writing, because it waits for
+       ``mrm_corr_issue``
+
+The wall time is that of the flow's step logs. The machine had a load of
+20 to 40, so these runs took several times longer than they would alone.
+Detailed routing took most of the memory and time of every block, and
+three blocks of 6,000 to 17,000 cells in detailed routing at once needed
+10.1 GB. The detailed routing of ``mrm_corr_issue`` was therefore stopped
+twice to keep the memory within the share of these runs, and was started
+again once the other blocks had finished.
+
+The CIR bank alone at full size (``make pnr-hier UNIT=mrm_corr
+PNR_BLOCKS=mrm_corr_bank``, 7,269 cells and 19 fakeregfile 32 x 46 after
+synthesis) stopped in clock tree synthesis. Hold repair found 834
+endpoints below the 40 ps margin, nearly all of them data inputs of the
+macros, whose library asks 50 ps of hold. The worst was 30.9 ps below the
+margin, so every hold check was met without it. The resizer inserted
+2,172 hold buffers and then stopped at its limit on added buffers
+(RSZ-0060), as in the earlier ``mrm_regs`` run. Floorplan to clock tree
+synthesis took 8 min and 0.5 GB.
