@@ -1822,7 +1822,11 @@ and runs alone (``PNR_BLOCKS=mrm_corr_bank``).
 
 Every block of the first-path unit is below the limit. Its top keeps
 5,885 cells with the template table and the energy RAM and their 8 macros.
-The first-path configuration has not been run at any size.
+The first-path configuration has not been run at any size. Note that the
+unit's grid script connects macros on M5 and M6 only, while the RAM macros
+have their power pins on M4, so a unit top that holds RAM macros of its
+own may need a grid script of its own. The same holds inside a block that
+holds RAM macros, such as ``mrm_corr_bank``. Neither was checked.
 
 Runs
 ^^^^
@@ -1876,7 +1880,9 @@ layouts and simulations:
      - Not started by the time of writing, because it waits for
        ``mrm_corr_issue``
 
-The wall time is that of the flow's step logs. The machine had a load of
+The unit's own layout with the block models, their grids and their
+corners has not been run yet, so that part of the flow is not proven. The
+wall time is that of the flow's step logs. The machine had a load of
 20 to 40, so these runs took several times longer than they would alone.
 Detailed routing took most of the memory and time of every block, and
 three blocks of 6,000 to 17,000 cells in detailed routing at once needed
