@@ -1865,23 +1865,41 @@ layouts and simulations:
      - 0
      - 96 min on 1 core (57 in detailed routing), 5.6 GB
    * - ``mrm_corr_issue``
-     - 9,083 after synthesis
-     - Not finished
-     - Not finished
-     - Not finished
-     - Not finished
-     - Detailed routing stopped twice, see below
+     - 9,819
+     - 1,206, 36.7%
+     - -70.6, +104.3
+     - -33.3, +51.6
+     - 0
+     - Fails setup, 31 min on 2 cores in its last attempt (23 in detailed
+       routing), 3.5 GB
    * - ``mrm_corr`` with the three blocks as macros
      - Not run
      - Not run
      - Not run
      - Not run
      - Not run
-     - Not started by the time of writing, because it waits for
-       ``mrm_corr_issue``
+     - Stopped in synthesis, see below
+
+Both failing paths of ``mrm_corr_issue`` run from the input ``run``
+through the issue logic to the output ``ev_ready`` with no flop between,
+and every other path meets setup. The block SDC gives such a path nothing,
+because it budgets half of the cycle outside on each side. In the unit,
+``run`` comes from a flop of the top (``run_q``) and ``ev_ready`` goes to
+the unit port ``sch_c_ready``, so the path needs port budgets of its own
+in the block SDC. The block was not run again with such budgets.
+
+The unit stopped in the flow's first synthesis step. Yosys rejected the
+black box of ``mrm_corr_lanes``, because slang gives the black-box
+instance every parameter of the module, including the localparams of
+``mrm_defs.vh`` and of its generate blocks, while the timing model's
+cell has none (``Module `mrm_corr_lanes' ... does not have a parameter
+named 'GROUP'``). The flow checks the hierarchy before its
+``SYNTH_CANONICALIZE_TCL`` hook, so the hook cannot remove them. A block
+that takes no parameters, or a front end that drops them on black boxes,
+is needed before the unit can run.
 
 The unit's own layout with the block models, their grids and their
-corners has not been run yet, so that part of the flow is not proven. The
+corners has therefore not run, so that part of the flow is not proven. The
 wall time is that of the flow's step logs. The machine had a load of
 20 to 40, so these runs took several times longer than they would alone.
 Detailed routing took most of the memory and time of every block, and
