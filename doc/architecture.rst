@@ -1565,15 +1565,15 @@ ports with the same SDC on ideal clocks.
      - +686.5, +17.1
      - 0
      - Pass, peak memory 2.0 GB, power 0.89 and 1.43 mW
-   * - ``mrm_sched`` (350082a, margin 40 ps)
-     - 13,674
-     - 2,214, 38.4%
-     - +162.5, +84.5
-     - +288.3, +9.8
+   * - ``mrm_sched`` (RTL of 3cec069, port delays from a unit flop, margin 40 ps)
+     - 13,569
+     - 2,237, 37.4%
+     - +188.5, +84.0
+     - +297.4, +38.2
      - 0
-     - Pass, peak memory 4.6 GB, power 8.89 and 10.90 mW, 2 h 47 min on
-       2 cores. The run before (bfe625c, margin 20 ps) missed hold at BC
-       by 6.0 ps
+     - Pass, peak memory 6.3 GB, power 8.59 and 10.40 mW, about 1 h 20 min
+       on 4 cores. The run before (350082a, the earlier SDC) passed with
+       +162.5 ps setup at WC and +9.8 ps hold at BC
    * - ``mrm_derot`` (350082a, margin 40 ps)
      - 8,464
      - 1,056, 38.8%
@@ -1602,14 +1602,14 @@ ports with the same SDC on ideal clocks.
        4 cores. 166 hold buffers, all between flops. The worst port paths
        have +96.5 ps hold (``reg_desc`` at BC) and +352.0 ps setup (from
        ``seq_queue_count`` at WC)
-   * - ``mrm_seq`` (786ab24)
-     - 39,191 after global routing
-     - Not routed
-     - +510.4 setup, +19.9 hold after global routing
-     - Not routed
-     - Not routed
-     - Not finished, stopped before detailed routing for lack of memory
-       and time
+   * - ``mrm_seq`` (RTL of 3cec069, port delays from a unit flop, margin 40 ps)
+     - 38,898
+     - 4,886, 40.4%
+     - +488.5, +83.2
+     - +819.6, +36.9
+     - 0
+     - Pass, peak memory 11.7 GB, power 14.40 and 23.00 mW, about 1 h on
+       4 cores
    * - ``mrm_stsgen`` (RTL of 82f08d4, port delays from a unit flop, margin 40 ps)
      - 31,445
      - 3,872, 36.9%
@@ -1649,8 +1649,13 @@ ports with the same SDC on ideal clocks.
      - Not run
      - Not run
 
-The ``mrm_regs`` and ``mrm_stsgen`` runs are the latest. They were made on commits 258d4e7 and
-750a6d0, whose RTL is that of 82f08d4 (for ``mrm_regs`` also that of 350082a), on 4 cores of a
+The ``mrm_sched`` and ``mrm_seq`` runs are the latest, made on commit
+3cec069 on 4 cores of a machine at a load of 20 to 40. Since then the
+event buffer of ``mrm_sched`` takes its row depth and collision flag from
+the RAM wrapper (29 fewer cells in synthesis) and the RAM wrappers have one
+simulation poison instance, which synthesis does not see. The ``mrm_regs``
+and ``mrm_stsgen`` runs were made on commits 258d4e7 and 750a6d0, whose RTL
+is that of 82f08d4 (for ``mrm_regs`` also that of 350082a), on 4 cores of a
 machine at a load of about 30. The other runs at commit 350082a are the
 round before. The RTL of
 ``mrm_ingress``, ``mrm_regs``, ``mrm_seq`` and ``mrm_stsgen`` is the same at
@@ -1670,8 +1675,8 @@ long for their size.
 
 Until commit 258d4e7 the ports were timed against a virtual clock,
 ``io_clk``, with a fixed source latency of 250 ps for the neighbours' tree.
-The runs of ``mrm_ingress``, ``mrm_derot``, ``mrm_sched`` and ``mrm_dma``
-above used that SDC and have not been repeated. OpenSTA has no per-corner
+The runs of ``mrm_ingress``, ``mrm_derot`` and ``mrm_dma`` above used that
+SDC and have not been repeated. OpenSTA has no per-corner
 clock latency, so the 250 ps also applied at BC, where a unit's own tree is
 much shorter, and hold repair had to delay every output to it. The routed
 wires took 24 to 31 ps of slack from these buffer chains, which is why the
@@ -1679,7 +1684,8 @@ margin went from 20 ps to 40 ps (with 20 ps, ``mrm_derot``, ``mrm_dma`` and
 ``mrm_sched`` missed hold at BC by 3.6, 8.3 and 6.0 ps on outputs). The
 earlier SDC was also optimistic for output setup and input hold by the
 difference between 250 ps and the unit's tree, so the four earlier results
-do not show that those units meet the present SDC.
+do not show that those units meet the present SDC. ``mrm_sched`` has since
+been laid out again on the present SDC.
 
 This latency was the whole of the hold problem of ``mrm_regs``. With the
 40 ps margin its earlier run found 1,394 failing endpoints in clock tree
@@ -1698,19 +1704,11 @@ placed netlist has no port endpoint below the margin at either corner and
 the same 214 flop paths, and clock tree synthesis in the layout of the
 table inserted 166 hold buffers.
 
-In the earlier round ``mrm_seq`` and ``mrm_stsgen`` passed clock tree
-synthesis with no hold violation, so the 4,869 failing input paths of the
-``mrm_seq`` run before it are gone. Both reached detailed routing, which
-needs about 9 GB and several hours for 28,000 cells on this machine, and
-neither was finished. Five runs of that round were stopped together in
-their first hours, because they shared one process group with a run of the
-DMA's earlier RTL that was stopped when the DMA changed; ``mrm_seq`` and
-``mrm_stsgen`` were resumed from their saved results and ``mrm_sched`` was
-started again. The latest round did not start them. Its four runs held the
-memory that the machine had to spare until the last start time of the
-round, and a later start could not have routed 31,000 to 39,000 cells in
-the time left. The first-path unit, the checker and the full-size
-correlator (325,702 cells) cannot be routed in the 24 GB of one machine. The
+Both ``mrm_seq`` and ``mrm_stsgen`` now route clean on the present SDC.
+Detailed routing took most of each run and about 10 to 12 GB, so one such
+unit runs at a time beside the other work on this machine. The first-path
+unit, the checker and the full-size correlator (325,702 cells) cannot be
+routed flat in the 24 GB of one machine. The
 correlator's unit tests use 4, 8 and 128 lanes only, so LANES 8, WMAX 32,
 SWIN 32 and OPEN 16 is the largest tested size below full size.
 
