@@ -302,19 +302,31 @@ wrappers 573.
   the RTL or the interface specification. It tests the unexplained energy
   at F - 10 to F + 4 with an alias predictor that removes the sequence's
   correlation sidelobes and covers class paths past its depth, rejects a
-  first path made only of sidelobes, and confines the matched filter's
-  taps to taps 6 to 9. On 500 frames of each kind of seed set 12, with the
-  union count, far paths and 60 ppb carrier residuals, it gave 0 false
-  alarms in 476 frames, 99.20% Cicada and 85.60% early-detect/late-commit
-  detection (`python3 -m dv.model.rates --frames 500 --extra-frames 100
-  --seed 12 --span --reach`, thresholds chosen on seed set 11). Its misses
-  are frames whose attacked first path lies on the true path after a late
-  twin, and over frames whose first path is 3.3 samples or more ahead of
-  the true path it detects 99.40% and 99.26%. The user guide's span
-  section specifies its fields, validation, reason bits, metrics and
-  widths, and `model_span_review` covers the fixes of design review rows
-  S1 to S6 and Q1 to Q4. The targets have not been decided on 2,000
-  frames.
+  first path made only of sidelobes or narrower than one path, and
+  confines the matched filter's taps to taps 6 to 9. On 500 frames of each
+  kind of seed set 12, with the union count, far paths and 60 ppb carrier
+  residuals, it gave 1 false alarm in 476 frames (0.21%), 99.20% Cicada and
+  88.00% early-detect/late-commit detection (`python3 -m dv.model.rates
+  --frames 500 --extra-frames 100 --seed 12 --span --reach`, thresholds
+  chosen on seed set 11, the width test scored on the saved frames). This
+  is the second attempt at the early-detect/late-commit target with the
+  span design. Its misses are frames whose attacked first path lies on the
+  true path after a late twin. Over frames whose first path is 3.3 samples
+  or more ahead of the true path it detects 99.40% and 99.26%. The user
+  guide's span section specifies its fields, validation, reason bits,
+  metrics and widths, `model_span_review` and `model_span_narrow` cover
+  the fixes of design review rows S1 to S6 and Q1 to Q4, and the targets
+  have not been decided on 2,000 frames.
+- A review of the span check's specification (design review rows T1 to
+  T10) found that it gives false alarms on legitimate frames with a dense
+  tail of weak paths at spacing 4 (T2) and with a strong path 2 samples
+  after the first at 12 ppm and 4 x 4,096 pulses (T4), and that the host
+  policy writes an INVALID descriptor from a zero noise estimate (T6). The
+  test `model_span_cases` holds these cases and fails (listed in
+  `dv/known_issues.txt`). The text does not yet say how the span state is
+  cleared at a zeroize, abort or reset (T9). The same review saw the
+  shipped first-path search report F 70 to 130 samples late in 5 frames
+  with such a long tail.
 - PK_LOG2 = 4, the shipped setting that stops matched-filter precursors at
   long N from being reported, hides a first path more than about 12 dB
   below the strongest path (found in 58% of frames at 12 dB and none at
