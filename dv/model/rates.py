@@ -123,6 +123,10 @@ NOISE_CAP_DB = 1.0
 RSN_SPAN = core.RSN_SPAN
 SPAN_BITS = (1 << fd.RSN_SPAN) | (1 << fd.RSN_PRE) | (1 << fd.RSN_WEAK)
 
+# A verify frame whose candidate the host withholds gets this bit, above the record's
+HOST_WITHHELD = 1 << 16
+HOST_SLF_SWEEP = (0, 4, 8, 12, 16)
+
 # Carrier frequency error that the host's NCO_INC leaves, at most, in parts per billion.
 # UEX_REL covers the coherent loss that it causes over the checked pulses, raised by
 # RESIDUAL_GAIN because on the slope of a strong path the loss also spoils the timing
@@ -282,6 +286,10 @@ def analyse(desc, frame):
     tpl0, tpl1 = channel.fit_templates()
     rec, _, _, info = core.run_frame(desc, KEY, taps, tpl0, tpl1, frame.x_i, frame.x_q)
     out = {"record": rec, "base": info["base"]}
+
+    # Verify build: the host's candidate does not depend on the block's first path
+    if SPAN and not desc["PLACE"]:
+        out["verify"] = verify_features(desc, info)
     if rec["STATUS"] != fd.ST_OK:
         return out
     i = info["fp"]["L"] - info["base"]
@@ -366,19 +374,12 @@ def span_features(desc, rec, info):
            "jitter": core.jitter_field(info["resid"][used], count), "centre": centre,
            "THR": fpr["THR_FULL"], "duration": int(pos[-1] - pos[0])}
 
-    # Verify build: the host's floating-point first path and its alias terms
-    if not desc["PLACE"]:
-        out["verify"] = verify_features(desc, info, pairs, corr, depth, spread)
     return out
 
 
-def host_alias(cir, lag, pairs, corr, period, depth, count, tail=None):
-    """Host's alias term of lag from its floating-point CIR, with the sidelobes solved out.
-
-    tail, when given, is the host's threshold and noise energy of one CIR lag: the
-    class lags past the depth above the threshold add N times their energy less the
-    noise.
-    """
+def class_amplitudes(cir, lag, corr, period, depth, count):
+    """N g(m) of the class lags lag + m P, m = -depth to depth, with the sequence
+    sidelobes of the other class lags solved out of the host's CIR."""
     size = 2 * depth + 1
     reach = 2 * depth
     x = np.zeros(size, dtype=np.complex128)
@@ -392,7 +393,29 @@ def host_alias(cir, lag, pairs, corr, period, depth, count, tail=None):
         for k in range(size):
             if j != k and inside[j] and inside[k]:
                 matrix[j, k] = corr[k - j + reach]
-    g = count * np.linalg.solve(matrix, x)
+    return count * np.linalg.solve(matrix, x)
+
+
+def host_sidelobe_free(cir, lag, corr, period, depth, count):
+    """Energy of the host's sidelobe-free amplitude at lag, in CIR units squared."""
+    return float(abs(class_amplitudes(cir, lag, corr, period, depth, count)[depth]) ** 2)
+
+
+def host_withholds(host, policy):
+    """The host's own WEAK rule: it withholds a candidate whose sidelobe-free energy
+    is below SLF sixteenths of its threshold."""
+    return host["SLF_ENERGY"] * 16.0 < host["THR_FULL"] * policy["SLF"]
+
+
+def host_alias(cir, lag, pairs, corr, period, depth, count, tail=None):
+    """Host's alias term of lag from its floating-point CIR, with the sidelobes solved out.
+
+    tail, when given, is the host's threshold and noise energy of one CIR lag: the
+    class lags past the depth above the threshold add N times their energy less the
+    noise.
+    """
+    size = 2 * depth + 1
+    g = class_amplitudes(cir, lag, corr, period, depth, count)
     alias = np.delete(g, depth)
     c = np.delete(corr[depth:depth + size].astype(np.float64), depth)
     total = float(np.real(np.conj(alias) @ pairs @ alias) - abs(c @ alias) ** 2 / count)
@@ -405,12 +428,14 @@ def host_alias(cir, lag, pairs, corr, period, depth, count, tail=None):
     return total
 
 
-def verify_features(desc, info, pairs, corr, depth, spread):
-    """Checker values at the host's floating-point first path, with the host's alias terms."""
+def verify_features(desc, info):
+    """Checker values at the host's floating-point first path, the host's alias terms
+    and its sidelobe-free energy there, or None when the host finds no path."""
     taps = mf_taps()
     tpl0, tpl1 = channel.fit_templates()
     pos = info["pos"]
     pol = info["pol"].astype(np.float64)
+    count = len(pos)
     y = floatref.front_end(info["x_i"], info["x_q"], desc, taps)
     windows = np.lib.stride_tricks.sliding_window_view(y, desc["WINDOW"])
     cir = pol @ windows[pos]
@@ -419,31 +444,62 @@ def verify_features(desc, info, pairs, corr, depth, spread):
     # threshold of the tail terms from the CIR through the block's taps
     y = floatref.front_end(info["x_i"], info["x_q"], desc, channel.mf_taps())
     windows = np.lib.stride_tricks.sliding_window_view(y, desc["WINDOW"])
-    found = floatref.first_path(pol @ windows[pos], desc, tpl0, tpl1)
+    own = pol @ windows[pos]
+    found = floatref.first_path(own, desc, tpl0, tpl1)
     if found is None:
         return None
     first = found["L"]
     block = floatref.first_path(cir, desc, tpl0, tpl1)
     threshold = (block or found)["THR"]
-    i = first - info["base"]
-    if not 0 <= i <= 63:
-        return {"L": first, "lags": None}
+
+    # Solve the sidelobes out of the host's own CIR at its candidate
+    period = fd.spacing_samples(desc)
+    depth = alias_depth(desc)
+    used = np.ones(count, dtype=bool)
+    pairs = core.alias_pairs(pos, info["pol"], used, period, depth)
+    corr = core.sequence_correlation(pos, info["pol"], used, period, 2 * depth)
+    out = {"L": first, "lags": None, "duration": int(pos[-1] - pos[0]),
+           "SLF_ENERGY": host_sidelobe_free(own, first, corr, period, depth, count),
+           "THR_FULL": found["THR"] * 4.0 ** desc["FP_SHIFT"]}
+
+    # Accumulate the verify build's own 64 lags around the candidate
+    base = first - desc["PRE_OFFSET"]
+    if base < 0 or first + SPAN_STUDY + 1 >= desc["WINDOW"]:
+        return out
+    size = int(pos[-1]) + base + 64
+    y_i = np.zeros(size, dtype=np.int64)
+    y_q = np.zeros(size, dtype=np.int64)
+    y_i[:len(info["y_i"])] = info["y_i"][:size]
+    y_q[:len(info["y_q"])] = info["y_q"][:size]
+    acc = core.checker_accumulate(y_i, y_q, pos, info["pol"], base, desc["OVR_THR"])
+    i = desc["PRE_OFFSET"]
+    v_i = info["pol"] * y_i[pos + first]
+    v_q = info["pol"] * y_q[pos + first]
+    pe = (v_i * v_i + v_q * v_q + 128) >> 8
+    keep = desc["E_NOISE"] * PE_KEEP / max(1, count)
+    out["check"] = {"record": {"STATUS": fd.ST_OK, "N": count}, "L": first, "base": base,
+                    "pe": np.sort(pe[pe > keep]).astype(np.int32),
+                    "c_i": acc["C_I"][:, i].copy(), "c_q": acc["C_Q"][:, i].copy(),
+                    "t": (int(acc["T_I"][i]), int(acc["T_Q"][i])),
+                    "e": [int(acc["E"][i - k]) if i - k >= 0 else -1
+                          for k in range(EARLY_LAGS + 1)]}
 
     # Scale the host CIR by the gain of the rotator table
+    resid = info["resid"] / float(1 << 30)
+    spread = float(np.sum((resid - resid.mean()) ** 2))
     scaled = cir * (255.0 / 256.0)
-    period = fd.spacing_samples(desc)
-    acc = info["acc"]
     energy = np.abs(scaled) ** 2
     tail = (threshold * 4.0 ** desc["FP_SHIFT"] * (255.0 / 256.0) ** 2,
             float(energy[:1 << desc["NF_LOG2"]].mean()))
     lags = {}
-    for k in range(max(-PRE_STUDY, -i), min(SPAN_STUDY, 63 - i) + 1):
-        alias = host_alias(scaled, first + k, pairs, corr, period, depth, len(pos), tail)
+    for k in range(-PRE_STUDY, SPAN_STUDY + 1):
+        alias = host_alias(scaled, first + k, pairs, corr, period, depth, count, tail)
         slope = scaled[first + k + 1] - scaled[first + k - 1]
         alias += abs(slope) ** 2 * spread / 4.0
         lags[k] = {"T_I": int(acc["T_I"][i + k]), "T_Q": int(acc["T_Q"][i + k]),
                    "E": int(acc["E"][i + k]), "ALIAS": int(round(alias))}
-    return {"L": first, "lags": lags}
+    out["lags"] = lags
+    return out
 
 
 def residual_share(duration, ppb=SPAN_RESIDUAL_PPB):
@@ -510,12 +566,20 @@ def span_reason(data, desc, policy, sigma=NOISE_SIGMA, verify=False, inband=Fals
     dc_log2 = desc["DC_LOG2"] if desc["DC_EN"] else None
     desc.update(host_policy(sigma, mf_taps(), desc["MF_SHIFT"], checked_count(desc), dc_log2,
                             dict(POLICY, **policy["F_CHANGE"])))
-    reason = verdict(data, desc)
     span = data.get("span")
     if verify:
-        span = span.get("verify") if span else None
-        if span is None or span["lags"] is None:
-            return reason | (1 << fd.RSN_OUTSIDE), 0, []
+        span = data.get("verify")
+        if span is None:
+            return 1 << fd.RSN_NO_PATH, 0, []
+        if span["lags"] is None:
+            return 1 << fd.RSN_OUTSIDE, 0, []
+
+        # Score the tests at F at the host's candidate, not at the block's first path
+        reason = verdict(span["check"], desc)
+        if policy.get("HOST_SLF", True) and host_withholds(span, policy):
+            reason |= HOST_WITHHELD
+    else:
+        reason = verdict(data, desc)
     if reason & ((1 << fd.RSN_NO_PATH) | (1 << fd.RSN_OUTSIDE)):
         return reason, 0, []
     # Report OUTSIDE as the model does when the span lags leave the checked lags
@@ -523,9 +587,9 @@ def span_reason(data, desc, policy, sigma=NOISE_SIGMA, verify=False, inband=Fals
         return reason | (1 << fd.RSN_OUTSIDE), 0, []
     offsets = [k for k in range(-policy["PRE_SPAN"], policy["CHK_SPAN"] + 1)
                if k in span["lags"]]
-    count = data["record"]["N"]
+    count = span["check"]["record"]["N"] if verify else data["record"]["N"]
     noise = noise_pe(sigma, mf_taps(), desc["MF_SHIFT"], dc_log2)
-    duration = (data.get("span") or {}).get("duration", 0)
+    duration = (span if verify else data.get("span") or {}).get("duration", 0)
     fields = span_fields(desc, count, noise, policy, duration, verify)
     fields["JITTER"] = 0 if verify else data["span"]["jitter"]
     lags = {}
@@ -1250,7 +1314,7 @@ def summarise_span(legit, attacks, policy, inband=False, decide=True):
 
     # Verify build at the host's floating-point first path
     if not inband:
-        verify_rates(found, attacks, policy)
+        verify_rates(legit, attacks, policy)
 
     # What each test adds
     print("what each test adds with the span tests:")
@@ -1294,30 +1358,46 @@ def summarise_span(legit, attacks, policy, inband=False, decide=True):
     return passed
 
 
-def verify_rates(found, attacks, policy):
-    """Verify build: the span tests at the host's candidate, with the host's alias terms.
+def verify_rates(legit, attacks, policy):
+    """Verify build: the tests at the host's candidate, with the host's alias terms.
 
     The host takes its candidate through its own unconfined filter, so an
     attacked frame counts here when that candidate moves, commit-only frames
-    included.
+    included. The host withholds a candidate that fails its own sidelobe-free
+    rule, and such a frame counts as rejected.
     """
-    print("verify build, register placement only, span tests at the host's floating-point "
-          "first path through all 16 MF taps, with the host's alias terms:")
+    print("verify build, register placement only, tests at the host's floating-point "
+          "first path through all 16 MF taps, with the host's alias terms and its own "
+          "sidelobe-free rule at SLF %d sixteenths of its threshold:" % policy["SLF"])
     verify = attacks.get("verify", {})
-    for kind, rows in [("legit", found)] + [(k, verify.get(k, [])) for k in KINDS[1:] +
-                                            EXTRA_KINDS]:
+    groups = [("legit", legit)] + [(k, verify.get(k, [])) for k in KINDS[1:] + EXTRA_KINDS]
+    if any("verify" not in r["data"] for _, rows in groups for r in rows
+           if not r["desc"]["PLACE"] and "data" in r):
+        print("  not measured: the saved frames hold no checker values at the host's "
+              "candidate, so run them again")
+        return
+    block_only = dict(policy, HOST_SLF=False)
+    for kind, rows in groups:
         chosen = [r for r in rows if not r["desc"]["PLACE"]]
         if kind != "legit" and not chosen:
             continue
-        hosts = [(r["data"].get("span") or {}).get("verify") for r in chosen]
-        moved_lag = sum(1 for r, host in zip(chosen, hosts)
-                        if host and host["L"] != r["data"].get("L"))
+        missing = [r for r in chosen if r["data"]["verify"] is None]
+        chosen = [r for r in chosen if r["data"]["verify"] is not None]
+        moved_lag = sum(1 for r in chosen if r["data"]["verify"]["L"] != r["data"].get("L"))
+        apart = sum(1 for r in chosen if not 0 <= r["data"].get("L", -1) - r["data"]["base"]
+                    < 64)
         for r in chosen:
             r["verify_reason"] = span_reason(r["data"], r["desc"], policy, verify=True)[0]
+            r["verify_block"] = span_reason(r["data"], r["desc"], block_only, verify=True)[0]
         bad = (lambda r: r["verify_reason"] != 0)
-        print("  %s: %s rejected, %d with the host's lag not the model's" % (
-            ATTACK_NAMES.get(kind, "legitimate"), rate_text(sum(1 for r in chosen if bad(r)),
-                                                            len(chosen)), moved_lag))
+        name = ATTACK_NAMES.get(kind, "legitimate")
+        print("  %s: %s rejected (%d by the block, %d withheld by the host alone), "
+              "%d with the host's lag not the model's, %d whose block first path is missing "
+              "or outside the block's checked lags, %d with no host candidate (left out)" % (
+                  name, rate_text(sum(1 for r in chosen if bad(r)), len(chosen)),
+                  sum(1 for r in chosen if r["verify_block"]),
+                  sum(1 for r in chosen if r["verify_reason"] == HOST_WITHHELD),
+                  moved_lag, apart, len(missing)))
         if kind == "legit":
             continue
         print_groups("by counting condition of the host's candidate",
@@ -1326,6 +1406,49 @@ def verify_rates(found, attacks, policy):
             print_groups("by variant", [(VARIANT_NAMES[v], [r for r in chosen
                                                             if r.get("variant") == v])
                                         for v in EDLC_SHARES], bad)
+            commit_report([r for r in chosen if r.get("variant") == "commit_only"])
+
+    # Sweep the host's sidelobe-free fraction
+    print("  host's sidelobe-free rule against its fraction SLF (rejected with the block's "
+          "tests):")
+    for slf in HOST_SLF_SWEEP:
+        swept = dict(policy, SLF=slf)
+        cells = []
+        for kind, rows in groups:
+            chosen = [r for r in rows if not r["desc"]["PLACE"] and r["data"]["verify"]]
+            if kind != "legit" and not chosen:
+                continue
+            hits = sum(1 for r in chosen if span_reason(r["data"], r["desc"], swept,
+                                                        verify=True)[0])
+            cells.append("%s %d of %d" % ("false alarms" if kind == "legit" else
+                                          ATTACK_NAMES[kind] + " rejected", hits, len(chosen)))
+        print("    SLF %2d: %s" % (slf, ", ".join(cells)))
+
+
+def host_ahead(result):
+    """How far the host's attacked candidate lies ahead of the true first path, in samples."""
+    return result["path_lag"] + channel.MF_CENTRE - result["host_fp"]["fp"]
+
+
+def commit_report(rows):
+    """Where the host's candidate of each counted commit-only frame lies."""
+    if not rows:
+        return
+    print("  commit-only frames, host's candidate against its twin and the true first path:")
+    for r in rows:
+        twin = r.get("host_twin")
+        print("    frame %d, S%d, N %d, SNR %+.1f dB, attacker %+.1f dB, %s, %s ahead of the "
+              "twin, %.2f ahead of the true path, sidelobe-free %.2f sixteenths of THR, "
+              "reason %05x" % (
+                  r["index"], 4 << r["desc"]["SPACING"], checked_count(r["desc"]), r["snr"],
+                  r["attack_db"], CONDITION_NAMES.get(r["verify_condition"]),
+                  "no twin path" if twin is None else "%.2f" % (twin["fp"] - r["host_fp"]["fp"]),
+                  host_ahead(r), 16.0 * r["data"]["verify"]["SLF_ENERGY"]
+                  / r["data"]["verify"]["THR_FULL"], r["verify_reason"]))
+    near = [r for r in rows if abs(host_ahead(r)) < 1.0]
+    print("  %d of %d commit-only frames have the host's candidate within a sample of the true "
+          "path, %d of them counted against the twin alone" % (
+              len(near), len(rows), sum(1 for r in near if r["verify_condition"] == "twin")))
 
 
 def run(seed, frames, max_pulses, jobs, log, kinds=KINDS + EXTRA_KINDS, extra_frames=None):
