@@ -330,6 +330,16 @@ run like any other test.
      - One descriptor per validation rule, overflow towards a failing lag,
        JITTER and RECIP against floating point, the predictor against an
        exact floating-point solve, and the REASON bits of each case
+   * - ``model_verify_span``
+     - Model only, the verify build's span check: a noise-free single-path
+       CIR correlated by hand, the frame of design review row Q4 (N =
+       4,096, true path at -5 dB, commit-only attacker at +20 dB) with its
+       legitimate twin, and one legitimate frame scored by the rate script
+     - The host's sidelobe-free energy against the hand-summed values and
+       its verdict on a sidelobe and on the path, the Q4 candidate 5
+       samples early rejected and the one on the true peak passing, and
+       the rate script's verdict independent of the block's own first
+       path
    * - ``top_s8_w{512,1024}_n{1024,4096}_{clean,noisy}``
      - Spacing 8, one segment, 12.5 ppm, per-pulse SNR +10 or -10 dB
      - Record bit-exact, verdict latency
