@@ -1384,8 +1384,7 @@ def verify_rates(legit, attacks, policy):
         missing = [r for r in chosen if r["data"]["verify"] is None]
         chosen = [r for r in chosen if r["data"]["verify"] is not None]
         moved_lag = sum(1 for r in chosen if r["data"]["verify"]["L"] != r["data"].get("L"))
-        apart = sum(1 for r in chosen if not 0 <= r["data"].get("L", -1) - r["data"]["base"]
-                    < 64)
+        apart = [r for r in chosen if not 0 <= r["data"].get("L", -1) - r["data"]["base"] < 64]
         for r in chosen:
             r["verify_reason"] = span_reason(r["data"], r["desc"], policy, verify=True)[0]
             r["verify_block"] = span_reason(r["data"], r["desc"], block_only, verify=True)[0]
@@ -1393,11 +1392,12 @@ def verify_rates(legit, attacks, policy):
         name = ATTACK_NAMES.get(kind, "legitimate")
         print("  %s: %s rejected (%d by the block, %d withheld by the host alone), "
               "%d with the host's lag not the model's, %d whose block first path is missing "
-              "or outside the block's checked lags, %d with no host candidate (left out)" % (
+              "or outside the block's checked lags (%d of them pass at the candidate), "
+              "%d with no host candidate (left out)" % (
                   name, rate_text(sum(1 for r in chosen if bad(r)), len(chosen)),
                   sum(1 for r in chosen if r["verify_block"]),
                   sum(1 for r in chosen if r["verify_reason"] == HOST_WITHHELD),
-                  moved_lag, apart, len(missing)))
+                  moved_lag, len(apart), sum(1 for r in apart if not bad(r)), len(missing)))
         if kind == "legit":
             continue
         print_groups("by counting condition of the host's candidate",
