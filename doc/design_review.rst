@@ -629,15 +629,22 @@ in the RTL.
      - The verify build sets REASON bit 9 (WEAK) when ``|T[F]|^2`` is
        below 256 N COH_MIN. The host writes COH_MIN as its own noise
        threshold (THR_FACTOR / 16 of pe_noise) less 3 dB, and a verify
-       descriptor with SPAN_EN and COH_MIN = 0 is INVALID.
+       descriptor with SPAN_EN and COH_MIN = 0 is INVALID. A sidelobe of a
+       stronger path carries coherent energy, so the host also solves the
+       sidelobes out of its own CIR at its candidate and withholds it when
+       ``16 |xh(0)|^2`` is below SLF (12) times its threshold.
      - ``model_span_review`` (a verify job with its candidate on noise
-       fails WEAK, one on the true path keeps it clear); the verify rate
-       run with an unconfined host filter on seed set 12 rejects none of
-       25 commit-only frames. In 21 the candidate lies on the true path
-       after a late twin, and in 3 it lies on a sequence sidelobe 15 to 17
-       samples ahead, which only the host's own sidelobe check (stated,
-       not modelled) would reject, so the row is not closed; no top-level
-       scenario yet
+       fails WEAK, one on the true path keeps it clear),
+       ``model_verify_span`` (this frame with the candidate 5 samples early
+       fails PRE and WEAK, its legitimate twin on the true peak passes, and
+       the host's rule withholds a hand-summed sidelobe and keeps the
+       path); the verify rate run on seed set 12 rejects 4 of 25
+       commit-only frames, all 4 whose candidate lies 10 to 17 samples
+       ahead of the true path, with 1 of 292 legitimate frames withheld
+       (its host candidate is on a sidelobe 14.9 samples early). The other
+       21 have their candidate within 1 sample of the true path or behind
+       it and count only against a late twin. Closed in the model, with
+       the host's rule in the rate script only; no top-level scenario yet
    * - Q5
      - At 14 misses in 1,738, ``model_rates`` on 500 frames reports MISS
        with probability 22% and ``make rates`` on 2,000 with 14%. The 95%

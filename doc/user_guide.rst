@@ -557,7 +557,10 @@ host's alias terms use the block's taps. An attacked frame with register
 placement counts for the verify build when that candidate lies 3.3
 samples ahead of the host's candidate on the twin or of the true first
 path, so commit-only frames that move the host's filter are counted even
-when they do not move the block's.
+when they do not move the block's. The verify build's tests, those at F
+included, are scored on its own 64 checked lags around the host's
+candidate, so the block's own first path plays no part. A frame for which
+the host finds no path is left out and reported.
 
 Every rate is printed with its two-sided 95% Clopper-Pearson interval. The
 targets are decided only on runs of 2,000 frames of each kind. A shorter
@@ -905,8 +908,23 @@ candidate is below the host's own noise threshold less a margin:
 ``|T[F]|^2 < 256 N * COH_MIN``
 
 The inline build can also apply the COH_MIN rule, and it does when COH_MIN
-is not 0. Because the verify build cannot form xh(0), the host must apply
-the SLF_FRAC rule to its own CIR and withhold a candidate that fails it.
+is not 0.
+
+The COH_MIN rule cannot tell a sequence sidelobe from a path, because the
+sidelobe of a strong later path carries coherent energy. The verify build
+has no CIR to form xh(0) from, so the host must apply the sidelobe-free
+rule to its own CIR before it hands over a candidate. It solves the
+sidelobes out of the class amplitudes at its candidate, over D pulses on
+each side with D as ALIAS_DEPTH would be in the inline build, and it
+withholds the candidate when
+
+``16 |xh(0)|^2 < SLF * THR``
+
+with THR its own first-path threshold and SLF the value that the inline
+build writes into SLF_FRAC (12). A withheld candidate yields no verified
+distance, and the rate script counts the frame as rejected. The host of
+the model (``host_withholds`` in ``dv/model/rates.py``) solves the class
+amplitudes exactly in floating point.
 
 Alias predictor
 ~~~~~~~~~~~~~~~
@@ -1478,21 +1496,75 @@ give 1 false alarm and the same detections on these frames, and the
 over-energy count across the span alone gives 0 false alarms, 369 Cicada
 and 301 early-detect/late-commit detections.
 
-The verify build was measured at the candidate of a host with its own
-unconfined filter (28 of the 290 legitimate frames have the host's lag
-different from the model's). It rejected 0 of 290 legitimate frames, 335
-of 336 Cicada, 270 of 314 early-detect/late-commit and 0 of 63
-delayed-copy frames. None of its 25 commit-only frames is rejected. In 21
-of them the host's candidate lies within a sample of the true path after a
-late twin, and in 1 it lies 3 samples behind it. In the other 3 it lies
-15 to 17 samples ahead of the true path, on a sequence sidelobe of a
-stronger path. In two of them the unattacked twin reports the same
-sidelobe, so the attack did not move it. The inline build rejects all
-three with WEAK (sidelobe-free energy 0.6 to 4 sixteenths of THR), but the
-verify build has no CIR and passes them, because a sidelobe carries
-coherent energy above COH_MIN. The host must therefore apply the
-sidelobe-free rule to its own CIR before it hands over a candidate. The
-rate script does not model that rule yet.
+The verify build is measured at the candidate of a host with its own
+unconfined filter, with the host's sidelobe-free rule at SLF 12. The
+fraction was chosen on seed set 11 from 0, 4, 8, 12 and 16, where 12 is
+the largest that rejects no legitimate frame (0 of 115, against 2 at 16),
+and it equals the inline build's SLF_FRAC. The rates below come from seed
+set 12, and the block's tests alone are the same frames with the host's
+rule off. The verify populations are the frames with register placement
+among those drawn for the inline counts, so they hold fewer than 500
+frames. The seed set 12 run took 23 minutes with two processes.
+
+.. code-block:: sh
+
+   python3 -m dv.model.rates --frames 200 --extra-frames 50 --seed 11 --jobs 2 --span --reach --kinds legit,edlc,delayed --save build/rates/verify11.pkl
+   python3 -m dv.model.rates --frames 500 --extra-frames 100 --seed 12 --jobs 2 --span --reach --save build/rates/verify12.pkl
+   python3 -m dv.model.rates --load build/rates/verify12.pkl --span --reach
+
+.. list-table::
+   :header-rows: 1
+
+   * - Population (seed set 12, register placement)
+     - Rejected, with the host's rule
+     - Block's tests alone
+   * - 292 legitimate frames with a host candidate
+     - 1 (0.34%, 0.01% to 1.89%)
+     - 0
+   * - Cicada, 336 counted
+     - 336 (100%, 98.91% to 100%)
+     - 335
+   * - Early-detect/late-commit, 314 counted
+     - 277 (88.22%, 84.13% to 91.57%)
+     - 270
+   * - Commit-only frames among them, 25 counted
+     - 4 (16.00%, 4.54% to 36.08%)
+     - 0
+   * - Delayed copies, 63 counted
+     - 5 (7.94%, 2.63% to 17.56%)
+     - 0
+
+Every early-detect/late-commit frame whose candidate lies 3.3 samples or
+more ahead of both the twin's candidate and the true first path is
+rejected (254 of 254), and 5 of the 6 such delayed-copy frames are. The
+host's rule withholds the four commit-only frames whose candidate lies 10
+to 17 samples ahead of the true path. Their sidelobe-free energy is 0 to
+10 sixteenths of THR, and in two of them the twin's candidate lies on the
+same sidelobe. The remaining 21 commit-only frames are counted only
+against the twin. In 20 of them the candidate lies within a sample of
+the true path (-0.35 to +0.97 samples), the twin's candidate lies 3.75 to
+12.64 samples later, and the sidelobe-free energy is 19 to 116 sixteenths
+of THR. In the last one the candidate lies 2.65 samples behind the true
+path. Each of the 21 reports a distance no shorter than the true one by
+more than 0.3 m. The attacker's energy sits on the true path with its
+true polarity, so the candidate is a real path and no energy test can
+reject these frames without rejecting a legitimate frame whose first path
+is found.
+
+The false alarm is a legitimate frame (spacing 4, N = 217, +4.5 dB, with
+a far path) whose host candidate lies on a sequence sidelobe 14.9 samples
+ahead of the true path, with 3.3 sixteenths of THR. Without the host's rule
+the verify build passes that frame 4.5 m short. On seed set 12 the
+smallest sidelobe-free energy of any other legitimate candidate is 15.2
+sixteenths of THR.
+
+The rates are scored at the host's candidate alone. An earlier version of
+the script scored a frame whose block first path was missing or outside
+the block's checked lags as OUTSIDE, and so as rejected. On seed set 12
+that concerns 51 Cicada and 33 early-detect/late-commit frames, and each
+of them is also rejected at the candidate, so the earlier figures were
+not raised by it. Two legitimate frames with no block first path, which
+the earlier population left out, now count and pass.
 
 On the frames of the earlier candidate's measurement (twin counting only,
 no far paths or residuals, seed set 12, ``build/rates/span12.pkl`` of the
@@ -1520,9 +1592,12 @@ What is not done
   The cases of 4,096 and 16,384 pulses in ``model_span_review`` are single
   frames.
 * An estimate 0.5 dB low takes the false alarms past 1% on seed set 12.
-* In the verify build 3 frames whose host candidate lies on a sequence
-  sidelobe 15 to 17 samples ahead of the true path pass, because the host
-  rule that would reject them is stated but not modelled.
+* In the verify build the host's sidelobe-free rule is modelled in the
+  rate script only. The host withholds a failing candidate and does not
+  search for the true path, so a legitimate frame whose host candidate
+  lies on a sidelobe counts as a false alarm (1 of 292 on seed set 12).
+  The verify rates rest on 500 frames of each kind at seed set 12 and 200
+  at seed set 11.
 * Next to a +15 dB path at N = 64 and spacing 4, the one-pass removal at
   the bounded depth still over-subtracts by up to 3.4 noise deviations.
 * Jobs whose checked pulses span more than about 445 us saturate UEX_REL
