@@ -315,14 +315,13 @@ wrappers 573.
   or more ahead of the true path it detects 99.40% and 99.26%. In the
   verify build, with the host withholding a candidate that its own
   sidelobe-free amplitude shows to be a sidelobe, a new run of the same
-  command gives 1
-  false alarm in 292 frames with a host candidate, 336 of 336 Cicada and
-  277 of 314 early-detect/late-commit frames (88.22%). The user
-  guide's span section specifies its fields, validation, reason bits,
+  command gives 1 false alarm in 292 frames with a host candidate, 336 of
+  336 Cicada and 277 of 314 early-detect/late-commit frames (88.22%). The
+  user guide's span section specifies its fields, validation, reason bits,
   metrics and widths, `model_span_review` and `model_span_narrow` cover
-  the fixes of design review rows S1 to S6 and Q1 to Q3, `model_verify_span`
-  that of Q4, and the targets
-  have not been decided on 2,000 frames.
+  the fixes of design review rows S1 to S6 and Q1 to Q3, and
+  `model_verify_span` that of Q4. The targets have not been decided on
+  2,000 frames.
 - A review of the span check's specification (design review rows T1 to
   T10) found that it gives false alarms on legitimate frames with a dense
   tail of weak paths at spacing 4 (T2) and with a strong path 2 samples
