@@ -1558,13 +1558,14 @@ ports with the same SDC on ideal clocks.
      - BC setup, hold (ps)
      - DRC errors
      - Result
-   * - ``mrm_ingress`` (commit bfe625c, margin 40 ps)
-     - 5,482
-     - 667, 47.2%
-     - +352.7, +79.6
-     - +686.5, +17.1
+   * - ``mrm_ingress`` (RTL of 3cec069, port delays from a unit flop, margin 40 ps)
+     - 4,296
+     - 582, 41.1%
+     - +403.1, +80.4
+     - +839.2, +34.4
      - 0
-     - Pass, peak memory 2.0 GB, power 0.89 and 1.43 mW
+     - Pass, peak memory 2.5 GB, power 0.80 and 1.27 mW. The run before
+       (bfe625c, the earlier SDC) passed with 5,482 cells
    * - ``mrm_sched`` (RTL of 3cec069, port delays from a unit flop, margin 40 ps)
      - 13,569
      - 2,237, 37.4%
@@ -1574,24 +1575,23 @@ ports with the same SDC on ideal clocks.
      - Pass, peak memory 6.3 GB, power 8.59 and 10.40 mW, about 1 h 20 min
        on 4 cores. The run before (350082a, the earlier SDC) passed with
        +162.5 ps setup at WC and +9.8 ps hold at BC
-   * - ``mrm_derot`` (350082a, margin 40 ps)
-     - 8,464
-     - 1,056, 38.8%
-     - +207.0, +86.0
-     - +618.5, +16.6
+   * - ``mrm_derot`` (RTL of 3cec069, port delays from a unit flop, margin 40 ps)
+     - 7,863
+     - 1,012, 37.2%
+     - +326.2, +81.1
+     - +795.1, +39.9
      - 0
-     - Pass, peak memory 3.1 GB, power 7.17 and 12.00 mW, 2 h 0 min on
-       2 cores. The first run (786ab24, margin 20 ps) missed hold at BC
-       by 3.6 ps
-   * - ``mrm_dma`` (350082a, margin 40 ps)
-     - 15,219
-     - 1,902, 42.0%
-     - +30.2, +82.1
-     - +235.5, +8.6
+     - Pass, peak memory 3.4 GB, power 7.07 and 11.80 mW. The run before
+       (350082a, the earlier SDC) passed with 8,464 cells
+   * - ``mrm_dma`` (RTL of 3cec069, port delays from a unit flop, margin 40 ps)
+     - 13,798
+     - 1,797, 39.7%
+     - +78.2, +81.2
+     - +256.7, +37.5
      - 0
-     - Pass, peak memory 4.6 GB, power 3.10 and 4.98 mW, 2 h 47 min on
-       2 cores. The first run (bfe625c, margin 20 ps) missed hold at BC
-       by 8.3 ps
+     - Pass, peak memory 4.9 GB, power 2.92 and 4.69 mW. The run before
+       (350082a, the earlier SDC) passed with 15,219 cells and +30.2 ps
+       setup at WC
    * - ``mrm_regs`` (RTL of 82f08d4, port delays from a unit flop, margin 40 ps)
      - 12,749
      - 1,496, 41.2%
@@ -1649,8 +1649,9 @@ ports with the same SDC on ideal clocks.
      - Not run
      - Not run
 
-The ``mrm_sched`` and ``mrm_seq`` runs are the latest, made on commit
-3cec069 on 4 cores of a machine at a load of 20 to 40. Since then the
+The ``mrm_ingress``, ``mrm_derot``, ``mrm_sched``, ``mrm_dma`` and
+``mrm_seq`` runs are the latest, made on commit 3cec069 on 4 cores of a
+machine at a load of 10 to 40. Since then the
 event buffer of ``mrm_sched`` takes its row depth and collision flag from
 the RAM wrapper (29 fewer cells in synthesis) and the RAM wrappers have one
 simulation poison instance, which synthesis does not see. The ``mrm_regs``
@@ -1675,16 +1676,16 @@ long for their size.
 
 Until commit 258d4e7 the ports were timed against a virtual clock,
 ``io_clk``, with a fixed source latency of 250 ps for the neighbours' tree.
-The runs of ``mrm_ingress``, ``mrm_derot`` and ``mrm_dma`` above used that
-SDC and have not been repeated. OpenSTA has no per-corner
-clock latency, so the 250 ps also applied at BC, where a unit's own tree is
-much shorter, and hold repair had to delay every output to it. The routed
+Every routed unit in the table now uses the present SDC. OpenSTA has no
+per-corner clock latency, so the 250 ps also applied at BC, where a unit's
+own tree is much shorter, and hold repair had to delay every output to it.
+The routed
 wires took 24 to 31 ps of slack from these buffer chains, which is why the
 margin went from 20 ps to 40 ps (with 20 ps, ``mrm_derot``, ``mrm_dma`` and
 ``mrm_sched`` missed hold at BC by 3.6, 8.3 and 6.0 ps on outputs). The
 earlier SDC was also optimistic for output setup and input hold by the
-difference between 250 ps and the unit's tree, so the four earlier results
-do not show that those units meet the present SDC. ``mrm_sched`` has since
+difference between 250 ps and the unit's tree, so the four results on it
+did not show that those units meet the present SDC. All four have since
 been laid out again on the present SDC.
 
 This latency was the whole of the hold problem of ``mrm_regs``. With the
