@@ -386,31 +386,26 @@ wrappers 573.
 - `make rates-full` has not been run on the current model (its last run,
   before the first-path revision and the causal attack model, gave 0.51%
   false alarms and 89.0% Cicada detection on 200 frames of each kind).
-- Layout meets the release criteria for two units of eleven on the present
-  SDC. The port delays now start at the clock arrival at one of the unit's
-  own flops. The earlier virtual clock kept a fixed 250 ps latency at BC,
-  where a unit's tree is about 120 ps, so hold repair put a buffer chain on
-  every output. That was the whole cause of the hold-buffer overflow of
-  `mrm_regs` (1,232 outputs and no input below the 40 ps margin at BC after
-  clock tree synthesis, 2,516 buffers and error RSZ-0060 in its earlier
-  run). On the present SDC `mrm_regs` (RTL of commit 82f08d4) routed with
-  no DRC error, +352.0 ps setup at WC and +38.2 ps hold at BC, with 166
-  hold buffers. `mrm_ingress`, `mrm_derot`, `mrm_sched` and `mrm_dma` were
-  routed clean on the earlier SDC and the RTL of commit 350082a, before the
-  scheduler's event buffer scrub was added, and were not repeated. That
-  SDC was optimistic for output setup and input hold, so those results do
-  not show that the four units meet the present one. `mrm_stsgen` (RTL of
-  commit 82f08d4, whose keystream files have not changed since) routed on
-  the present SDC with no DRC error, +212.2 ps setup at WC and +37.8 ps
-  hold at BC. `mrm_seq` reached
-  global routing in an earlier round and was not finished. `mrm_mf` stopped
-  in synthesis. `mrm_fp`, `mrm_chk` and the correlator were not run: by
-  the measure of 60,000 cells per 18 GB, the first two and the full-size
-  correlator (325,702 cells) need more than the 24 GB of one machine, and
-  no hierarchical run with hard blocks has been made. `make pnr` on a whole
-  build has never run, and the gate-level runs cover `mrm_regs` and
-  `mrm_derot` only, because the other unit testbenches read internal
-  signals. The layout that a release needs is therefore not met.
+- Layout meets the release criteria for seven units of eleven on the
+  present SDC: `mrm_ingress`, `mrm_derot`, `mrm_regs`, `mrm_sched`,
+  `mrm_dma`, `mrm_seq` and `mrm_stsgen` route with no DRC error and no
+  negative slack at either corner. The port delays start at the clock
+  arrival at one of the unit's own flops. The earlier virtual clock kept a
+  fixed 250 ps latency at BC, where a unit's tree is about 120 ps, which
+  was the whole cause of the hold-buffer overflow of `mrm_regs`. The last
+  runs of `mrm_sched` and `mrm_dma` are of the RTL of commit 3cec069,
+  before the event buffer and the RAM wrappers were tidied (no change in
+  synthesis for the wrappers, 29 fewer cells in the event buffer).
+  `mrm_mf` stopped in synthesis in an earlier round and was not run on the
+  present SDC. `mrm_fp`, `mrm_chk` and the full-size correlator (325,702
+  cells) need more than the 24 GB of one machine flat. The hierarchical
+  flow (`make pnr-hier`) routed two of the three correlator blocks at the
+  `corr_sweep` size, and its task issue block and the unit with the blocks
+  as macros do not yet pass (README results table, architecture section
+  "Hierarchical layout"). `make pnr` on a whole build has never run, and
+  the gate-level runs cover `mrm_regs` and `mrm_derot` only, because the
+  other unit testbenches read internal signals. The layout that a release
+  needs is therefore not met.
 - The correlator's CIR banks at the sizes of its unit tests (4 and 8
   lanes) and of its proof (2 lanes) stay in flops, because each bank is
   below the RAM wrapper's limit there. Only `corr_full` and the top-level
