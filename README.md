@@ -392,10 +392,11 @@ wrappers 573.
   negative slack at either corner. The port delays start at the clock
   arrival at one of the unit's own flops. The earlier virtual clock kept a
   fixed 250 ps latency at BC, where a unit's tree is about 120 ps, which
-  was the whole cause of the hold-buffer overflow of `mrm_regs`. The last
-  runs of `mrm_sched` and `mrm_dma` are of the RTL of commit 3cec069,
-  before the event buffer and the RAM wrappers were tidied (no change in
-  synthesis for the wrappers, 29 fewer cells in the event buffer).
+  was the whole cause of the hold-buffer overflow of `mrm_regs`. The runs
+  of the five units other than `mrm_regs` and `mrm_stsgen` are of the RTL
+  of commit 3cec069, before the RAM wrappers and the event buffer were
+  tidied (no change in synthesis for the wrappers, 29 fewer cells in the
+  event buffer).
   `mrm_mf` stopped in synthesis in an earlier round and was not run on the
   present SDC. `mrm_fp`, `mrm_chk` and the full-size correlator (325,702
   cells) need more than the 24 GB of one machine flat. The hierarchical
