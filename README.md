@@ -11,7 +11,7 @@ over AXI4-Stream with the host modem's first-path candidate.
 
 This is version 1.0. The changes it brings are listed under
 [Changes in 1.0](#changes-in-10). The layout that a release also needs is
-done for four units of eleven, as the known issues say.
+done for seven units of eleven, as the known issues say.
 
 ```
  inline:  ADC ──> ingress ──┐                    ┌──> corr ──rows──> fp ──┐ first path
