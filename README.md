@@ -522,3 +522,27 @@ wrappers 573.
   wrapper reports forwarded reads on its `forward` output. The event
   buffer takes its row depth and its collision flag from these instead of
   keeping its own copies.
+- The correlator holds a write-back task until the previous write-back
+  row is LANES / MRM_FP_PAR cycles old, the time the first-path unit takes
+  for a row, so the spacing that fp needs holds for every event stream.
+  Under a legal stream the hold never acts (`a_wb_hold_idle`) and the
+  latency is unchanged. `mrm_corr_wb_space` proves the spacing with every
+  input free, and `corr_wb_space` shows the hold on an overloaded stream.
+- The top-level testbenches fail an unparsed program, replay or expected
+  line, an empty expected file and any written word that no expected file
+  names, and check the ready outputs in the first cycle after reset, the
+  latency limit, CNT_SAT, CNT_FRAMES and mixed write responses. A listed
+  test counts as its known issue only when it ends with its own failure
+  verdict. The DMA checker holds the burst attributes and strobes of a
+  stalled channel.
+- The rate script counts an attacked frame when its first path is 1 m
+  ahead of the unattacked twin's or of the true first path, gives every
+  rate with its 95% interval, draws far paths, residual carrier errors and
+  a delayed-copy attack, and `model_rates` became a regression check of
+  the shipped checker. The span candidate (model only) gained tests before
+  the first path, a sidelobe-free first-path test, a width test, a class
+  tail, a limit that grows with coherent energy, validation rules and
+  stated widths, and the verify build's host checks its own candidate for
+  sidelobes.
+- Hierarchical layout support (`make pnr-hier`) with block configurations
+  for the correlator and the first-path unit.
