@@ -254,12 +254,18 @@ pnr-table:
 # the slacks. The abstract has one timing model per corner, and the slow one
 # is copied to the _typ model that the unit's synthesis reads. PNR_BLOCKS
 # runs only the named blocks, whose folders need not be in BLOCKS, and not
-# the unit. A run with the parameters of the folder's last run resumes it,
+# the unit. PNR_UNIT_ONLY=1 runs only the unit, on the abstracts that the
+# blocks already have, and a block that failed a rule keeps its mark. The unit's synthesis reads syn/pnr/hier/unit_glue.py's netlist of
+# its own logic, with the parameters applied and none on the block instances,
+# and that script stops the run if an instance's parameters differ from its
+# block's layout. Each design's <name>.rtl_commit.txt gives the commit that
+# its last synthesis read. A run with the parameters of the folder's last run resumes it,
 # and one with other parameters needs an empty folder, because the flow does
 # not see a parameter change.
 PNR_HIER_DIR ?= build/pnr-hier
 PNR_BLOCK_JOBS ?= 1
 PNR_BLOCKS ?=
+PNR_UNIT_ONLY ?= 0
 UNIT ?= mrm_derot
 
 pnr-hier:
@@ -289,6 +295,9 @@ pnr-hier:
 	  step metadata > $$work/$$block.log 2>&1 || \
 	    { echo "pnr-hier: block $$block stopped or failed a rule, see $$work/$$block.log"; \
 	      touch $$work/$$block.failed; }; \
+	  if [ -f $$results/1_2_yosys.v -a ! $$work/$$block.rtl_commit.txt -nt $$results/1_2_yosys.v ]; then \
+	    echo "$(RTL_COMMIT)" > $$work/$$block.rtl_commit.txt; \
+	  fi; \
 	  if [ ! $$results/6_final.odb -nt $$work/params.txt ]; then return 0; fi; \
 	  step RUN_SCRIPT=$(CURDIR)/syn/pnr/corners.tcl RUN_LOG_NAME_STEM=corners run \
 	    > $$work/$$block.corners.log 2>&1 || \
@@ -302,17 +311,23 @@ pnr-hier:
 	  echo "pnr-hier: block $$block done"; \
 	}; \
 	failed=""; running=0; \
-	rm -f $$work/*.failed $$work/results/asap7/$(UNIT)_*/base/*_typ.lib; \
-	for block in $$blocks; do \
-	  if [ $(PNR_BLOCK_JOBS) -gt 1 ]; then \
-	    run_block $$block & \
-	    running=$$((running + 1)); \
-	    if [ $$running -ge $(PNR_BLOCK_JOBS) ]; then wait -n || true; running=$$((running - 1)); fi; \
-	  else \
-	    run_block $$block; \
-	  fi; \
-	done; \
-	wait; \
+	if [ "$(PNR_UNIT_ONLY)" = 1 ]; then \
+	  echo "pnr-hier: blocks not run, PNR_UNIT_ONLY=1 takes their abstracts as they are"; \
+	else \
+	  for block in $$blocks; do \
+	    rm -f $$work/$$block.failed $$work/results/asap7/$(UNIT)_$$block/base/$${block}_typ.lib; \
+	  done; \
+	  for block in $$blocks; do \
+	    if [ $(PNR_BLOCK_JOBS) -gt 1 ]; then \
+	      run_block $$block & \
+	      running=$$((running + 1)); \
+	      if [ $$running -ge $(PNR_BLOCK_JOBS) ]; then wait -n || true; running=$$((running - 1)); fi; \
+	    else \
+	      run_block $$block; \
+	    fi; \
+	  done; \
+	  wait; \
+	fi; \
 	missing=""; \
 	for block in $$blocks; do \
 	  if [ -f $$work/$$block.failed ]; then failed="$$failed $$block"; fi; \
@@ -323,16 +338,33 @@ pnr-hier:
 	if [ -n "$(PNR_BLOCKS)" ]; then \
 	  echo "pnr-hier: $(UNIT) not run, because PNR_BLOCKS names the blocks to run alone"; \
 	elif [ -z "$$missing" ]; then \
-	  echo "pnr-hier: $(UNIT) with blocks $$blocks on $(NUM_CORES) cores, log in $$work/$(UNIT).log"; \
-	  top() { $$flow DESIGN_CONFIG=$$config/config.mk VERILOG_TOP_PARAMS="$(PNR_PARAMS)" \
-	    NUM_CORES=$(NUM_CORES) "$$@"; }; \
-	  top metadata > $$work/$(UNIT).log 2>&1 || \
-	    { echo "pnr-hier: $(UNIT) stopped or failed a rule, see $$work/$(UNIT).log"; failed="$$failed $(UNIT)"; }; \
-	  if [ $$work/results/asap7/$(UNIT)/base/6_final.odb -nt $$work/params.txt ]; then \
-	    top RUN_SCRIPT=$(CURDIR)/syn/pnr/corners.tcl RUN_LOG_NAME_STEM=corners run \
-	      > $$work/$(UNIT).corners.log 2>&1 || \
-	      { echo "pnr-hier: $(UNIT) corner report failed, see $$work/$(UNIT).corners.log"; \
-	        failed="$$failed $(UNIT)"; }; \
+	  glue=(); \
+	  for block in $$blocks; do \
+	    params=$$($$flow DESIGN_CONFIG=$$config/$$block/config.mk UNIT_PARAMS="$(PNR_PARAMS)" \
+	      print-VERILOG_TOP_PARAMS | sed -n 's/^VERILOG_TOP_PARAMS: *//p'); \
+	    glue+=(--block $$block "$$params"); \
+	  done; \
+	  echo "pnr-hier: $(UNIT) netlist with bare block instances, log in $$work/$(UNIT).glue.log"; \
+	  if ! $(PYTHON) syn/pnr/hier/unit_glue.py --top $(UNIT) --list rtl/inline.f \
+	      --params "$(PNR_PARAMS)" "$${glue[@]}" --out $$work/glue/$(UNIT).v \
+	      > $$work/$(UNIT).glue.log 2>&1; then \
+	    echo "pnr-hier: $(UNIT) netlist failed, see $$work/$(UNIT).glue.log"; \
+	    failed="$$failed $(UNIT)"; \
+	  else \
+	    echo "pnr-hier: $(UNIT) with blocks $$blocks on $(NUM_CORES) cores, log in $$work/$(UNIT).log"; \
+	    top() { $$flow DESIGN_CONFIG=$$config/config.mk NUM_CORES=$(NUM_CORES) "$$@"; }; \
+	    top metadata > $$work/$(UNIT).log 2>&1 || \
+	      { echo "pnr-hier: $(UNIT) stopped or failed a rule, see $$work/$(UNIT).log"; failed="$$failed $(UNIT)"; }; \
+	    synth=$$work/results/asap7/$(UNIT)/base/1_2_yosys.v; \
+	    if [ -f $$synth -a ! $$work/$(UNIT).rtl_commit.txt -nt $$synth ]; then \
+	      echo "$(RTL_COMMIT)" > $$work/$(UNIT).rtl_commit.txt; \
+	    fi; \
+	    if [ $$work/results/asap7/$(UNIT)/base/6_final.odb -nt $$work/params.txt ]; then \
+	      top RUN_SCRIPT=$(CURDIR)/syn/pnr/corners.tcl RUN_LOG_NAME_STEM=corners run \
+	        > $$work/$(UNIT).corners.log 2>&1 || \
+	        { echo "pnr-hier: $(UNIT) corner report failed, see $$work/$(UNIT).corners.log"; \
+	          failed="$$failed $(UNIT)"; }; \
+	    fi; \
 	  fi; \
 	else \
 	  echo "pnr-hier: $(UNIT) not run, because blocks$$missing have no abstract"; \

@@ -130,7 +130,11 @@ def corner_slacks(path):
 def unit_row(base, unit, nickname=None, label=None):
     nickname = nickname or unit
     row = {"unit": label or unit}
-    row["commit"] = read_text(os.path.join(base, "rtl_commit.txt")).strip() or "unknown"
+    # A hierarchical layout records the commit of each design's own synthesis
+    commit_path = os.path.join(base, f"{unit}.rtl_commit.txt")
+    if not os.path.isfile(commit_path):
+        commit_path = os.path.join(base, "rtl_commit.txt")
+    row["commit"] = read_text(commit_path).strip() or "unknown"
     row["params"] = read_text(os.path.join(base, "params.txt")).strip()
     log_dir = os.path.join(base, "logs", PLATFORM, nickname, "base")
     report_dir = os.path.join(base, "reports", PLATFORM, nickname, "base")

@@ -26,3 +26,22 @@ set_input_delay -max [expr {0.50 * $clock_period}] -clock clk -reference_pin $re
 set_input_delay -min [expr {0.05 * $clock_period}] -clock clk -reference_pin $reference $inputs
 set_output_delay -max [expr {0.50 * $clock_period}] -clock clk -reference_pin $reference $outputs
 set_output_delay -min [expr {0.02 * $clock_period}] -clock clk -reference_pin $reference $outputs
+
+# Give feed-through ports their own budgets. A port that reaches an output
+# port through the block's logic alone shares one cycle with the unit on
+# both sides, so half a cycle on each side leaves that path nothing. The
+# budgets follow the unit's flops: in mrm_corr the issue block's run is
+# driven straight from the run_q flop, and its ev_ready leaves the unit as
+# sch_c_ready, which the unit SDC gives 40% of the cycle outside.
+set feed_through {
+  mrm_corr_issue {
+    input run 0.10
+    output ev_ready 0.45
+  }
+}
+if {[dict exists $feed_through $::env(DESIGN_NAME)]} {
+  foreach {direction port share} [dict get $feed_through $::env(DESIGN_NAME)] {
+    set_${direction}_delay -max [expr {$share * $clock_period}] -clock clk \
+      -reference_pin $reference [get_ports $port]
+  }
+}

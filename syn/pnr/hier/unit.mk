@@ -9,6 +9,19 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 include $(HIER_DIR)/../config.mk
 
+# Read the unit's own logic, which the pnr-hier target writes with
+# unit_glue.py before the unit runs. Its block instances carry no
+# parameters, because Yosys checks every parameter that slang puts on a
+# black-box instance against the block's Liberty model, which has none. The
+# unit's parameters are applied there, so none are given here.
+export VERILOG_FILES = $(WORK_HOME)/glue/$(DESIGN_NAME).v
+override export VERILOG_TOP_PARAMS =
+
+# Leave room outside the core for the M5 and M6 ring of the platform's
+# BLOCKS_grid_strategy.tcl, which takes about 1.7 um and does not fit in the
+# default 1 um margin (PDN-0351)
+export CORE_MARGIN = 2
+
 MACRO_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
 # Read each block's own model at each corner. The flow adds the blocks'
