@@ -22,3 +22,8 @@ export SDC_FILE = $(HIER_DIR)/block.sdc
 
 # Bring the power grid out on M5, where the unit's grid lands on it
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+
+# Route no higher than M5. The abstract obstructs every layer that the block
+# uses, and the unit's M6 straps must reach the block's M5 grid through it,
+# so a block routed on M6 or M7 stops the unit's grid (PDN-0006).
+export MAX_ROUTING_LAYER = M5
