@@ -1765,6 +1765,8 @@ block and the unit pass the same rules as a unit layout.
      - Blocks laid out at once, each on ``NUM_CORES / PNR_BLOCK_JOBS`` cores
    * - ``PNR_BLOCKS``
      - Blocks to lay out alone, without the unit
+   * - ``PNR_UNIT_ONLY``
+     - ``1`` lays out only the unit, on the abstracts that the blocks have
    * - ``PNR_HIER_DIR``
      - Folder of the work folders, ``build/pnr-hier`` by default
 
@@ -1774,12 +1776,26 @@ seen. Each block's ``config.mk`` therefore derives the block's parameters
 from the unit's own, in the same way as the RTL does. If you change how
 the RTL parameterizes a block, change its ``config.mk`` to match.
 
+The unit is not read from the RTL. slang gives a black-box instance every
+parameter of its module, localparams included, and Yosys rejects them
+because the timing model has none. ``make pnr-hier`` therefore runs
+``syn/pnr/hier/unit_glue.py`` first, which elaborates the unit with its
+blocks as black boxes and writes the unit's own logic to
+``build/pnr-hier/<unit>/glue/<unit>.v``, with the unit's parameters applied
+and no parameters on the block instances. The unit's synthesis reads that
+file (``syn/pnr/hier/unit.mk``). The script stops the run if a block
+instance's parameters differ from those of its block's ``config.mk``.
+
 The flow writes one timing model per corner (``<block>_WC.lib`` and
 ``<block>_BC.lib``), and the unit reads each at its own corner. Synthesis
 and the steps that read one library set read ``<block>_typ.lib``, which
 ``make pnr-hier`` copies from the slow model. A block brings its power grid
 out on M5 (the platform's ``BLOCK_grid_strategy.tcl``), and the unit's grid
-(``BLOCKS_grid_strategy.tcl``) lands its M6 straps on it.
+(``BLOCKS_grid_strategy.tcl``) lands its M6 straps on it. A block is
+routed on M2 to M5 only, because its abstract obstructs every layer that
+it uses, and a block with wires on M6 or M7 stops the unit's grid with
+PDN-0006. The unit's core margin is 2 um, to hold that grid's M5 and M6
+ring.
 
 A block's ports are timed by ``syn/pnr/hier/block.sdc``. Its ports are
 referenced to the clock arrival at the block's first flop by name, as in the
@@ -1788,6 +1804,26 @@ unit, so the block keeps half of the cycle for the logic outside it on
 every input and output, against 40% for a unit. The minimum delays are 5%
 on inputs and 2% on outputs. The unit itself is timed by the unit SDC, with
 the blocks' models in place of their logic.
+
+A path from a block input to a block output with no flop between would get
+no time at all from these budgets, so such ports have budgets of their own,
+set from the flops of the unit that drive and take them.
+
+.. list-table:: Feed-through ports in ``syn/pnr/hier/block.sdc``
+   :header-rows: 1
+
+   * - Block
+     - Port
+     - Maximum delay outside
+     - Reason
+   * - ``mrm_corr_issue``
+     - ``run`` (input)
+     - 10%
+     - Driven straight from the unit's ``run_q`` flop
+   * - ``mrm_corr_issue``
+     - ``ev_ready`` (output)
+     - 45%
+     - Leaves the unit as ``sch_c_ready``, which the unit SDC gives 40%
 
 Block split
 ^^^^^^^^^^^
@@ -1878,19 +1914,21 @@ holds RAM macros, such as ``mrm_corr_bank``. Neither was checked.
 Runs
 ^^^^
 
-The correlator was laid out at the size of its ``corr_sweep`` test (LANES 8,
+The correlator is laid out at the size of its ``corr_sweep`` test (LANES 8,
 WMAX 32, SWIN 32 and OPEN 16) on two cores of a machine shared with other
-layouts and simulations:
+layouts and simulations. The first round ran every block and stopped in the
+unit's synthesis:
 
 .. code-block:: sh
 
    make pnr-hier UNIT=mrm_corr PNR_PARAMS="LANES 8 WMAX 32 SWIN 32 OPEN 16" \
      NUM_CORES=2 PNR_BLOCK_JOBS=2
 
-.. list-table:: Hierarchical layout of ``mrm_corr`` at LANES 8 (``make pnr-hier``, RTL of commit 3cec069)
+.. list-table:: Hierarchical layout of ``mrm_corr`` at LANES 8, blocks routed up to M7
    :header-rows: 1
 
    * - Design
+     - RTL
      - Cells
      - Area (um2), utilization
      - WC setup, hold (ps)
@@ -1898,62 +1936,110 @@ layouts and simulations:
      - DRC errors
      - Wall time, peak memory
    * - ``mrm_corr_window``
+     - 3cec069
      - 6,713
      - 995, 36.9%
      - +358.1, +88.9
      - +683.4, +45.2
      - 0
-     - 66 min on 1 core (43 in detailed routing), 2.6 GB
+     - 66 min on 1 core, 2.6 GB
    * - ``mrm_corr_lanes``
+     - 3cec069
      - 17,056
      - 2,281, 37.4%
      - +296.1, +86.3
      - +675.8, +50.9
      - 0
-     - 96 min on 1 core (57 in detailed routing), 5.6 GB
-   * - ``mrm_corr_issue``
-     - 9,819
-     - 1,206, 36.7%
-     - -70.6, +104.3
-     - -33.3, +51.6
+     - 96 min on 1 core, 5.6 GB
+   * - ``mrm_corr_issue``, feed-through budgets
+     - a57615b
+     - 9,958
+     - 1,224, 36.5%
+     - +177.8, +97.7
+     - +624.6, +43.4
      - 0
-     - Fails setup, 31 min on 2 cores in its last attempt (23 in detailed
-       routing), 3.5 GB
-   * - ``mrm_corr`` with the three blocks as macros
-     - Not run
-     - Not run
-     - Not run
-     - Not run
-     - Not run
-     - Stopped in synthesis, see below
+     - 22 min on 2 cores, 3.5 GB
 
-Both failing paths of ``mrm_corr_issue`` run from the input ``run``
-through the issue logic to the output ``ev_ready`` with no flop between,
-and every other path meets setup. The block SDC gives such a path nothing,
-because it budgets half of the cycle outside on each side. In the unit,
-``run`` comes from a flop of the top (``run_q``) and ``ev_ready`` goes to
-the unit port ``sch_c_ready``, so the path needs port budgets of its own
-in the block SDC. The block was not run again with such budgets.
+The window and lanes rows are those of the first round, on a machine with
+a load of 20 to 40. Without its feed-through budgets, ``mrm_corr_issue``
+failed setup by 70.6 ps at WC and 33.3 ps at BC in that round, on the path
+from ``run`` to ``ev_ready``. Its row above is a second run with the
+budgets, made with the flow steps of ``make pnr-hier`` started by hand and
+read with ``scripts/pnr_table.py --hier mrm_corr --blocks-only
+mrm_corr_issue``.
 
-The unit stopped in the flow's first synthesis step. Yosys rejected the
-black box of ``mrm_corr_lanes``, because slang gives the black-box
-instance every parameter of the module, including the localparams of
-``mrm_defs.vh`` and of its generate blocks, while the timing model's
-cell has none (``Module `mrm_corr_lanes' ... does not have a parameter
-named 'GROUP'``). The flow checks the hierarchy before its
-``SYNTH_CANONICALIZE_TCL`` hook, so the hook cannot remove them. A block
-that takes no parameters, or a front end that drops them on black boxes,
-is needed before the unit can run.
+The unit was then run on these abstracts:
 
-The unit's own layout with the block models, their grids and their
-corners has therefore not run, so that part of the flow is not proven. The
-wall time is that of the flow's step logs. The machine had a load of
-20 to 40, so these runs took several times longer than they would alone.
-Detailed routing took most of the memory and time of every block, and
-three blocks of 6,000 to 17,000 cells in detailed routing at once needed
-10.1 GB. The detailed routing of ``mrm_corr_issue`` was therefore stopped
-twice to keep the memory within the share of these runs, and was started
-again once the other blocks had finished.
+.. code-block:: sh
+
+   make pnr-hier UNIT=mrm_corr PNR_PARAMS="LANES 8 WMAX 32 SWIN 32 OPEN 16" \
+     NUM_CORES=2 PNR_UNIT_ONLY=1
+
+Its netlist from ``unit_glue.py`` passed synthesis (67 cells besides the
+three blocks), and the floorplan placed the three macros in a die of
+196.4 um by 196.4 um. The grid step then stopped twice. The ring did not
+fit in the default 1 um core margin (PDN-0351), which the 2 um margin
+fixed. Next, the unit's M6 straps could not reach the M5 grid of
+``u_issue`` (PDN-0006), because the abstract of a block routed up to M7
+obstructs M6 and M7 over the whole block. The other two abstracts
+obstruct M6 as well. The unit therefore stopped before placement, and no
+timing of the unit has been reported.
+
+Every block must be routed again on M2 to M5 (``MAX_ROUTING_LAYER`` in
+``syn/pnr/hier/block.mk``) before the unit can run past its grid.
+The window and the issue block were run again on that rule, each on one
+core and both at once, with ``PNR_BLOCKS`` set to ``mrm_corr_window`` and
+to ``mrm_corr_issue``:
+
+.. code-block:: sh
+
+   make pnr-hier UNIT=mrm_corr PNR_PARAMS="LANES 8 WMAX 32 SWIN 32 OPEN 16" \
+     NUM_CORES=1 PNR_BLOCKS=mrm_corr_window
+
+.. list-table:: Blocks of ``mrm_corr`` at LANES 8, routed up to M5
+   :header-rows: 1
+
+   * - Design
+     - RTL
+     - Cells
+     - Area (um2), utilization
+     - WC setup, hold (ps)
+     - BC setup, hold (ps)
+     - DRC errors
+     - Wall time, peak memory
+   * - ``mrm_corr_window``
+     - 7e71463
+     - 6,709
+     - 996, 36.9%
+     - +412.1, +89.4
+     - +729.3, +43.3
+     - 0
+     - 22 min on 1 core, 2.6 GB
+   * - ``mrm_corr_issue``
+     - a57615b
+     - 9,956
+     - 1,222, 36.5%
+     - +184.7, +97.8
+     - +629.3, +43.4
+     - 0
+     - 33 min on 1 core, 3.2 GB
+   * - ``mrm_corr_lanes``
+     - Not run
+     - Not run
+     - Not run
+     - Not run
+     - Not run
+     - Not run
+     - Not run
+
+The abstracts of both obstruct M1 to M5 only. ``mrm_corr_lanes`` was not
+run again, so the unit has not been run on the new abstracts.
+The first round's window and lanes were synthesized from commit 3cec069.
+Their RTL has changed since then only in the RAM wrappers, and a Yosys
+equivalence check (``equiv_make`` and ``equiv_induct`` with ``SYNTHESIS``
+defined) of each block at these parameters passed between that commit and
+a57615b. The first round's wall times are the sums of the flow's step logs,
+and the later ones are those of ``time`` on the whole command.
 
 The CIR bank alone at full size (``make pnr-hier UNIT=mrm_corr
 PNR_BLOCKS=mrm_corr_bank``, 7,269 cells and 19 fakeregfile 32 x 46 after

@@ -214,7 +214,7 @@ requirement's targets are given beside them.
 | Checker alone at full size, sample window in 16 macros, descriptor registered at the input | 159,488 cells (191,128 with flop banks), 31,476 um2, worst setup slack +433.6 ps before placement, on an unbuffered enable of the sample window (+164.8 ps from the descriptor port before it was registered) | 2.003 ns at the slow corner | `make synth DESIGN=mrm_chk` |
 | Full-size synthesis, verify, at commit 350082a | 318,928 cells, 52,669 um2 with 23 RAM macros, worst setup slack +315.8 ps before placement (data pins only), 1 h 39 min and 1.3 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f NUM_CORES=2` |
 | Unit layouts in the stock flow, WC and BC corners, port delays from the clock arrival at a unit flop (earlier runs: a virtual clock with a fixed 250 ps latency) | `mrm_regs` routed clean on the present SDC with the 40 ps hold margin (12,749 cells, 0 DRC errors, worst setup +352.0 ps at WC, worst hold +38.2 ps at BC, 166 hold buffers, 4.7 GB peak); `mrm_sched` (RTL of 3cec069, with the event buffer read-back) routed clean on the present SDC (13,569 cells, 0 DRC errors, worst setup +188.5 ps at WC and +297.4 ps at BC, worst hold +84.0 ps at WC and +38.2 ps at BC, 6.3 GB peak); `mrm_seq` (RTL of 3cec069) routed clean on the present SDC (38,898 cells, 0 DRC errors, worst setup +488.5 ps at WC and +819.6 ps at BC, worst hold +83.2 ps at WC and +36.9 ps at BC, 11.7 GB peak); `mrm_ingress`, `mrm_derot` and `mrm_dma` routed clean on the earlier SDC (5,482, 8,464 and 15,219 cells, 0 DRC errors, worst setup +352.7, +207.0 and +30.2 ps at WC, worst hold +17.1, +16.6 and +8.6 ps at BC) and are not yet repeated on the present one; `mrm_stsgen` routed clean on the present SDC (31,445 cells, 0 DRC errors, worst setup +212.2 ps at WC and +712.9 ps at BC, worst hold +85.6 ps at WC and +37.8 ps at BC, 10.2 GB peak); `mrm_mf` stopped in synthesis in an earlier round and is not repeated; `mrm_fp`, `mrm_chk` and `mrm_corr` not run (known issues, architecture section "Layout") | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-table` |
-| Hierarchical layout of `mrm_corr` at the `corr_sweep` size (LANES 8, WMAX 32, SWIN 32, OPEN 16), with the lanes, the sample window and the task issue as hard blocks, WC and BC corners | `mrm_corr_window` routed clean (6,713 cells, 0 DRC errors, worst setup +358.1 ps at WC, worst hold +45.2 ps at BC, 66 min and 2.6 GB peak on one core) and `mrm_corr_lanes` routed clean (17,056 cells, 0 DRC errors, +296.1 ps at WC, +50.9 ps at BC, 96 min and 5.6 GB); `mrm_corr_issue` routed with 0 DRC errors (9,819 cells) but fails setup by 70.6 ps at WC and 33.3 ps at BC on a combinational path from its input `run` to its output `ev_ready`, which the block SDC does not budget; the unit with the blocks as macros stopped in synthesis, because Yosys rejects the parameters that slang puts on the black-box instances. At full size three of the blocks are above 50,000 cells and the CIR bank alone stopped in clock tree synthesis at the resizer's buffer limit (architecture section "Hierarchical layout") | every block and the unit routed, no DRC error, no negative slack | `make pnr-hier UNIT=mrm_corr PNR_PARAMS="LANES 8 WMAX 32 SWIN 32 OPEN 16"`, `make pnr-hier UNIT=mrm_corr PNR_BLOCKS=mrm_corr_bank` |
+| Hierarchical layout of `mrm_corr` at the `corr_sweep` size (LANES 8, WMAX 32, SWIN 32, OPEN 16), with the lanes, the sample window and the task issue as hard blocks, WC and BC corners | First round, blocks routed up to M7: `mrm_corr_window` (6,713 cells, 0 DRC errors, worst setup +358.1 ps at WC, worst hold +45.2 ps at BC) and `mrm_corr_lanes` (17,056 cells, 0 DRC errors, +296.1 ps, +50.9 ps) routed clean, and `mrm_corr_issue` routed clean once the block SDC budgeted its feed-through ports (9,958 cells, 0 DRC errors, +177.8 ps setup at WC, +43.4 ps hold at BC, 22 min and 3.5 GB on 2 cores). The unit, read through `syn/pnr/hier/unit_glue.py`, passed synthesis and floorplan and stopped at its power grid, because the blocks' abstracts obstruct M6 and M7 (PDN-0006). Second round, blocks routed up to M5: `mrm_corr_window` routed clean (6,709 cells, 0 DRC errors, +412.1 ps at WC, +43.3 ps at BC, 22 min and 2.6 GB on 1 core), and so did `mrm_corr_issue` (9,956 cells, 0 DRC errors, +184.7 ps at WC, +43.4 ps at BC, 33 min and 3.2 GB on 1 core), while `mrm_corr_lanes` and the unit have not been run again. At full size three of the blocks are above 50,000 cells and the CIR bank alone stopped in clock tree synthesis at the resizer's buffer limit (architecture section "Hierarchical layout") | every block and the unit routed, no DRC error, no negative slack | `make pnr-hier UNIT=mrm_corr PNR_PARAMS="LANES 8 WMAX 32 SWIN 32 OPEN 16"` (`PNR_BLOCKS=...` for one block, `PNR_UNIT_ONLY=1` for the unit), `make pnr-hier UNIT=mrm_corr PNR_BLOCKS=mrm_corr_bank` |
 | Routed netlist against its unit testbench | `mrm_regs` (present SDC): 4,744 checks, 0 errors from random initial state, every output known after reset from X in Icarus; `mrm_derot` (earlier round): 27 frames, 1,472,280 samples, 0 errors from random initial state, every output known two cycles after reset from X in Icarus | pass | `make gls UNIT=mrm_regs`, `make gls UNIT=mrm_derot` |
 
 The rate, timestamp and first-path figures, the host policy that produced
@@ -406,11 +406,12 @@ wrappers 573.
   global routing in an earlier round and was not finished. `mrm_mf` stopped
   in synthesis. `mrm_fp`, `mrm_chk` and the correlator were not run: by
   the measure of 60,000 cells per 18 GB, the first two and the full-size
-  correlator (325,702 cells) need more than the 24 GB of one machine, and
-  no hierarchical run with hard blocks has been made. `make pnr` on a whole
-  build has never run, and the gate-level runs cover `mrm_regs` and
-  `mrm_derot` only, because the other unit testbenches read internal
-  signals. The layout that a release needs is therefore not met.
+  correlator (325,702 cells) need more than the 24 GB of one machine. The
+  hierarchical layout of the correlator at LANES 8 has not yet run the
+  unit past its power grid (architecture section "Hierarchical layout").
+  `make pnr` on a whole build has never run, and the gate-level runs cover
+  `mrm_regs` and `mrm_derot` only, because the other unit testbenches read
+  internal signals. The layout that a release needs is therefore not met.
 - The correlator's CIR banks at the sizes of its unit tests (4 and 8
   lanes) and of its proof (2 lanes) stay in flops, because each bank is
   below the RAM wrapper's limit there. Only `corr_full` and the top-level
