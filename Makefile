@@ -255,13 +255,14 @@ pnr-table:
 # is copied to the _typ model that the unit's synthesis reads. PNR_BLOCKS
 # runs only the named blocks, whose folders need not be in BLOCKS, and not
 # the unit. PNR_UNIT_ONLY=1 runs only the unit, on the abstracts that the
-# blocks already have, and a block that failed a rule keeps its mark. The unit's synthesis reads syn/pnr/hier/unit_glue.py's netlist of
-# its own logic, with the parameters applied and none on the block instances,
-# and that script stops the run if an instance's parameters differ from its
+# blocks already have, and a block that failed a rule keeps its mark. The
+# unit's synthesis reads syn/pnr/hier/unit_glue.py's netlist of its own
+# logic, with the parameters applied and none on the block instances, and
+# that script stops the run if an instance's parameters differ from its
 # block's layout. Each design's <name>.rtl_commit.txt gives the commit that
-# its last synthesis read. A run with the parameters of the folder's last run resumes it,
-# and one with other parameters needs an empty folder, because the flow does
-# not see a parameter change.
+# its last synthesis read. A run with the parameters of the folder's last
+# run resumes it, and one with other parameters needs an empty folder,
+# because the flow does not see a parameter change.
 PNR_HIER_DIR ?= build/pnr-hier
 PNR_BLOCK_JOBS ?= 1
 PNR_BLOCKS ?=
