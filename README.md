@@ -138,10 +138,10 @@ that measured it.
 
 | Check | In CI (`make ci`) | Only outside CI | Last figure |
 |---|---|---|---|
-| Lint and elaboration of both builds | tests `lint` and `elab` | `make lint` and `make elab` alone | pass, two-core CI run at a57615b |
-| Unit and top-level tests of both builds, directed and random, with the latency, bit-exact, long-STS, heavy-load and full-rate measurements | every test of `dv/tests.txt` | `make test` alone | 136 passed, 0 failed, 1 known issue (`model_span_cases`), the whole run 32.4 min and 46.3 CPU-minutes, two-core CI run at a57615b |
-| Proofs | test `formal`, every task at its stated depth | `make formal` alone | 29 tasks of 14 proofs pass, 16.1 CPU-minutes, two-core CI run at a57615b |
-| Mutants | test `mutants` (`make mutants MUTANT_CI=1`): the 30 sign-off rows m001 to m032, and every row of a unit whose RTL differs from the record `dv/mutants/last_run.tsv` | `make mutants`: the whole table, which writes that record | CI: 30 of 431 rows, no unit differing from the record, 23 killed, 6 equivalent, 1 waived, 10.1 CPU-minutes, two-core CI run at a57615b. Whole table: the results table below |
+| Lint and elaboration of both builds | tests `lint` and `elab` | `make lint` and `make elab` alone | pass, two-core CI run at 4f57bc1 |
+| Unit and top-level tests of both builds, directed and random, with the latency, bit-exact, long-STS, heavy-load and full-rate measurements | every test of `dv/tests.txt` | `make test` alone | 136 passed, 0 failed, 1 known issue (`model_span_cases`), the whole run 22.0 min and 43.9 CPU-minutes, two-core CI run at 4f57bc1 |
+| Proofs | test `formal`, every task at its stated depth | `make formal` alone | 29 tasks of 14 proofs pass, 15.1 CPU-minutes, two-core CI run at 4f57bc1 |
+| Mutants | test `mutants` (`make mutants MUTANT_CI=1`): the 30 sign-off rows m001 to m032, and every row of a unit whose RTL differs from the record `dv/mutants/last_run.tsv` | `make mutants`: the whole table, which writes that record | CI: 30 of 431 rows, no unit differing from the record, 23 killed, 6 equivalent, 1 waived, 9.8 CPU-minutes, two-core CI run at 4f57bc1. Whole table: the results table below |
 | Check rates | test `model_rates`, a regression check of 500 legitimate frames and 500 frames of each target attack against the misses and false alarms of the committed model | `make rates` (2,000 frames, decides the targets), `make rates-full` (up to 16,384 pulses) | results table below |
 | Timestamp accuracy | tests `model_ts_accuracy`, `model_ts_accuracy_seed8` and `model_ts_accuracy_seed9`, 2,000 frames each of up to 1,024 pulses | `make ts-full` (up to 16,384 pulses) | results table below |
 | First path against the true delay | | `make fp-error` | results table below |
@@ -185,7 +185,7 @@ requirement's targets are given beside them.
 
 | Measure | Result | Target | Measured by |
 |---|---|---|---|
-| Checks in CI (lint and elab of both builds, the unit and top-level tests, the sign-off mutants, the proofs and the model's measurements in their CI form) | 136 passed, 0 failed, 1 known issue (`model_span_cases`), 32.4 min and 46.3 CPU-minutes on two cores (the mutants 10.1, the proofs 16.1), 260 MB in `build/` at the end, at commit a57615b | all pass within 60 minutes on two cores | `.ci/run` on a clean clone with an empty HOME under `taskset -c 0,1` |
+| Checks in CI (lint and elab of both builds, the unit and top-level tests, the sign-off mutants, the proofs and the model's measurements in their CI form) | 136 passed, 0 failed, 1 known issue (`model_span_cases`), 22.0 min and 43.9 CPU-minutes on two cores (the mutants 9.8, the proofs 15.1), 260 MB in `build/` at the end, at commit 4f57bc1 | all pass within 60 minutes on two cores | `.ci/run` on a clean clone with an empty HOME under `taskset -c 0,1` |
 | Bit-exact frames against the model, inline | 40 of 40 random frames, 8,919 words | 40 frames | test `top_random40` |
 | Bit-exact frames against the model, verify | 40 of 40 random frames, 2,384 words | 40 frames | test `top_verify_random40` |
 | Bit-exact attacked frames, Cicada and the three early-detect/late-commit variants at spacings 4, 8 and 16, -10 to +20 dB, 64 to 4,096 pulses | 12 of 12 frames in each build (9,720 words inline, 1,644 verify), and 3 of 3 aliased spacing-4 multipath frames (1,438 words) | every kind and variant | tests `top_attack_variants`, `top_verify_attack_variants`, `top_alias_s4` |
@@ -203,7 +203,7 @@ requirement's targets are given beside them.
 | Detection, Cicada frames that moved the first path 1 m or more ahead of the twin | 1,733 of 2,000 (86.65%), 37,195 drawn | at least 99% | `make rates` at f6b715f |
 | Detection, causal early-detect/late-commit frames that moved the first path 1 m or more ahead of the twin | 1,455 of 2,000 (72.75%), 47,683 drawn | at least 99% | `make rates` at f6b715f |
 | The same on the present rate channel (one frame in five with a path 65 to 100 samples late, a residual carrier error within 60 ppb), frames counted 1 m ahead of the twin or of the true first path, with 95% Clopper-Pearson intervals | false alarms 2 of 477 (0.42%, 0.05% to 1.51%), Cicada 422 of 500 (84.40%, 80.92% to 87.47%), early-detect/late-commit 353 of 500 (70.60%, 66.39% to 74.56%), delayed copies 64 of 500 (12.80%, no target) | as above, decided on 2,000 frames | `python3 -m dv.model.rates --frames 500 --seed 12 --jobs 3` |
-| Formal proofs | 14 proofs in 29 tasks, all pass (depths below), 16.1 CPU-minutes with two tasks at a time in the two-core CI run at a57615b | all pass | `make formal` |
+| Formal proofs | 14 proofs in 29 tasks, all pass (depths below), 15.1 CPU-minutes with two tasks at a time in the two-core CI run at 4f57bc1 | all pass | `make formal` |
 | Mutants (deliberate one-line faults, applied to copies) | the whole table of 431 rows at commit b5b885b, as `dv/mutants/last_run.tsv` records it: 400 killed, 29 proved equivalent, 2 waived, none open, survived, failed to build, timed out or not run, 102.4 CPU-minutes | every mutant killed or proved equivalent, at most two waived | `make mutants MUTANT_JOBS=4` (the whole table, outside CI, in a clean clone on a machine shared with other jobs) |
 | Line and branch coverage, every test of `dv/tests.txt` that simulates RTL (116 tests), at commit 350082a | 99.4% of lines (1,384 of 1,392) and 99.8% of branches (1,032 of 1,034), every unit at 98% or more, 9 points excluded with reasons, 1 line point uncovered (unreachable after reset, listed in the known issues), 10 of 10 checker cover properties hit | 90% per unit | `make coverage COVERAGE_JOBS=3 COVERAGE_TIMEOUT=12000` |
 | Functional coverage of the top-level testbenches (72 tests), at commit 350082a | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
