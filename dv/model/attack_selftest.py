@@ -6,16 +6,11 @@ import sys
 import numpy as np
 
 from . import channel, core
+from .selfcheck import Checks
 from .vectors import default_desc
 
 KEY = bytes(range(0x10, 0x20))
-failures = []
-
-
-def check(name, condition, detail=""):
-    print("%-60s %s %s" % (name, "ok" if condition else "FAIL", detail))
-    if not condition:
-        failures.append(name)
+check = Checks(60)
 
 
 def pulse_train(seed, spacing, lengths, path_lag):
@@ -189,12 +184,7 @@ def main():
     check_delayed(0, [128, 64], 5.0, 0.5)
     check_delayed(1, [200], 3.3, 1.2)
     check_delayed(2, [64, 64, 96], 9.7, 2.0)
-    if failures:
-        print("%d checks failed: %s" % (len(failures), ", ".join(failures)))
-        print("TEST FAILED")
-        return 1
-    print("TEST PASSED")
-    return 0
+    return check.verdict()
 
 
 if __name__ == "__main__":

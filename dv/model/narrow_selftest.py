@@ -7,16 +7,11 @@ import numpy as np
 
 from . import channel, core, rates
 from . import fields as fd
+from .selfcheck import Checks
 from .span_review_selftest import KEY, job, run
 
-failures = []
+check = Checks(66)
 FRACTIONS = 64
-
-
-def check(name, condition, detail=""):
-    print("%-66s %s %s" % (name, "ok" if condition else "FAIL", detail), flush=True)
-    if not condition:
-        failures.append(name)
 
 
 def single_path(taps, delay, length=48):
@@ -147,8 +142,7 @@ def main():
     for step in (check_single_path, check_boundary, check_fields, check_frames):
         print("%s:" % step.__doc__.split("\n")[0], flush=True)
         step()
-    print("TEST %s" % ("FAILED: " + ", ".join(failures) if failures else "PASSED"))
-    return 1 if failures else 0
+    return check.verdict()
 
 
 if __name__ == "__main__":

@@ -6,14 +6,9 @@ import sys
 import numpy as np
 
 from . import channel, rates
+from .selfcheck import Checks
 
-failures = []
-
-
-def check(name, condition, detail=""):
-    print("%-64s %s %s" % (name, "ok" if condition else "FAIL", detail))
-    if not condition:
-        failures.append(name)
+check = Checks(64)
 
 
 def attacked(twin_q6, fp_q6, true_q6, path_lag=100.0):
@@ -170,12 +165,7 @@ def main():
     check_far_path()
     check_carrier()
     check_regression()
-    if failures:
-        print("%d checks failed: %s" % (len(failures), ", ".join(failures)))
-        print("TEST FAILED")
-        return 1
-    print("TEST PASSED")
-    return 0
+    return check.verdict()
 
 
 if __name__ == "__main__":

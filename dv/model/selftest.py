@@ -11,16 +11,11 @@ import numpy as np
 
 from . import channel, core
 from . import fields as fd
+from .selfcheck import Checks
 from .vectors import default_desc
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-failures = []
-
-
-def check(name, condition, detail=""):
-    print("%-52s %s %s" % (name, "ok" if condition else "FAIL", detail))
-    if not condition:
-        failures.append(name)
+check = Checks(52)
 
 
 def defs():
@@ -352,12 +347,7 @@ def main():
     for test in (test_layout, test_keystream, test_cos, test_positions, test_correlate, test_mf,
                  test_blocks, test_first_path, test_timestamp, test_frame):
         test()
-    if failures:
-        print("%d checks failed: %s" % (len(failures), ", ".join(failures)))
-        print("TEST FAILED")
-        return 1
-    print("TEST PASSED")
-    return 0
+    return check.verdict()
 
 
 if __name__ == "__main__":

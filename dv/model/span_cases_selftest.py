@@ -7,16 +7,11 @@ import numpy as np
 
 from . import channel, core, rates
 from . import fields as fd
+from .selfcheck import Checks
 from .span_review_selftest import (KEY, TAPS, bits, deviations, float_centre, host_fields, job,
                                    noise_of, run, span_clear)
 
-failures = []
-
-
-def check(name, condition, detail=""):
-    print("%-66s %s %s" % (name, "ok" if condition else "FAIL", detail), flush=True)
-    if not condition:
-        failures.append(name)
+check = Checks(66)
 
 
 def expected_depth(period, count):
@@ -252,12 +247,7 @@ def main():
     check_clipping()
     check_long_spread()
     check_residual_bound()
-    if failures:
-        print("%d checks failed: %s" % (len(failures), ", ".join(failures)))
-        print("TEST FAILED")
-        return 1
-    print("TEST PASSED")
-    return 0
+    return check.verdict()
 
 
 if __name__ == "__main__":

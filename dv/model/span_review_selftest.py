@@ -7,17 +7,12 @@ import numpy as np
 
 from . import channel, core, rates, verify
 from . import fields as fd
+from .selfcheck import Checks
 from .vectors import auto_fp_shift, default_desc
 
 KEY = rates.KEY
 TAPS = channel.reach_taps(channel.mf_taps())
-failures = []
-
-
-def check(name, condition, detail=""):
-    print("%-66s %s %s" % (name, "ok" if condition else "FAIL", detail), flush=True)
-    if not condition:
-        failures.append(name)
+check = Checks(66)
 
 
 def job(spacing, lengths, window=512, place_lag=108, seed=0x6100, **extra):
@@ -471,12 +466,7 @@ def main():
     check_delayed_copies()
     check_far_paths()
     check_residual_carrier()
-    if failures:
-        print("%d checks failed: %s" % (len(failures), ", ".join(failures)))
-        print("TEST FAILED")
-        return 1
-    print("TEST PASSED")
-    return 0
+    return check.verdict()
 
 
 if __name__ == "__main__":

@@ -7,6 +7,7 @@ import numpy as np
 
 from . import channel, core, rates
 from . import fields as fd
+from .selfcheck import Checks
 from .vectors import auto_fp_shift, default_desc
 
 KEY = rates.KEY
@@ -17,13 +18,7 @@ LEGIT_SEED = 13
 # Confine the MF taps to 6 to 9, as SPAN_EN requires
 TAPS = channel.reach_taps(channel.mf_taps())
 LEGIT_FRAMES = 45
-failures = []
-
-
-def check(name, condition, detail=""):
-    print("%-60s %s %s" % (name, "ok" if condition else "FAIL", detail), flush=True)
-    if not condition:
-        failures.append(name)
+check = Checks(60)
 
 
 def heavy_alias_desc(seed):
@@ -270,12 +265,7 @@ def main():
     check_heavy_alias()
     check_over_count()
     check_legitimate()
-    if failures:
-        print("%d checks failed: %s" % (len(failures), ", ".join(failures)))
-        print("TEST FAILED")
-        return 1
-    print("TEST PASSED")
-    return 0
+    return check.verdict()
 
 
 if __name__ == "__main__":

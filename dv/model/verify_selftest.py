@@ -9,15 +9,10 @@ import numpy as np
 
 from . import channel, core, verify
 from . import fields as fd
+from .selfcheck import Checks
 from .verify_vectors import verify_desc
 
-failures = []
-
-
-def check(name, condition, detail=""):
-    print("%-56s %s %s" % (name, "ok" if condition else "FAIL", detail))
-    if not condition:
-        failures.append(name)
+check = Checks(56)
 
 
 def small_desc(**overrides):
@@ -197,9 +192,7 @@ def main():
     test_binding(key)
     test_errors(key)
     test_against_inline(key, taps, tpl0, tpl1)
-    print("%d checks failed" % len(failures))
-    print("TEST PASSED" if not failures else "TEST FAILED")
-    return 1 if failures else 0
+    return check.verdict()
 
 
 if __name__ == "__main__":

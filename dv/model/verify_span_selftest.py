@@ -7,15 +7,10 @@ import numpy as np
 
 from . import channel, core, rates, verify
 from . import fields as fd
+from .selfcheck import Checks
 from .span_review_selftest import KEY, TAPS, host_fields, job
 
-failures = []
-
-
-def check(name, condition, detail=""):
-    print("%-66s %s %s" % (name, "ok" if condition else "FAIL", detail), flush=True)
-    if not condition:
-        failures.append(name)
+check = Checks(66)
 
 
 def bits(reason):
@@ -141,12 +136,7 @@ def main():
     check_host_rule()
     check_q4()
     check_scoring()
-    if failures:
-        print("%d checks failed: %s" % (len(failures), ", ".join(failures)))
-        print("TEST FAILED")
-        return 1
-    print("TEST PASSED")
-    return 0
+    return check.verdict()
 
 
 if __name__ == "__main__":
