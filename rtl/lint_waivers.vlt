@@ -12,7 +12,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/mrm_ram_1r1w.v" -match "*'rst_n'*
 
 // Only the event buffer needs to know which reads the two-port RAM forwards
 // from its write stage
-lint_off -rule PINCONNECTEMPTY -file "*" -match "*'forward'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/common/mrm_fifo.v" -match "*'forward'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/corr/mrm_corr_window.v" -match "*'forward'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/corr/mrm_corr_bank.v" -match "*'forward'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/chk/mrm_chk_window.v" -match "*'forward'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/chk/mrm_chk_delay.v" -match "*'forward'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/fp/mrm_fp.v" -match "*'forward'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/fp/mrm_fp_tpl.v" -match "*'forward'*"
 
 // Shared include files: every module includes the whole set and uses a subset
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'MRM_*"

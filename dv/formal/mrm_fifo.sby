@@ -7,9 +7,10 @@ depth 24
 smtbmc boolector
 
 [script]
-read_slang --top mrm_fifo_formal mrm_fifo.v mrm_fifo_formal.sv
+read_slang -Iinclude --top mrm_fifo_formal mrm_fifo.v mrm_fifo_formal.sv
 prep -top mrm_fifo_formal
 
 [files]
+include/mrm_ram_macros.vh ../../rtl/include/mrm_ram_macros.vh
 ../../rtl/common/mrm_fifo.v
 mrm_fifo_formal.sv

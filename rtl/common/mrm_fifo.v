@@ -19,7 +19,10 @@ module mrm_fifo #(
     output wire [COUNT_WIDTH-1:0] count
 );
 
-  localparam FLOP_LIMIT = 4096;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mrm_ram_macros.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   localparam [COUNT_WIDTH-1:0] FULL_COUNT = DEPTH;
   localparam [ADDR_WIDTH-1:0] LAST_ENTRY = DEPTH[ADDR_WIDTH-1:0] - 1'b1;
 
@@ -78,7 +81,7 @@ module mrm_fifo #(
 
   // Keep small storage in flops
   generate
-    if (DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
+    if (mrm_ram_in_flops(DEPTH, WIDTH, 0) != 0) begin : g_flops
       reg [WIDTH-1:0] memory[0:DEPTH-1];
 
       integer entry;

@@ -1,7 +1,4 @@
 // RAM wrapper sizing
-//
-// Included inside module bodies by the RAM wrappers and by any module that
-// must know how its wrapper is built.
 
 // Largest array kept in flops, in bits
 localparam integer MRM_RAM_FLOP_LIMIT = 4096;
