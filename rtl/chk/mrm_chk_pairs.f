@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/chk/mrm_chk_pairs.v
