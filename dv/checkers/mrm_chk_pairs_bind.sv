@@ -1,0 +1,30 @@
+// Polarity sums checker bind
+
+bind mrm_chk_pairs mrm_chk_pairs_checker #(
+    .REACH     (REACH),
+    .PAIRS     (PAIRS),
+    .CORRS     (CORRS),
+    .SUM_W     (SUM_W),
+    .PULSES_MAX(MRM_PULSES_MAX),
+    .DEPTH_MAX (MRM_ALIAS_DEPTH_MAX),
+    .DEPTH_W   (MRM_ALIAS_DEPTH_W)
+) pairs_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .job_start       (job_start),
+    .job_end         (job_end),
+    .alias_depth     (alias_depth),
+    .in_valid        (in_valid),
+    .in_last         (in_event[MRM_EV_LAST_LSB]),
+    .running_q       (running_q),
+    .take            (take),
+    .shift           (shift),
+    .hist_entry_valid(|hist_valid_q),
+    .hist_older_valid(hist_valid_q[REACH-1]),
+    .draining        (draining),
+    .done            (done),
+    .rd_en           (rd_en),
+    .rd_valid        (rd_valid),
+    .pair_sum        (pair_sum),
+    .corr_sum        (corr_sum[CORRS*SUM_W-1:0])
+);
