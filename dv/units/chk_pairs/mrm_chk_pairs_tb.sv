@@ -1,0 +1,296 @@
+// Polarity sums unit testbench
+
+`timescale 1ns / 1ps
+
+module mrm_chk_pairs_tb;
+
+  `include "mrm_defs.vh"
+
+  localparam int Entries = 1 << MRM_POLSUM_ADDR_W;
+  localparam int CorrBase = MRM_POLSUM_CORR_BASE;
+  localparam int CorrCentre = CorrBase + MRM_SPAN_REACH;
+  localparam int DoneBound = MRM_SPAN_REACH + 5;
+  localparam int QuietCycles = 2 * DoneBound;
+  localparam int CycleLimit = 2_000_000;
+
+  logic                         clk;
+  logic                         rst_n;
+  logic                         job_start;
+  logic                         job_end;
+  logic [  MRM_D_SPACING_W-1:0] spacing;
+  logic [MRM_ALIAS_DEPTH_W-1:0] alias_depth;
+  logic                         in_valid;
+  logic [         MRM_EV_W-1:0] in_event;
+  logic                         done;
+  logic                         rd_en;
+  logic [MRM_POLSUM_ADDR_W-1:0] rd_addr;
+  logic                         rd_valid;
+  logic [     MRM_POLSUM_W-1:0] rd_data;
+  logic [     MRM_POLSUM_W-1:0] rd_mirror;
+
+  mrm_chk_pairs dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job_start  (job_start),
+      .job_end    (job_end),
+      .spacing    (spacing),
+      .alias_depth(alias_depth),
+      .in_valid   (in_valid),
+      .in_event   (in_event),
+      .done       (done),
+      .rd_en      (rd_en),
+      .rd_addr    (rd_addr),
+      .rd_valid   (rd_valid),
+      .rd_data    (rd_data),
+      .rd_mirror  (rd_mirror)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  int errors = 0;
+  int checks = 0;
+  int jobs_run = 0;
+  int jobs_checked = 0;
+  int sums_checked = 0;
+  int cycle = 0;
+  int burst_pct = 30;
+  int worst_latency = 0;
+  int ends_run = 0;
+  int resets_run = 0;
+  logic [MRM_POLSUM_W-1:0] expected[Entries];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CycleLimit) begin
+      $display("ERROR: cycle limit of %0d reached", CycleLimit);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  task automatic check(input bit condition, input string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      if (errors < 20) $display("ERROR at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  task automatic idle_inputs();
+    job_start = 1'b0;
+    job_end = 1'b0;
+    in_valid = 1'b0;
+    in_event = '0;
+    rd_en = 1'b0;
+    rd_addr = '0;
+  endtask
+
+  // Random event with the used fields set
+  task automatic drive_pulse(input int position, input bit neg, input bit checked, input bit last);
+    in_valid = 1'b1;
+    in_event = MRM_EV_W'({$urandom, $urandom});
+    in_event[MRM_EV_POS_LSB+:MRM_IDX_W] = position[MRM_IDX_W-1:0];
+    in_event[MRM_EV_NEG_LSB] = neg;
+    in_event[MRM_EV_CHECKED_LSB] = checked;
+    in_event[MRM_EV_LAST_LSB] = last;
+  endtask
+
+  // Read one address and compare the sum and its mirror
+  task automatic read_check(input int address, input string label, input bit all_zero);
+    logic [MRM_POLSUM_W-1:0] want;
+    logic [MRM_POLSUM_W-1:0] want_mirror;
+    rd_en   = 1'b1;
+    rd_addr = address[MRM_POLSUM_ADDR_W-1:0];
+    @(negedge clk);
+    rd_en = 1'b0;
+    rd_addr = MRM_POLSUM_ADDR_W'($urandom);
+    want = all_zero ? '0 : expected[address];
+    if (all_zero || address < CorrBase || address > CorrBase + 2 * MRM_SPAN_REACH) begin
+      want_mirror = '0;
+    end else begin
+      want_mirror = expected[2*CorrCentre-address];
+    end
+    check(rd_valid, $sformatf("%s: no answer to the read of %0d", label, address));
+    check(rd_data == want, $sformatf(
+          "%s: address %0d reads %0d, expected %0d", label, address, $signed(rd_data), $signed(want)
+          ));
+    check(rd_mirror == want_mirror, $sformatf(
+          "%s: address %0d mirror %0d, expected %0d",
+          label,
+          address,
+          $signed(
+              rd_mirror
+          ),
+          $signed(
+              want_mirror
+          )
+          ));
+    sums_checked++;
+  endtask
+
+  task automatic read_all(input string label, input bit all_zero);
+    for (int address = 0; address < Entries; address++) begin
+      if ($urandom_range(3) == 0) @(negedge clk);
+      read_check(address, label, all_zero);
+    end
+  endtask
+
+  // Hold reset for a few cycles. Either read or start the next job in the
+  // first cycle after it.
+  task automatic reset_pulse(input string label, input bit read_first);
+    rst_n = 1'b0;
+    idle_inputs();
+    repeat (3) begin
+      @(negedge clk);
+      check(!done && !rd_valid, $sformatf("%s: output active in reset", label));
+    end
+    rst_n = 1'b1;
+    if (read_first) begin
+      read_check($urandom_range(Entries - 1), label, 1'b1);
+      check(!done, $sformatf("%s: done after reset", label));
+      read_all(label, 1'b1);
+    end
+  endtask
+
+  task automatic run_job(input int fd);
+    string label;
+    string stop;
+    int depth, code_spacing, pulses, stop_at, code, position, neg, checked, latency, gap;
+    bit sent_last;
+    code = $fscanf(fd, "%s %d %d %d %s %d", label, depth, code_spacing, pulses, stop, stop_at);
+    jobs_run++;
+    $display("pairs: job %0d %s, D %0d, spacing code %0d, %0d pulses, %s after %0d", jobs_run,
+             label, depth, code_spacing, pulses, stop, stop_at);
+
+    // Start, then scramble the job inputs, which only the start may use
+    job_start   = 1'b1;
+    spacing     = code_spacing[MRM_D_SPACING_W-1:0];
+    alias_depth = depth[MRM_ALIAS_DEPTH_W-1:0];
+    @(negedge clk);
+    job_start   = 1'b0;
+    spacing     = MRM_D_SPACING_W'($urandom);
+    alias_depth = MRM_ALIAS_DEPTH_W'($urandom_range(MRM_ALIAS_DEPTH_MAX));
+    check(!done, $sformatf("%s: done after the start", label));
+
+    // Send pulses with bursts and gaps
+    latency   = 0;
+    sent_last = 1'b0;
+    for (int p = 0; p < pulses; p++) begin
+      code = $fscanf(fd, " p %h %d %d", position, neg, checked);
+      if (code != 3) begin
+        $display("ERROR: %s: pulse line %0d missing", label, p);
+        errors++;
+        return;
+      end
+      if (p >= stop_at) continue;
+      drive_pulse(position, neg[0], checked[0], p == pulses - 1);
+      @(negedge clk);
+      in_valid = 1'b0;
+      in_event = '0;
+      check(!done, $sformatf("%s: done before the last pulse", label));
+      sent_last = (p == pulses - 1);
+      gap = ($urandom_range(99) < burst_pct) ? 0 : $urandom_range(1, 5);
+      if (!sent_last) repeat (gap) @(negedge clk);
+    end
+
+    if (stop == "done") begin
+      logic [MRM_POLSUM_W-1:0] value;
+      code = $fscanf(fd, " exp");
+      for (int address = 0; address < Entries; address++) begin
+        code = $fscanf(fd, " %h", value);
+        expected[address] = value;
+      end
+
+      // Count the cycles from the last event to done
+      latency = 1;
+      while (!done && latency <= DoneBound + 4) begin
+        @(negedge clk);
+        latency++;
+      end
+      check(done, $sformatf("%s: no done %0d cycles after the last pulse", label, latency));
+      check(latency <= DoneBound, $sformatf(
+            "%s: done %0d cycles after the last pulse, bound %0d", label, latency, DoneBound));
+      if (latency > worst_latency) worst_latency = latency;
+      read_all(label, 1'b0);
+      check(done, $sformatf("%s: done dropped before the job end", label));
+      jobs_checked++;
+      repeat ($urandom_range(2)) @(negedge clk);
+      job_end = 1'b1;
+      @(negedge clk);
+      job_end = 1'b0;
+      check(!done, $sformatf("%s: done held after the job end", label));
+    end else if (stop == "end") begin
+      // End the job in mid-stream or while the history drains
+      repeat ($urandom_range(3)) @(negedge clk);
+      job_end = 1'b1;
+      @(negedge clk);
+      job_end = 1'b0;
+      ends_run++;
+      if (ends_run % 2 == 1) begin
+        for (int i = 0; i < QuietCycles; i++) begin
+          check(!done, $sformatf("%s: done after the job end", label));
+          @(negedge clk);
+        end
+      end
+    end else begin
+      resets_run++;
+      reset_pulse(label, resets_run % 2 == 1);
+    end
+  endtask
+
+  initial begin
+    string path;
+    string op;
+    int fd, code, jobs_expected;
+    idle_inputs();
+    spacing = '0;
+    alias_depth = '0;
+    rst_n = 1'b0;
+    if (!$value$plusargs("vectors=%s", path)) begin
+      $display("ERROR: +vectors=<file> is required");
+      $display("TEST FAILED");
+      $finish;
+    end
+    void'($value$plusargs("burst_pct=%d", burst_pct));
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("ERROR: cannot open %s", path);
+      $display("TEST FAILED");
+      $finish;
+    end
+    jobs_expected = -1;
+    forever begin
+      code = $fscanf(fd, " %s", op);
+      if (code != 1) break;
+      if (op == "job") begin
+        run_job(fd);
+      end else if (op == "end") begin
+        code = $fscanf(fd, " %d", jobs_expected);
+        break;
+      end else begin
+        $display("ERROR: unknown vector line %s", op);
+        errors++;
+        break;
+      end
+    end
+    $fclose(fd);
+    repeat (4) @(negedge clk);
+
+    check(jobs_expected == jobs_run, $sformatf(
+          "ran %0d jobs, the file lists %0d", jobs_run, jobs_expected));
+    check(sums_checked > 0, "no sum read back");
+    $display("pairs: %0d jobs, %0d checked against the model, %0d reads, %0d checks, %0d errors",
+             jobs_run, jobs_checked, sums_checked, checks, errors);
+    $display("pairs: longest time from the last pulse to done %0d cycles, bound %0d",
+             worst_latency, DoneBound);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
