@@ -26,6 +26,11 @@ module mrm_chk_pairs (
   localparam integer HALF_SLOTS = SLOTS / 2;
   localparam integer PAIRS = MRM_PAIR_SUMS;
   localparam integer CORRS = MRM_CORR_SUMS;
+  localparam integer SUMS = PAIRS + CORRS;
+  localparam integer PHASES = MRM_CHK_LAGS / MRM_CHK_LANES;
+  localparam integer PHASE_W = $clog2(PHASES);
+  localparam integer ADDERS = (SUMS + PHASES - 1) / PHASES;
+  localparam integer COUNTERS = ADDERS * PHASES;
   localparam integer SUM_W = MRM_POLSUM_W;
   localparam integer ADDR_W = MRM_POLSUM_ADDR_W;
   localparam integer POS_W = MRM_IDX_W;
@@ -41,6 +46,7 @@ module mrm_chk_pairs (
   localparam [CORR_INDEX_W-1:0] CORR_CENTRE = REACH[CORR_INDEX_W-1:0];
   localparam [CORR_INDEX_W-1:0] CORR_MIRROR = 2 * CORR_CENTRE;
   localparam [POS_W-1:0] BASE_PERIOD = 8;
+  localparam [PHASE_W-1:0] LAST_PHASE = PHASES[PHASE_W-1:0] - 1'b1;
 
   input wire clk;
   input wire rst_n;
@@ -51,7 +57,7 @@ module mrm_chk_pairs (
   input wire [MRM_D_SPACING_W-1:0] spacing;
   input wire [MRM_ALIAS_DEPTH_W-1:0] alias_depth;
 
-  // Pulse events taken by the checker
+  // Events as the checker loads or drops them
   input wire in_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [MRM_EV_W-1:0] in_event;
@@ -187,6 +193,7 @@ module mrm_chk_pairs (
   reg  [    EXACT_W-1:0] hist_exact_q;
   reg  [  NEG_DEPTH-1:0] hist_neg_q;
   reg  [    DRAIN_W-1:0] drain_q;
+  reg  [    PHASE_W-1:0] pace_q;
   reg                    shifted_q;
   reg                    final_q;
   wire [      REACH-1:0] new_exact;
@@ -201,9 +208,10 @@ module mrm_chk_pairs (
   endgenerate
 
   // Push empty entries after the last pulse, so that the last REACH pulses
-  // still reach the anchor slot
+  // still reach the anchor slot. They step once every PHASES cycles, the
+  // pace at which the counters take an anchor.
   assign draining = drain_q != {DRAIN_W{1'b0}};
-  assign shift    = valid_s2 || draining;
+  assign shift    = valid_s2 || (draining && pace_q == {PHASE_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,6 +220,7 @@ module mrm_chk_pairs (
       hist_exact_q   <= {EXACT_W{1'b0}};
       hist_neg_q     <= {NEG_DEPTH{1'b0}};
       drain_q        <= {DRAIN_W{1'b0}};
+      pace_q         <= {PHASE_W{1'b0}};
       shifted_q      <= 1'b0;
       final_q        <= 1'b0;
     end else if (clear) begin
@@ -220,11 +229,12 @@ module mrm_chk_pairs (
       hist_exact_q   <= {EXACT_W{1'b0}};
       hist_neg_q     <= {NEG_DEPTH{1'b0}};
       drain_q        <= {DRAIN_W{1'b0}};
+      pace_q         <= {PHASE_W{1'b0}};
       shifted_q      <= 1'b0;
       final_q        <= 1'b0;
     end else begin
       shifted_q <= shift;
-      final_q   <= drain_q == {{(DRAIN_W - 1) {1'b0}}, 1'b1};
+      final_q   <= shift && drain_q == {{(DRAIN_W - 1) {1'b0}}, 1'b1};
       if (shift) begin
         hist_valid_q   <= {hist_valid_q[REACH-2:0], valid_s2};
         hist_checked_q <= {hist_checked_q[REACH-1:0], valid_s2 && checked_s2};
@@ -233,8 +243,12 @@ module mrm_chk_pairs (
       end
       if (valid_s2 && last_s2) begin
         drain_q <= DRAIN_STEPS;
-      end else if (draining) begin
+        pace_q  <= LAST_PHASE;
+      end else if (draining && shift) begin
         drain_q <= drain_q - 1'b1;
+        pace_q  <= LAST_PHASE;
+      end else if (draining) begin
+        pace_q <= pace_q - 1'b1;
       end
     end
   end
@@ -265,17 +279,28 @@ module mrm_chk_pairs (
     end
   endgenerate
 
-  // Register the update terms
-  reg             count_s3;
-  reg             anchor_neg_s3;
-  reg [REACH-1:0] older_step_s3;
-  reg [REACH-1:0] older_neg_s3;
-  reg [REACH-1:0] newer_step_s3;
-  reg [REACH-1:0] newer_neg_s3;
-  reg             final_s3;
+  // Hold the anchor's terms while the counters take them. No queue is
+  // needed, because the checked pulses end the frame and the checker loads
+  // a checked event from its event register at most once every PHASES
+  // cycles (one task per lag group), so a checked anchor never follows the
+  // last one sooner. Its sch_k transfers can come closer.
+  wire               load;
+  reg                busy_q;
+  reg  [PHASE_W-1:0] phase_q;
+  reg                count_s3;
+  reg                anchor_neg_s3;
+  reg  [  REACH-1:0] older_step_s3;
+  reg  [  REACH-1:0] older_neg_s3;
+  reg  [  REACH-1:0] newer_step_s3;
+  reg  [  REACH-1:0] newer_neg_s3;
+  reg                final_s3;
+
+  assign load = anchor || final_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      busy_q        <= 1'b0;
+      phase_q       <= {PHASE_W{1'b0}};
       count_s3      <= 1'b0;
       anchor_neg_s3 <= 1'b0;
       older_step_s3 <= {REACH{1'b0}};
@@ -284,6 +309,8 @@ module mrm_chk_pairs (
       newer_neg_s3  <= {REACH{1'b0}};
       final_s3      <= 1'b0;
     end else if (clear) begin
+      busy_q        <= 1'b0;
+      phase_q       <= {PHASE_W{1'b0}};
       count_s3      <= 1'b0;
       anchor_neg_s3 <= 1'b0;
       older_step_s3 <= {REACH{1'b0}};
@@ -291,7 +318,9 @@ module mrm_chk_pairs (
       newer_step_s3 <= {REACH{1'b0}};
       newer_neg_s3  <= {REACH{1'b0}};
       final_s3      <= 1'b0;
-    end else begin
+    end else if (load) begin
+      busy_q        <= 1'b1;
+      phase_q       <= {PHASE_W{1'b0}};
       count_s3      <= anchor;
       anchor_neg_s3 <= hist_neg_q[REACH];
       older_step_s3 <= {REACH{anchor}} & older_exact & corr_mask_q;
@@ -299,6 +328,9 @@ module mrm_chk_pairs (
       newer_step_s3 <= {REACH{anchor}} & newer_exact & corr_mask_q;
       newer_neg_s3  <= newer_neg;
       final_s3      <= final_q;
+    end else if (busy_q) begin
+      busy_q  <= phase_q != LAST_PHASE;
+      phase_q <= phase_q + 1'b1;
     end
   end
 
@@ -315,68 +347,79 @@ module mrm_chk_pairs (
     end
   endgenerate
 
-  // Count the pair sums
-  wire [PAIRS*SUM_W-1:0] pair_sum;
+  // Form the step of every sum, pair sums first
+  wire [COUNTERS-1:0] sum_step;
+  wire [COUNTERS-1:0] sum_down;
 
   generate
     for (a = 0; a < SLOTS; a = a + 1) begin : g_pair_row
       for (b = a; b < SLOTS; b = b + 1) begin : g_pair
         localparam integer INDEX = a * SLOTS - (a * (a - 1)) / 2 + b - a;
-        reg  [SUM_W-1:0] sum_q;
-        wire             step;
-        wire             down;
-
-        assign step = slot_step[a] && slot_step[b];
-        assign down = slot_neg[a] ^ slot_neg[b];
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            sum_q <= {SUM_W{1'b0}};
-          end else if (job_start) begin
-            sum_q <= {SUM_W{1'b0}};
-          end else if (step) begin
-            sum_q <= sum_q + {{(SUM_W - 1) {down}}, 1'b1};
-          end
-        end
-
-        assign pair_sum[INDEX*SUM_W+:SUM_W] = sum_q;
+        assign sum_step[INDEX] = slot_step[a] && slot_step[b];
+        assign sum_down[INDEX] = slot_neg[a] ^ slot_neg[b];
       end
+    end
+
+    // C(0) counts the checked pulses
+    assign sum_step[PAIRS+REACH] = count_s3;
+    assign sum_down[PAIRS+REACH] = 1'b0;
+
+    for (m = 1; m <= REACH; m = m + 1) begin : g_corr_terms
+      assign sum_step[PAIRS+REACH+m] = older_step_s3[m-1];
+      assign sum_down[PAIRS+REACH+m] = anchor_neg_s3 ^ older_neg_s3[m-1];
+      assign sum_step[PAIRS+REACH-m] = newer_step_s3[m-1];
+      assign sum_down[PAIRS+REACH-m] = anchor_neg_s3 ^ newer_neg_s3[m-1];
+    end
+
+    if (COUNTERS > SUMS) begin : g_step_pad
+      assign sum_step[COUNTERS-1:SUMS] = {(COUNTERS - SUMS) {1'b0}};
+      assign sum_down[COUNTERS-1:SUMS] = {(COUNTERS - SUMS) {1'b0}};
     end
   endgenerate
 
-  // Count the sequence correlation, C(0) being the checked pulses
-  wire [CORR_ENTRIES*SUM_W-1:0] corr_sum;
-  wire [             CORRS-1:0] corr_step;
-  wire [             CORRS-1:0] corr_down;
-
-  assign corr_step[REACH] = count_s3;
-  assign corr_down[REACH] = 1'b0;
+  // Step the sums, one in PHASES per cycle. Counter u * PHASES + k takes
+  // adder u in phase k.
+  wire [COUNTERS*SUM_W-1:0] sum_flat;
+  genvar u;
+  genvar k;
 
   generate
-    for (m = 1; m <= REACH; m = m + 1) begin : g_corr_terms
-      assign corr_step[REACH+m] = older_step_s3[m-1];
-      assign corr_down[REACH+m] = anchor_neg_s3 ^ older_neg_s3[m-1];
-      assign corr_step[REACH-m] = newer_step_s3[m-1];
-      assign corr_down[REACH-m] = anchor_neg_s3 ^ newer_neg_s3[m-1];
-    end
-    for (m = 0; m < CORRS; m = m + 1) begin : g_corr
-      reg [SUM_W-1:0] sum_q;
+    for (u = 0; u < ADDERS; u = u + 1) begin : g_adder
+      wire [PHASES*SUM_W-1:0] group_sum;
+      wire [      PHASES-1:0] group_step;
+      wire [      PHASES-1:0] group_down;
+      wire [       SUM_W-1:0] operand;
+      wire [       SUM_W-1:0] result;
+      wire                    step;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          sum_q <= {SUM_W{1'b0}};
-        end else if (job_start) begin
-          sum_q <= {SUM_W{1'b0}};
-        end else if (corr_step[m]) begin
-          sum_q <= sum_q + {{(SUM_W - 1) {corr_down[m]}}, 1'b1};
+      assign group_sum  = sum_flat[u*PHASES*SUM_W+:PHASES*SUM_W];
+      assign group_step = sum_step[u*PHASES+:PHASES];
+      assign group_down = sum_down[u*PHASES+:PHASES];
+      assign operand    = group_sum[phase_q*SUM_W+:SUM_W];
+      assign step       = busy_q && group_step[phase_q];
+      assign result     = operand + {{(SUM_W - 1) {group_down[phase_q]}}, 1'b1};
+
+      for (k = 0; k < PHASES; k = k + 1) begin : g_sum
+        if (u * PHASES + k < SUMS) begin : g_counter
+          reg [SUM_W-1:0] sum_q;
+
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              sum_q <= {SUM_W{1'b0}};
+            end else if (job_start) begin
+              sum_q <= {SUM_W{1'b0}};
+            end else if (step && phase_q == k) begin
+              sum_q <= result;
+            end
+          end
+
+          assign sum_flat[(u*PHASES+k)*SUM_W+:SUM_W] = sum_q;
+        end else begin : g_pad
+          assign sum_flat[(u*PHASES+k)*SUM_W+:SUM_W] = {SUM_W{1'b0}};
         end
       end
-
-      assign corr_sum[m*SUM_W+:SUM_W] = sum_q;
     end
   endgenerate
-
-  assign corr_sum[CORR_ENTRIES*SUM_W-1:CORRS*SUM_W] = {((CORR_ENTRIES - CORRS) * SUM_W) {1'b0}};
 
   // Signal the final sums
   always @(posedge clk or negedge rst_n) begin
@@ -384,18 +427,23 @@ module mrm_chk_pairs (
       done <= 1'b0;
     end else if (clear) begin
       done <= 1'b0;
-    end else if (final_s3) begin
+    end else if (busy_q && final_s3 && phase_q == LAST_PHASE) begin
       done <= 1'b1;
     end
   end
 
   // Answer reads. A correlation address also returns C(-d) on rd_mirror,
   // and addresses that hold no sum read zero.
-  wire [ENTRIES*SUM_W-1:0] sum_table;
-  wire                     corr_hit;
-  wire [ CORR_INDEX_W-1:0] corr_index;
-  wire [ CORR_INDEX_W-1:0] mirror_index;
+  wire [       PAIRS*SUM_W-1:0] pair_sum;
+  wire [CORR_ENTRIES*SUM_W-1:0] corr_sum;
+  wire [     ENTRIES*SUM_W-1:0] sum_table;
+  wire                          corr_hit;
+  wire [      CORR_INDEX_W-1:0] corr_index;
+  wire [      CORR_INDEX_W-1:0] mirror_index;
 
+  assign pair_sum = sum_flat[PAIRS*SUM_W-1:0];
+  assign corr_sum[CORRS*SUM_W-1:0] = sum_flat[SUMS*SUM_W-1:PAIRS*SUM_W];
+  assign corr_sum[CORR_ENTRIES*SUM_W-1:CORRS*SUM_W] = {((CORR_ENTRIES - CORRS) * SUM_W) {1'b0}};
   assign sum_table[PAIRS*SUM_W-1:0] = pair_sum;
   assign sum_table[CORR_BASE*SUM_W-1:PAIRS*SUM_W] = {((CORR_BASE - PAIRS) * SUM_W) {1'b0}};
   assign sum_table[ENTRIES*SUM_W-1:CORR_BASE*SUM_W] = corr_sum;
