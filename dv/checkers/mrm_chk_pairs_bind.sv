@@ -7,7 +7,8 @@ bind mrm_chk_pairs mrm_chk_pairs_checker #(
     .SUM_W     (SUM_W),
     .PULSES_MAX(MRM_PULSES_MAX),
     .DEPTH_MAX (MRM_ALIAS_DEPTH_MAX),
-    .DEPTH_W   (MRM_ALIAS_DEPTH_W)
+    .DEPTH_W   (MRM_ALIAS_DEPTH_W),
+    .PHASES    (PHASES)
 ) pairs_checker (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -18,7 +19,11 @@ bind mrm_chk_pairs mrm_chk_pairs_checker #(
     .in_last         (in_event[MRM_EV_LAST_LSB]),
     .running_q       (running_q),
     .take            (take),
+    .in_checked      (in_event[MRM_EV_CHECKED_LSB]),
     .shift           (shift),
+    .load            (load),
+    .busy_q          (busy_q),
+    .last_phase      (phase_q == LAST_PHASE),
     .hist_entry_valid(|hist_valid_q),
     .hist_older_valid(hist_valid_q[REACH-1]),
     .draining        (draining),

@@ -8,10 +8,11 @@ module mrm_chk_pairs_checker #(
     parameter int PULSES_MAX = 16384,
     parameter int DEPTH_MAX  = 8,
     parameter int DEPTH_W    = 4,
+    parameter int PHASES     = 4,
     // Done is high at the latest in the DONE_BOUND-th cycle after the cycle
-    // of the last event: two input stages, the history entry, the last
-    // pulse's REACH steps to the anchor slot, the term stage and the sums
-    parameter int DONE_BOUND = REACH + 5
+    // of the last event: two input stages, the history entry, REACH drain
+    // steps of PHASES cycles, the term load and the PHASES counter updates
+    parameter int DONE_BOUND = 4 + PHASES * (REACH + 1)
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -20,9 +21,13 @@ module mrm_chk_pairs_checker #(
     input logic [    DEPTH_W-1:0] alias_depth,
     input logic                   in_valid,
     input logic                   in_last,
+    input logic                   in_checked,
     input logic                   running_q,
     input logic                   take,
     input logic                   shift,
+    input logic                   load,
+    input logic                   busy_q,
+    input logic                   last_phase,
     input logic                   hist_entry_valid,
     input logic                   hist_older_valid,
     input logic                   draining,
@@ -45,13 +50,14 @@ module mrm_chk_pairs_checker #(
     if (!reset_seen) $error("%m: reset never seen at a clock edge, so nothing was checked");
   end
 
-  localparam int COUNT_W = $clog2(PULSES_MAX + 1) + 1;
+  localparam int COUNT_W = $clog2(PULSES_MAX + 1) + 2;
   localparam int WAIT_W = $clog2(DONE_BOUND + 2);
 
   // Count pulses in and anchors out
   logic [COUNT_W-1:0] taken_q;
   logic [COUNT_W-1:0] anchored_q;
   logic               last_taken_q;
+  logic [COUNT_W-1:0] checked_q;
   logic [ WAIT_W-1:0] wait_q;
   logic [COUNT_W-1:0] pending;
 
@@ -62,14 +68,17 @@ module mrm_chk_pairs_checker #(
       taken_q      <= '0;
       anchored_q   <= '0;
       last_taken_q <= 1'b0;
+      checked_q    <= '0;
       wait_q       <= '0;
     end else if (job_start || job_end) begin
       taken_q      <= '0;
       anchored_q   <= '0;
       last_taken_q <= 1'b0;
       wait_q       <= '0;
+      if (job_start) checked_q <= '0;
     end else begin
       if (take) taken_q <= taken_q + 1'b1;
+      if (take && in_checked) checked_q <= checked_q + 1'b1;
       if (shift && hist_older_valid) anchored_q <= anchored_q + 1'b1;
       if (take && in_last) begin
         last_taken_q <= 1'b1;
@@ -103,6 +112,22 @@ module mrm_chk_pairs_checker #(
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) take |-> !last_taken_q)
   else $error("mrm_chk_pairs %m: event after the job's last pulse");
 
+  // The checked pulses end the frame, so every checked anchor comes with
+  // the arrival of a checked event, and those arrive at most once every
+  // PHASES cycles, as the checker issues them
+  a_checked_last :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) take && checked_q != '0 |-> in_checked)
+  else $error("mrm_chk_pairs %m: unchecked event after a checked one");
+
+  a_checked_pace :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) take && in_checked |=> !take [* (PHASES - 1)])
+  else $error("mrm_chk_pairs %m: checked events closer than %0d cycles", PHASES);
+
+  // The counters take an anchor's terms before the next one loads
+  a_anchor_pace :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) load |-> !busy_q || last_phase)
+  else $error("mrm_chk_pairs %m: anchor loaded while the counters still take the last one");
+
   a_job_size :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) taken_q <= COUNT_W'(PULSES_MAX))
   else $error("mrm_chk_pairs %m: more than %0d pulses in a job", PULSES_MAX);
@@ -133,8 +158,9 @@ module mrm_chk_pairs_checker #(
   else $error("mrm_chk_pairs %m: done not within %0d cycles of the last pulse", DONE_BOUND);
 
   a_done_complete :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) done |-> last_taken_q && pending == 0)
-  else $error("mrm_chk_pairs %m: done with %0d pulses not anchored", pending);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) done |-> last_taken_q && pending == 0 && !busy_q)
+  else
+    $error("mrm_chk_pairs %m: done with %0d pulses not anchored or an update in flight", pending);
 
   a_done_held :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) done && !job_start && !job_end |=> done)
@@ -149,15 +175,18 @@ module mrm_chk_pairs_checker #(
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rd_valid |-> $past(rd_en))
   else $error("mrm_chk_pairs %m: read answer without a request");
 
-  // Every sum is bounded by C(0), the checked pulses counted so far, so none
-  // can wrap. C(0) itself is bounded by the job size.
+  // Every sum is bounded by the checked pulses taken since the job start,
+  // which the job size bounds, so none can wrap. C(0) equals their count at
+  // done. The sums and this count stay after a job end until the next start.
   logic signed [SUM_W:0] count;
+  logic        [SUM_W:0] n_sum;
 
-  assign count = $signed({1'b0, corr_sum[(CORRS/2)*SUM_W+:SUM_W]});
+  assign count = $signed(checked_q[SUM_W:0]);
+  assign n_sum = {1'b0, corr_sum[(CORRS/2)*SUM_W+:SUM_W]};
 
-  a_count_range :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) count >= 0 && count <= (SUM_W + 1)'(PULSES_MAX))
-  else $error("mrm_chk_pairs %m: C(0) of %0d out of range", count);
+  a_count_final :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) done |-> n_sum == checked_q[SUM_W:0])
+  else $error("mrm_chk_pairs %m: C(0) of %0d at done, %0d checked pulses taken", n_sum, checked_q);
 
   a_start_clears :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) job_start |=> pair_sum == '0 && corr_sum == '0 && !done)
@@ -169,7 +198,7 @@ module mrm_chk_pairs_checker #(
 
     a_pair_range :
     assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) value <= count && value >= -count)
-    else $error("mrm_chk_pairs %m: pair sum %0d is %0d with C(0) %0d", i, value, count);
+    else $error("mrm_chk_pairs %m: pair sum %0d is %0d with %0d checked", i, value, count);
   end
 
   for (genvar i = 0; i < CORRS; i++) begin : g_corr_range
@@ -178,7 +207,7 @@ module mrm_chk_pairs_checker #(
 
     a_corr_range :
     assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) value <= count && value >= -count)
-    else $error("mrm_chk_pairs %m: correlation sum %0d is %0d with C(0) %0d", i, value, count);
+    else $error("mrm_chk_pairs %m: correlation sum %0d is %0d with %0d checked", i, value, count);
   end
 
 endmodule
