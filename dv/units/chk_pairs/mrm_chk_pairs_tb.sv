@@ -9,7 +9,8 @@ module mrm_chk_pairs_tb;
   localparam int Entries = 1 << MRM_POLSUM_ADDR_W;
   localparam int CorrBase = MRM_POLSUM_CORR_BASE;
   localparam int CorrCentre = CorrBase + MRM_SPAN_REACH;
-  localparam int DoneBound = MRM_SPAN_REACH + 5;
+  localparam int Phases = MRM_CHK_LAGS / MRM_CHK_LANES;
+  localparam int DoneBound = 4 + Phases * (MRM_SPAN_REACH + 1);
   localparam int QuietCycles = 2 * DoneBound;
   localparam int CycleLimit = 2_000_000;
 
@@ -129,10 +130,13 @@ module mrm_chk_pairs_tb;
     sums_checked++;
   endtask
 
+  // Start at a random address, so that the first reads after done reach
+  // every counter phase
   task automatic read_all(input string label, input bit all_zero);
-    for (int address = 0; address < Entries; address++) begin
-      if ($urandom_range(3) == 0) @(negedge clk);
-      read_check(address, label, all_zero);
+    int first = $urandom_range(Entries - 1);
+    for (int i = 0; i < Entries; i++) begin
+      if (i > 0 && $urandom_range(3) == 0) @(negedge clk);
+      read_check((first + i) % Entries, label, all_zero);
     end
   endtask
 
@@ -190,7 +194,11 @@ module mrm_chk_pairs_tb;
       in_event = '0;
       check(!done, $sformatf("%s: done before the last pulse", label));
       sent_last = (p == pulses - 1);
-      gap = ($urandom_range(99) < burst_pct) ? 0 : $urandom_range(1, 5);
+      // Checked events come at most once every Phases cycles, as the checker
+      // issues them, and unchecked ones as fast as every cycle
+      if (checked[0])
+        gap = ($urandom_range(99) < burst_pct) ? Phases - 1 : $urandom_range(Phases, 7);
+      else gap = ($urandom_range(99) < burst_pct) ? 0 : $urandom_range(1, 5);
       if (!sent_last) repeat (gap) @(negedge clk);
     end
 
