@@ -917,6 +917,138 @@ end. Each field is first used as follows:
      - In the evaluation after the last task, where the verify build also
        takes PLACE_LAG as the first-path lag
 
+mrm_chk_pairs
+~~~~~~~~~~~~~
+
+This unit keeps the polarity sums of the span check's alias predictor
+(see the user guide, Checking the span after the first path). It is built
+and tested alone and is not yet instantiated in ``mrm_chk``. While the
+pulses stream, it counts over the checked pulses p:
+
+* the sequence correlation C(d), the sum of s(p) s(p - d) for d = -16 to 16,
+  and
+* the pair sums R[j, k], the sum of s(p - m_j) s(p - m_k) for the offsets
+  -8 to -1 and 1 to 8, with j <= k (136 sums).
+
+A partner p - d counts only when its position is exactly d P samples from
+t_p, with P = 8 << SPACING, so pairs across a segment gap or a slip are
+left out as in ``core.alias_pairs`` and ``core.sequence_correlation``.
+ALIAS_DEPTH (D) is taken at the job start, and the sums beyond it
+(|d| > 2 D, |m| > D) stay zero. A value above 8 acts as 8.
+
+The unit is meant to see every event as the checker loads or drops it
+from its event register (``event_take`` with ``event_q``), checked or not,
+because an unchecked pulse can still be a partner. It subtracts p P from
+each position, and two pulses are exact partners when these excesses are
+equal, which one 20-bit compare decides at any distance. A pulse entering
+the history is compared with the 16 before it and keeps one exact flag for
+each. It is summed once it reaches the anchor slot 16 entries later, when
+the flags of its later partners are known too. After the event with LAST,
+16 empty entries are shifted in so that the last pulses reach the anchor.
+
+The 169 counters share 43 adders. An anchor's terms are held for four
+cycles, and in phase k adder u steps counter 4 u + k. This relies on the
+checker, which loads a checked event at most once every four cycles (one
+task for each of its four lag groups), and on the checked pulses ending the
+frame, so that a checked pulse reaches the anchor only when a checked event
+arrives. Unchecked events can come every cycle. The empty entries of the
+drain step once every four cycles. Note that two ``sch_k`` transfers of
+checked events can come in adjacent cycles, so the unit must not be fed
+from the ``sch_k`` handshake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``job_start``
+     - in
+     - 1
+     - Pulse, clears every sum and takes ``spacing`` and ``alias_depth``
+   * - ``job_end``
+     - in
+     - 1
+     - Pulse, drops the history and the events in flight. The sums stay
+       readable until the next start.
+   * - ``spacing``, ``alias_depth``
+     - in
+     - 2, 4
+     - SPACING and ALIAS_DEPTH of the job
+   * - ``in_valid``, ``in_event``
+     - in
+     - 1, 52
+     - An event that the checker loads or drops. POS, NEG, CHECKED and
+       LAST are used. Checked events must be at least four cycles apart.
+   * - ``done``
+     - out
+     - 1
+     - Level, sums final, until the next job start, job end or reset
+   * - ``rd_en``, ``rd_addr``
+     - in
+     - 1, 8
+     - Read request
+   * - ``rd_valid``, ``rd_data``, ``rd_mirror``
+     - out
+     - 1, 16, 16
+     - Answer in the next cycle
+
+Each sum is a 16-bit two's complement counter that moves by -1, 0 or +1
+per checked pulse, so its magnitude never exceeds N (at most 16,384).
+
+.. list-table:: Read addresses
+   :header-rows: 1
+
+   * - Address
+     - Value
+   * - 0 to 135
+     - R of slots a <= b at ``16 a - a (a - 1) / 2 + b - a``, where the
+       offset m has slot m + 8 for m < 0 and m + 7 for m > 0
+   * - 192 to 224
+     - C(d) at 208 + d, with C(0) = N at 208
+   * - Others
+     - Zero
+
+For a correlation address ``rd_mirror`` returns C(-d) as well, so the
+product C(d) C(-d) needs one read. For every other address it is zero.
+
+``done`` rises 72 cycles after the cycle of the last event, which covers
+two input stages, the history entry, 16 drain steps of four cycles, the
+term load and the four counter phases. The polarity history is cleared at
+a job end as well as at a job start, so no polarity outlives its job there.
+The sums, like the checker's per-lag results, are kept until the next job
+start.
+
+The bound checker ``mrm_chk_pairs_checker`` asserts that no event comes
+outside a job or after LAST, that no unchecked event follows a checked one,
+that checked events are at least four cycles apart and no anchor loads
+while the counters still take the previous one, that at most 18 pulses wait
+between the input and the anchor slot, that ``done`` comes within 72 cycles
+of the last event and only once every pulse has been summed and no update
+is in flight, that it holds until the job end, that C(0) then equals the
+checked events taken, that every sum stays within plus or minus the checked
+events taken since the job start and those within 16,384, that a job start
+clears every sum, and that every read is answered in the next cycle.
+
+.. list-table:: Synthesis of ``mrm_chk_pairs`` alone, slow corner, before placement
+   :header-rows: 1
+
+   * - Cells
+     - Area (um2)
+     - Flops
+     - Worst setup slack (ps)
+   * - 29,952
+     - 3,804
+     - 3,562
+     - 613.4
+
+The figures come from ``make synth DESIGN=mrm_chk_pairs
+DESIGN_LIST=rtl/chk/mrm_chk_pairs.f SYNTH_DIR=build/synth_pairs``. The
+worst path runs from ``rd_addr`` through the 256-way read multiplexer to
+``rd_data``, with 40% of the cycle budgeted outside the unit. A first
+version with one adder per counter took 33,961 cells and 4,262 um2.
+
 mrm_seq
 ~~~~~~~
 

@@ -990,6 +990,13 @@ pulse. A pulse arrives at most every 4 cycles, so 42 counter updates a
 cycle suffice. Once the sums are final, the 16 products C(d) C(-d) are
 formed once per frame.
 
+These sums are built as the unit ``mrm_chk_pairs`` (see the architecture,
+section mrm_chk_pairs), which is tested alone against ``core.alias_pairs``
+and ``core.sequence_correlation`` but not yet connected to the checker. Its
+sums are final 72 cycles after the checker loads the last event. Where the
+first path is known sooner, this adds up to 72 cycles to the latency
+estimate below, which has not been measured at the top level.
+
 The over-energy count needs T, which is known only after the last pulse,
 so the checker would keep a histogram of the quarter-octave energy codes
 for each of its 64 lags, and read the counts above the threshold's code

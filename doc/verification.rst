@@ -606,6 +606,79 @@ on field or beat mismatches against the model (m173 and m174 also reach
 the testbench's job time-out), and 6 (m012, m233, m236,
 m240, m250 and m403) stop first at an assertion of the bound checker.
 
+Polarity sum unit tests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``chk_pairs_*`` tests drive ``mrm_chk_pairs`` alone with the events
+that the checker would take. ``dv/units/chk_pairs/pairs_vectors.py`` writes
+each job's positions, polarities and checked flags, and the expected value
+of every read address from ``core.alias_pairs`` and
+``core.sequence_correlation``. Positions come from ``core.pulse_positions``
+except in one directed job. The testbench sends checked events four to
+eight cycles apart (four in 30% of them), unchecked ones every cycle in 30%
+of them and otherwise with gaps of one to five cycles. It sets the unused
+event bits at random and changes ``spacing`` and ``alias_depth`` after the
+job start. After ``done`` it reads all 256 addresses from a random first
+one, holes included, and compares ``rd_data`` and ``rd_mirror``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``chk_pairs_random``
+     - Two jobs at each of D = 0, 1, 4 and 8, with random spacing, one to
+       four segments of 64 to 400 pulses, gaps of 0, 1, 2 or up to 400
+       chips, drift within +-40 ppm, and PLACE = 1 in about half of them
+   * - ``chk_pairs_gap``
+     - Four segments at three spacings with gaps of 0 (exact partners
+       across the boundary), 1, 2, 3, 5 and 37 chips, all pulses checked
+       and segment 1 unchecked
+   * - ``chk_pairs_slip``
+     - Drift of +2^21, -2^21 and +2^23 in Q.30, far beyond the
+       specification's limit so that a slip falls every few dozen pulses,
+       4,096 pulses at +-40 ppm, and a directed job whose slips of +1 and
+       -1 sample cancel, so pairs across both are exact again
+   * - ``chk_pairs_short``
+     - 64 pulses at each spacing, and 64 checked pulses after 64 unchecked
+       ones
+   * - ``chk_pairs_full``
+     - 16,384 pulses at D = 8 with random polarities, with equal
+       polarities (sums near +N) and with alternating ones (odd offsets
+       near -N)
+   * - ``chk_pairs_back``
+     - Eight jobs, three of them ended by ``job_end`` after 5 pulses, in
+       mid-stream and while the history drains
+   * - ``chk_pairs_reset``
+     - Reset in mid-stream and while the history drains, each followed by
+       a read or by the next job start in the first cycle after reset
+
+Every checked job must raise ``done`` within 72 cycles of its last event
+and hold it until the job end, and ``done`` must fall in the cycle after
+the job end. The next job starts in the cycle after the job end, except
+that after every other ended job the testbench first checks for 42 cycles
+that ``done`` stays low. Where a read follows a reset, every address must
+read zero. All seven tests pass (``make test JOBS=3 TESTS='chk_pairs_*'``). The longest time from the last
+event to ``done`` is 72 cycles in every test.
+
+Planted faults, each applied to a copy of the unit and run against the
+tests named, were all caught: the exact-partner compare forced true
+(``gap``, ``slip``, ``random``), a drain one step short (``short``,
+``random``, by ``a_done_complete``), the sign of the pair products
+dropped (``random``, ``short``), a later partner taken as exact whenever
+it is present (``gap``, ``slip``), the correlation mask taken from D
+instead of 2 D (``random``), the checked flag ignored (``gap``, ``short``,
+``back``), a job end that clears only the running flag (``back``,
+``reset``),
+the sums not cleared at a job start (``back``, ``random``, by
+``a_start_clears``), every counter of an adder written in every phase
+(``random``, ``short``), a drain that steps every cycle (``random``,
+``short``, by ``a_anchor_pace``) and ``done`` raised in the first counter
+phase (``random``, ``short``, ``back``, by ``a_done_complete``). A
+testbench copy that sends checked events one or two cycles apart stops at
+``a_checked_pace``. These faults are not rows of
+``dv/mutants/mutants.tsv``.
+
 Event buffer read-back
 ~~~~~~~~~~~~~~~~~~~~~~
 
