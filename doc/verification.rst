@@ -658,7 +658,10 @@ and hold it until the job end, and ``done`` must fall in the cycle after
 the job end. The next job starts in the cycle after the job end, except
 that after every other ended job the testbench first checks for 42 cycles
 that ``done`` stays low. Where a read follows a reset, every address must
-read zero. All seven tests pass (``make test JOBS=3 TESTS='chk_pairs_*'``). The longest time from the last
+read zero. All seven tests pass (``make test JOBS=3 TESTS='chk_pairs_*'``).
+Seeds 2 to 11 of the ``random``, ``back``, ``reset``, ``gap``, ``short`` and
+``slip`` cases, with the same seed for the testbench, also passed in a run
+outside the suite. The longest time from the last
 event to ``done`` is 72 cycles in every test.
 
 Planted faults, each applied to a copy of the unit and run against the

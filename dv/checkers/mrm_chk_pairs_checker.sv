@@ -59,9 +59,23 @@ module mrm_chk_pairs_checker #(
   logic               last_taken_q;
   logic [COUNT_W-1:0] checked_q;
   logic [ WAIT_W-1:0] wait_q;
+  int                 since_checked_q;
   logic [COUNT_W-1:0] pending;
 
   assign pending = taken_q - anchored_q;
+
+  // Count the cycles since the last checked event of the job
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_checked_q <= PHASES;
+    end else if (job_start || job_end) begin
+      since_checked_q <= PHASES;
+    end else if (take && in_checked) begin
+      since_checked_q <= 1;
+    end else if (since_checked_q < PHASES) begin
+      since_checked_q <= since_checked_q + 1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,7 +134,7 @@ module mrm_chk_pairs_checker #(
   else $error("mrm_chk_pairs %m: unchecked event after a checked one");
 
   a_checked_pace :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) take && in_checked |=> !take [* (PHASES - 1)])
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) take && in_checked |-> since_checked_q >= PHASES)
   else $error("mrm_chk_pairs %m: checked events closer than %0d cycles", PHASES);
 
   // The counters take an anchor's terms before the next one loads
