@@ -995,7 +995,9 @@ from the ``sch_k`` handshake.
      - Answer in the next cycle
 
 Each sum is a 16-bit two's complement counter that moves by -1, 0 or +1
-per checked pulse, so its magnitude never exceeds N (at most 16,384).
+per checked pulse, so its magnitude never exceeds N (at most 16,384). The
+unit's sizes and widths are in ``rtl/chk/mrm_chk_pairs_defs.vh``, apart
+from ``mrm_defs.vh``, so that the other units' files are unchanged.
 
 .. list-table:: Read addresses
    :header-rows: 1

@@ -19,6 +19,7 @@ module mrm_chk_pairs (
 
   /* verilator lint_off UNUSEDPARAM */
   `include "mrm_defs.vh"
+  `include "mrm_chk_pairs_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer REACH = MRM_SPAN_REACH;

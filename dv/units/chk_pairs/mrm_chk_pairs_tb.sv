@@ -5,6 +5,7 @@
 module mrm_chk_pairs_tb;
 
   `include "mrm_defs.vh"
+  `include "mrm_chk_pairs_defs.vh"
 
   localparam int Entries = 1 << MRM_POLSUM_ADDR_W;
   localparam int CorrBase = MRM_POLSUM_CORR_BASE;
