@@ -1354,6 +1354,13 @@ anyway. It also reads the 17 class amplitudes of each tested lag and a[F -
 PRE_SPAN - 1] to a[F + CHK_SPAN + 1] for the slopes, at most 272 reads for
 15 lags.
 
+These sums are built as the unit ``mrm_chk_pairs`` (see the architecture,
+section mrm_chk_pairs), which is tested alone against ``core.alias_pairs``
+and ``core.sequence_correlation`` but not yet connected to the checker. Its
+sums are final 72 cycles after the checker loads the last event. Where the
+first path is known sooner, this adds up to 72 cycles to the latency
+estimate below, which has not been measured at the top level.
+
 .. list-table::
    :header-rows: 1
 

@@ -165,6 +165,34 @@ localparam integer MRM_D_MET_ADDR_LSB = 768;
 localparam integer MRM_D_E_NOISE_LSB = 832;
 localparam integer MRM_D_E_NOISE_W = 32;
 
+// Span check fields, words 14 and 27..31
+localparam integer MRM_D_NARROW_MIN_LSB = 464;
+localparam integer MRM_D_NARROW_MIN_W = 12;
+localparam integer MRM_D_NARROW_FRAC_LSB = 476;
+localparam integer MRM_D_NARROW_FRAC_W = 4;
+localparam integer MRM_D_EXPL0_LSB = 864;
+localparam integer MRM_D_EXPL_PRE_LSB = 944;
+localparam integer MRM_D_EXPL_W = 16;
+localparam integer MRM_D_SPAN_EN_LSB = 960;
+localparam integer MRM_D_CHK_SPAN_LSB = 961;
+localparam integer MRM_D_CHK_SPAN_W = 3;
+localparam integer MRM_D_ALIAS_DEPTH_LSB = 964;
+localparam integer MRM_D_ALIAS_DEPTH_W = 4;
+localparam integer MRM_D_PRE_SPAN_LSB = 968;
+localparam integer MRM_D_PRE_SPAN_W = 4;
+localparam integer MRM_D_PRE_SCALE_LSB = 972;
+localparam integer MRM_D_PRE_SCALE_W = 4;
+localparam integer MRM_D_UEX_REL_LSB = 976;
+localparam integer MRM_D_UEX_REL_W = 8;
+localparam integer MRM_D_UEX_GAIN_LSB = 984;
+localparam integer MRM_D_UEX_GAIN_W = 8;
+localparam integer MRM_D_UEX_THR_LSB = 992;
+localparam integer MRM_D_UEX_THR_W = 16;
+localparam integer MRM_D_COH_MIN_LSB = 1008;
+localparam integer MRM_D_COH_MIN_W = 12;
+localparam integer MRM_D_SLF_FRAC_LSB = 1020;
+localparam integer MRM_D_SLF_FRAC_W = 4;
+
 // Spacing codes
 localparam [1:0] MRM_SPACING_4 = 2'd0;
 localparam [1:0] MRM_SPACING_8 = 2'd1;
@@ -191,6 +219,10 @@ localparam integer MRM_RSN_EARLY = 3;
 localparam integer MRM_RSN_OVER_ENERGY = 4;
 localparam integer MRM_RSN_OUTSIDE = 5;
 localparam integer MRM_RSN_NO_PATH = 6;
+localparam integer MRM_RSN_SPAN = 7;
+localparam integer MRM_RSN_PRE = 8;
+localparam integer MRM_RSN_WEAK = 9;
+localparam integer MRM_SPAN_REASON_W = 3;
 
 // Record, 8 beats of 64 bits
 localparam integer MRM_REC_BEATS = 8;
@@ -289,6 +321,8 @@ localparam integer MRM_DMA_KIND_W = 2;
 localparam integer MRM_DMA_BEATS_W = 11;
 localparam integer MRM_MET_BEATS = 128;
 localparam integer MRM_MET_IDX_W = 7;
+localparam integer MRM_MET_SPAN_BEATS_MAX = 16;
+localparam integer MRM_MET_SPAN_BEATS_W = 5;
 
 // Register port
 localparam integer MRM_REG_W = 32;
