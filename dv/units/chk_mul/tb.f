@@ -1,0 +1,3 @@
+-f rtl/chk/mrm_chk_mul.f
+dv/units/chk_mul/mrm_chk_mul_harness.sv
+dv/units/chk_mul/mrm_chk_mul_tb.sv

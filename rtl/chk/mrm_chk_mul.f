@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/chk/mrm_chk_add.v
+rtl/chk/mrm_chk_mul.v
