@@ -56,3 +56,32 @@ function integer mrm_mul_latency;
         + mrm_mul_slices(mul_a_w + mul_b_w);
   end
 endfunction
+
+// Levels that take a number of rows down to two
+function integer mrm_dot_levels;
+  input integer mul_rows_in;
+  integer mul_rows_left;
+  begin
+    mul_rows_left = mul_rows_in;
+    mrm_dot_levels = 0;
+    while (mul_rows_left > 2) begin
+      mul_rows_left = 2 * (mul_rows_left / 3) + mul_rows_left % 3;
+      mrm_dot_levels = mrm_dot_levels + 1;
+    end
+  end
+endfunction
+
+// Cycles from the operands of mrm_chk_dot to its sum: operand register,
+// carry-save stages over TERMS x B_W partial product rows, the correction row
+// and the addend, then one cycle per adder slice
+function integer mrm_dot_latency;
+  input integer mul_terms;
+  input integer mul_b_w;
+  input integer mul_sum_w;
+  begin
+    mrm_dot_latency = 1
+        + (mrm_dot_levels(mul_terms * mul_b_w + 2) + MRM_MUL_LEVELS_PER_STAGE - 1)
+        / MRM_MUL_LEVELS_PER_STAGE
+        + mrm_mul_slices(mul_sum_w);
+  end
+endfunction

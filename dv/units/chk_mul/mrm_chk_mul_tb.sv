@@ -5,7 +5,7 @@
 module mrm_chk_mul_tb;
 
   localparam int Cycles = 40000;
-  localparam int Harnesses = 7;
+  localparam int Harnesses = 11;
 
   logic clk;
   logic rst_n;
@@ -100,6 +100,59 @@ module mrm_chk_mul_tb;
       .rst_n(rst_n),
       .checks(checks[6]),
       .errors(errors[6])
+  );
+
+  mrm_chk_dot_harness #(
+      .TERMS(17),
+      .A_W  (18),
+      .B_W  (16),
+      .SUM_W(38),
+      .SEED (8)
+  ) dot_17x18x16 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .checks(checks[7]),
+      .errors(errors[7])
+  );
+  mrm_chk_dot_harness #(
+      .TERMS(17),
+      .A_W(32),
+      .B_W(1),
+      .SIGNED_B(0),
+      .SUM_W(37),
+      .SEED(9)
+  ) dot_17x32x1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .checks(checks[8]),
+      .errors(errors[8])
+  );
+  mrm_chk_dot_harness #(
+      .TERMS(1),
+      .A_W(46),
+      .B_W(16),
+      .SIGNED_B(0),
+      .SUM_W(63),
+      .SEED(10)
+  ) dot_1x46x16 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .checks(checks[9]),
+      .errors(errors[9])
+  );
+  mrm_chk_dot_harness #(
+      .TERMS(2),
+      .A_W(13),
+      .B_W(7),
+      .SIGNED_A(0),
+      .SIGNED_B(1),
+      .SUM_W(20),
+      .SEED(11)
+  ) dot_2x13x7 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .checks(checks[10]),
+      .errors(errors[10])
   );
 
   // Reset at the start and twice in mid-traffic
