@@ -25,6 +25,7 @@
   logic [ 511:0] seq_rec_data;
   logic          seq_rec_snap;
   logic          seq_rec_met;
+  logic [   4:0] seq_rec_met_beats;
   logic [  10:0] seq_rec_window;
   logic [  63:0] seq_rec_snap_addr;
   logic [  63:0] seq_rec_met_addr;
@@ -59,6 +60,7 @@
       .mf_building      (mf_building),
       .fp_gen_committed (fp_gen_committed),
       .fp_building      (fp_building),
+      .mf_taps          (128'd0),
       .seq_key_req      (seq_key_req),
       .sts_key_ack      (sts_key_ack),
       .sts_key_ok       (sts_key_ok),
@@ -79,6 +81,8 @@
       .chk_done         (chk_done),
       .chk_overrun      (chk_overrun),
       .chk_reason       (6'd0),
+      .chk_span_reason  (3'd0),
+      .chk_span_beats   (5'd0),
       .chk_n            (16'd0),
       .chk_e_fp         (32'd0),
       .chk_early        (32'd0),
@@ -94,6 +98,7 @@
       .seq_rec_data     (seq_rec_data),
       .seq_rec_snap     (seq_rec_snap),
       .seq_rec_met      (seq_rec_met),
+      .seq_rec_met_beats(seq_rec_met_beats),
       .seq_rec_window   (seq_rec_window),
       .seq_rec_snap_addr(seq_rec_snap_addr),
       .seq_rec_met_addr (seq_rec_met_addr),

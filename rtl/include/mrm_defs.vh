@@ -210,7 +210,7 @@ localparam [7:0] MRM_ST_NO_PATH = 8'd6;
 localparam [7:0] MRM_ST_ABORTED = 8'd7;
 
 // Reject reason bits
-localparam integer MRM_REASON_W = 7;
+localparam integer MRM_REASON_W = 10;
 localparam integer MRM_CHK_REASON_W = 6;
 localparam integer MRM_RSN_COHERENCE = 0;
 localparam integer MRM_RSN_PHASE = 1;

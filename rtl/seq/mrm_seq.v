@@ -30,6 +30,7 @@ module mrm_seq #(
     mf_building,
     fp_gen_committed,
     fp_building,
+    mf_taps,
     seq_key_req,
     sts_key_ack,
     sts_key_ok,
@@ -50,6 +51,8 @@ module mrm_seq #(
     chk_done,
     chk_overrun,
     chk_reason,
+    chk_span_reason,
+    chk_span_beats,
     chk_n,
     chk_e_fp,
     chk_early,
@@ -65,6 +68,7 @@ module mrm_seq #(
     seq_rec_data,
     seq_rec_snap,
     seq_rec_met,
+    seq_rec_met_beats,
     seq_rec_window,
     seq_rec_snap_addr,
     seq_rec_met_addr,
@@ -108,6 +112,11 @@ module mrm_seq #(
   input wire [MRM_GEN_W-1:0] fp_gen_committed;
   input wire fp_building;
 
+  // Committed MF taps. Taps 6 to 9 may be nonzero, so only the others are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [MRM_TAPS*MRM_TAP_W-1:0] mf_taps;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Key check
   output wire seq_key_req;
   input wire sts_key_ack;
@@ -133,6 +142,8 @@ module mrm_seq #(
   input wire chk_done;
   input wire chk_overrun;
   input wire [MRM_CHK_REASON_W-1:0] chk_reason;
+  input wire [MRM_SPAN_REASON_W-1:0] chk_span_reason;
+  input wire [MRM_MET_SPAN_BEATS_W-1:0] chk_span_beats;
   input wire [MRM_CHECKED_W-1:0] chk_n;
   input wire [MRM_ENERGY_W-1:0] chk_e_fp;
   input wire [MRM_ENERGY_W-1:0] chk_early;
@@ -150,6 +161,7 @@ module mrm_seq #(
   output wire [MRM_REC_W-1:0] seq_rec_data;
   output wire seq_rec_snap;
   output wire seq_rec_met;
+  output wire [MRM_MET_SPAN_BEATS_W-1:0] seq_rec_met_beats;
   output wire [MRM_D_WINDOW_W-1:0] seq_rec_window;
   output wire [MRM_AXI_ADDR_W-1:0] seq_rec_snap_addr;
   output wire [MRM_AXI_ADDR_W-1:0] seq_rec_met_addr;
@@ -160,6 +172,13 @@ module mrm_seq #(
   localparam integer PTR_W = $clog2(DEPTH);
   localparam integer COUNT_W = MRM_QUEUE_COUNT_W;
   localparam [COUNT_W-1:0] FULL_COUNT = DEPTH[COUNT_W-1:0];
+
+  // Taps that the span check allows to be nonzero
+  localparam integer REACH_FIRST_TAP = 6;
+  localparam integer REACH_LAST_TAP = 9;
+  localparam integer EARLY_TAPS_W = REACH_FIRST_TAP * MRM_TAP_W;
+  localparam integer LATE_TAPS_LSB = (REACH_LAST_TAP + 1) * MRM_TAP_W;
+  localparam integer LATE_TAPS_W = MRM_TAPS * MRM_TAP_W - LATE_TAPS_LSB;
 
   // Head job states
   localparam integer STATE_W = 4;
@@ -174,66 +193,74 @@ module mrm_seq #(
   localparam [STATE_W-1:0] ST_HANDOFF = 8;
 
   // Queue
-  reg     [   MRM_DESC_W-1:0] queue_desc       [0:DEPTH-1];
-  reg     [    MRM_SEQ_W-1:0] queue_seq        [0:DEPTH-1];
-  reg     [    MRM_GEN_W-1:0] queue_mf_gen     [0:DEPTH-1];
-  reg     [    MRM_GEN_W-1:0] queue_fp_gen     [0:DEPTH-1];
-  reg     [        PTR_W-1:0] head_q;
-  reg     [        PTR_W-1:0] tail_q;
-  reg     [      COUNT_W-1:0] count_q;
-  reg     [    MRM_SEQ_W-1:0] next_seq_q;
-  reg     [      COUNT_W-1:0] abort_left_q;
+  reg     [          MRM_DESC_W-1:0] queue_desc           [0:DEPTH-1];
+  reg     [           MRM_SEQ_W-1:0] queue_seq            [0:DEPTH-1];
+  reg     [           MRM_GEN_W-1:0] queue_mf_gen         [0:DEPTH-1];
+  reg     [           MRM_GEN_W-1:0] queue_fp_gen         [0:DEPTH-1];
+  reg                                queue_confined       [0:DEPTH-1];
+  reg     [               PTR_W-1:0] head_q;
+  reg     [               PTR_W-1:0] tail_q;
+  reg     [             COUNT_W-1:0] count_q;
+  reg     [           MRM_SEQ_W-1:0] next_seq_q;
+  reg     [             COUNT_W-1:0] abort_left_q;
 
   // Head job
-  reg     [      STATE_W-1:0] state_q;
-  reg     [ MRM_STATUS_W-1:0] status_q;
-  reg                         key_req_q;
-  reg                         arm_q;
-  reg                         bound_q;
-  reg                         end_q;
-  reg                         fp_seen_q;
-  reg                         chk_seen_q;
-  reg     [     MRM_TS_W-1:0] frame_ts_q;
-  reg     [MRM_STROBES_W-1:0] strobes_q;
-  reg     [MRM_SAT_CNT_W-1:0] sat_count_q;
-  reg                         record_start_q;
+  reg     [             STATE_W-1:0] state_q;
+  reg     [        MRM_STATUS_W-1:0] status_q;
+  reg                                key_req_q;
+  reg                                arm_q;
+  reg                                bound_q;
+  reg                                end_q;
+  reg                                fp_seen_q;
+  reg                                chk_seen_q;
+  reg     [            MRM_TS_W-1:0] frame_ts_q;
+  reg     [       MRM_STROBES_W-1:0] strobes_q;
+  reg     [       MRM_SAT_CNT_W-1:0] sat_count_q;
+  reg                                record_start_q;
+  reg     [MRM_MET_SPAN_BEATS_W-1:0] span_beats_q;
+
+  // Tap reach of the committed set
+  reg                                committed_confined_q;
+  wire                               taps_confined;
+  wire                               committed_confined;
 
   // Counter and interrupt pulses
-  reg                         cnt_frames_q;
-  reg                         cnt_ignored_q;
-  reg                         cnt_in_job_q;
-  reg                         cnt_missed_q;
-  reg                         irq_verdict_q;
+  reg                                cnt_frames_q;
+  reg                                cnt_ignored_q;
+  reg                                cnt_in_job_q;
+  reg                                cnt_missed_q;
+  reg                                irq_verdict_q;
 
-  wire    [   MRM_DESC_W-1:0] head_desc;
-  wire    [    MRM_SEQ_W-1:0] head_seq;
-  wire    [    MRM_GEN_W-1:0] head_mf_gen;
-  wire    [    MRM_GEN_W-1:0] head_fp_gen;
-  reg     [   MRM_DESC_W-1:0] job_desc_q;
-  reg     [    MRM_SEQ_W-1:0] job_seq_q;
-  reg     [    MRM_GEN_W-1:0] job_mf_gen_q;
-  reg     [    MRM_GEN_W-1:0] job_fp_gen_q;
-  wire                        push;
-  wire                        pop;
-  wire                        head_offered;
-  wire                        marked;
-  wire                        validate_start;
-  wire                        validate_done;
-  wire                        validate_invalid;
-  wire                        tables_built;
-  wire                        admit_go;
-  wire                        bind_take;
-  wire                        results_in;
-  reg                         end_now;
-  reg     [ MRM_STATUS_W-1:0] end_status;
-  wire    [ MRM_STATUS_W-1:0] final_status;
-  wire                        record_done;
-  wire    [    MRM_REC_W-1:0] record;
-  wire                        status_ok;
-  wire                        status_no_path;
-  wire                        blocks_follow;
+  wire    [          MRM_DESC_W-1:0] head_desc;
+  wire    [           MRM_SEQ_W-1:0] head_seq;
+  wire    [           MRM_GEN_W-1:0] head_mf_gen;
+  wire    [           MRM_GEN_W-1:0] head_fp_gen;
+  wire                               head_confined;
+  reg     [          MRM_DESC_W-1:0] job_desc_q;
+  reg     [           MRM_SEQ_W-1:0] job_seq_q;
+  reg     [           MRM_GEN_W-1:0] job_mf_gen_q;
+  reg     [           MRM_GEN_W-1:0] job_fp_gen_q;
+  wire                               push;
+  wire                               pop;
+  wire                               head_offered;
+  wire                               marked;
+  wire                               validate_start;
+  wire                               validate_done;
+  wire                               validate_invalid;
+  wire                               tables_built;
+  wire                               admit_go;
+  wire                               bind_take;
+  wire                               results_in;
+  reg                                end_now;
+  reg     [        MRM_STATUS_W-1:0] end_status;
+  wire    [        MRM_STATUS_W-1:0] final_status;
+  wire                               record_done;
+  wire    [           MRM_REC_W-1:0] record;
+  wire                               status_ok;
+  wire                               status_no_path;
+  wire                               blocks_follow;
 
-  integer                     entry;
+  integer                            entry;
 
   assign push = reg_push && (count_q != FULL_COUNT);
   assign pop  = (state_q == ST_HANDOFF) && dma_rec_ready;
@@ -246,14 +273,31 @@ module mrm_seq #(
         queue_seq[entry]    <= {MRM_SEQ_W{1'b0}};
         queue_mf_gen[entry] <= {MRM_GEN_W{1'b0}};
         queue_fp_gen[entry] <= {MRM_GEN_W{1'b0}};
+        queue_confined[entry] <= 1'b1;
       end
     end else if (push) begin
-      queue_desc[tail_q]   <= reg_desc;
-      queue_seq[tail_q]    <= next_seq_q;
-      queue_mf_gen[tail_q] <= mf_gen_committed;
-      queue_fp_gen[tail_q] <= fp_gen_committed;
+      queue_desc[tail_q]     <= reg_desc;
+      queue_seq[tail_q]      <= next_seq_q;
+      queue_mf_gen[tail_q]   <= mf_gen_committed;
+      queue_fp_gen[tail_q]   <= fp_gen_committed;
+      queue_confined[tail_q] <= committed_confined;
     end
   end
+
+  // Track the reach of the last committed taps. The shadow taps hold still
+  // from a commit until the swap, so they are sampled while the tables
+  // build; later tap writes belong to the next generation.
+  assign taps_confined = ~|{mf_taps[LATE_TAPS_LSB+:LATE_TAPS_W], mf_taps[EARLY_TAPS_W-1:0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      committed_confined_q <= 1'b1;
+    end else if (mf_building) begin
+      committed_confined_q <= taps_confined;
+    end
+  end
+
+  assign committed_confined = mf_building ? taps_confined : committed_confined_q;
 
   // Step queue pointers
   always @(posedge clk or negedge rst_n) begin
@@ -282,6 +326,7 @@ module mrm_seq #(
   assign head_seq = queue_seq[head_q];
   assign head_mf_gen = queue_mf_gen[head_q];
   assign head_fp_gen = queue_fp_gen[head_q];
+  assign head_confined = queue_confined[head_q];
 
   // Copy the head job when its check starts. The copy keeps the queue's read
   // select out of every unit that decodes the descriptor.
@@ -319,12 +364,13 @@ module mrm_seq #(
   mrm_seq_validate #(
       .VERIFY(VERIFY)
   ) validate (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .start  (validate_start),
-      .desc   (head_desc),
-      .done   (validate_done),
-      .invalid(validate_invalid)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (validate_start),
+      .desc         (head_desc),
+      .taps_confined(head_confined),
+      .done         (validate_done),
+      .invalid      (validate_invalid)
   );
 
   assign validate_start = (state_q == ST_IDLE) && (count_q != 0);
@@ -480,24 +526,27 @@ module mrm_seq #(
   // Collect results and per-job counts
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fp_seen_q   <= 1'b0;
-      chk_seen_q  <= 1'b0;
-      frame_ts_q  <= {MRM_TS_W{1'b0}};
-      strobes_q   <= {MRM_STROBES_W{1'b0}};
+      fp_seen_q <= 1'b0;
+      chk_seen_q <= 1'b0;
+      frame_ts_q <= {MRM_TS_W{1'b0}};
+      strobes_q <= {MRM_STROBES_W{1'b0}};
       sat_count_q <= {MRM_SAT_CNT_W{1'b0}};
+      span_beats_q <= {MRM_MET_SPAN_BEATS_W{1'b0}};
     end else begin
       if (validate_start) begin
-        fp_seen_q   <= 1'b0;
-        chk_seen_q  <= 1'b0;
-        frame_ts_q  <= {MRM_TS_W{1'b0}};
-        strobes_q   <= {MRM_STROBES_W{1'b0}};
+        fp_seen_q <= 1'b0;
+        chk_seen_q <= 1'b0;
+        span_beats_q <= {MRM_MET_SPAN_BEATS_W{1'b0}};
+        frame_ts_q <= {MRM_TS_W{1'b0}};
+        strobes_q <= {MRM_STROBES_W{1'b0}};
         sat_count_q <= {MRM_SAT_CNT_W{1'b0}};
       end else if (state_q == ST_RUN) begin
         if (fp_done) begin
           fp_seen_q <= 1'b1;
         end
         if (chk_done) begin
-          chk_seen_q <= 1'b1;
+          chk_seen_q   <= 1'b1;
+          span_beats_q <= chk_span_beats;
         end
         if (ing_edge && !end_now && (strobes_q != {MRM_STROBES_W{1'b1}})) begin
           strobes_q <= strobes_q + 1'b1;
@@ -517,33 +566,34 @@ module mrm_seq #(
   mrm_seq_record #(
       .VERIFY(VERIFY)
   ) record_former (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (record_start_q),
-      .done          (record_done),
-      .record        (record),
-      .job_seq       (job_seq_q),
-      .job_tag       (job_desc_q[MRM_D_TAG_LSB+:MRM_D_TAG_W]),
-      .job_sts_offset(job_desc_q[MRM_D_STS_OFFSET_LSB+:MRM_D_STS_OFFSET_W]),
-      .job_status    (final_status),
-      .job_bound     (bound_q),
-      .job_frame_ts  (frame_ts_q),
-      .job_strobes   (strobes_q),
-      .job_sat_count (sat_count_q),
-      .fp_q10        (fp_q10),
-      .fp_peak_lag   (fp_peak_lag),
-      .fp_floor      (fp_floor),
-      .fp_thr        (fp_thr),
-      .sch_resid_q10 (sch_resid_q10),
-      .chk_reason    (chk_reason),
-      .chk_n         (chk_n),
-      .chk_e_fp      (chk_e_fp),
-      .chk_early     (chk_early),
-      .chk_agree     (chk_agree),
-      .chk_disp      (chk_disp),
-      .chk_cnt       (chk_cnt),
-      .chk_t_i       (chk_t_i),
-      .chk_t_q       (chk_t_q)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (record_start_q),
+      .done           (record_done),
+      .record         (record),
+      .job_seq        (job_seq_q),
+      .job_tag        (job_desc_q[MRM_D_TAG_LSB+:MRM_D_TAG_W]),
+      .job_sts_offset (job_desc_q[MRM_D_STS_OFFSET_LSB+:MRM_D_STS_OFFSET_W]),
+      .job_status     (final_status),
+      .job_bound      (bound_q),
+      .job_frame_ts   (frame_ts_q),
+      .job_strobes    (strobes_q),
+      .job_sat_count  (sat_count_q),
+      .fp_q10         (fp_q10),
+      .fp_peak_lag    (fp_peak_lag),
+      .fp_floor       (fp_floor),
+      .fp_thr         (fp_thr),
+      .sch_resid_q10  (sch_resid_q10),
+      .chk_reason     (chk_reason),
+      .chk_span_reason(chk_span_reason),
+      .chk_n          (chk_n),
+      .chk_e_fp       (chk_e_fp),
+      .chk_early      (chk_early),
+      .chk_agree      (chk_agree),
+      .chk_disp       (chk_disp),
+      .chk_cnt        (chk_cnt),
+      .chk_t_i        (chk_t_i),
+      .chk_t_q        (chk_t_q)
   );
 
   assign status_ok = (seq_rec_data[MRM_R_STATUS_LSB+:MRM_STATUS_W] == MRM_ST_OK);
@@ -594,6 +644,7 @@ module mrm_seq #(
   assign blocks_follow = status_ok || status_no_path;
   assign seq_rec_snap = job_desc_q[MRM_D_SNAP_EN_LSB] && (VERIFY == 0) && blocks_follow;
   assign seq_rec_met = job_desc_q[MRM_D_MET_EN_LSB] && blocks_follow;
+  assign seq_rec_met_beats = status_ok ? span_beats_q : {MRM_MET_SPAN_BEATS_W{1'b0}};
   assign seq_rec_window = job_desc_q[MRM_D_WINDOW_LSB+:MRM_D_WINDOW_W];
   assign seq_rec_snap_addr = job_desc_q[MRM_D_SNAP_ADDR_LSB+:MRM_AXI_ADDR_W];
   assign seq_rec_met_addr = job_desc_q[MRM_D_MET_ADDR_LSB+:MRM_AXI_ADDR_W];

@@ -22,6 +22,7 @@ module mrm_seq_record #(
     fp_thr,
     sch_resid_q10,
     chk_reason,
+    chk_span_reason,
     chk_n,
     chk_e_fp,
     chk_early,
@@ -59,6 +60,7 @@ module mrm_seq_record #(
 
   // Checker
   input wire [MRM_CHK_REASON_W-1:0] chk_reason;
+  input wire [MRM_SPAN_REASON_W-1:0] chk_span_reason;
   input wire [MRM_CHECKED_W-1:0] chk_n;
   input wire [MRM_ENERGY_W-1:0] chk_e_fp;
   input wire [MRM_ENERGY_W-1:0] chk_early;
@@ -204,7 +206,11 @@ module mrm_seq_record #(
   assign fp_valid = status_ok && (VERIFY == 0);
   assign fp_stats_valid = (status_ok || status_no_path) && (VERIFY == 0);
   assign resid_valid = status_ok || status_no_path;
-  assign reason = {status_no_path, status_ok ? chk_reason : {MRM_CHK_REASON_W{1'b0}}};
+  assign reason = {
+    status_ok ? chk_span_reason : {MRM_SPAN_REASON_W{1'b0}},
+    status_no_path,
+    status_ok ? chk_reason : {MRM_CHK_REASON_W{1'b0}}
+  };
   assign pass = status_ok && (reason == {MRM_REASON_W{1'b0}});
 
   // Pack the record

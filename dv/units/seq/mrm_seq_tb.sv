@@ -55,6 +55,8 @@ module mrm_seq_tb;
     logic      [  31:0] thr;
     logic      [  15:0] resid;
     logic      [   5:0] reason;
+    logic      [   2:0] span_reason;
+    logic      [   4:0] span_beats;
     logic      [  15:0] n;
     logic      [  31:0] e_fp;
     logic      [  31:0] early;
@@ -112,6 +114,9 @@ module mrm_seq_tb;
   logic          chk_done;
   logic          chk_overrun;
   logic [   5:0] chk_reason;
+  logic [   2:0] chk_span_reason;
+  logic [   4:0] chk_span_beats;
+  logic [ 127:0] mf_taps;
   logic [  15:0] chk_n;
   logic [  31:0] chk_e_fp;
   logic [  31:0] chk_early;
@@ -127,6 +132,7 @@ module mrm_seq_tb;
   logic [ 511:0] rec_data;
   logic          rec_snap;
   logic          rec_met;
+  logic [   4:0] rec_met_beats;
   logic [  10:0] rec_window;
   logic [  63:0] rec_snap_addr;
   logic [  63:0] rec_met_addr;
@@ -163,6 +169,7 @@ module mrm_seq_tb;
       .mf_building      (mf_building),
       .fp_gen_committed (fp_gen_committed),
       .fp_building      (fp_building),
+      .mf_taps          (mf_taps),
       .seq_key_req      (key_req),
       .sts_key_ack      (key_ack),
       .sts_key_ok       (key_ok),
@@ -183,6 +190,8 @@ module mrm_seq_tb;
       .chk_done         (chk_done),
       .chk_overrun      (chk_overrun),
       .chk_reason       (chk_reason),
+      .chk_span_reason  (chk_span_reason),
+      .chk_span_beats   (chk_span_beats),
       .chk_n            (chk_n),
       .chk_e_fp         (chk_e_fp),
       .chk_early        (chk_early),
@@ -198,6 +207,7 @@ module mrm_seq_tb;
       .seq_rec_data     (rec_data),
       .seq_rec_snap     (rec_snap),
       .seq_rec_met      (rec_met),
+      .seq_rec_met_beats(rec_met_beats),
       .seq_rec_window   (rec_window),
       .seq_rec_snap_addr(rec_snap_addr),
       .seq_rec_met_addr (rec_met_addr),
@@ -356,6 +366,8 @@ module mrm_seq_tb;
     put(desc, 17, 24, 6, random_range(0, pre_offset));
     put(desc, 22, 0, 3, 0);
     put(desc, 24, 0, 3, 0);
+    // Leave the span check off, so that its random fields are ignored
+    put(desc, 30, 0, 1, 0);
     if (!break_one) return desc;
     case (random_range(
         0, 17
@@ -424,7 +436,7 @@ module mrm_seq_tb;
   function automatic logic [511:0] expected_record(Job job, logic [15:0] seq);
     logic [511:0] rec = '0;
     logic [7:0] status;
-    logic [6:0] reason;
+    logic [9:0] reason;
     logic [63:0] ts;
     bit fp_fields;
     if (job.aborted) status = StAborted;
@@ -439,13 +451,13 @@ module mrm_seq_tb;
         default: status = StOk;
       endcase
     end
-    reason = 7'd0;
-    if (status == StOk) reason[5:0] = job.reason;
+    reason = 10'd0;
+    if (status == StOk) reason = {job.span_reason, 1'b0, job.reason};
     if (status == StNoPath) reason[6] = 1'b1;
     rec[15:0] = seq;
     rec[23:16] = status;
     rec[24] = (status == StOk) && (reason == 0);
-    rec[38:32] = reason;
+    rec[41:32] = reason;
     rec[63:48] = job.desc[32*5+16+:16];
     if (job.bound) begin
       rec[64+:48]  = job.frame_ts;
@@ -519,6 +531,10 @@ module mrm_seq_tb;
                 rec_met !== (blocks && job.desc[9]) || rec_window !== job.desc[32+:11] ||
                 rec_snap_addr !== job.desc[32*22+:64] || rec_met_addr !== job.desc[32*24+:64]) begin
               fail($sformatf("job %0d: block request fields wrong", job.index));
+            end
+            if (rec_met_beats !== ((want[23:16] == StOk) ? job.span_beats : 5'd0)) begin
+              fail($sformatf("job %0d: %0d span metrics beats, expected %0d", job.index,
+                             rec_met_beats, (want[23:16] == StOk) ? job.span_beats : 5'd0));
             end
           end
           if ((rec_snap || rec_met)) src_busy_left = random_range(3, 40);
@@ -685,6 +701,8 @@ module mrm_seq_tb;
       job.thr = random32();
       job.resid = 16'(random_range(-512, 512));
       job.reason = chance(50) ? 6'd0 : 6'(random32());
+      job.span_reason = chance(50) ? 3'd0 : 3'(random32());
+      job.span_beats = chance(30) ? 5'd0 : 5'(random_range(2, 16));
       job.n = 16'(random32());
       job.e_fp = random32();
       job.early = random32();
@@ -699,6 +717,8 @@ module mrm_seq_tb;
       fp_floor = job.floor_value;
       fp_thr = job.thr;
       chk_reason = job.reason;
+      chk_span_reason = job.span_reason;
+      chk_span_beats = job.span_beats;
       chk_n = job.n;
       chk_e_fp = job.e_fp;
       chk_early = job.early;
@@ -1096,6 +1116,71 @@ module mrm_seq_tb;
     wait_drained();
   endtask
 
+  // Commit a tap set as the matched filter does: the generation steps and the
+  // taps hold still while the tables build
+  task automatic commit_taps(logic [127:0] taps);
+    while (mf_building) tick();
+    mf_taps = taps;
+    mf_gen_committed = mf_gen_committed + 1'b1;
+    mf_building = 1'b1;
+    build_hold = random_range(1, 20);
+    tick();
+    while (mf_building) tick();
+  endtask
+
+  // One descriptor per span rule on each side of its boundary, with the
+  // verdict of the reference model. Tap writes that are not committed follow
+  // every commit, so the job must use the reach of the committed set.
+  task automatic test_span_rules();
+    string path;
+    string name;
+    int file;
+    int count;
+    int invalid;
+    int cases;
+    logic [127:0] taps;
+    logic [127:0] committed;
+    logic [1023:0] desc;
+    if (!$value$plusargs("span_cases=%s", path)) begin
+      fail("no +span_cases file given");
+      return;
+    end
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    $display("test: span validation rules from %s", path);
+    cases = 0;
+    committed = mf_taps;
+    while (!$feof(
+        file
+    )) begin
+      Job job;
+      count = $fscanf(file, "%s %d %h %h\n", name, invalid, taps, desc);
+      if (count != 4) break;
+      if (taps !== committed) begin
+        commit_taps(taps);
+        committed = taps;
+      end
+      mf_taps = chance(50) ? {random32(), random32(), random32(), random32()} : committed;
+      job = new_job(SC_OK);
+      job.desc = desc;
+      job.desc[32*5+16+:16] = 16'(pushed);
+      job.invalid = invalid[0];
+      $display("span case %s: job %0d, %s", name, job.index, invalid ? "INVALID" : "valid");
+      push_job(job);
+      cases++;
+      if (cases % 4 == 0) wait_drained();
+    end
+    $fclose(file);
+    wait_drained();
+    checks++;
+    if (cases < 20) fail($sformatf("only %0d span cases read from %s", cases, path));
+    else $display("test: %0d span cases pushed", cases);
+    commit_taps('0);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1133,6 +1218,8 @@ module mrm_seq_tb;
     ing_sat_count = '0;
     {fp_q10, fp_peak_lag, fp_floor, fp_thr} = '0;
     {chk_reason, chk_n, chk_e_fp, chk_early, chk_agree, chk_disp, chk_cnt, chk_t_i, chk_t_q} = '0;
+    {chk_span_reason, chk_span_beats} = '0;
+    mf_taps = '0;
     fp_busy = 1'b0;
     resid_valid = 1'b0;
     resid_q10 = '0;
@@ -1158,6 +1245,7 @@ module mrm_seq_tb;
     test_reset();
     test_block_addresses();
     test_dc_offsets();
+    test_span_rules();
     repeat (20) tick();
 
     // Totals
