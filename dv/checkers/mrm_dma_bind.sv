@@ -28,5 +28,9 @@ bind mrm_dma mrm_dma_checker dma_checker (
     .beat_push     (fetch.push_valid),
     .beat_room     (fetch.fifo_in_ready),
     .dma_rd_req    (dma_rd_req),
-    .cor_lane_valid(cor_lane_valid)
+    .cor_lane_valid(cor_lane_valid),
+    .dma_met_req   (dma_met_req),
+    .dma_met_idx   (dma_met_idx),
+    .chk_met_valid (chk_met_valid),
+    .met_beats     (met_beats_q)
 );

@@ -28,7 +28,11 @@ module mrm_dma_checker (
     input logic        beat_push,
     input logic        beat_room,
     input logic        dma_rd_req,
-    input logic        cor_lane_valid
+    input logic        cor_lane_valid,
+    input logic        dma_met_req,
+    input logic [ 7:0] dma_met_idx,
+    input logic        chk_met_valid,
+    input logic [10:0] met_beats
 );
 
   // Check nothing before the first clock edge that sees reset. From random
@@ -48,6 +52,7 @@ module mrm_dma_checker (
   int unsigned beats_owed;
   int unsigned awaiting_response;
   int unsigned lanes_owed;
+  int unsigned met_owed;
 
   // Track bursts, data beats and responses
   always_ff @(posedge clk or negedge rst_n) begin
@@ -56,6 +61,7 @@ module mrm_dma_checker (
       beats_owed        <= 0;
       awaiting_response <= 0;
       lanes_owed        <= 0;
+      met_owed          <= 0;
     end else begin
       bursts_open <= bursts_open + (m_axi_awvalid && m_axi_awready) -
           (m_axi_wvalid && m_axi_wready && m_axi_wlast);
@@ -64,6 +70,7 @@ module mrm_dma_checker (
       awaiting_response <= awaiting_response + (m_axi_awvalid && m_axi_awready) -
           (m_axi_bvalid && m_axi_bready);
       lanes_owed <= lanes_owed + dma_rd_req - cor_lane_valid;
+      met_owed <= met_owed + dma_met_req - chk_met_valid;
     end
   end
 
@@ -133,5 +140,20 @@ module mrm_dma_checker (
 
   mrm_dma_lane_credit :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) lanes_owed <= 8);
+
+  // Metrics block of 128 beats and up to 16 span beats
+  mrm_dma_met_length :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      met_beats >= 11'd128 && met_beats <= 11'd144);
+
+  mrm_dma_met_idx_range :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      dma_met_req |-> {3'd0, dma_met_idx} < met_beats);
+
+  mrm_dma_met_owed :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) chk_met_valid |-> met_owed != 0);
+
+  mrm_dma_met_credit :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) met_owed <= 8);
 
 endmodule

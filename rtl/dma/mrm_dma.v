@@ -13,6 +13,7 @@ module mrm_dma #(
     seq_rec_data,
     seq_rec_snap,
     seq_rec_met,
+    seq_rec_met_beats,
     seq_rec_window,
     seq_rec_snap_addr,
     seq_rec_met_addr,
@@ -73,6 +74,7 @@ module mrm_dma #(
   input wire [MRM_REC_W-1:0] seq_rec_data;
   input wire seq_rec_snap;
   input wire seq_rec_met;
+  input wire [MRM_MET_SPAN_BEATS_W-1:0] seq_rec_met_beats;
   input wire [MRM_D_WINDOW_W-1:0] seq_rec_window;
   input wire [MRM_AXI_ADDR_W-1:0] seq_rec_snap_addr;
   input wire [MRM_AXI_ADDR_W-1:0] seq_rec_met_addr;
@@ -170,6 +172,8 @@ module mrm_dma #(
   reg  [     MRM_REC_W-1:0] record_q;
   reg                       snap_q;
   reg                       met_q;
+  reg  [       BEATS_W-1:0] met_beats_q;
+  wire [       BEATS_W-1:0] met_total;
   reg  [MRM_D_WINDOW_W-1:0] window_q;
   reg  [        ADDR_W-1:0] snap_addr_q;
   reg  [        ADDR_W-1:0] met_addr_q;
@@ -236,10 +240,13 @@ module mrm_dma #(
   assign ring_after = (ring_next2_q + 1'b1 == reg_ring_size) ? {MRM_RING_IDX_W{1'b0}} :
       ring_next2_q + 1'b1;
 
+  // Add the span beats to the metrics block
+  assign met_total = MET_BEATS + {{(BEATS_W - MRM_MET_SPAN_BEATS_W) {1'b0}}, seq_rec_met_beats};
+
   // Trailer of the data block just written
   assign blk_trailer = {
     {COUNT_PAD_W{1'b0}},
-    (state_q == ST_SNAP_TRAILER) ? window_q : MET_BEATS,
+    (state_q == ST_SNAP_TRAILER) ? window_q : met_beats_q,
     TRAILER_MARK,
     {ERROR_PAD_W{1'b0}},
     blk_err,
@@ -253,6 +260,7 @@ module mrm_dma #(
       record_q        <= {MRM_REC_W{1'b0}};
       snap_q          <= 1'b0;
       met_q           <= 1'b0;
+      met_beats_q     <= MET_BEATS;
       window_q        <= {MRM_D_WINDOW_W{1'b0}};
       snap_addr_q     <= {ADDR_W{1'b0}};
       met_addr_q      <= {ADDR_W{1'b0}};
@@ -272,6 +280,7 @@ module mrm_dma #(
             record_q        <= seq_rec_data;
             snap_q          <= seq_rec_snap;
             met_q           <= seq_rec_met;
+            met_beats_q     <= met_total;
             window_q        <= seq_rec_window;
             snap_addr_q     <= seq_rec_snap_addr;
             met_addr_q      <= seq_rec_met_addr;
@@ -324,7 +333,7 @@ module mrm_dma #(
               blk_start    <= 1'b1;
               blk_continue <= 1'b0;
               blk_src      <= SRC_METRICS;
-              blk_beats    <= MET_BEATS;
+              blk_beats    <= met_beats_q;
               blk_addr     <= met_addr_q;
               state_q      <= ST_METRICS;
             end else begin
@@ -349,7 +358,7 @@ module mrm_dma #(
               blk_start    <= 1'b1;
               blk_continue <= 1'b0;
               blk_src      <= SRC_METRICS;
-              blk_beats    <= MET_BEATS;
+              blk_beats    <= met_beats_q;
               blk_addr     <= met_addr_q;
               state_q      <= ST_METRICS;
             end else begin

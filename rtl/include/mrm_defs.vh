@@ -320,7 +320,7 @@ localparam integer MRM_RING_IDX_W = 16;
 localparam integer MRM_DMA_KIND_W = 2;
 localparam integer MRM_DMA_BEATS_W = 11;
 localparam integer MRM_MET_BEATS = 128;
-localparam integer MRM_MET_IDX_W = 7;
+localparam integer MRM_MET_IDX_W = 8;
 localparam integer MRM_MET_SPAN_BEATS_MAX = 16;
 localparam integer MRM_MET_SPAN_BEATS_W = 5;
 

@@ -12,6 +12,7 @@ module mrm_dma_scoreboard #(
     input logic   [                 511:0] seq_rec_data,
     input logic                            seq_rec_snap,
     input logic                            seq_rec_met,
+    input logic   [                   4:0] seq_rec_met_beats,
     input logic   [                  10:0] seq_rec_window,
     input logic   [                  63:0] seq_rec_snap_addr,
     input logic   [                  63:0] seq_rec_met_addr,
@@ -26,7 +27,7 @@ module mrm_dma_scoreboard #(
     input logic   [     $clog2(LANES)-1:0] dma_rd_lane,
     input logic                            cor_lane_valid,
     input logic                            dma_met_req,
-    input logic   [                   6:0] dma_met_idx,
+    input logic   [                   7:0] dma_met_idx,
     input logic                            chk_met_valid,
     input logic                            dma_irq_rec_written,
     input logic                            dma_irq_block_done,
@@ -111,7 +112,7 @@ module mrm_dma_scoreboard #(
   int                         src_hold_max = 0;
   bit                         reset_flagged = 1'b0;
   int                         src_uid = -1;
-  logic       [MET_BEATS-1:0] met_seen;
+  logic   [MET_BEATS_MAX-1:0] met_seen;
   bit                         free_expected_prev = 1'b0;
   int                         free_stable = 0;
   longint                     last_progress = 0;
@@ -121,6 +122,8 @@ module mrm_dma_scoreboard #(
   int                         cov_abandoned = 0;
   int                         cov_snapshots = 0;
   int                         cov_metrics = 0;
+  int                         cov_metrics_span = 0;
+  int                         cov_metrics_longest = 0;
   int                         cov_split_4k = 0;
   int                         cov_err_seg                [SEGMENTS];
   int                         cov_adv_after_err = 0;
@@ -172,7 +175,7 @@ module mrm_dma_scoreboard #(
     if (src_uid < 0) return 1'b1;
     job = jobs[src_uid];
     if (job.snap && lanes_seen != job.window) return 1'b0;
-    if (job.met && !(&met_seen)) return 1'b0;
+    if (job.met && met_seen != (MET_BEATS_MAX'(1) << job.met_beats) - 1'b1) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -521,7 +524,8 @@ module mrm_dma_scoreboard #(
             reg_ring_base + 64'(64 * int'(sb_slot)),
             seq_rec_snap_addr,
             seq_rec_met_addr,
-            int'(sb_slot)
+            int'(sb_slot),
+            seq_rec_met ? int'(seq_rec_met_beats) : 0
         );
         jobs.push_back(job);
         sb_slot = (int'(sb_slot) + 1 == int'(reg_ring_size)) ? '0 : sb_slot + 16'd1;
@@ -621,6 +625,8 @@ module mrm_dma_scoreboard #(
                 block_done_queue.push_back(cycle);
               if (seg == SEG_SNAP_TRAILER) cov_snapshots++;
               if (seg == SEG_MET_TRAILER) cov_metrics++;
+              if (seg == SEG_MET_TRAILER && job.met_beats > MET_BEATS) cov_metrics_span++;
+              if (seg == SEG_MET_TRAILER && job.met_beats == MET_BEATS_MAX) cov_metrics_longest++;
             end
             if (job_done(job) && !job.complete) begin
               job.complete = 1'b1;
@@ -657,6 +663,9 @@ module mrm_dma_scoreboard #(
       if (dma_met_req) begin
         if (src_uid < 0 || !jobs[src_uid].met)
           fail($sformatf("metrics beat %0d read with no metrics block to write", dma_met_idx));
+        else if (int'(dma_met_idx) >= jobs[src_uid].met_beats)
+          fail($sformatf("metrics beat %0d read past the block's %0d beats", dma_met_idx,
+                         jobs[src_uid].met_beats));
         met_requests.push_back(int'(dma_met_idx));
       end
       if (chk_met_valid && met_requests.size() != 0) met_seen[met_requests.pop_front()] = 1'b1;
@@ -689,6 +698,8 @@ module mrm_dma_scoreboard #(
     require_cover("records finished", cov_jobs_done);
     require_cover("snapshots finished", cov_snapshots);
     require_cover("metrics blocks finished", cov_metrics);
+    require_cover("metrics blocks with span beats", cov_metrics_span);
+    require_cover("metrics blocks of 144 beats", cov_metrics_longest);
     require_cover("BLOCK_DONE pulses", cov_block_done);
     require_cover("bursts split at 4 KB", cov_split_4k);
     for (int seg = 0; seg < SEGMENTS; seg++)

@@ -19,7 +19,7 @@ module mrm_dma_src_stub #(
     output logic [      25:0] cor_lane_i,
     output logic [      25:0] cor_lane_q,
     input  logic              dma_met_req,
-    input  logic [       6:0] dma_met_idx,
+    input  logic [       7:0] dma_met_idx,
     output logic              chk_met_valid,
     output logic [      63:0] chk_met_data
 );
@@ -38,7 +38,7 @@ module mrm_dma_src_stub #(
   logic        cor_stage_valid   [MAX_LATENCY];
   int          cor_stage_lag     [MAX_LATENCY];
   logic        met_stage_valid   [MAX_LATENCY];
-  logic [ 6:0] met_stage_idx     [MAX_LATENCY];
+  logic [ 7:0] met_stage_idx     [MAX_LATENCY];
 
   initial begin
     if (!$value$plusargs("cor_lat=%d", cor_latency)) cor_latency = 1;
@@ -54,7 +54,7 @@ module mrm_dma_src_stub #(
     logic       cor_out_valid;
     int         cor_out_lag;
     logic       met_out_valid;
-    logic [6:0] met_out_idx;
+    logic [7:0] met_out_idx;
     if (!rst_n) begin
       for (int stage = 0; stage < MAX_LATENCY; stage++) begin
         cor_stage_valid[stage] = 1'b0;

@@ -47,6 +47,7 @@ module mrm_dma_tb #(
   logic [MRM_REC_W-1:0] seq_rec_data = '0;
   logic                 seq_rec_snap = 1'b0;
   logic                 seq_rec_met = 1'b0;
+  logic [          4:0] seq_rec_met_beats = '0;
   logic [         10:0] seq_rec_window = '0;
   logic [         63:0] seq_rec_snap_addr = '0;
   logic [         63:0] seq_rec_met_addr = '0;
@@ -63,7 +64,7 @@ module mrm_dma_tb #(
   logic [         25:0] cor_lane_i;
   logic [         25:0] cor_lane_q;
   logic                 dma_met_req;
-  logic [          6:0] dma_met_idx;
+  logic [          7:0] dma_met_idx;
   logic                 chk_met_valid;
   logic [         63:0] chk_met_data;
   logic                 dma_irq_rec_written;
@@ -104,6 +105,7 @@ module mrm_dma_tb #(
       .seq_rec_data       (seq_rec_data),
       .seq_rec_snap       (seq_rec_snap),
       .seq_rec_met        (seq_rec_met),
+      .seq_rec_met_beats  (seq_rec_met_beats),
       .seq_rec_window     (seq_rec_window),
       .seq_rec_snap_addr  (seq_rec_snap_addr),
       .seq_rec_met_addr   (seq_rec_met_addr),
@@ -211,6 +213,7 @@ module mrm_dma_tb #(
       .seq_rec_data       (seq_rec_data),
       .seq_rec_snap       (seq_rec_snap),
       .seq_rec_met        (seq_rec_met),
+      .seq_rec_met_beats  (seq_rec_met_beats),
       .seq_rec_window     (seq_rec_window),
       .seq_rec_snap_addr  (seq_rec_snap_addr),
       .seq_rec_met_addr   (seq_rec_met_addr),
@@ -357,6 +360,12 @@ module mrm_dma_tb #(
     seq_rec_data <= data;
     seq_rec_snap <= snap;
     seq_rec_met <= met;
+    // Span beats after the 128, from none to the most
+    case ($urandom_range(0, 3))
+      0: seq_rec_met_beats <= 5'd0;
+      1: seq_rec_met_beats <= 5'(MET_SPAN_BEATS_MAX);
+      default: seq_rec_met_beats <= 5'($urandom_range(2, MET_SPAN_BEATS_MAX));
+    endcase
     seq_rec_window <= snap ? 11'(window) : 11'($urandom);
     seq_rec_snap_addr <= snap ? block_address(offer_index, 1) : {$urandom, $urandom};
     seq_rec_met_addr <= met ? block_address(offer_index, 2) : {$urandom, $urandom};

@@ -12,6 +12,8 @@ package mrm_dma_tb_pkg;
 
   localparam int REC_BEATS = 8;
   localparam int MET_BEATS = 128;
+  localparam int MET_SPAN_BEATS_MAX = 16;
+  localparam int MET_BEATS_MAX = MET_BEATS + MET_SPAN_BEATS_MAX;
   localparam int CIR_W = 26;
 
   localparam logic [7:0] TRAILER_MARK = 8'hA5;
@@ -87,6 +89,7 @@ package mrm_dma_tb_pkg;
     logic [63:0] key;
     bit snap;
     bit met;
+    int met_beats;
     int window;
     int slot;
     logic [63:0] seg_base[SEGMENTS];
@@ -100,24 +103,25 @@ package mrm_dma_tb_pkg;
 
     function new(int uid_value, logic [511:0] data_value, bit snap_value, bit met_value,
                  int window_value, logic [63:0] ring_address, logic [63:0] snap_address,
-                 logic [63:0] met_address, int slot_value);
+                 logic [63:0] met_address, int slot_value, int span_beats_value);
       uid = uid_value;
       data = data_value;
       seq = data_value[15:0];
       key = record_key(data_value);
       snap = snap_value;
       met = met_value;
+      met_beats = MET_BEATS + span_beats_value;
       window = window_value;
       slot = slot_value;
       seg_base[SEG_RECORD] = ring_address;
       seg_base[SEG_SNAP] = snap_address;
       seg_base[SEG_SNAP_TRAILER] = snap_address + 64'(8 * window_value);
       seg_base[SEG_MET] = met_address;
-      seg_base[SEG_MET_TRAILER] = met_address + 64'(8 * MET_BEATS);
+      seg_base[SEG_MET_TRAILER] = met_address + 64'(8 * met_beats);
       seg_total[SEG_RECORD] = REC_BEATS;
       seg_total[SEG_SNAP] = snap ? window_value : 0;
       seg_total[SEG_SNAP_TRAILER] = snap ? 1 : 0;
-      seg_total[SEG_MET] = met ? MET_BEATS : 0;
+      seg_total[SEG_MET] = met ? met_beats : 0;
       seg_total[SEG_MET_TRAILER] = met ? 1 : 0;
       for (int seg = 0; seg < SEGMENTS; seg++) begin
         seg_issued[seg] = 0;
