@@ -21,5 +21,10 @@ bind mrm_sched mrm_sched_checker sched_checker (
     .queue_ready    (evbuf.queue_ready),
     .blk            (blk_q),
     .neg_s1         (neg_s1),
-    .event_s2       (event_s2)
+    .event_s2       (event_s2),
+    .sch_jit_valid  (sch_jit_valid),
+    .sch_jit_s1     (sch_jit_s1),
+    .sch_jit_s2     (sch_jit_s2),
+    .jit_clear      (jit_clear),
+    .n_checked      (n_checked_q)
 );

@@ -25,7 +25,12 @@ module mrm_sched_checker #(
     input logic [     1:0] queue_ready,
     input logic [   127:0] blk,
     input logic            neg_s1,
-    input logic [EV_W-1:0] event_s2
+    input logic [EV_W-1:0] event_s2,
+    input logic            sch_jit_valid,
+    input logic [    30:0] sch_jit_s1,
+    input logic [    44:0] sch_jit_s2,
+    input logic            jit_clear,
+    input logic [    14:0] n_checked
 );
 
   // Check nothing before the first clock edge that sees reset. From random
@@ -147,6 +152,27 @@ module mrm_sched_checker #(
       sch_resid_q10
   ) <= 512)
   else $error("mrm_sched %m: RESID_Q10 %0d out of range", $signed(sch_resid_q10));
+
+  // The residual sums hold once final, and stay inside the bounds that N
+  // residuals of at most half a sample allow
+  a_jit_hold :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      sch_jit_valid && !jit_clear |=> sch_jit_valid && $stable(sch_jit_s1) && $stable(sch_jit_s2))
+  else $error("mrm_sched %m: residual sums changed after they were final");
+
+  a_jit_bound :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sch_jit_valid |->
+      longint'($signed(sch_jit_s1)) <= (longint'(n_checked) <<< 15) &&
+      longint'($signed(sch_jit_s1)) >= -(longint'(n_checked) <<< 15) &&
+      longint'(sch_jit_s2) <= (longint'(n_checked) <<< 30))
+  else $error("mrm_sched %m: residual sums %0d and %0d past the bound of %0d pulses",
+              $signed(sch_jit_s1), sch_jit_s2, n_checked);
+
+  a_jit_spread :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sch_jit_valid |->
+      longint'($signed(sch_jit_s1)) * longint'($signed(sch_jit_s1)) <=
+      longint'(n_checked) * longint'(sch_jit_s2))
+  else $error("mrm_sched %m: S1 squared exceeds N times S2");
 
   // Keystream blocks are taken only when offered
   c_block_taken :

@@ -19,10 +19,14 @@ module mrm_sched (
     sch_span_end,
     sch_resid_valid,
     sch_resid_q10,
-    sch_n_checked
+    sch_n_checked,
+    sch_jit_valid,
+    sch_jit_s1,
+    sch_jit_s2
 );
 
   `include "mrm_defs.vh"
+  `include "mrm_span_defs.vh"
 
   localparam integer BLK_W = 128;
   localparam integer BLK_BIT_W = 7;
@@ -61,6 +65,9 @@ module mrm_sched (
   output wire sch_resid_valid;
   output wire [RESID_W-1:0] sch_resid_q10;
   output wire [RESID_W-1:0] sch_n_checked;
+  output wire sch_jit_valid;
+  output wire [MRM_JIT_S1_W-1:0] sch_jit_s1;
+  output wire [MRM_JIT_S2_W-1:0] sch_jit_s2;
 
   // Descriptor fields
   wire [   MRM_D_SPACING_W-1:0] desc_spacing;
@@ -140,6 +147,8 @@ module mrm_sched (
 
   wire                          resid_valid;
   wire                          resid_clear;
+  wire                          jit_valid;
+  wire                          jit_clear;
 
   assign desc_spacing = seq_desc[MRM_D_SPACING_LSB+:MRM_D_SPACING_W];
   assign desc_nseg = seq_desc[MRM_D_NSEG_LSB+:MRM_D_NSEG_W];
@@ -484,6 +493,23 @@ module mrm_sched (
       .resid_q10  (sch_resid_q10)
   );
 
+  // Sum the residual spread over the checked pulses, kept like the mean
+  assign jit_clear = start || (seq_end && !jit_valid);
+
+  mrm_sched_jitter jitter (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (jit_clear),
+      .in_valid (event_write),
+      .in_add   (cir_s2),
+      .in_last  (last_s2),
+      .in_resid (resid_s2),
+      .jit_valid(jit_valid),
+      .jit_s1   (sch_jit_s1),
+      .jit_s2   (sch_jit_s2)
+  );
+
+  assign sch_jit_valid   = jit_valid;
   assign sch_resid_valid = resid_valid;
   assign sch_n_checked   = {{(RESID_W - COUNT_W) {1'b0}}, n_checked_q};
 

@@ -5,6 +5,7 @@
 module mrm_sched_tb;
 
   `include "mrm_defs.vh"
+  `include "mrm_span_defs.vh"
 
   localparam int BlockBits = 128;
   localparam int BufferDepth = 256;
@@ -30,6 +31,9 @@ module mrm_sched_tb;
     bit    check_scrub;
     bit    check_rate;
     int    chk_lag;
+    bit    model_sums;
+    longint model_s1;
+    longint model_s2;
   } job_t;
 
   logic                  clk;
@@ -51,6 +55,9 @@ module mrm_sched_tb;
   logic                  sch_resid_valid;
   logic [          15:0] sch_resid_q10;
   logic [          15:0] sch_n_checked;
+  logic                  sch_jit_valid;
+  logic [MRM_JIT_S1_W-1:0] sch_jit_s1;
+  logic [MRM_JIT_S2_W-1:0] sch_jit_s2;
 
   mrm_sched dut (
       .clk            (clk),
@@ -71,7 +78,10 @@ module mrm_sched_tb;
       .sch_span_end   (sch_span_end),
       .sch_resid_valid(sch_resid_valid),
       .sch_resid_q10  (sch_resid_q10),
-      .sch_n_checked  (sch_n_checked)
+      .sch_n_checked  (sch_n_checked),
+      .sch_jit_valid  (sch_jit_valid),
+      .sch_jit_s1     (sch_jit_s1),
+      .sch_jit_s2     (sch_jit_s2)
   );
 
   initial clk = 1'b0;
@@ -315,6 +325,9 @@ module mrm_sched_tb;
   int                   exp_resid;
   int                   exp_span;
   int                   exp_n;
+  longint               exp_s1;
+  longint               exp_s2;
+  int                   sums_checked;
   int                   slips;
   int                   gap_slips;
 
@@ -400,6 +413,8 @@ module mrm_sched_tb;
     q = n >> 6;
     rem = n % 64;
     rsum = 0;
+    exp_s1 = 0;
+    exp_s2 = 0;
     slips = 0;
     gap_slips = 0;
     p = 0;
@@ -450,6 +465,10 @@ module mrm_sched_tb;
         ev[MRM_EV_SEG_FIRST_LSB] = (i == 0);
         expected.push_back(ev);
         if (chk) begin
+          longint value;
+          value = r[p] >>> 14;
+          exp_s1 += value;
+          exp_s2 += value * value;
           rsum += r[p];
           checked_idx++;
         end
@@ -514,6 +533,9 @@ module mrm_sched_tb;
     j.check_scrub = 0;
     j.check_rate = 0;
     j.chk_lag = 0;
+    j.model_sums = 0;
+    j.model_s1 = 0;
+    j.model_s2 = 0;
     return j;
   endfunction
 
@@ -731,13 +753,22 @@ module mrm_sched_tb;
         errors++;
         $display("  %s: span still valid after seq_end", j.name);
       end
+      if (sch_jit_valid) begin
+        errors++;
+        $display("  %s: residual sums valid after a job that ended early", j.name);
+      end
       $display("job %s: ended after %0d corr and %0d chk events", j.name, c_idx, k_idx);
       repeat (5) @(posedge clk);
       return;
     end
-    while ((c_idx < np || k_idx < np || !sch_resid_valid) && waited < JobTimeout) begin
+    while ((c_idx < np || k_idx < np || !sch_resid_valid || !sch_jit_valid) &&
+           waited < JobTimeout) begin
       @(posedge clk);
       waited++;
+      if (waited == 2 && sch_jit_valid) begin
+        errors++;
+        $display("  %s: residual sums of the previous job still valid after the start", j.name);
+      end
       if (sch_span_valid && sch_span_end !== exp_span[MRM_IDX_W-1:0]) begin
         errors++;
         $display("  %s: span end %0d, expected %0d", j.name, sch_span_end, exp_span);
@@ -764,6 +795,19 @@ module mrm_sched_tb;
       $display("  %s: RESID_Q10 %0d N %0d, expected %0d and %0d", j.name, $signed(sch_resid_q10),
                sch_n_checked, exp_resid, exp_n);
     end
+    if (j.model_sums && (exp_s1 != j.model_s1 || exp_s2 != j.model_s2)) begin
+      errors++;
+      $display("  %s: testbench sums %0d and %0d disagree with the model's %0d and %0d", j.name,
+               exp_s1, exp_s2, j.model_s1, j.model_s2);
+    end
+    if ($signed(sch_jit_s1) !== MRM_JIT_S1_W'(exp_s1) || sch_jit_s2 !== MRM_JIT_S2_W'(exp_s2)) begin
+      errors++;
+      $display("  %s: S1 %0d S2 %0d, expected %0d and %0d", j.name, $signed(sch_jit_s1),
+               sch_jit_s2, exp_s1, exp_s2);
+    end
+    sums_checked++;
+    $display("job %s: S1 %0d, S2 %0d%s", j.name, exp_s1, exp_s2,
+             j.model_sums ? ", as the model's" : "");
     if (j.check_rate && (c_last_cycle - c_first_cycle) > 2 * (np - 1) + 4) begin
       errors++;
       $display("  %s: %0d events took %0d cycles", j.name, np, c_last_cycle - c_first_cycle);
@@ -807,10 +851,50 @@ module mrm_sched_tb;
     return j;
   endfunction
 
+  // Jobs whose residual sums come from the reference model
+  task automatic run_model_jobs();
+    string path;
+    string name;
+    int file;
+    int count;
+    int jobs_read;
+    job_t j;
+    if (!$value$plusargs("jitter_cases=%s", path)) return;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      errors++;
+      $display("  cannot open %s", path);
+      return;
+    end
+    jobs_read = 0;
+    while (!$feof(
+        file
+    )) begin
+      j = default_job("");
+      count = $fscanf(file, "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n", name,
+                      j.spacing, j.nseg, j.place, j.window, j.sts_offset, j.seg_len[0],
+                      j.seg_len[1], j.seg_len[2], j.seg_len[3], j.gap[0], j.gap[1], j.gap[2],
+                      j.drift, j.model_s1, j.model_s2);
+      if (count != 16) break;
+      j.name = {"model_", name};
+      j.model_sums = 1;
+      j.c_ready_pct = 70 + $urandom % 31;
+      j.k_ready_pct = 70 + $urandom % 31;
+      run_job(j);
+      jobs_read++;
+    end
+    $fclose(file);
+    if (jobs_read < 8) begin
+      errors++;
+      $display("  only %0d model jobs read from %s", jobs_read, path);
+    end
+  endtask
+
   initial begin
     job_t j;
     int   boundary_drift[4] = '{1024, 1023, -1024, -1025};
     errors  = 0;
+    sums_checked = 0;
     cycle   = 0;
     running = 1'b0;
     // Drive a falling edge so that the asynchronous reset acts before the first clock
@@ -1010,6 +1094,8 @@ module mrm_sched_tb;
     j.drift = 4321;
     j.check_scrub = 1;
     run_job(j);
+
+    run_model_jobs();
 
     // Event buffer alone with a faster producer
     run_evbuf_alone();
