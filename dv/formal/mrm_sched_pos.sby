@@ -25,13 +25,14 @@ prove: smtbmc yices
 reach: smtbmc yices
 
 [script]
-read_slang -Iinclude --top mrm_sched_pos_formal fakeram7_128x64.v fakeram7_2048x39.v fakeram7_256x256.v fakeram7_256x32.v fakeram7_256x34.v fakeram7_64x21.v fakeram7_64x25.v fakeram7_64x256.v fakeram7_64x28.v fakeregfile_128x64.v fakeregfile_32x46.v fakeregfile_64x64.v mrm_sim_regfile.v mrm_sim_sram.v mrm_ram_tiles.v mrm_ram_1r1w.v mrm_fifo.v mrm_sched_evbuf.v mrm_sched_gapmul.v mrm_sched_resid.v mrm_sched.v mrm_sched_pos_formal.sv
+read_slang -Iinclude --top mrm_sched_pos_formal fakeram7_128x64.v fakeram7_2048x39.v fakeram7_256x256.v fakeram7_256x32.v fakeram7_256x34.v fakeram7_64x21.v fakeram7_64x25.v fakeram7_64x256.v fakeram7_64x28.v fakeregfile_128x64.v fakeregfile_32x46.v fakeregfile_64x64.v mrm_sim_regfile.v mrm_sim_sram.v mrm_ram_tiles.v mrm_ram_1r1w.v mrm_fifo.v mrm_sched_evbuf.v mrm_sched_gapmul.v mrm_sched_resid.v mrm_sched_jitter.v mrm_sched.v mrm_sched_pos_formal.sv
 cutpoint mrm_sched_pos_formal/w:dut.room
 cutpoint mrm_sched_pos_formal/w:dut.gapmul.ready mrm_sched_pos_formal/w:dut.gapmul.gap_step0 mrm_sched_pos_formal/w:dut.gapmul.gap_step1 mrm_sched_pos_formal/w:dut.gapmul.gap_step2
 prep -top mrm_sched_pos_formal
 
 [files]
 include/mrm_defs.vh ../../rtl/include/mrm_defs.vh
+include/mrm_span_defs.vh ../../rtl/include/mrm_span_defs.vh
 include/mrm_ram_macros.vh ../../rtl/include/mrm_ram_macros.vh
 ../../rtl/common/macros_sim/fakeram7_128x64.v
 ../../rtl/common/macros_sim/fakeram7_2048x39.v
@@ -53,5 +54,6 @@ include/mrm_ram_macros.vh ../../rtl/include/mrm_ram_macros.vh
 ../../rtl/sched/mrm_sched_evbuf.v
 ../../rtl/sched/mrm_sched_gapmul.v
 ../../rtl/sched/mrm_sched_resid.v
+../../rtl/sched/mrm_sched_jitter.v
 ../../rtl/sched/mrm_sched.v
 mrm_sched_pos_formal.sv

@@ -64,6 +64,9 @@ module mrm_sched_pos_formal #(
   logic                 sch_resid_valid;
   logic [         15:0] sch_resid_q10;
   logic [         15:0] sch_n_checked;
+  logic                 sch_jit_valid;
+  logic [         30:0] sch_jit_s1;
+  logic [         44:0] sch_jit_s2;
 
   mrm_sched dut (
       .clk            (clk),
@@ -84,7 +87,10 @@ module mrm_sched_pos_formal #(
       .sch_span_end   (sch_span_end),
       .sch_resid_valid(sch_resid_valid),
       .sch_resid_q10  (sch_resid_q10),
-      .sch_n_checked  (sch_n_checked)
+      .sch_n_checked  (sch_n_checked),
+      .sch_jit_valid  (sch_jit_valid),
+      .sch_jit_s1     (sch_jit_s1),
+      .sch_jit_s2     (sch_jit_s2)
   );
 
   // Start in reset, then stay out of it

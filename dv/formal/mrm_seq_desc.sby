@@ -24,6 +24,7 @@ opt -fast
 
 [files]
 include/mrm_defs.vh ../../rtl/include/mrm_defs.vh
+include/mrm_span_defs.vh ../../rtl/include/mrm_span_defs.vh
 ../../rtl/seq/mrm_seq_validate.v
 ../../rtl/seq/mrm_seq_record.v
 ../../rtl/seq/mrm_seq.v

@@ -204,7 +204,7 @@ module mrm_seq_validate #(
   assign window_limit = (spacing == MRM_SPACING_4) ? WINDOW_MAX_SPACING_4 : WINDOW_MAX;
 
   // Look up the least STS offset, 2^DC_LOG2 + 16
-  assign dc_log2_bad  = (dc_log2 < DC_LOG2_MIN) || (dc_log2 > DC_LOG2_MAX);
+  assign dc_log2_bad = (dc_log2 < DC_LOG2_MIN) || (dc_log2 > DC_LOG2_MAX);
   always @(*) begin
     case (dc_log2)
       4: dc_offset_min = 32;

@@ -1159,12 +1159,23 @@ module mrm_seq_tb;
       Job job;
       count = $fscanf(file, "%s %d %h %h\n", name, invalid, taps, desc);
       if (count != 4) break;
-      if (taps !== committed) begin
-        commit_taps(taps);
-        committed = taps;
-      end
-      mf_taps = chance(50) ? {random32(), random32(), random32(), random32()} : committed;
       job = new_job(SC_OK);
+      if (taps !== committed && chance(50)) begin
+        // Push in the first cycle of the build, when the generation has just stepped
+        while (mf_building) tick();
+        mf_taps = taps;
+        mf_gen_committed = mf_gen_committed + 1'b1;
+        mf_building = 1'b1;
+        build_hold = random_range(2, 20);
+        committed = taps;
+      end else begin
+        if (taps !== committed) begin
+          commit_taps(taps);
+          committed = taps;
+        end
+        while (mf_building) tick();
+        mf_taps = chance(50) ? {random32(), random32(), random32(), random32()} : committed;
+      end
       job.desc = desc;
       job.desc[32*5+16+:16] = 16'(pushed);
       job.invalid = invalid[0];
