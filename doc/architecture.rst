@@ -463,6 +463,10 @@ mrm_sched
      - out
      - 16
      - N, valid with ``sch_resid_valid``
+   * - ``sch_jit_valid``, ``sch_jit_s1``, ``sch_jit_s2``
+     - out
+     - 1, 31, 45
+     - Level once S1 (signed) and S2 of the span check are final
 
 Both event streams carry every pulse of the frame in order. The event
 fields (``MRM_EV_*``) are: pulse index, position t_p, NEG (polarity -1),
@@ -485,6 +489,26 @@ that the dividend is never negative, and a restoring divider on a 26-bit
 work register forms eleven quotient bits, one a cycle, from which 512 is
 subtracted. RESID_Q10 is known 16 cycles after the last residual enters
 the unit.
+
+``mrm_sched_jitter`` forms the two sums that the checker needs for JITTER
+in the span check: S1 is the sum of r_p >> 14 and S2 the sum of its square,
+over the checked pulses. The residual r_p is the low 30 bits of the
+position accumulator read as a signed value, which equals the
+specification's residual in 2^-30 sample because the position rounds half
+up. r_p >> 14 is taken from the top 16 bits, so the unit never sees the
+fraction below 2^-16 sample. The square is formed from the magnitude in
+two stages without a wide multiplier. Three 8 x 8 products of its halves
+come first, then one 23-bit add places the cross product, which enters
+twice, one bit above the half width. S1 (31 bits) and S2 (45 bits) are each
+kept in two slices with a registered carry, like RSUM. ``sch_jit_valid``
+rises five cycles after the last event enters and follows the rules of
+``sch_resid_valid``: it holds until the next arm, and a job that ends
+before its last pulse leaves it low. The bound checker asserts that the
+sums hold once final, stay within N 2^15 and N 2^30, and that S1^2 is at
+most N S2. ``sched_unit`` checks the sums of every job against the
+testbench's own position model, and ``sched_jitter`` against the
+reference model's, including residuals of exactly -1/2 sample and the
+longest frames at both drift limits.
 
 The checker sets the pace of the buffer. It reads its samples through the
 1,280-sample delay line and takes pulse event k only once its tasks for
@@ -1130,6 +1154,38 @@ the job signals, ``seq_key_req``, and the record hand-off to the DMA:
      - 1, 3
      - Key slot of the job, from the cycle before the key request to the
        job's end, for the key-commit SLVERR
+   * - ``mf_taps``
+     - in
+     - 128
+     - MF shadow taps, read for the span check's reach rule
+   * - ``chk_span_reason``, ``chk_span_beats``
+     - in
+     - 3, 5
+     - REASON bits 9:7 and the span metrics beats, valid with ``chk_done``
+   * - ``seq_rec_met_beats``
+     - out
+     - 5
+     - Span beats of the record's metrics block, 0 unless status OK
+
+The validator (``mrm_seq_validate``) takes two cycles. Its first stage
+registers one flag per rule, and with SPAN_EN set it adds the span rules
+and two pair sums of the checked segment lengths (segment 1 is left out
+when PLACE is set). Its second stage adds the pair sums to N and fails an
+inline job whose ALIAS_DEPTH is above N / 16, which needs only the bits of
+N from 4 up. The verify build checks ALIAS_DEPTH, SLF_FRAC and NARROW_FRAC
+for zero and COH_MIN for nonzero instead.
+
+The reach rule needs the taps of the generation that the job will run on,
+which is the one committed before its push. The shadow taps hold still
+from a commit until the swap, so the sequencer samples their reach while
+``mf_building`` is high and keeps the last value, which tap writes after
+the swap cannot change. A push in the first cycle of a build takes the
+reach from the taps directly, because the register has not caught up yet.
+Each queue entry stores the flag beside its generations. ``seq_unit`` and
+``seq_unit_verify`` push one descriptor per rule and boundary with the
+verdict of the reference model (``dv/units/seq/span_cases.py``), write
+taps that are not committed after every commit, and push in the first
+cycle of a build.
 
 The record former (``mrm_seq_record``) takes FP_Q10 from fp and RESID_Q10
 from the scheduler and rounds to 1/64 sample only at the end, so TS_Q6 is
@@ -1180,6 +1236,14 @@ DMA tests, whose correlator stub answers in one or three cycles
 (``dma_full_lat1``, ``dma_full_lat3``, ``dma_small``), fail on any cycle in
 which W is ready but the fetch has no beat for a snapshot that is still
 being read.
+
+The metrics block has 128 beats plus the span beats that the sequencer
+hands over with the record (``seq_rec_met_beats``, at most 16), and its
+trailer counts them all. ``dma_met_idx`` is 8 bits wide, so the checker
+sees indices 128 to 143 for the span beats. The DMA tests draw the span
+beat count of every metrics block from 0 to 16, and the bound checker
+asserts the block length, the index range and an outstanding request for
+every metrics answer.
 
 ``dma_irq_rec_written`` and ``dma_irq_block_done`` are high in the second
 cycle after the write response that completes the record or trailer. They
