@@ -210,7 +210,7 @@ localparam [7:0] MRM_ST_NO_PATH = 8'd6;
 localparam [7:0] MRM_ST_ABORTED = 8'd7;
 
 // Reject reason bits
-localparam integer MRM_REASON_W = 7;
+localparam integer MRM_REASON_W = 10;
 localparam integer MRM_CHK_REASON_W = 6;
 localparam integer MRM_RSN_COHERENCE = 0;
 localparam integer MRM_RSN_PHASE = 1;
@@ -320,7 +320,7 @@ localparam integer MRM_RING_IDX_W = 16;
 localparam integer MRM_DMA_KIND_W = 2;
 localparam integer MRM_DMA_BEATS_W = 11;
 localparam integer MRM_MET_BEATS = 128;
-localparam integer MRM_MET_IDX_W = 7;
+localparam integer MRM_MET_IDX_W = 8;
 localparam integer MRM_MET_SPAN_BEATS_MAX = 16;
 localparam integer MRM_MET_SPAN_BEATS_W = 5;
 
