@@ -5,7 +5,7 @@ module mrm_chk_span_checker #(
     parameter int PENDING_W    = 5,
     parameter int SLOTS        = 16,
     // Lag results come back this many cycles after their item
-    parameter int ITEM_LATENCY = 28,
+    parameter int ITEM_LATENCY = 30,
     // From the last lag to done: the drain, 15 final steps and done
     parameter int DONE_BOUND   = ITEM_LATENCY + 20
 ) (

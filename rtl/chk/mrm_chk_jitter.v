@@ -25,7 +25,7 @@ module mrm_chk_jitter (
   localparam integer PRODUCT_W = MAGNITUDE_W + MRM_RECIP_W;
   localparam integer SPREAD_W = 64;
   localparam integer JITTER_SHIFT = 24;
-  localparam integer MUL_LAT = 6;
+  localparam integer MUL_LAT = 7;
   localparam integer ROUND_SLICES = 4;
   localparam integer SPREAD_SLICES = 3;
   localparam integer AT_PRODUCT = 2 * MUL_LAT;
@@ -88,6 +88,7 @@ module mrm_chk_jitter (
       .LATENCY (MUL_LAT)
   ) square_mul (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a      (first_q),
       .b      (first_q),
       .product(square)
@@ -101,6 +102,7 @@ module mrm_chk_jitter (
       .LATENCY (MUL_LAT)
   ) recip_mul (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a      (square[MAGNITUDE_W-1:0]),
       .b      (recip_q),
       .product(product)

@@ -83,7 +83,7 @@ module mrm_chk_span #(
   localparam integer CENTRE_W = MRM_SPAN_CENTRE_W;
   localparam integer ENERGY_CMP_W = CENTRE_W + 4;
   localparam integer COMPARE_SLICES = 3;
-  localparam integer MUL_LAT = 6;
+  localparam integer MUL_LAT = 7;
   localparam integer FINAL_STEPS = 14;
   localparam integer FINAL_STEP_W = $clog2(FINAL_STEPS + 1);
   localparam integer PENDING_W = 5;
@@ -233,6 +233,7 @@ module mrm_chk_span #(
       .LATENCY (MUL_LAT)
   ) square_mul (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a      (count),
       .b      (count),
       .product(count_square)
@@ -246,6 +247,7 @@ module mrm_chk_span #(
       .LATENCY (MUL_LAT)
   ) rel_mul (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a      (count),
       .b      (rel),
       .product(count_rel)
@@ -259,6 +261,7 @@ module mrm_chk_span #(
       .LATENCY (MUL_LAT)
   ) coh_mul (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a      (count),
       .b      (coh_min[COH_MANTISSA_W-1:0]),
       .product(coh_product)
@@ -272,6 +275,7 @@ module mrm_chk_span #(
       .LATENCY (MUL_LAT)
   ) narrow_mul (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a      (count),
       .b      (narrow_min[COH_MANTISSA_W-1:0]),
       .product(narrow_product)
@@ -645,6 +649,7 @@ module mrm_chk_span #(
       .LATENCY (MUL_LAT)
   ) frac_mul (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a      (power_q[POWER_W-1:0]),
       .b      (narrow_frac),
       .product(frac_power)
@@ -658,6 +663,7 @@ module mrm_chk_span #(
       .LATENCY (MUL_LAT)
   ) slf_mul (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a      (thr_full),
       .b      (slf_frac),
       .product(slf_product)

@@ -67,7 +67,7 @@ module mrm_chk_span_lag #(
   localparam integer WIDE_W = 90;
 
   // Fixed latencies, in cycles from the input register
-  localparam integer MUL_LAT = 6;
+  localparam integer MUL_LAT = 7;
   localparam integer DIFF_SLICES = 2;
   localparam integer DOT_SLICES = 3;
   localparam integer WIDE_SLICES = 4;
@@ -217,6 +217,7 @@ module mrm_chk_span_lag #(
       .LATENCY (MUL_LAT)
   ) power_i_mul (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a      (x_i_s0),
       .b      (y_i_s0),
       .product(power_i)
@@ -230,6 +231,7 @@ module mrm_chk_span_lag #(
       .LATENCY (MUL_LAT)
   ) power_q_mul (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a      (x_q_s0),
       .b      (y_q_s0),
       .product(power_q)
@@ -243,6 +245,7 @@ module mrm_chk_span_lag #(
       .LATENCY (MUL_LAT)
   ) timing_mul (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a      (slope_s0),
       .b      (jitter),
       .product(timing_raw)
@@ -256,6 +259,7 @@ module mrm_chk_span_lag #(
       .LATENCY (MUL_LAT)
   ) gain_mul (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a      (alias_positive),
       .b      (gain),
       .product(alias_gain)
@@ -269,6 +273,7 @@ module mrm_chk_span_lag #(
       .LATENCY (MUL_LAT)
   ) rel_mul (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a      (alias_positive),
       .b      (rel),
       .product(alias_rel)
@@ -282,6 +287,7 @@ module mrm_chk_span_lag #(
       .LATENCY (MUL_LAT)
   ) threshold_mul (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a      (count_square),
       .b      (thr_s0),
       .product(square_thr)
@@ -295,6 +301,7 @@ module mrm_chk_span_lag #(
       .LATENCY (MUL_LAT)
   ) energy_mul (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a      (count_square),
       .b      (diff),
       .product(square_e)
@@ -429,6 +436,7 @@ module mrm_chk_span_lag #(
       .LATENCY (MUL_LAT)
   ) coherent_mul (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a      (dot),
       .b      (count),
       .product(coherent)
@@ -442,6 +450,7 @@ module mrm_chk_span_lag #(
       .LATENCY (MUL_LAT)
   ) dot_rel_mul (
       .clk    (clk),
+      .rst_n  (rst_n),
       .a      (dot),
       .b      (count_rel),
       .product(dot_rel)

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/chk/mrm_chk_add.v
+rtl/chk/mrm_chk_mul.v
 rtl/chk/mrm_chk_span_mul.v
 rtl/chk/mrm_chk_span_lag.v
 rtl/chk/mrm_chk_recip.v
