@@ -19,10 +19,10 @@ module mrm_chk_span_mul #(
   // The multiplier forms one row per bit of its second operand, so the
   // narrower operand goes there
   localparam integer SWAP = (B_W > A_W) ? 1 : 0;
-  localparam integer WIDE_W = SWAP ? B_W : A_W;
-  localparam integer NARROW_W = SWAP ? A_W : B_W;
-  localparam integer SIGNED_WIDE = SWAP ? SIGNED_B : SIGNED_A;
-  localparam integer SIGNED_NARROW = SWAP ? SIGNED_A : SIGNED_B;
+  localparam integer WIDE_W = (SWAP != 0) ? B_W : A_W;
+  localparam integer NARROW_W = (SWAP != 0) ? A_W : B_W;
+  localparam integer SIGNED_WIDE = (SWAP != 0) ? SIGNED_B : SIGNED_A;
+  localparam integer SIGNED_NARROW = (SWAP != 0) ? SIGNED_A : SIGNED_B;
   localparam integer PAD = LATENCY - mrm_mul_latency(WIDE_W, NARROW_W);
   localparam integer WIDTH = A_W + B_W;
 
