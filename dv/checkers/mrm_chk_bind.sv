@@ -18,6 +18,7 @@ bind mrm_chk mrm_chk_checker #(
     .dma_met_idx    (dma_met_idx),
     .chk_met_valid  (chk_met_valid),
     .chk_done       (chk_done),
+    .eval_done      (eval_done),
     .chk_overrun    (chk_overrun),
     .chk_reason     (chk_reason),
     .running_q      (running_q),

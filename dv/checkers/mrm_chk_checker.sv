@@ -27,6 +27,7 @@ module mrm_chk_checker #(
     input logic [MET_INDEX_W-1:0] dma_met_idx,
     input logic                   chk_met_valid,
     input logic                   chk_done,
+    input logic                   eval_done,
     input logic                   chk_overrun,
     input logic [   REASON_W-1:0] chk_reason,
     input logic                   running_q,
@@ -208,7 +209,7 @@ module mrm_chk_checker #(
     end else if (eval_start) begin
       evaluating  <= 1'b1;
       eval_cycles <= 0;
-    end else if (chk_done || seq_end) begin
+    end else if (eval_done || seq_end) begin
       evaluating <= 1'b0;
     end else if (evaluating) begin
       eval_cycles <= eval_cycles + 1;

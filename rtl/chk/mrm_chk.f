@@ -7,4 +7,12 @@ rtl/chk/mrm_chk_coherence.v
 rtl/chk/mrm_chk_blocks.v
 rtl/chk/mrm_chk_early.v
 rtl/chk/mrm_chk_eval.v
+rtl/chk/mrm_chk_mul.v
+rtl/chk/mrm_chk_span_mul.v
+rtl/chk/mrm_chk_span_lag.v
+rtl/chk/mrm_chk_recip.v
+rtl/chk/mrm_chk_jitter.v
+rtl/chk/mrm_chk_span.v
+rtl/chk/mrm_chk_pairs.v
+rtl/chk/mrm_chk_span_path.v
 rtl/chk/mrm_chk.v

@@ -25,6 +25,20 @@ module mrm_chk #(
     fp_done,
     fp_no_path,
     fp_lag,
+    sch_jit_valid,
+    sch_jit_s1,
+    sch_jit_s2,
+    fp_thr_full,
+    fp_span_valid,
+    fp_span_ready,
+    fp_span_first,
+    fp_span_last,
+    fp_span_end,
+    fp_span_inside,
+    fp_span_x_i,
+    fp_span_x_q,
+    fp_span_tail,
+    fp_span_slope,
     chk_done,
     chk_overrun,
     chk_reason,
@@ -37,6 +51,8 @@ module mrm_chk #(
     chk_cnt,
     chk_t_i,
     chk_t_q,
+    chk_span_reason,
+    chk_span_beats,
     dma_met_req,
     dma_met_idx,
     chk_met_valid,
@@ -45,6 +61,7 @@ module mrm_chk #(
 
   /* verilator lint_off UNUSEDPARAM */
   `include "mrm_defs.vh"
+  `include "mrm_span_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer LANES = MRM_CHK_LANES;
@@ -66,6 +83,7 @@ module mrm_chk #(
   localparam [COUNT_W-1:0] OVERRUN_LIMIT = WINDOW_SAMPLES[COUNT_W-1:0] - LANE_STEP;
   localparam [GROUP_W-1:0] LAST_GROUP = {GROUP_W{1'b1}};
   localparam [MRM_LAG_W-1:0] LAG_SPAN = LAGS[MRM_LAG_W-1:0];
+  localparam integer SPAN_SLOT_W = 4;
 
   input wire clk;
   input wire rst_n;
@@ -100,6 +118,22 @@ module mrm_chk #(
   input wire fp_no_path;
   input wire [MRM_LAG_W-1:0] fp_lag;
 
+  // Residual sums and the first path's span stream, inline build only
+  input wire sch_jit_valid;
+  input wire [MRM_JIT_S1_W-1:0] sch_jit_s1;
+  input wire [MRM_JIT_S2_W-1:0] sch_jit_s2;
+  input wire [MRM_FP_ENERGY_W-1:0] fp_thr_full;
+  input wire fp_span_valid;
+  output wire fp_span_ready;
+  input wire fp_span_first;
+  input wire fp_span_last;
+  input wire fp_span_end;
+  input wire fp_span_inside;
+  input wire [MRM_SPAN_AMP_W-1:0] fp_span_x_i;
+  input wire [MRM_SPAN_AMP_W-1:0] fp_span_x_q;
+  input wire [MRM_SPAN_TAIL_W-1:0] fp_span_tail;
+  input wire [MRM_SPAN_SLOPE_RAW_W-1:0] fp_span_slope;
+
   // Results
   output wire chk_done;
   output reg chk_overrun;
@@ -113,6 +147,8 @@ module mrm_chk #(
   output wire [MRM_CHECKED_W-1:0] chk_cnt;
   output wire [MRM_CIR_W-1:0] chk_t_i;
   output wire [MRM_CIR_W-1:0] chk_t_q;
+  output wire [MRM_SPAN_REASON_W-1:0] chk_span_reason;
+  output wire [MRM_MET_SPAN_BEATS_W-1:0] chk_span_beats;
 
   // Metrics read port
   input wire dma_met_req;
@@ -458,10 +494,10 @@ module mrm_chk #(
   wire [ MRM_ENERGY_W-1:0] met_e;
   wire [MRM_CHECKED_W-1:0] met_cnt;
   wire [     OFFSET_W-1:0] eval_lag;
-  wire [    MRM_CIR_W-1:0] eval_t_i;
-  wire [    MRM_CIR_W-1:0] eval_t_q;
-  wire [ MRM_ENERGY_W-1:0] eval_e;
-  wire [MRM_CHECKED_W-1:0] eval_cnt;
+  wire [    MRM_CIR_W-1:0] read_t_i;
+  wire [    MRM_CIR_W-1:0] read_t_q;
+  wire [ MRM_ENERGY_W-1:0] read_e;
+  wire [MRM_CHECKED_W-1:0] read_cnt;
 
   mrm_chk_lanes #(
       .LANES     (LANES),
@@ -496,10 +532,10 @@ module mrm_chk #(
       .met_e         (met_e),
       .met_cnt       (met_cnt),
       .eval_lag      (eval_lag),
-      .eval_t_i      (eval_t_i),
-      .eval_t_q      (eval_t_q),
-      .eval_e        (eval_e),
-      .eval_cnt      (eval_cnt)
+      .eval_t_i      (read_t_i),
+      .eval_t_q      (read_t_q),
+      .eval_e        (read_e),
+      .eval_cnt      (read_cnt)
   );
 
   // Block-sum RAM. Lanes write it only while tasks run and the evaluation
@@ -561,8 +597,15 @@ module mrm_chk #(
   end
 
   // Evaluate at the first path
-  wire [MRM_TALLY_W-1:0] eval_agree;
-  wire [MRM_TALLY_W-1:0] eval_disp;
+  wire [MRM_CHK_REASON_W-1:0] eval_reason;
+  wire [    MRM_ENERGY_W-1:0] eval_e_fp;
+  wire [    MRM_ENERGY_W-1:0] eval_early;
+  wire [     MRM_TALLY_W-1:0] eval_agree;
+  wire [     MRM_TALLY_W-1:0] eval_disp;
+  wire [   MRM_CHECKED_W-1:0] eval_cnt;
+  wire [       MRM_CIR_W-1:0] eval_t_i;
+  wire [       MRM_CIR_W-1:0] eval_t_q;
+  wire [        OFFSET_W-1:0] eval_lag_rd;
 
   mrm_chk_eval #(
       .LANES   (LANES),
@@ -596,37 +639,112 @@ module mrm_chk #(
       .disp_max   (disp_max),
       .early_thr  (early_thr),
       .ovr_max    (ovr_max),
-      .lag_rd     (eval_lag),
-      .lag_t_i    (eval_t_i),
-      .lag_t_q    (eval_t_q),
-      .lag_e      (eval_e),
-      .lag_cnt    (eval_cnt),
+      .lag_rd     (eval_lag_rd),
+      .lag_t_i    (read_t_i),
+      .lag_t_q    (read_t_q),
+      .lag_e      (read_e),
+      .lag_cnt    (read_cnt),
       .blk_rd_en  (blk_rd_en),
       .blk_rd_addr(blk_rd_addr),
       .blk_rd_data(blk_rd_data),
       .done       (eval_done),
-      .reason     (chk_reason),
-      .e_fp       (chk_e_fp),
-      .early      (chk_early),
+      .reason     (eval_reason),
+      .e_fp       (eval_e_fp),
+      .early      (eval_early),
       .agree      (eval_agree),
       .disp       (eval_disp),
-      .cnt        (chk_cnt),
-      .t_i        (chk_t_i),
-      .t_q        (chk_t_q)
+      .cnt        (eval_cnt),
+      .t_i        (eval_t_i),
+      .t_q        (eval_t_q)
   );
 
-  assign chk_done  = eval_done && running_q;
-  assign chk_agree = eval_agree;
-  assign chk_disp  = eval_disp;
-  assign chk_base  = base_q;
-  assign chk_n     = checked_q;
+  // Decide whether the span check runs
+  wire                      span_en;
+  wire                      span_run;
+  wire                      span_go;
+  wire                      span_skip;
+  wire                      span_busy;
+  wire [      OFFSET_W-1:0] span_lag_rd;
+  wire                      span_done;
+  wire                      span_outside;
+  wire [   SPAN_SLOT_W-1:0] span_beat_rd;
+  wire [MRM_AXI_DATA_W-1:0] span_beat_data;
+  wire [     MRM_LAG_W-1:0] span_first_lag;
+  wire [     MRM_LAG_W-1:0] span_offset;
+
+  assign span_en = desc_q[MRM_D_SPAN_EN_LSB];
+  assign span_run = span_en && !((DELAY_EN != 0) && fp_no_path_q) && !eval_reason[MRM_RSN_OUTSIDE];
+  assign span_go = running_q && eval_done && span_run;
+  assign span_skip = running_q && eval_done && !span_run;
+  assign span_first_lag = (DELAY_EN != 0) ? fp_lag_q : place_lag;
+  assign span_offset = span_first_lag - base_q;
+
+  mrm_chk_span_path #(
+      .ALIAS_EN(DELAY_EN)
+  ) span_path (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job_start     (job_start),
+      .abort         (seq_end),
+      .desc          (desc_q),
+      .prepare       (eval_start),
+      .count         (checked_q),
+      .ev_valid      (running_q && event_take),
+      .ev_event      (event_q),
+      .go            (span_go),
+      .skip          (span_skip),
+      .index         (span_offset[OFFSET_W-1:0]),
+      .busy          (span_busy),
+      .lag_rd        (span_lag_rd),
+      .lag_e         (read_e),
+      .lag_t_i       (read_t_i),
+      .lag_t_q       (read_t_q),
+      .sch_jit_valid (sch_jit_valid),
+      .sch_jit_s1    (sch_jit_s1),
+      .sch_jit_s2    (sch_jit_s2),
+      .fp_thr_full   (fp_thr_full),
+      .fp_span_valid (fp_span_valid),
+      .fp_span_ready (fp_span_ready),
+      .fp_span_first (fp_span_first),
+      .fp_span_last  (fp_span_last),
+      .fp_span_end   (fp_span_end),
+      .fp_span_inside(fp_span_inside),
+      .fp_span_x_i   (fp_span_x_i),
+      .fp_span_x_q   (fp_span_x_q),
+      .fp_span_tail  (fp_span_tail),
+      .fp_span_slope (fp_span_slope),
+      .done          (span_done),
+      .outside       (span_outside),
+      .reason        (chk_span_reason),
+      .beats         (chk_span_beats),
+      .beat_rd       (span_beat_rd),
+      .beat_data     (span_beat_data)
+  );
+
+  assign eval_lag   = span_busy ? span_lag_rd : eval_lag_rd;
+
+  // Report OUTSIDE alone when the span runs past the last lag
+  assign chk_done   = running_q && ((eval_done && !span_run) || span_done);
+  assign chk_reason = span_outside ? (1 << MRM_RSN_OUTSIDE) : eval_reason;
+  assign chk_e_fp   = span_outside ? {MRM_ENERGY_W{1'b0}} : eval_e_fp;
+  assign chk_early  = span_outside ? {MRM_ENERGY_W{1'b0}} : eval_early;
+  assign chk_agree  = span_outside ? {MRM_TALLY_W{1'b0}} : eval_agree;
+  assign chk_disp   = span_outside ? {MRM_TALLY_W{1'b0}} : eval_disp;
+  assign chk_cnt    = span_outside ? {MRM_CHECKED_W{1'b0}} : eval_cnt;
+  assign chk_t_i    = span_outside ? {MRM_CIR_W{1'b0}} : eval_t_i;
+  assign chk_t_q    = span_outside ? {MRM_CIR_W{1'b0}} : eval_t_q;
+  assign chk_base   = base_q;
+  assign chk_n      = checked_q;
 
   // Answer metrics reads
-  reg                met_req_q;
-  reg [OFFSET_W-1:0] met_lag_q;
-  reg                met_odd_q;
+  reg                   met_req_q;
+  reg [   OFFSET_W-1:0] met_lag_q;
+  reg                   met_odd_q;
+  reg                   met_span_q;
+  reg [SPAN_SLOT_W-1:0] met_slot_q;
 
-  assign met_lag = met_lag_q;
+  assign met_lag      = met_lag_q;
+  assign span_beat_rd = met_slot_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -639,9 +757,13 @@ module mrm_chk #(
   end
 
   always @(posedge clk) begin
-    met_lag_q <= dma_met_idx[OFFSET_W:1];
-    met_odd_q <= dma_met_idx[0];
-    if (met_odd_q) begin
+    met_lag_q  <= dma_met_idx[OFFSET_W:1];
+    met_odd_q  <= dma_met_idx[0];
+    met_span_q <= dma_met_idx[MRM_MET_IDX_W-1];
+    met_slot_q <= dma_met_idx[SPAN_SLOT_W-1:0];
+    if (met_span_q) begin
+      chk_met_data <= span_beat_data;
+    end else if (met_odd_q) begin
       chk_met_data <= {{(MRM_AXI_DATA_W - WORD_W - MRM_CHECKED_W) {1'b0}}, met_cnt, met_e};
     end else begin
       chk_met_data <= {

@@ -14,7 +14,9 @@ module mrm_chk_pairs (
     rd_addr,
     rd_valid,
     rd_data,
-    rd_mirror
+    rd_mirror,
+    corr_sums,
+    pair_sums
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -72,6 +74,10 @@ module mrm_chk_pairs (
   output reg rd_valid;
   output reg [SUM_W-1:0] rd_data;
   output reg [SUM_W-1:0] rd_mirror;
+
+  // Every sum at once, C(d) at d + REACH
+  output wire [CORRS*SUM_W-1:0] corr_sums;
+  output wire [PAIRS*SUM_W-1:0] pair_sums;
 
   genvar m;
   genvar a;
@@ -407,7 +413,7 @@ module mrm_chk_pairs (
           always @(posedge clk or negedge rst_n) begin
             if (!rst_n) begin
               sum_q <= {SUM_W{1'b0}};
-            end else if (job_start) begin
+            end else if (clear) begin
               sum_q <= {SUM_W{1'b0}};
             end else if (step && phase_q == k) begin
               sum_q <= result;
@@ -451,6 +457,8 @@ module mrm_chk_pairs (
   assign corr_hit = rd_addr >= CORR_BASE_ADDR;
   assign corr_index = rd_addr[CORR_INDEX_W-1:0];
   assign mirror_index = CORR_MIRROR - corr_index;
+  assign corr_sums = corr_sum[CORRS*SUM_W-1:0];
+  assign pair_sums = pair_sum;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -761,7 +761,8 @@ module mrm_chk_span #(
     end
   end
 
-  // Decide the reason bits
+  // Decide the reason bits. Results hold from done to the next job start,
+  // through the job's end, as the evaluation's do.
   wire weak_path;
   wire narrow;
 
@@ -775,11 +776,13 @@ module mrm_chk_span #(
       outside <= 1'b0;
       reason  <= {MRM_SPAN_REASON_W{1'b0}};
       beats   <= {MRM_MET_SPAN_BEATS_W{1'b0}};
-    end else if (job_start || abort) begin
+    end else if (job_start) begin
       done    <= 1'b0;
       outside <= 1'b0;
       reason  <= {MRM_SPAN_REASON_W{1'b0}};
       beats   <= {MRM_MET_SPAN_BEATS_W{1'b0}};
+    end else if (abort) begin
+      done <= 1'b0;
     end else if (state_q == ST_IDLE && go) begin
       outside <= span_end > {1'b0, LAST_LAG};
     end else if (state_q == ST_FINAL && final_last) begin

@@ -13,8 +13,13 @@ sys.path.insert(0, str(ROOT))
 
 from dv.model import core  # noqa: E402
 from dv.model import fields as fd  # noqa: E402
+from dv.model import verify as vf  # noqa: E402
 
 LAGS = 64
+SPAN_SLOTS = 16
+SPAN_FIELDS = ("SPAN_EN", "CHK_SPAN", "ALIAS_DEPTH", "PRE_SPAN", "PRE_SCALE", "UEX_REL",
+               "UEX_GAIN", "UEX_THR", "COH_MIN", "SLF_FRAC", "NARROW_MIN", "NARROW_FRAC",
+               "EXPL_0", "EXPL_1", "EXPL_2", "EXPL_3", "EXPL_4", "EXPL_PRE")
 MASK26 = (1 << 26) - 1
 U32 = (1 << 32) - 1
 
@@ -55,6 +60,13 @@ def descriptor(cfg):
     words[21] = cfg["disp_hi"] | cfg["disp_lo"] << 8 | cfg["disp_max"] << 16
     words[21] |= cfg["early_thr"] << 24
     words[26] = cfg["e_noise"]
+
+    # Span fields, packed by the model's own field table
+    span = cfg.get("span")
+    if span:
+        packed = fd.pack_desc(dict({name: 0 for name in fd.unpack_desc([0] * 32)}, **span))
+        for word in (14, 27, 28, 29, 30, 31):
+            words[word] |= packed[word]
     return words
 
 
@@ -162,11 +174,23 @@ def model_result(cfg, sums, first, no_path):
     count = sums["n"]
 
     # Form the record as the model does, then read the checker's fields back from its beats
+    span_beats = []
     if no_path:
         met = None
         rec = {"STATUS": fd.ST_NO_PATH, "REASON": 1 << fd.RSN_NO_PATH}
     else:
         met = core.checker_metrics(acc, desc, first, sums["base"], count)
+        span_beats = []
+        if desc.get("SPAN_EN") and not met["REASON"] >> fd.RSN_OUTSIDE & 1:
+            index = first - sums["base"]
+            if cfg["delay"] == 0:
+                met, span_beats = vf.span_tests(desc, acc, met, index, count)
+            elif index + desc["CHK_SPAN"] > LAGS - 1:
+                # Only the OUTSIDE rule needs no alias engine
+                met = {key: 0 for key in met}
+                met["REASON"] = 1 << fd.RSN_OUTSIDE
+            else:
+                raise SystemExit("an inline span job needs the alias engine's terms")
         rec = {"STATUS": fd.ST_OK, "N": count}
         rec.update(met)
     beats = fd.pack_record(rec)
@@ -180,7 +204,9 @@ def model_result(cfg, sums, first, no_path):
         disp=(beats[6] >> 24) & 0x7F,
         cnt=(beats[6] >> 32) & 0xFFFF,
         t_i=beats[7] & MASK26,
-        t_q=(beats[7] >> 32) & MASK26)
+        t_q=(beats[7] >> 32) & MASK26,
+        span_reason=(beats[0] >> (32 + fd.RSN_SPAN)) & 7,
+        span_beats=[] if no_path else span_beats)
 
     # Keep the exact values that place the thresholds at their boundaries
     met = met or {"E_F": 0, "EARLY": 0, "T_I": 0, "T_Q": 0}
@@ -372,9 +398,11 @@ def write_jobs(path, jobs):
                 f.write("%x\n" % ev)
             m26 = (1 << 26) - 1
             exp = [res["base"], res["n"], res["reason"], res["e_fp"], res["early"], res["agree"],
-                   res["disp"], res["cnt"], res["t_i"] & m26, res["t_q"] & m26]
+                   res["disp"], res["cnt"], res["t_i"] & m26, res["t_q"] & m26,
+                   res["span_reason"], len(res["span_beats"])]
             f.write(" ".join("%x" % v for v in exp) + "\n")
-            for beat in job["beats"]:
+            span = res["span_beats"] + [0] * (SPAN_SLOTS - len(res["span_beats"]))
+            for beat in job["beats"] + span:
                 f.write("%x\n" % beat)
 
 
@@ -396,6 +424,26 @@ def place_register(cfg, rng, offset=None):
     base = cfg["place_lag"] - cfg["pre_offset"]
     cfg["fp_lag"] = base + offset
     cfg["paths"] = signal_paths(rng, cfg["fp_lag"])
+
+
+def span_fields(rng, cfg, verify, chk_span=None):
+    """Span test fields that pass the model's validation for the build."""
+    def expl():
+        return rng.randrange(1 << 11) | rng.randint(0, fd.EXPL_SHIFT_MAX) << 11
+
+    def coh():
+        return rng.randrange(1, 1 << 7) | rng.randint(0, 20) << 7
+
+    span = {name: 0 for name in SPAN_FIELDS}
+    span.update(SPAN_EN=1, CHK_SPAN=rng.randint(0, fd.CHK_SPAN_MAX) if chk_span is None else chk_span,
+                PRE_SPAN=rng.randint(0, min(fd.PRE_SPAN_MAX, cfg["pre_offset"])),
+                PRE_SCALE=rng.randint(1, 15), UEX_REL=rng.randrange(256),
+                UEX_GAIN=rng.randrange(256), UEX_THR=expl() | 1,
+                COH_MIN=coh() if verify or rng.random() < 0.5 else 0)
+    for k in range(fd.CHK_SPAN_MAX + 1):
+        span["EXPL_%d" % k] = expl()
+    span["EXPL_PRE"] = expl()
+    cfg["span"] = span
 
 
 def scenario(name, seed):
@@ -530,6 +578,38 @@ def scenario(name, seed):
             cfg["fp_lag"] = None
             cfg["paths"] = signal_paths(rng, cfg["place_lag"])
             jobs.append(cfg)
+    elif name == "span_verify":
+        # Span tests at the host's candidate, and the OUTSIDE rule past lag 63
+        delay = 0
+        for spacing, lens, window, pre in ((8, [64], 512, None), (16, [300, 90], 1024, None),
+                                           (32, [70], 256, None), (16, [120], 512, 62),
+                                           (8, [200], 512, 59), (16, [64], 256, 63)):
+            cfg = base_config(rng, spacing, lens, window)
+            if pre is not None:
+                cfg["pre_offset"] = pre
+                cfg["early_span"] = rng.randint(0, 20)
+            place_register(cfg, rng)
+            cfg["fp_lag"] = None
+            cfg["paths"] = signal_paths(rng, cfg["place_lag"])
+            span_fields(rng, cfg, True, 4 if pre is not None and pre + 4 > 63 else None)
+            jobs.append(cfg)
+    elif name == "span_outside":
+        # Inline jobs whose span passes lag 63, one with no path and one outside at F
+        for offset, chk_span in ((63, 1), (60, 4), (62, 2), (61, 3)):
+            cfg = base_config(rng, 16, [rng.randint(64, 120)], 512)
+            place_register(cfg, rng, offset)
+            span_fields(rng, cfg, False, chk_span)
+            jobs.append(cfg)
+        cfg = base_config(rng, 16, [64], 256)
+        place_register(cfg, rng)
+        cfg["fp_no_path"] = 1
+        span_fields(rng, cfg, False, 0)
+        jobs.append(cfg)
+        cfg = base_config(rng, 16, [80], 256)
+        cfg["early_span"] = rng.randint(1, cfg["pre_offset"])
+        place_register(cfg, rng, cfg["early_span"] - 1)
+        span_fields(rng, cfg, False, 0)
+        jobs.append(cfg)
     elif name == "noise":
         modes = (("signal_zero", None), ("signal_zero", "early"), ("signal_equal", None),
                  ("signal_one", None), ("excess_edge", None), ("excess_one", 0),
@@ -605,10 +685,10 @@ def main():
     for k, job in enumerate(jobs):
         res = job["result"]
         print("job %d: model expects N=%d base=%d reason=%02x agree=%d disp=%d cnt=%d E=%d "
-              "E_NOISE=%d signal=%d early=%d excess=%d" %
+              "E_NOISE=%d signal=%d early=%d excess=%d span reason=%d span beats=%d" %
               (k, res["n"], res["base"], res["reason"], res["agree"], res["disp"], res["cnt"],
                res["e_fp"], job["cfg"]["e_noise"], res["signal"], res["early_exact"],
-               res["excess"]))
+               res["excess"], res["span_reason"], len(res["span_beats"])))
         if res["early"] != res["early_exact"]:
             cfg = job["cfg"]
             excess = max(res["early"] - cfg["early_span"] * cfg["e_noise"], 0)

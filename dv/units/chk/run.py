@@ -63,7 +63,7 @@ def compile_testbench(delay_en, obj, files):
 def main():
     test = sys.argv[1]
     seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
-    delay_en = 0 if test == "verify" else 1
+    delay_en = 0 if test in ("verify", "span_verify") else 1
     run_dir = BUILD / ("%s_%d" % (test, seed))
     run_dir.mkdir(parents=True, exist_ok=True)
     vectors = run_dir / "vectors.txt"

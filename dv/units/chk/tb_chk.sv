@@ -5,6 +5,8 @@ module tb_chk;
   parameter int DELAY_EN = 1;
 
   localparam int MET_LATENCY = 2;
+  localparam int MET_BEATS = 128;
+  localparam int SPAN_BEATS = 16;
   localparam int MAX_PAIRS = 40000;
   localparam int MAX_EVENTS = 5000;
 
@@ -41,62 +43,86 @@ module tb_chk;
   logic [  15:0] chk_cnt;
   logic [  25:0] chk_t_i;
   logic [  25:0] chk_t_q;
+  logic          sch_jit_valid;
+  logic [  30:0] sch_jit_s1;
+  logic [  44:0] sch_jit_s2;
+  logic [  35:0] fp_thr_full;
+  logic          fp_span_valid;
+  logic          fp_span_ready;
+  logic [   2:0] chk_span_reason;
+  logic [   4:0] chk_span_beats;
   logic          dma_met_req;
-  logic [   6:0] dma_met_idx;
+  logic [   7:0] dma_met_idx;
   logic          chk_met_valid;
   logic [  63:0] chk_met_data;
 
   mrm_chk #(
       .DELAY_EN(DELAY_EN)
   ) dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .seq_desc      (seq_desc),
-      .seq_arm       (seq_arm),
-      .seq_end       (seq_end),
-      .mf_valid      (mf_valid),
-      .mf_sof        (mf_sof),
-      .mf_idx        (mf_idx),
-      .mf_i0         (mf_i0),
-      .mf_q0         (mf_q0),
-      .mf_i1         (mf_i1),
-      .mf_q1         (mf_q1),
-      .sch_k_valid   (sch_k_valid),
-      .sch_k_ready   (sch_k_ready),
-      .sch_k_event   (sch_k_event),
-      .fp_place_valid(fp_place_valid),
-      .fp_place_found(fp_place_found),
-      .fp_place_lag  (fp_place_lag),
-      .fp_done       (fp_done),
-      .fp_no_path    (fp_no_path),
-      .fp_lag        (fp_lag),
-      .chk_done      (chk_done),
-      .chk_overrun   (chk_overrun),
-      .chk_reason    (chk_reason),
-      .chk_base      (chk_base),
-      .chk_n         (chk_n),
-      .chk_e_fp      (chk_e_fp),
-      .chk_early     (chk_early),
-      .chk_agree     (chk_agree),
-      .chk_disp      (chk_disp),
-      .chk_cnt       (chk_cnt),
-      .chk_t_i       (chk_t_i),
-      .chk_t_q       (chk_t_q),
-      .dma_met_req   (dma_met_req),
-      .dma_met_idx   (dma_met_idx),
-      .chk_met_valid (chk_met_valid),
-      .chk_met_data  (chk_met_data)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_desc       (seq_desc),
+      .seq_arm        (seq_arm),
+      .seq_end        (seq_end),
+      .mf_valid       (mf_valid),
+      .mf_sof         (mf_sof),
+      .mf_idx         (mf_idx),
+      .mf_i0          (mf_i0),
+      .mf_q0          (mf_q0),
+      .mf_i1          (mf_i1),
+      .mf_q1          (mf_q1),
+      .sch_k_valid    (sch_k_valid),
+      .sch_k_ready    (sch_k_ready),
+      .sch_k_event    (sch_k_event),
+      .fp_place_valid (fp_place_valid),
+      .fp_place_found (fp_place_found),
+      .fp_place_lag   (fp_place_lag),
+      .fp_done        (fp_done),
+      .fp_no_path     (fp_no_path),
+      .fp_lag         (fp_lag),
+      .sch_jit_valid  (sch_jit_valid),
+      .sch_jit_s1     (sch_jit_s1),
+      .sch_jit_s2     (sch_jit_s2),
+      .fp_thr_full    (fp_thr_full),
+      .fp_span_valid  (fp_span_valid),
+      .fp_span_ready  (fp_span_ready),
+      .fp_span_first  (1'b0),
+      .fp_span_last   (1'b0),
+      .fp_span_end    (1'b0),
+      .fp_span_inside (1'b0),
+      .fp_span_x_i    (18'd0),
+      .fp_span_x_q    (18'd0),
+      .fp_span_tail   (42'd0),
+      .fp_span_slope  (38'd0),
+      .chk_done       (chk_done),
+      .chk_overrun    (chk_overrun),
+      .chk_reason     (chk_reason),
+      .chk_base       (chk_base),
+      .chk_n          (chk_n),
+      .chk_e_fp       (chk_e_fp),
+      .chk_early      (chk_early),
+      .chk_agree      (chk_agree),
+      .chk_disp       (chk_disp),
+      .chk_cnt        (chk_cnt),
+      .chk_t_i        (chk_t_i),
+      .chk_t_q        (chk_t_q),
+      .chk_span_reason(chk_span_reason),
+      .chk_span_beats (chk_span_beats),
+      .dma_met_req    (dma_met_req),
+      .dma_met_idx    (dma_met_idx),
+      .chk_met_valid  (chk_met_valid),
+      .chk_met_data   (chk_met_data)
   );
 
   // Job vectors
-  int unsigned        head             [        12];
-  logic        [31:0] desc_words       [        32];
+  int unsigned        head             [                  12];
+  logic        [31:0] desc_words       [                  32];
   int                 pairs;
   int                 event_count;
-  logic        [11:0] pair_data        [ MAX_PAIRS] [4];
-  logic        [51:0] events           [MAX_EVENTS];
-  logic        [31:0] expect_fields    [        10];
-  logic        [63:0] expect_beats     [       128];
+  logic        [11:0] pair_data        [           MAX_PAIRS] [4];
+  logic        [51:0] events           [          MAX_EVENTS];
+  logic        [31:0] expect_fields    [                  12];
+  logic        [63:0] expect_beats     [MET_BEATS+SPAN_BEATS];
 
   int                 errors;
   int                 checks;
@@ -121,7 +147,7 @@ module tb_chk;
 
   // Check metrics answers against their requests
   logic [MET_LATENCY-1:0] req_pipe;
-  logic [            6:0] idx_pipe [MET_LATENCY];
+  logic [            7:0] idx_pipe [MET_LATENCY];
   int                     answers;
 
   always @(posedge clk) begin
@@ -208,6 +234,8 @@ module tb_chk;
     compare("chk_cnt", 32'(chk_cnt), expect_fields[7]);
     compare("chk_t_i", 32'(chk_t_i), expect_fields[8]);
     compare("chk_t_q", 32'(chk_t_q), expect_fields[9]);
+    compare("chk_span_reason", 32'(chk_span_reason), expect_fields[10]);
+    compare("chk_span_beats", 32'(chk_span_beats), expect_fields[11]);
   endtask
 
   // Drive one job, cycle by cycle on the falling edge
@@ -367,13 +395,14 @@ module tb_chk;
         seq_end = 1'b0;
       end
 
-      // Read the metrics block with random gaps
-      for (int beat = 0; beat < 128; beat++) begin
+      // Read the metrics block and the span beats with random gaps
+      for (int beat = 0; beat < MET_BEATS + int'(expect_fields[11]); beat++) begin
         dma_met_req = 1'b1;
-        dma_met_idx = 7'($urandom_range(0, 1) != 0 ? beat : 127 - beat);
+        if (beat >= MET_BEATS) dma_met_idx = 8'(beat);
+        else dma_met_idx = 8'($urandom_range(0, 1) != 0 ? beat : MET_BEATS - 1 - beat);
         @(negedge clk);
         dma_met_req = 1'b0;
-        dma_met_idx = 7'($urandom);
+        dma_met_idx = 8'($urandom);
         repeat ($urandom_range(0, 2)) @(negedge clk);
       end
       repeat (4) @(negedge clk);
@@ -425,6 +454,11 @@ module tb_chk;
     fp_lag = '0;
     dma_met_req = 1'b0;
     dma_met_idx = '0;
+    sch_jit_valid = 1'b0;
+    sch_jit_s1 = '0;
+    sch_jit_s2 = '0;
+    fp_thr_full = '0;
+    fp_span_valid = 1'b0;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors= given");
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);

@@ -1,0 +1,235 @@
+// Span check path of the checker
+
+module mrm_chk_span_path #(
+    parameter integer ALIAS_EN = 1
+) (
+    clk,
+    rst_n,
+    job_start,
+    abort,
+    desc,
+    prepare,
+    count,
+    ev_valid,
+    ev_event,
+    go,
+    skip,
+    index,
+    busy,
+    lag_rd,
+    lag_e,
+    lag_t_i,
+    lag_t_q,
+    sch_jit_valid,
+    sch_jit_s1,
+    sch_jit_s2,
+    fp_thr_full,
+    fp_span_valid,
+    fp_span_ready,
+    fp_span_first,
+    fp_span_last,
+    fp_span_end,
+    fp_span_inside,
+    fp_span_x_i,
+    fp_span_x_q,
+    fp_span_tail,
+    fp_span_slope,
+    done,
+    outside,
+    reason,
+    beats,
+    beat_rd,
+    beat_data
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mrm_defs.vh"
+  `include "mrm_span_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer OFFSET_W = $clog2(MRM_CHK_LAGS);
+  localparam integer EXPL_FIELDS = MRM_CHK_SPAN_MAX + 2;
+  localparam integer SLOT_W = 4;
+
+  input wire clk;
+  input wire rst_n;
+  input wire job_start;
+  input wire abort;
+
+  // Only the span fields of the job's descriptor are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [MRM_DESC_W-1:0] desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // N is final
+  input wire prepare;
+  input wire [MRM_CHECKED_W-1:0] count;
+
+  // Pulse events as the checker takes them
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire ev_valid;
+  input wire [MRM_EV_W-1:0] ev_event;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Run at the first path, or take and drop the stream
+  input wire go;
+  input wire skip;
+  input wire [OFFSET_W-1:0] index;
+  output wire busy;
+  output wire [OFFSET_W-1:0] lag_rd;
+  input wire [MRM_ENERGY_W-1:0] lag_e;
+  input wire [MRM_CIR_W-1:0] lag_t_i;
+  input wire [MRM_CIR_W-1:0] lag_t_q;
+
+  // Residual sums and first-path stream, inline build only
+  input wire sch_jit_valid;
+  input wire [MRM_JIT_S1_W-1:0] sch_jit_s1;
+  input wire [MRM_JIT_S2_W-1:0] sch_jit_s2;
+  input wire [MRM_FP_ENERGY_W-1:0] fp_thr_full;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire fp_span_valid;
+  output wire fp_span_ready;
+  input wire fp_span_first;
+  input wire fp_span_last;
+  input wire fp_span_end;
+  input wire fp_span_inside;
+  input wire [MRM_SPAN_AMP_W-1:0] fp_span_x_i;
+  input wire [MRM_SPAN_AMP_W-1:0] fp_span_x_q;
+  input wire [MRM_SPAN_TAIL_W-1:0] fp_span_tail;
+  input wire [MRM_SPAN_SLOPE_RAW_W-1:0] fp_span_slope;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Results
+  output wire done;
+  output wire outside;
+  output wire [MRM_SPAN_REASON_W-1:0] reason;
+  output wire [MRM_MET_SPAN_BEATS_W-1:0] beats;
+  input wire [SLOT_W-1:0] beat_rd;
+  output wire [MRM_AXI_DATA_W-1:0] beat_data;
+
+  // Slice the span fields
+  wire                         span_en;
+  wire [  MRM_D_SPACING_W-1:0] spacing;
+  wire [MRM_ALIAS_DEPTH_W-1:0] alias_depth;
+  wire [ MRM_D_FP_SHIFT_W-1:0] fp_shift;
+
+  assign span_en     = desc[MRM_D_SPAN_EN_LSB];
+  assign spacing     = desc[MRM_D_SPACING_LSB+:MRM_D_SPACING_W];
+  assign alias_depth = desc[MRM_D_ALIAS_DEPTH_LSB+:MRM_D_ALIAS_DEPTH_W];
+  assign fp_shift    = desc[MRM_D_FP_SHIFT_LSB+:MRM_D_FP_SHIFT_W];
+
+  // Alias results
+  wire                         recip_valid;
+  wire [      MRM_RECIP_W-1:0] recip;
+  wire [  MRM_COUNT_LEN_W-1:0] count_len;
+  wire                         alias_ready;
+  wire                         alias_valid;
+  wire [ MRM_SPAN_ALIAS_W-1:0] alias_value;
+  wire [ MRM_SPAN_SLOPE_W-1:0] alias_slope;
+  wire [MRM_SPAN_CENTRE_W-1:0] alias_centre;
+  wire                         alias_wide;
+
+  generate
+    if (ALIAS_EN != 0) begin : g_alias
+      wire                                  pairs_done;
+      wire [MRM_CORR_SUMS*MRM_POLSUM_W-1:0] corr_sums;
+      wire [MRM_PAIR_SUMS*MRM_POLSUM_W-1:0] pair_sums;
+      reg                                   sink_q;
+
+      // Sum pulse polarity pairs while the pulses stream
+      mrm_chk_pairs pairs (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .job_start  (job_start),
+          .job_end    (abort),
+          .spacing    (spacing),
+          .alias_depth(alias_depth),
+          .in_valid   (ev_valid),
+          .in_event   (ev_event),
+          .done       (pairs_done),
+          .rd_en      (1'b0),
+          .rd_addr    ({MRM_POLSUM_ADDR_W{1'b0}}),
+          .rd_valid   (),
+          .rd_data    (),
+          .rd_mirror  (),
+          .corr_sums  (corr_sums),
+          .pair_sums  (pair_sums)
+      );
+
+      // Drop the stream of a job whose span check does not run
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sink_q <= 1'b0;
+        end else if (job_start || abort) begin
+          sink_q <= 1'b0;
+        end else if (skip) begin
+          sink_q <= 1'b1;
+        end
+      end
+
+      assign fp_span_ready = sink_q;
+      assign alias_valid   = 1'b0;
+      assign alias_value   = {MRM_SPAN_ALIAS_W{1'b0}};
+      assign alias_slope   = {MRM_SPAN_SLOPE_W{1'b0}};
+      assign alias_centre  = {MRM_SPAN_CENTRE_W{1'b0}};
+      assign alias_wide    = 1'b0;
+    end else begin : g_no_alias
+      assign fp_span_ready = 1'b0;
+      assign alias_valid   = 1'b0;
+      assign alias_value   = {MRM_SPAN_ALIAS_W{1'b0}};
+      assign alias_slope   = {MRM_SPAN_SLOPE_W{1'b0}};
+      assign alias_centre  = {MRM_SPAN_CENTRE_W{1'b0}};
+      assign alias_wide    = 1'b0;
+    end
+  endgenerate
+
+  // Test the span lags
+  mrm_chk_span #(
+      .ALIAS_EN(ALIAS_EN)
+  ) span (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .job_start   (job_start),
+      .abort       (abort),
+      .chk_span    (desc[MRM_D_CHK_SPAN_LSB+:MRM_D_CHK_SPAN_W]),
+      .pre_span    (desc[MRM_D_PRE_SPAN_LSB+:MRM_D_PRE_SPAN_W]),
+      .pre_scale   (desc[MRM_D_PRE_SCALE_LSB+:MRM_D_PRE_SCALE_W]),
+      .uex_rel     (desc[MRM_D_UEX_REL_LSB+:MRM_D_UEX_REL_W]),
+      .uex_gain    (desc[MRM_D_UEX_GAIN_LSB+:MRM_D_UEX_GAIN_W]),
+      .uex_thr     (desc[MRM_D_UEX_THR_LSB+:MRM_D_UEX_THR_W]),
+      .coh_min     (desc[MRM_D_COH_MIN_LSB+:MRM_D_COH_MIN_W]),
+      .slf_frac    (desc[MRM_D_SLF_FRAC_LSB+:MRM_D_SLF_FRAC_W]),
+      .narrow_min  (desc[MRM_D_NARROW_MIN_LSB+:MRM_D_NARROW_MIN_W]),
+      .narrow_frac (desc[MRM_D_NARROW_FRAC_LSB+:MRM_D_NARROW_FRAC_W]),
+      .expl        (desc[MRM_D_EXPL0_LSB+:EXPL_FIELDS*MRM_D_EXPL_W]),
+      .prepare     (prepare && span_en),
+      .count       (count),
+      .recip_valid (recip_valid),
+      .recip       (recip),
+      .count_len   (count_len),
+      .jit_valid   (sch_jit_valid),
+      .jit_s1      (sch_jit_s1),
+      .jit_s2      (sch_jit_s2),
+      .thr_full    (fp_thr_full),
+      .go          (go),
+      .index       (index),
+      .busy        (busy),
+      .lag_rd      (lag_rd),
+      .lag_e       (lag_e),
+      .lag_t_i     (lag_t_i),
+      .lag_t_q     (lag_t_q),
+      .alias_ready (alias_ready),
+      .alias_valid (alias_valid),
+      .alias_value (alias_value),
+      .alias_slope (alias_slope),
+      .alias_centre(alias_centre),
+      .alias_wide  (alias_wide),
+      .done        (done),
+      .outside     (outside),
+      .reason      (reason),
+      .beats       (beats),
+      .beat_rd     (beat_rd),
+      .beat_data   (beat_data)
+  );
+
+endmodule
