@@ -32,6 +32,17 @@ module mrm_chk_dot #(
     end
   endfunction
 
+  // Mark the negative bits of one partial product row
+  function [A_W-1:0] negative_bits;
+    input integer j;
+    integer i;
+    begin
+      for (i = 0; i < A_W; i = i + 1) begin
+        negative_bits[i] = negative(i, j);
+      end
+    end
+  endfunction
+
   // Sum the constants of the inverted bits of every term into one row. A bit
   // x of weight -2^k is added as ~x at 2^k with -2^k in this row.
   function [SUM_W-1:0] correction;
@@ -63,7 +74,6 @@ module mrm_chk_dot #(
 
   genvar term;
   genvar row;
-  genvar bit_index;
   genvar level;
   genvar group;
 
@@ -89,11 +99,7 @@ module mrm_chk_dot #(
 
         wire [A_W-1:0] bits;
 
-        for (bit_index = 0; bit_index < A_W; bit_index = bit_index + 1) begin : g_bit
-          assign bits[bit_index] = (a_s1[term*A_W+bit_index] & b_s1[term*B_W+row]) ^ negative(
-              bit_index, row
-          );
-        end
+        assign bits = (a_s1[term*A_W+:A_W] & {A_W{b_s1[term*B_W+row]}}) ^ negative_bits(row);
 
         if (row == 0) begin : g_first
           assign product_rows[INDEX*SUM_W+:SUM_W] = {{HIGH{1'b0}}, bits};

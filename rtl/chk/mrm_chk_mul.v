@@ -33,6 +33,17 @@ module mrm_chk_mul #(
     end
   endfunction
 
+  // Mark the negative bits of one partial product row
+  function [A_W-1:0] negative_bits;
+    input integer j;
+    integer i;
+    begin
+      for (i = 0; i < A_W; i = i + 1) begin
+        negative_bits[i] = negative(i, j);
+      end
+    end
+  endfunction
+
   // Sum the constants of the inverted bits into one row. A bit x of weight
   // -2^k is added as ~x at 2^k with -2^k in this row (Baugh-Wooley).
   function [PRODUCT_W-1:0] correction;
@@ -59,7 +70,6 @@ module mrm_chk_mul #(
   localparam [PRODUCT_W-1:0] CORRECTION = correction(A_W, B_W);
 
   genvar row;
-  genvar bit_index;
   genvar level;
   genvar group;
 
@@ -79,9 +89,7 @@ module mrm_chk_mul #(
     for (row = 0; row < B_W; row = row + 1) begin : g_row
       wire [A_W-1:0] bits;
 
-      for (bit_index = 0; bit_index < A_W; bit_index = bit_index + 1) begin : g_bit
-        assign bits[bit_index] = (a_s1[bit_index] & b_s1[row]) ^ negative(bit_index, row);
-      end
+      assign bits = (a_s1 & {A_W{b_s1[row]}}) ^ negative_bits(row);
 
       if (row == 0) begin : g_first
         assign level_rows[0][0+:PRODUCT_W] = {{B_W{1'b0}}, bits};

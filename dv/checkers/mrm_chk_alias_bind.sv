@@ -1,0 +1,40 @@
+// Alias engine checker bind
+
+bind mrm_chk_alias mrm_chk_alias_checker #(
+    .DEPTH_W(DEPTH_W),
+    .COUNT_W(COUNT_W),
+    .LEN_W  (SHIFT_W),
+    .CORRS  (CORRS),
+    .PAIRS  (PAIRS),
+    .SUM_W  (CORR_W),
+    .RING   (RING),
+    .RING_W (RING_W),
+    .HOLDS  (HOLDS),
+    .HOLD_W (HOLD_W)
+) alias_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .start       (start),
+    .abort       (abort),
+    .job_q       (job_q),
+    .count       (count),
+    .count_len   (count_len),
+    .corr_sums   (corr_sums),
+    .pair_sums   (pair_sums),
+    .alias_depth (alias_depth),
+    .in_valid    (in_valid),
+    .in_ready    (in_ready),
+    .in_first    (in_first),
+    .in_last     (in_last),
+    .lags_held   (lags_held),
+    .x_full_q    (x_full_q),
+    .in_buffer   (in_buffer),
+    .holds_used_q(holds_used_q),
+    .hold_ready_q(hold_i_ready_q),
+    .side_go     (side_go),
+    .side_last   (side_last),
+    .form_go     (form_go),
+    .form_last   (form_last),
+    .out_valid   (out_valid),
+    .out_last    (out_last)
+);
