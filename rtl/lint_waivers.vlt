@@ -48,6 +48,15 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mrm_verify.v" -match "*'dma_rd_*'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/mrm_verify.v" -match "*'lookup_*'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/mrm_verify.v" -match "*'q0_*'*"
 
+// First path: only the span pass reads the lane amplitudes. Its credits
+// guarantee room in both FIFOs, which the bound checker asserts, and TAIL
+// leaves the sign bit of its 43-bit difference because the field is unsigned.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/fp/mrm_fp.v" -match "*'out_amp_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fp/mrm_fp_span.v" -match "*'side_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fp/mrm_fp_span.v" -match "*'beat_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fp/mrm_fp_span.v" -match "*'beats_held'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fp/mrm_fp_span.v" -match "*'tail_s12'*"
+
 // DMA: credits guarantee FIFO room, which the bound checker asserts
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/mrm_dma_fetch.v" -match "*'fifo_in_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/mrm_dma_fetch.v" -match "*'lane_out_valid'*"

@@ -8,4 +8,5 @@ rtl/fp/mrm_fp_divider.v
 rtl/fp/mrm_fp_fit.v
 rtl/fp/mrm_fp_tpl.v
 rtl/fp/mrm_fp_reader.v
+rtl/fp/mrm_fp_span.v
 rtl/fp/mrm_fp.v

@@ -39,10 +39,22 @@ module mrm_fp (
     fp_peak_lag,
     fp_floor,
     fp_thr,
-    fp_busy
+    fp_thr_full,
+    fp_busy,
+    fp_span_valid,
+    fp_span_ready,
+    fp_span_first,
+    fp_span_last,
+    fp_span_end,
+    fp_span_inside,
+    fp_span_x_i,
+    fp_span_x_q,
+    fp_span_tail,
+    fp_span_slope
 );
 
   `include "mrm_defs.vh"
+  `include "mrm_span_defs.vh"
   `include "mrm_fp_defs.vh"
 
   parameter integer WMAX = 1024;
@@ -113,17 +125,34 @@ module mrm_fp (
   output wire [MRM_LAG_W-1:0] fp_peak_lag;
   output wire [MRM_ENERGY_W-1:0] fp_floor;
   output wire [MRM_ENERGY_W-1:0] fp_thr;
+  output wire [ENERGY_W-1:0] fp_thr_full;
   output wire fp_busy;
+  output wire fp_span_valid;
+  input wire fp_span_ready;
+  output wire fp_span_first;
+  output wire fp_span_last;
+  output wire fp_span_end;
+  output wire fp_span_inside;
+  output wire [MRM_SPAN_AMP_W-1:0] fp_span_x_i;
+  output wire [MRM_SPAN_AMP_W-1:0] fp_span_x_q;
+  output wire [MRM_SPAN_TAIL_W-1:0] fp_span_tail;
+  output wire [MRM_SPAN_SLOPE_RAW_W-1:0] fp_span_slope;
 
   // Descriptor fields
   wire desc_place;
   wire [MRM_D_WINDOW_W-1:2] desc_window;
+  wire [MRM_D_WINDOW_W-1:0] desc_window_full;
   wire [MRM_D_FP_SHIFT_W-1:0] desc_fp_shift;
   wire [MRM_D_NF_LOG2_W-1:0] desc_nf_log2;
   wire [MRM_D_THR_FACTOR_W-1:0] desc_thr_factor;
   wire [MRM_D_SB_SPAN_W-1:0] desc_sb_span;
   wire [MRM_D_PK_LOG2_W-1:0] desc_pk_log2;
   wire [MRM_ENERGY_W-1:0] desc_thr_min;
+  wire desc_span_en;
+  wire [MRM_D_SPACING_W-1:0] desc_spacing;
+  wire [MRM_D_ALIAS_DEPTH_W-1:0] desc_alias_depth;
+  wire [MRM_D_PRE_SPAN_W-1:0] desc_pre_span;
+  wire [MRM_D_CHK_SPAN_W-1:0] desc_chk_span;
   wire [WORD_W:0] window_words;
   wire [WORD_W-1:0] last_word;
   wire [ROW_W:0] window_rows;
@@ -150,6 +179,17 @@ module mrm_fp (
   wire energy_valid;
   wire [WORD_W-1:0] energy_word;
   wire [ENERGY_BITS-1:0] energy;
+  wire lane_valid;
+
+  // Span pass
+  wire span_start;
+  wire span_scanning;
+  wire span_busy;
+  wire span_rd_req;
+  wire [ROW_W-1:0] span_rd_row;
+  wire reader_rd_req;
+  wire [ROW_W-1:0] reader_rd_row;
+  wire reader_busy;
 
   // Threshold, peak and bitmap
   wire [ENERGY_W-1:0] floor_value;
@@ -208,6 +248,7 @@ module mrm_fp (
   reg [MRM_LAG_W-1:0] result_peak_q;
   reg [MRM_ENERGY_W-1:0] result_floor_q;
   reg [MRM_ENERGY_W-1:0] result_thr_q;
+  reg [ENERGY_W-1:0] result_thr_full_q;
 
   assign desc_place = seq_desc[MRM_D_PLACE_LSB];
   assign desc_window = seq_desc[MRM_D_WINDOW_LSB+2+:MRM_D_WINDOW_W-2];
@@ -217,6 +258,12 @@ module mrm_fp (
   assign desc_sb_span = seq_desc[MRM_D_SB_SPAN_LSB+:MRM_D_SB_SPAN_W];
   assign desc_pk_log2 = seq_desc[MRM_D_PK_LOG2_LSB+:MRM_D_PK_LOG2_W];
   assign desc_thr_min = seq_desc[MRM_D_THR_MIN_LSB+:MRM_ENERGY_W];
+  assign desc_span_en = seq_desc[MRM_D_SPAN_EN_LSB];
+  assign desc_spacing = seq_desc[MRM_D_SPACING_LSB+:MRM_D_SPACING_W];
+  assign desc_alias_depth = seq_desc[MRM_D_ALIAS_DEPTH_LSB+:MRM_D_ALIAS_DEPTH_W];
+  assign desc_pre_span = seq_desc[MRM_D_PRE_SPAN_LSB+:MRM_D_PRE_SPAN_W];
+  assign desc_chk_span = seq_desc[MRM_D_CHK_SPAN_LSB+:MRM_D_CHK_SPAN_W];
+  assign desc_window_full = seq_desc[MRM_D_WINDOW_LSB+:MRM_D_WINDOW_W];
   assign window_words = desc_window[MRM_D_WINDOW_W-1:2];
   assign last_word = window_words[WORD_W-1:0] - 1'b1;
   assign window_rows = desc_window[LANE_W+:ROW_W+1];
@@ -365,8 +412,8 @@ module mrm_fp (
   ) reader (
       .clk         (clk),
       .rst_n       (rst_n),
-      .clear       (pass_clear || seq_end),
-      .pass        (state_q == ST_PASS),
+      .clear       (pass_clear || seq_end || span_start),
+      .pass        (state_q == ST_PASS || span_scanning),
       .final_pass  (final_q),
       .window_rows (window_rows_q),
       .cor_wb_valid(cor_wb_valid),
@@ -378,9 +425,9 @@ module mrm_fp (
       .cor_rd_row  (cor_rd_row),
       .cor_rd_i    (cor_rd_i),
       .cor_rd_q    (cor_rd_q),
-      .rd_req      (fp_rd_req),
-      .rd_row      (fp_rd_row),
-      .busy        (fp_busy),
+      .rd_req      (reader_rd_req),
+      .rd_row      (reader_rd_row),
+      .busy        (reader_busy),
       .out_valid   (row_valid),
       .out_word    (row_word),
       .out_i       (row_i),
@@ -400,8 +447,13 @@ module mrm_fp (
       .in_q      (row_q),
       .out_valid (energy_valid),
       .out_word  (energy_word),
-      .out_energy(energy)
+      .out_energy(energy),
+      .out_amp_i (),
+      .out_amp_q ()
   );
+
+  // Keep the span scan's words away from the first-path stages
+  assign lane_valid = energy_valid && !span_scanning;
 
   mrm_ram_1r1w #(
       .DEPTH(WORDS),
@@ -409,7 +461,7 @@ module mrm_fp (
   ) energy_ram (
       .clk    (clk),
       .rst_n  (rst_n),
-      .wr_en  (energy_valid),
+      .wr_en  (lane_valid),
       .wr_addr(energy_word),
       .wr_data(energy),
       .rd_en  (ram_rd_en),
@@ -427,7 +479,7 @@ module mrm_fp (
       .nf_log2    (desc_nf_log2),
       .thr_factor (desc_thr_factor),
       .thr_min    (desc_thr_min),
-      .in_valid   (energy_valid),
+      .in_valid   (lane_valid),
       .in_word    (energy_word),
       .in_energy  (energy),
       .floor_value(floor_value),
@@ -442,7 +494,7 @@ module mrm_fp (
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (pass_clear),
-      .in_valid   (energy_valid),
+      .in_valid   (lane_valid),
       .in_last    (energy_word == last_word),
       .in_word    (energy_word),
       .in_energy  (energy),
@@ -459,7 +511,7 @@ module mrm_fp (
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (pass_clear || seq_end),
-      .in_valid  (energy_valid),
+      .in_valid  (lane_valid),
       .in_last   (energy_word == last_word),
       .in_word   (energy_word),
       .in_energy (energy),
@@ -480,6 +532,59 @@ module mrm_fp (
 
   assign ram_rd_en   = edge_rd_en || fit_rd_en;
   assign ram_rd_addr = edge_rd_en ? edge_rd_addr : fit_rd_addr;
+
+  // Start the span scan as soon as the final pass has a path. It reads the
+  // CIR again while the edge search and the fit use the energy RAM.
+  assign span_start = (state_q == ST_THR) && post_q[POST_STEPS-1] && above(path_flags_q) &&
+      final_q && desc_span_en && !seq_end;
+
+  mrm_fp_span #(
+      .WMAX (WMAX),
+      .LANES(LANES)
+  ) span (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .abort       (seq_end || start),
+      .spacing     (desc_spacing),
+      .window      (desc_window_full),
+      .alias_depth (desc_alias_depth),
+      .pre_span    (desc_pre_span),
+      .chk_span    (desc_chk_span),
+      .fp_shift    (desc_fp_shift),
+      .thr         (thr_q),
+      .floor_value (floor_value),
+      .scan_start  (span_start),
+      .scanning    (span_scanning),
+      .in_valid    (energy_valid),
+      .in_word     (energy_word),
+      .in_last     (energy_word == last_word),
+      .in_energy   (energy),
+      .lag_valid   (done_q && !result_no_path_q),
+      .lag         (result_lag_q),
+      .rd_req      (span_rd_req),
+      .rd_row      (span_rd_row),
+      .cor_rd_valid(cor_rd_valid),
+      .cor_rd_tag  (cor_rd_tag),
+      .cor_rd_i    (cor_rd_i),
+      .cor_rd_q    (cor_rd_q),
+      .busy        (span_busy),
+      .span_valid  (fp_span_valid),
+      .span_ready  (fp_span_ready),
+      .span_first  (fp_span_first),
+      .span_last   (fp_span_last),
+      .span_end    (fp_span_end),
+      .span_inside (fp_span_inside),
+      .span_x_i    (fp_span_x_i),
+      .span_x_q    (fp_span_x_q),
+      .span_tail   (fp_span_tail),
+      .span_slope  (fp_span_slope)
+  );
+
+  // Share the read port. The scan has taken its last row before the first
+  // span slot issues, so the two never ask together.
+  assign fp_rd_req = reader_rd_req || span_rd_req;
+  assign fp_rd_row = span_rd_req ? span_rd_row : reader_rd_row;
+  assign fp_busy   = reader_busy || span_busy;
 
   // Track the used taps. The shadow set can change at the earliest one cycle
   // after PENDING falls, so in that cycle it still holds the swapped-in set.
@@ -566,6 +671,7 @@ module mrm_fp (
       result_peak_q    <= {MRM_LAG_W{1'b0}};
       result_floor_q   <= {MRM_ENERGY_W{1'b0}};
       result_thr_q     <= {MRM_ENERGY_W{1'b0}};
+      result_thr_full_q <= {ENERGY_W{1'b0}};
     end else begin
       place_valid_q <= 1'b0;
       done_q        <= 1'b0;
@@ -578,6 +684,7 @@ module mrm_fp (
         result_peak_q    <= {MRM_LAG_W{1'b0}};
         result_floor_q   <= {MRM_ENERGY_W{1'b0}};
         result_thr_q     <= {MRM_ENERGY_W{1'b0}};
+        result_thr_full_q <= {ENERGY_W{1'b0}};
       end else if (!final_q && !seq_end && (placement_none || (state_q == ST_EDGE && edge_done))) begin
         place_valid_q <= 1'b1;
         place_found_q <= !placement_none && edge_found;
@@ -591,6 +698,7 @@ module mrm_fp (
         result_peak_q <= {{(MRM_LAG_W - LAG_W) {1'b0}}, peak_lag};
         result_floor_q <= saturate(floor_value);
         result_thr_q <= saturate(thr_q);
+        result_thr_full_q <= thr_q;
       end
     end
   end
@@ -605,5 +713,6 @@ module mrm_fp (
   assign fp_peak_lag    = result_peak_q;
   assign fp_floor       = result_floor_q;
   assign fp_thr         = result_thr_q;
+  assign fp_thr_full    = result_thr_full_q;
 
 endmodule

@@ -34,3 +34,15 @@ function automatic above;
     above = flags[2] || (flags[1] && flags[0]);
   end
 endfunction
+
+// Span pass: class sums of e - FLOOR, split into a low and a high slice
+localparam integer MRM_FP_CLASSES = 32;
+localparam integer MRM_FP_CLASS_W = 43;
+localparam integer MRM_FP_CLASS_LO_W = 22;
+localparam integer MRM_FP_TERM_W = MRM_FP_ENERGY_W + 1;
+localparam integer MRM_FP_PERIOD_LOG2 = 3;
+localparam integer MRM_FP_SPACING_MAX = 2;
+
+// Span pass: reads in flight and beats buffered for the checker
+localparam integer MRM_FP_SPAN_READS = 4;
+localparam integer MRM_FP_SPAN_BEATS = 20;

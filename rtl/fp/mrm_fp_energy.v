@@ -11,16 +11,18 @@ module mrm_fp_energy (
     in_q,
     out_valid,
     out_word,
-    out_energy
+    out_energy,
+    out_amp_i,
+    out_amp_q
 );
 
   `include "mrm_defs.vh"
   `include "mrm_fp_defs.vh"
 
   parameter integer WORD_W = 8;
+  parameter integer PAR = MRM_FP_PAR;
 
   localparam integer STAGES = 6;
-  localparam integer PAR = MRM_FP_PAR;
   localparam integer AMP_W = MRM_FP_AMP_W;
   localparam integer PART_W = AMP_W / 2;
   localparam integer CROSS_SHIFT = PART_W + 1;
@@ -42,6 +44,8 @@ module mrm_fp_energy (
   output wire out_valid;
   output wire [WORD_W-1:0] out_word;
   output wire [PAR*ENERGY_W-1:0] out_energy;
+  output wire [PAR*AMP_W-1:0] out_amp_i;
+  output wire [PAR*AMP_W-1:0] out_amp_q;
 
   reg [STAGES-1:0] valid_q;
   reg [WORD_W-1:0] word_q[0:STAGES-1];
@@ -102,6 +106,14 @@ module mrm_fp_energy (
       reg [SQ_W-HALF_W-1:0] high_i_s5;
       reg [SQ_W-HALF_W-1:0] high_q_s5;
       reg [ENERGY_W-1:0] energy_s6;
+      reg signed [AMP_W-1:0] amp_i_s3;
+      reg signed [AMP_W-1:0] amp_q_s3;
+      reg signed [AMP_W-1:0] amp_i_s4;
+      reg signed [AMP_W-1:0] amp_q_s4;
+      reg signed [AMP_W-1:0] amp_i_s5;
+      reg signed [AMP_W-1:0] amp_q_s5;
+      reg signed [AMP_W-1:0] amp_i_s6;
+      reg signed [AMP_W-1:0] amp_q_s6;
 
       assign cir_i = in_i[lane*MRM_CIR_W+:MRM_CIR_W];
       assign cir_q = in_q[lane*MRM_CIR_W+:MRM_CIR_W];
@@ -175,7 +187,21 @@ module mrm_fp_energy (
         energy_s6 <= {high_sum, low_s5};
       end
 
+      // Carry the amplitudes beside the energy
+      always @(posedge clk) begin
+        amp_i_s3 <= amp_i_s2;
+        amp_q_s3 <= amp_q_s2;
+        amp_i_s4 <= amp_i_s3;
+        amp_q_s4 <= amp_q_s3;
+        amp_i_s5 <= amp_i_s4;
+        amp_q_s5 <= amp_q_s4;
+        amp_i_s6 <= amp_i_s5;
+        amp_q_s6 <= amp_q_s5;
+      end
+
       assign out_energy[lane*ENERGY_W+:ENERGY_W] = energy_s6;
+      assign out_amp_i[lane*AMP_W+:AMP_W] = amp_i_s6;
+      assign out_amp_q[lane*AMP_W+:AMP_W] = amp_q_s6;
     end
   endgenerate
 
