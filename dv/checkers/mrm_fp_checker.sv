@@ -18,6 +18,9 @@ module mrm_fp_checker #(
     input logic                fp_done,
     input logic                fp_place_valid,
     input logic                fp_busy,
+    input logic                reader_busy,
+    input logic                reader_rd_req,
+    input logic                span_rd_req,
     input logic [TPL_BITS-1:0] fp_tpl,
     input logic [   GEN_W-1:0] fp_gen_active,
     input logic [   GEN_W-1:0] fp_gen_committed,
@@ -71,10 +74,20 @@ module mrm_fp_checker #(
       cor_wb_valid |-> cor_wb_row == wb_next_q[ROW_W-1:0])
   else $error("mrm_fp %m: write-back row %0d out of order", cor_wb_row);
 
-  // The final result needs the whole CIR
+  // The final result needs the whole CIR. The span pass may still read it,
+  // so only the final pass's reader must be finished.
   a_done_after_read :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) fp_done |-> cor_done && !fp_busy)
-  else $error("mrm_fp %m: fp_done while the CIR is still read");
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) fp_done |-> cor_done && !reader_busy)
+  else $error("mrm_fp %m: fp_done while the final pass still reads the CIR");
+
+  a_busy_covers_reads :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) fp_rd_req |-> fp_busy)
+  else $error("mrm_fp %m: row read with fp_busy low");
+
+  // The reader and the span pass take turns at the read port
+  a_read_one_source :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !(reader_rd_req && span_rd_req))
+  else $error("mrm_fp %m: reader and span pass read together");
 
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) fp_done |=> !fp_done)

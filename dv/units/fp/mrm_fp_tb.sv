@@ -70,7 +70,9 @@ module mrm_fp_tb #(
   logic [   MRM_LAG_W-1:0] fp_peak_lag;
   logic [MRM_ENERGY_W-1:0] fp_floor;
   logic [MRM_ENERGY_W-1:0] fp_thr;
+  logic [ MRM_FP_ENERGY_W-1:0] fp_thr_full;
   logic                    fp_busy;
+  logic                    fp_span_valid;
 
   mrm_fp #(
       .WMAX (Wmax),
@@ -114,7 +116,18 @@ module mrm_fp_tb #(
       .fp_peak_lag     (fp_peak_lag),
       .fp_floor        (fp_floor),
       .fp_thr          (fp_thr),
-      .fp_busy         (fp_busy)
+      .fp_thr_full     (fp_thr_full),
+      .fp_busy         (fp_busy),
+      .fp_span_valid   (fp_span_valid),
+      .fp_span_ready   (1'b1),
+      .fp_span_first   (),
+      .fp_span_last    (),
+      .fp_span_end     (),
+      .fp_span_inside  (),
+      .fp_span_x_i     (),
+      .fp_span_x_q     (),
+      .fp_span_tail    (),
+      .fp_span_slope   ()
   );
 
   initial clk = 1'b0;
@@ -218,6 +231,14 @@ module mrm_fp_tb #(
                    cur.window / Lanes);
         end
       end
+    end
+  end
+
+  // Every job here leaves SPAN_EN clear, so no span beat may appear
+  always @(posedge clk) begin
+    if (rst_n && fp_span_valid) begin
+      errors++;
+      $display("  %s: span beat with SPAN_EN clear", cur.name);
     end
   end
 
