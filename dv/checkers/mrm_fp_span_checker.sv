@@ -45,11 +45,11 @@ module mrm_fp_span_checker #(
     if (!reset_seen) $error("%m: reset never seen at a clock edge, so nothing was checked");
   end
 
-  logic         pop;
-  int           beat_q;
-  int           lag_q;
-  int           ends_q;
-  int           beats_seen_q;
+  logic pop;
+  int   beat_q;
+  int   lag_q;
+  int   ends_q;
+  int   beats_seen_q;
 
   assign pop = span_valid && span_ready;
 
@@ -81,12 +81,18 @@ module mrm_fp_span_checker #(
   // Handshake: a beat waits for ready and does not change while it waits
   a_valid_held :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || abort)
-      span_valid && !span_ready |=> span_valid || $past(abort))
+      span_valid && !span_ready |=> span_valid || $past(
+      abort
+  ))
   else $error("mrm_fp_span %m: beat withdrawn before ready");
 
   a_data_stable :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || abort)
-      span_valid && !span_ready |=> $past(abort) || span_word == $past(span_word))
+      span_valid && !span_ready |=> $past(
+      abort
+  ) || span_word == $past(
+      span_word
+  ))
   else $error("mrm_fp_span %m: beat changed while stalled");
 
   // Beats per lag: first opens the lag, last closes it after 2 D + 1 beats

@@ -530,13 +530,14 @@ module mrm_fp (
       .anchor_lag(anchor_lag)
   );
 
-  assign ram_rd_en   = edge_rd_en || fit_rd_en;
+  assign ram_rd_en = edge_rd_en || fit_rd_en;
   assign ram_rd_addr = edge_rd_en ? edge_rd_addr : fit_rd_addr;
 
   // Start the span scan as soon as the final pass has a path. It reads the
   // CIR again while the edge search and the fit use the energy RAM.
-  assign span_start = (state_q == ST_THR) && post_q[POST_STEPS-1] && above(path_flags_q) &&
-      final_q && desc_span_en && !seq_end;
+  assign span_start = (state_q == ST_THR) && post_q[POST_STEPS-1] && above(
+      path_flags_q
+  ) && final_q && desc_span_en && !seq_end;
 
   mrm_fp_span #(
       .WMAX (WMAX),
@@ -661,29 +662,29 @@ module mrm_fp (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      place_valid_q    <= 1'b0;
-      place_found_q    <= 1'b0;
-      place_lag_q      <= {MRM_LAG_W{1'b0}};
-      done_q           <= 1'b0;
-      result_no_path_q <= 1'b0;
-      result_lag_q     <= {MRM_LAG_W{1'b0}};
-      result_q10_q     <= {MRM_Q10_W{1'b0}};
-      result_peak_q    <= {MRM_LAG_W{1'b0}};
-      result_floor_q   <= {MRM_ENERGY_W{1'b0}};
-      result_thr_q     <= {MRM_ENERGY_W{1'b0}};
+      place_valid_q     <= 1'b0;
+      place_found_q     <= 1'b0;
+      place_lag_q       <= {MRM_LAG_W{1'b0}};
+      done_q            <= 1'b0;
+      result_no_path_q  <= 1'b0;
+      result_lag_q      <= {MRM_LAG_W{1'b0}};
+      result_q10_q      <= {MRM_Q10_W{1'b0}};
+      result_peak_q     <= {MRM_LAG_W{1'b0}};
+      result_floor_q    <= {MRM_ENERGY_W{1'b0}};
+      result_thr_q      <= {MRM_ENERGY_W{1'b0}};
       result_thr_full_q <= {ENERGY_W{1'b0}};
     end else begin
       place_valid_q <= 1'b0;
       done_q        <= 1'b0;
       if (start) begin
-        place_found_q    <= 1'b0;
-        place_lag_q      <= {MRM_LAG_W{1'b0}};
-        result_no_path_q <= 1'b0;
-        result_lag_q     <= {MRM_LAG_W{1'b0}};
-        result_q10_q     <= {MRM_Q10_W{1'b0}};
-        result_peak_q    <= {MRM_LAG_W{1'b0}};
-        result_floor_q   <= {MRM_ENERGY_W{1'b0}};
-        result_thr_q     <= {MRM_ENERGY_W{1'b0}};
+        place_found_q     <= 1'b0;
+        place_lag_q       <= {MRM_LAG_W{1'b0}};
+        result_no_path_q  <= 1'b0;
+        result_lag_q      <= {MRM_LAG_W{1'b0}};
+        result_q10_q      <= {MRM_Q10_W{1'b0}};
+        result_peak_q     <= {MRM_LAG_W{1'b0}};
+        result_floor_q    <= {MRM_ENERGY_W{1'b0}};
+        result_thr_q      <= {MRM_ENERGY_W{1'b0}};
         result_thr_full_q <= {ENERGY_W{1'b0}};
       end else if (!final_q && !seq_end && (placement_none || (state_q == ST_EDGE && edge_done))) begin
         place_valid_q <= 1'b1;

@@ -465,8 +465,7 @@ module mrm_fp_span (
   assign lag_inside = !lag_q[LAG_S_W-1] && (lag_q < window_end);
   assign target_inside = !target_q[LAG_S_W-1] && (target_q < window_end);
   assign slot_inside = target_inside && (lag_inside || !slot_beat);
-  assign slot_flat = lag_q[LAG_S_W-1] || (lag_q == {LAG_S_W{1'b0}}) ||
-      (lag_q >= window_end - 1'b1);
+  assign slot_flat = lag_q[LAG_S_W-1] || (lag_q == {LAG_S_W{1'b0}}) || (lag_q >= window_end - 1'b1);
   assign slot_row = slot_inside ? target_q[LANE_W+:ROW_W] : {ROW_W{1'b0}};
 
   assign slot_tag[TAG_CLASS+:CLASS_IDX_W] = lag_q[CLASS_IDX_W-1:0] & class_mask;

@@ -49,48 +49,48 @@ module mrm_fp_span_tb;
     longint unsigned slope;
   } beat_t;
 
-  logic                               clk;
-  logic                               rst_n;
-  logic [             MRM_DESC_W-1:0] seq_desc;
-  logic                               seq_arm;
-  logic                               seq_end;
-  logic [              MRM_GEN_W-1:0] seq_fp_gen;
-  logic                               ing_bind;
-  logic [                      127:0] fp_tpl;
-  logic [              MRM_GEN_W-1:0] fp_gen_active;
-  logic [              MRM_GEN_W-1:0] fp_gen_committed;
-  logic                               fp_pending;
-  logic                               fp_building;
-  logic                               cor_done;
-  logic                               cor_rd_valid;
-  logic                               cor_rd_tag;
-  logic [                   RowW-1:0] cor_rd_row;
-  logic [                RowBits-1:0] cor_rd_i;
-  logic [                RowBits-1:0] cor_rd_q;
-  logic                               fp_rd_req;
-  logic [                   RowW-1:0] fp_rd_row;
-  logic                               fp_place_valid;
-  logic                               fp_place_found;
-  logic [              MRM_LAG_W-1:0] fp_place_lag;
-  logic                               fp_done;
-  logic                               fp_no_path;
-  logic [              MRM_LAG_W-1:0] fp_lag;
-  logic [              MRM_Q10_W-1:0] fp_q10;
-  logic [              MRM_LAG_W-1:0] fp_peak_lag;
-  logic [           MRM_ENERGY_W-1:0] fp_floor;
-  logic [           MRM_ENERGY_W-1:0] fp_thr;
-  logic [        MRM_FP_ENERGY_W-1:0] fp_thr_full;
-  logic                               fp_busy;
-  logic                               fp_span_valid;
-  logic                               fp_span_ready;
-  logic                               fp_span_first;
-  logic                               fp_span_last;
-  logic                               fp_span_end;
-  logic                               fp_span_inside;
-  logic [         MRM_SPAN_AMP_W-1:0] fp_span_x_i;
-  logic [         MRM_SPAN_AMP_W-1:0] fp_span_x_q;
-  logic [        MRM_SPAN_TAIL_W-1:0] fp_span_tail;
-  logic [   MRM_SPAN_SLOPE_RAW_W-1:0] fp_span_slope;
+  logic                            clk;
+  logic                            rst_n;
+  logic [          MRM_DESC_W-1:0] seq_desc;
+  logic                            seq_arm;
+  logic                            seq_end;
+  logic [           MRM_GEN_W-1:0] seq_fp_gen;
+  logic                            ing_bind;
+  logic [                   127:0] fp_tpl;
+  logic [           MRM_GEN_W-1:0] fp_gen_active;
+  logic [           MRM_GEN_W-1:0] fp_gen_committed;
+  logic                            fp_pending;
+  logic                            fp_building;
+  logic                            cor_done;
+  logic                            cor_rd_valid;
+  logic                            cor_rd_tag;
+  logic [                RowW-1:0] cor_rd_row;
+  logic [             RowBits-1:0] cor_rd_i;
+  logic [             RowBits-1:0] cor_rd_q;
+  logic                            fp_rd_req;
+  logic [                RowW-1:0] fp_rd_row;
+  logic                            fp_place_valid;
+  logic                            fp_place_found;
+  logic [           MRM_LAG_W-1:0] fp_place_lag;
+  logic                            fp_done;
+  logic                            fp_no_path;
+  logic [           MRM_LAG_W-1:0] fp_lag;
+  logic [           MRM_Q10_W-1:0] fp_q10;
+  logic [           MRM_LAG_W-1:0] fp_peak_lag;
+  logic [        MRM_ENERGY_W-1:0] fp_floor;
+  logic [        MRM_ENERGY_W-1:0] fp_thr;
+  logic [     MRM_FP_ENERGY_W-1:0] fp_thr_full;
+  logic                            fp_busy;
+  logic                            fp_span_valid;
+  logic                            fp_span_ready;
+  logic                            fp_span_first;
+  logic                            fp_span_last;
+  logic                            fp_span_end;
+  logic                            fp_span_inside;
+  logic [      MRM_SPAN_AMP_W-1:0] fp_span_x_i;
+  logic [      MRM_SPAN_AMP_W-1:0] fp_span_x_q;
+  logic [     MRM_SPAN_TAIL_W-1:0] fp_span_tail;
+  logic [MRM_SPAN_SLOPE_RAW_W-1:0] fp_span_slope;
 
   mrm_fp #(
       .WMAX (Wmax),
@@ -151,8 +151,8 @@ module mrm_fp_span_tb;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  int    final_i       [Wmax];
-  int    final_q       [Wmax];
+  int    final_i                 [Wmax];
+  int    final_q                 [Wmax];
   int    errors;
   int    cycle;
   int    jobs_file;
@@ -160,7 +160,7 @@ module mrm_fp_span_tb;
   int    ready_pct;
   bit    serving;
   bit    collecting;
-  beat_t beats         [$];
+  beat_t beats                   [   $];
   int    end_cycle;
   int    worst_after_done;
   int    worst_after_cor;
@@ -237,11 +237,17 @@ module mrm_fp_span_tb;
   end
 
   // Drive ready at the job's rate and collect the beats
-  logic       stalled_q;
+  logic stalled_q;
   logic [MRM_SPAN_AMP_W*2+MRM_SPAN_TAIL_W+MRM_SPAN_SLOPE_RAW_W+3:0] held_q;
-  wire  [MRM_SPAN_AMP_W*2+MRM_SPAN_TAIL_W+MRM_SPAN_SLOPE_RAW_W+3:0] beat_bits = {
-    fp_span_first, fp_span_last, fp_span_end, fp_span_inside, fp_span_x_i, fp_span_x_q,
-    fp_span_tail, fp_span_slope
+  wire [MRM_SPAN_AMP_W*2+MRM_SPAN_TAIL_W+MRM_SPAN_SLOPE_RAW_W+3:0] beat_bits = {
+    fp_span_first,
+    fp_span_last,
+    fp_span_end,
+    fp_span_inside,
+    fp_span_x_i,
+    fp_span_x_q,
+    fp_span_tail,
+    fp_span_slope
   };
 
   always @(posedge clk) begin
@@ -359,7 +365,7 @@ module mrm_fp_span_tb;
       @(posedge clk);
       waited++;
       if (fp_done) begin
-        done_cycle = cycle;
+        done_cycle   = cycle;
         expect_beats = j.span_en && !fp_no_path;
         $fwrite(jobs_file, "result %0d %0d %0d\n", fp_no_path, fp_lag, fp_thr_full);
       end
@@ -382,9 +388,18 @@ module mrm_fp_span_tb;
         pending_row = {};
         pending_due = {};
         foreach (beats[n])
-        $fwrite(jobs_file, "beat %0d %0d %0d %0d %0d %0d %0d %0d\n", beats[n].first,
-                beats[n].last, beats[n].end_beat, beats[n].in_window, beats[n].x_i, beats[n].x_q,
-                beats[n].tail, beats[n].slope);
+        $fwrite(
+            jobs_file,
+            "beat %0d %0d %0d %0d %0d %0d %0d %0d\n",
+            beats[n].first,
+            beats[n].last,
+            beats[n].end_beat,
+            beats[n].in_window,
+            beats[n].x_i,
+            beats[n].x_q,
+            beats[n].tail,
+            beats[n].slope
+        );
         $fwrite(jobs_file, "abort %0d\n", waited);
         $display("job %s: ended %0d cycles after cor_done with %0d beats taken", j.name, waited,
                  beats.size());
@@ -437,16 +452,26 @@ module mrm_fp_span_tb;
         worst_after_cor = after_cor;
         worst_window = j.window;
       end
-      $display("job %s: W %0d P %0d D %0d, %0d beats, last beat %0d cycles after fp_done, %0d after cor_done",
-               j.name, j.window, 8 << j.spacing, j.depth, beats.size(), after_done, after_cor);
+      $display(
+          "job %s: W %0d P %0d D %0d, %0d beats, last beat %0d cycles after fp_done, %0d after cor_done",
+          j.name, j.window, 8 << j.spacing, j.depth, beats.size(), after_done, after_cor);
     end else begin
-      $display("job %s: W %0d, %s, %0d beats", j.name, j.window,
-               fp_no_path ? "no path" : "path", beats.size());
+      $display("job %s: W %0d, %s, %0d beats", j.name, j.window, fp_no_path ? "no path" : "path",
+               beats.size());
     end
     foreach (beats[n])
-    $fwrite(jobs_file, "beat %0d %0d %0d %0d %0d %0d %0d %0d\n", beats[n].first, beats[n].last,
-            beats[n].end_beat, beats[n].in_window, beats[n].x_i, beats[n].x_q, beats[n].tail,
-            beats[n].slope);
+      $fwrite(
+          jobs_file,
+          "beat %0d %0d %0d %0d %0d %0d %0d %0d\n",
+          beats[n].first,
+          beats[n].last,
+          beats[n].end_beat,
+          beats[n].in_window,
+          beats[n].x_i,
+          beats[n].x_q,
+          beats[n].tail,
+          beats[n].slope
+      );
     end_job();
     if (!j.keep_done) cor_done <= 1'b0;
     serving = 1'b0;
@@ -685,8 +710,8 @@ module mrm_fp_span_tb;
 
     $display("fp span: worst %0d cycles from fp_done to the last beat (W = %0d, target %0d)",
              worst_after_done, worst_window_after_done, SpanBudget);
-    $display("fp span: worst %0d cycles from cor_done to the last beat (W = %0d)",
-             worst_after_cor, worst_window);
+    $display("fp span: worst %0d cycles from cor_done to the last beat (W = %0d)", worst_after_cor,
+             worst_window);
     if (worst_after_done > SpanBudget) begin
       errors++;
       $display("  span budget missed");
