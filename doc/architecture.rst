@@ -720,10 +720,32 @@ mrm_fp
      - Results, stable from ``fp_done`` to the next arm. F and THR are 36
        bits inside the unit and saturate at 2^32 - 1 here, as the record
        fields do
+   * - ``fp_thr_full``
+     - out
+     - 36
+     - THR at full width (THR_FULL), stable from ``fp_done`` to the next arm
    * - ``fp_busy``
      - out
      - 1
-     - fp still reads the CIR
+     - fp still reads the CIR, in the final pass or in the span pass
+   * - ``fp_span_valid``, ``fp_span_ready``
+     - out, in
+     - 1, 1
+     - Span beat handshake. A beat is held, unchanged, until it is taken
+   * - ``fp_span_first``, ``fp_span_last``, ``fp_span_end``
+     - out
+     - 1, 1, 1
+     - Beat m = -D of a tested lag, beat m = +D, and the last beat of the
+       last tested lag (k = CHK_SPAN)
+   * - ``fp_span_inside``, ``fp_span_x_i``, ``fp_span_x_q``
+     - out
+     - 1, 18, 18
+     - Class lag l + m P inside the window, and its amplitude a (0 outside)
+   * - ``fp_span_tail``, ``fp_span_slope``
+     - out
+     - 42, 38
+     - TAIL[l] and the raw slope of the tested lag, on the last beat only
+       (0 on the others)
 
 The unit makes one pass over a CIR for the placement (segment 1's
 write-back rows, PLACE = 1) and one for the final first path (rows read
@@ -870,6 +892,98 @@ The fp unit test measures the worst final pass at W = 1,024 as 404 cycles
 from ``cor_done`` to ``fp_done``, and the worst placement as 81 cycles from
 the last write-back row to ``fp_place_valid`` (test ``fp_unit``). The
 placement skips the anchor search, because only L places the checker.
+
+Span pass
+^^^^^^^^^
+
+When the job has SPAN_EN set and its final pass finds a path, fp reads the
+CIR a second time (``mrm_fp_span``) and streams the class amplitudes of
+the tested lags to the checker. Here P = 8 << SPACING samples, D is
+ALIAS_DEPTH and F is the final leading edge. The tested lags are
+l = F + k for k = -PRE_SPAN to CHK_SPAN, every one of them, including lags
+that the checker will not test. For each tested lag the stream carries
+2 D + 1 beats, m = -D to +D in that order, with the amplitude a[l + m P].
+
+The amplitude is the one that the energy lanes form (CIR >> FP_SHIFT,
+rounded half up and clamped to 18 bits) and e = a_i^2 + a_q^2. A class
+lag outside 0 to W - 1 gives a beat with ``fp_span_inside`` low and a
+zero amplitude. A tested lag outside the window gives 2 D + 1 such beats,
+and its TAIL and slope are 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Definition
+   * - Class sum S(c)
+     - Sum of e - FLOOR over every lag of residue c mod P with e > THR,
+       43 bits signed
+   * - TAIL[l]
+     - S(l mod P) less the same sum over the inside class lags l + m P,
+       |m| <= D. This equals the model's class tail
+   * - Slope
+     - (a_i[l + 1] - a_i[l - 1])^2 + (a_q[l + 1] - a_q[l - 1])^2, not
+       shifted, 0 when l < 1 or l + 1 >= W
+
+FLOOR and THR are the unit's full-width values. When THR is below FLOOR
+(THR_FACTOR below 16 and THR_MIN below FLOOR) a term, and so a TAIL, can
+be negative. The TAIL field then carries the low 42 bits of the two's
+complement value, which the checker reads as a large unsigned number.
+
+The scan starts as soon as the final pass has a path, five cycles after
+its last word, and runs beside the edge search and the fit. The row reader
+and the main energy lanes are reused at four lags a cycle. While the scan
+runs, its energy words are kept from the energy RAM, the floor, the peak
+tracker and the edge search. Every lane's term is formed in two stages
+from split compares and 18-bit subtractions. The sums are kept as a 22-bit
+low slice and a 21-bit high slice, added one stage apart with a registered
+carry, in eight entries per lane. A class's first word writes its entry
+instead of adding to it, so the sums need no clear.
+
+The stream starts when the scan has finished and ``fp_done`` has come.
+Every slot reads its row through the unit's own read port, one slot a
+cycle. A PREV slot reads a[l - 1] for the first tested lag, and every
+tested lag then has a NEXT slot for a[l + 1] and its 2 D + 1 beats. The
+lag before each NEXT slot comes from the previous lag's centre beat, so
+each lag needs one extra read. The slot's lane is selected from the
+returned row and passes through a one-lane copy of the energy lanes.
+Per-lag sums of the inside terms and TAIL are again split into 22-bit and
+21-bit slices, and each square of the slope is joined from 9 x 9 products
+with one 26-bit add. A slot's tag waits in a four-entry FIFO for its row,
+so the stream does not depend on the read latency. A beat is pushed into a
+20-entry FIFO whose credits are counted at issue, because the pipeline
+from issue to push takes 17 cycles and cannot stall.
+
+The scan reads rows only while the reader holds ``final_pass``. A
+write-back row arrives only while the placement pass runs, so the span
+pass never meets one. The DMA reads the CIR only after the record has been
+written, which is after ``chk_done`` and so after the last beat, and
+``fp_busy`` covers the span pass to keep the next job from being admitted
+while fp still reads. A job end (``seq_end``) or a new arm flushes both
+FIFOs and returns the pass to idle in the next cycle. A request issued in
+the cycle of the job end is still answered and dropped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job (test ``fp_span``)
+     - Last beat after ``fp_done``
+     - Last beat after ``cor_done``
+   * - W = 1,024, D = 8, PRE_SPAN = 10, CHK_SPAN = 4, P = 16 or 32
+     - 499 cycles
+     - 863 cycles
+   * - W = 512, D = 8, PRE_SPAN = 10, CHK_SPAN = 4, P = 8
+     - 363 cycles
+     - 591 cycles
+   * - W = 256, D = 0, PRE_SPAN = 0, CHK_SPAN = 0
+     - 27 cycles
+     - 187 cycles
+
+The stream takes (PRE_SPAN + CHK_SPAN + 1)(2 D + 2) + 1 slots, 271 at the
+largest fields, plus 17 cycles of pipeline. At W = 1,024 it waits about
+170 cycles after ``fp_done`` for the scan, which takes about 290 cycles.
+The test ``fp_span`` fails when the last beat comes more than 512 cycles
+after ``fp_done`` with the checker always ready.
 
 mrm_chk
 ~~~~~~~

@@ -36,6 +36,7 @@ module mrm_fp_span_tb;
     int    abort_at;
     int    reset_at;
     bit    keep_done;
+    bit    place;
   } job_t;
 
   typedef struct {
@@ -62,6 +63,10 @@ module mrm_fp_span_tb;
   logic                            fp_pending;
   logic                            fp_building;
   logic                            cor_done;
+  logic                            cor_wb_valid;
+  logic [                RowW-1:0] cor_wb_row;
+  logic [             RowBits-1:0] cor_wb_i;
+  logic [             RowBits-1:0] cor_wb_q;
   logic                            cor_rd_valid;
   logic                            cor_rd_tag;
   logic [                RowW-1:0] cor_rd_row;
@@ -112,10 +117,10 @@ module mrm_fp_span_tb;
       .fp_gen_committed(fp_gen_committed),
       .fp_pending      (fp_pending),
       .fp_building     (fp_building),
-      .cor_wb_valid    (1'b0),
-      .cor_wb_row      ('0),
-      .cor_wb_i        ('0),
-      .cor_wb_q        ('0),
+      .cor_wb_valid    (cor_wb_valid),
+      .cor_wb_row      (cor_wb_row),
+      .cor_wb_i        (cor_wb_i),
+      .cor_wb_q        (cor_wb_q),
       .cor_done        (cor_done),
       .cor_rd_valid    (cor_rd_valid),
       .cor_rd_tag      (cor_rd_tag),
@@ -172,6 +177,7 @@ module mrm_fp_span_tb;
     logic [MRM_DESC_W-1:0] d;
     d = '0;
     d[MRM_D_SPACING_LSB+:MRM_D_SPACING_W] = j.spacing[1:0];
+    d[MRM_D_PLACE_LSB] = j.place;
     d[MRM_D_WINDOW_LSB+:MRM_D_WINDOW_W] = j.window[MRM_D_WINDOW_W-1:0];
     d[MRM_D_FP_SHIFT_LSB+:MRM_D_FP_SHIFT_W] = j.fp_shift[3:0];
     d[MRM_D_NF_LOG2_LSB+:MRM_D_NF_LOG2_W] = j.nf_log2[3:0];
@@ -353,6 +359,35 @@ module mrm_fp_span_tb;
     dump_cir("final_i", final_i, j.window);
     dump_cir("final_q", final_q, j.window);
 
+    // Segment 1's rows for the placement pass, which must start no scan
+    if (j.place) begin
+      collecting = 1'b1;
+      for (int r = 0; r < j.window / Lanes; r++) begin
+        repeat (40 + $urandom % 30) @(posedge clk);
+        cor_wb_valid <= 1'b1;
+        cor_wb_row   <= RowW'(r);
+        cor_wb_i     <= pack_row(final_i, r);
+        cor_wb_q     <= pack_row(final_q, r);
+        @(posedge clk);
+        cor_wb_valid <= 1'b0;
+      end
+      waited = 0;
+      while (!fp_place_valid && waited < JobTimeout) begin
+        @(posedge clk);
+        waited++;
+        if (fp_busy || fp_rd_req) begin
+          errors++;
+          $display("  %s: span reads in the placement pass", j.name);
+          break;
+        end
+      end
+      if (!fp_place_valid) begin
+        errors++;
+        $display("  %s: no placement", j.name);
+      end
+      repeat (300) @(posedge clk);
+    end
+
     cor_done <= 1'b1;
     serving = 1'b1;
     collecting = 1'b1;
@@ -498,6 +533,7 @@ module mrm_fp_span_tb;
     j.abort_at = -1;
     j.reset_at = -1;
     j.keep_done = 0;
+    j.place = 0;
     return j;
   endfunction
 
@@ -539,6 +575,8 @@ module mrm_fp_span_tb;
     seq_fp_gen = '0;
     ing_bind = 1'b0;
     cor_done = 1'b0;
+    cor_wb_valid = 1'b0;
+    cor_wb_row = '0;
     rd_latency = 2;
     void'($urandom(32'd23));
     repeat (4) @(posedge clk);
@@ -664,6 +702,13 @@ module mrm_fp_span_tb;
       j.keep_done = (n < 2);
       run_job(j);
     end
+
+    // Previous-segment placement first: only the final pass starts a scan
+    make_cir(500, 1024, 1, 300, 60000);
+    j = default_job("placement");
+    j.place = 1;
+    j.depth = 4;
+    run_job(j);
 
     // THR below FLOOR, so some class terms and tails are negative
     make_cir(300, 512, 0, 3000, 60000);
