@@ -28,8 +28,6 @@ bind mrm_chk_pairs mrm_chk_pairs_checker #(
     .hist_older_valid(hist_valid_q[REACH-1]),
     .draining        (draining),
     .done            (done),
-    .rd_en           (rd_en),
-    .rd_valid        (rd_valid),
-    .pair_sum        (pair_sum),
-    .corr_sum        (corr_sum[CORRS*SUM_W-1:0])
+    .pair_sum        (pair_sums),
+    .corr_sum        (corr_sums)
 );

@@ -32,8 +32,6 @@ module mrm_chk_pairs_checker #(
     input logic                   hist_older_valid,
     input logic                   draining,
     input logic                   done,
-    input logic                   rd_en,
-    input logic                   rd_valid,
     input logic [PAIRS*SUM_W-1:0] pair_sum,
     input logic [CORRS*SUM_W-1:0] corr_sum
 );
@@ -105,11 +103,11 @@ module mrm_chk_pairs_checker #(
 
   // Reset quiets the outputs
   a_reset_quiet :
-  assert property (@(posedge clk) reset_seen && !rst_n |-> !done && !rd_valid)
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !done)
   else $error("mrm_chk_pairs %m: output active in reset");
 
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !$isunknown({done, rd_valid}))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !$isunknown(done))
   else $error("mrm_chk_pairs %m: unknown control output");
 
   // Job inputs
@@ -179,15 +177,6 @@ module mrm_chk_pairs_checker #(
   a_done_held :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) done && !job_start && !job_end |=> done)
   else $error("mrm_chk_pairs %m: done dropped within the job");
-
-  // Read port answers in the next cycle
-  a_read_answer :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rd_en |=> rd_valid)
-  else $error("mrm_chk_pairs %m: read not answered");
-
-  a_read_no_spurious :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rd_valid |-> $past(rd_en))
-  else $error("mrm_chk_pairs %m: read answer without a request");
 
   // Every sum is bounded by the checked pulses taken since the job start,
   // which the job size bounds, so none can wrap. C(0) equals their count at

@@ -8,6 +8,11 @@ rtl/chk/mrm_chk_blocks.v
 rtl/chk/mrm_chk_early.v
 rtl/chk/mrm_chk_eval.v
 rtl/chk/mrm_chk_mul.v
+rtl/chk/mrm_chk_dot.v
+rtl/chk/mrm_chk_shift.v
+rtl/chk/mrm_chk_alias_side.v
+rtl/chk/mrm_chk_alias_form.v
+rtl/chk/mrm_chk_alias.v
 rtl/chk/mrm_chk_span_mul.v
 rtl/chk/mrm_chk_span_lag.v
 rtl/chk/mrm_chk_recip.v

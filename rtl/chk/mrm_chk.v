@@ -670,7 +670,10 @@ module mrm_chk #(
   wire [   SPAN_SLOT_W-1:0] span_beat_rd;
   wire [MRM_AXI_DATA_W-1:0] span_beat_data;
   wire [     MRM_LAG_W-1:0] span_first_lag;
+  // F - B is below 64 once the evaluation has passed OUTSIDE
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [     MRM_LAG_W-1:0] span_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign span_en = desc_q[MRM_D_SPAN_EN_LSB];
   assign span_run = span_en && !((DELAY_EN != 0) && fp_no_path_q) && !eval_reason[MRM_RSN_OUTSIDE];

@@ -10,11 +10,6 @@ module mrm_chk_pairs (
     in_valid,
     in_event,
     done,
-    rd_en,
-    rd_addr,
-    rd_valid,
-    rd_data,
-    rd_mirror,
     corr_sums,
     pair_sums
 );
@@ -35,19 +30,11 @@ module mrm_chk_pairs (
   localparam integer ADDERS = (SUMS + PHASES - 1) / PHASES;
   localparam integer COUNTERS = ADDERS * PHASES;
   localparam integer SUM_W = MRM_POLSUM_W;
-  localparam integer ADDR_W = MRM_POLSUM_ADDR_W;
   localparam integer POS_W = MRM_IDX_W;
-  localparam integer ENTRIES = 1 << ADDR_W;
-  localparam integer CORR_INDEX_W = 6;
-  localparam integer CORR_ENTRIES = 1 << CORR_INDEX_W;
   localparam integer NEG_DEPTH = 2 * REACH + 1;
   localparam integer EXACT_W = (REACH + 1) * REACH;
   localparam integer DRAIN_W = $clog2(REACH + 1);
   localparam [DRAIN_W-1:0] DRAIN_STEPS = REACH[DRAIN_W-1:0];
-  localparam integer CORR_BASE = MRM_POLSUM_CORR_BASE;
-  localparam [ADDR_W-1:0] CORR_BASE_ADDR = CORR_BASE[ADDR_W-1:0];
-  localparam [CORR_INDEX_W-1:0] CORR_CENTRE = REACH[CORR_INDEX_W-1:0];
-  localparam [CORR_INDEX_W-1:0] CORR_MIRROR = 2 * CORR_CENTRE;
   localparam [POS_W-1:0] BASE_PERIOD = 8;
   localparam [PHASE_W-1:0] LAST_PHASE = PHASES[PHASE_W-1:0] - 1'b1;
 
@@ -67,13 +54,6 @@ module mrm_chk_pairs (
   /* verilator lint_on UNUSEDSIGNAL */
 
   output reg done;
-
-  // Sum read port
-  input wire rd_en;
-  input wire [ADDR_W-1:0] rd_addr;
-  output reg rd_valid;
-  output reg [SUM_W-1:0] rd_data;
-  output reg [SUM_W-1:0] rd_mirror;
 
   // Every sum at once, C(d) at d + REACH
   output wire [CORRS*SUM_W-1:0] corr_sums;
@@ -439,40 +419,8 @@ module mrm_chk_pairs (
     end
   end
 
-  // Answer reads. A correlation address also returns C(-d) on rd_mirror,
-  // and addresses that hold no sum read zero.
-  wire [       PAIRS*SUM_W-1:0] pair_sum;
-  wire [CORR_ENTRIES*SUM_W-1:0] corr_sum;
-  wire [     ENTRIES*SUM_W-1:0] sum_table;
-  wire                          corr_hit;
-  wire [      CORR_INDEX_W-1:0] corr_index;
-  wire [      CORR_INDEX_W-1:0] mirror_index;
-
-  assign pair_sum = sum_flat[PAIRS*SUM_W-1:0];
-  assign corr_sum[CORRS*SUM_W-1:0] = sum_flat[SUMS*SUM_W-1:PAIRS*SUM_W];
-  assign corr_sum[CORR_ENTRIES*SUM_W-1:CORRS*SUM_W] = {((CORR_ENTRIES - CORRS) * SUM_W) {1'b0}};
-  assign sum_table[PAIRS*SUM_W-1:0] = pair_sum;
-  assign sum_table[CORR_BASE*SUM_W-1:PAIRS*SUM_W] = {((CORR_BASE - PAIRS) * SUM_W) {1'b0}};
-  assign sum_table[ENTRIES*SUM_W-1:CORR_BASE*SUM_W] = corr_sum;
-  assign corr_hit = rd_addr >= CORR_BASE_ADDR;
-  assign corr_index = rd_addr[CORR_INDEX_W-1:0];
-  assign mirror_index = CORR_MIRROR - corr_index;
-  assign corr_sums = corr_sum[CORRS*SUM_W-1:0];
-  assign pair_sums = pair_sum;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_valid <= 1'b0;
-    end else begin
-      rd_valid <= rd_en;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rd_en) begin
-      rd_data   <= sum_table[rd_addr*SUM_W+:SUM_W];
-      rd_mirror <= corr_hit ? corr_sum[mirror_index*SUM_W+:SUM_W] : {SUM_W{1'b0}};
-    end
-  end
+  // Publish every sum
+  assign corr_sums = sum_flat[SUMS*SUM_W-1:PAIRS*SUM_W];
+  assign pair_sums = sum_flat[PAIRS*SUM_W-1:0];
 
 endmodule

@@ -73,7 +73,9 @@ module mrm_chk_span_path #(
 
   // Run at the first path, or take and drop the stream
   input wire go;
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire skip;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [OFFSET_W-1:0] index;
   output wire busy;
   output wire [OFFSET_W-1:0] lag_rd;
@@ -107,11 +109,14 @@ module mrm_chk_span_path #(
   input wire [SLOT_W-1:0] beat_rd;
   output wire [MRM_AXI_DATA_W-1:0] beat_data;
 
-  // Slice the span fields
+  // Slice the span fields. The verify build has no alias engine, so it
+  // reads only SPAN_EN here.
   wire                         span_en;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [  MRM_D_SPACING_W-1:0] spacing;
   wire [MRM_ALIAS_DEPTH_W-1:0] alias_depth;
   wire [ MRM_D_FP_SHIFT_W-1:0] fp_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign span_en     = desc[MRM_D_SPAN_EN_LSB];
   assign spacing     = desc[MRM_D_SPACING_LSB+:MRM_D_SPACING_W];
@@ -119,10 +124,12 @@ module mrm_chk_span_path #(
   assign fp_shift    = desc[MRM_D_FP_SHIFT_LSB+:MRM_D_FP_SHIFT_W];
 
   // Alias results
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                         recip_valid;
   wire [      MRM_RECIP_W-1:0] recip;
   wire [  MRM_COUNT_LEN_W-1:0] count_len;
   wire                         alias_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                         alias_valid;
   wire [ MRM_SPAN_ALIAS_W-1:0] alias_value;
   wire [ MRM_SPAN_SLOPE_W-1:0] alias_slope;
@@ -135,6 +142,14 @@ module mrm_chk_span_path #(
       wire [MRM_CORR_SUMS*MRM_POLSUM_W-1:0] corr_sums;
       wire [MRM_PAIR_SUMS*MRM_POLSUM_W-1:0] pair_sums;
       reg                                   sink_q;
+      reg                                   started_q;
+      wire                                  alias_start;
+      wire                                  gate;
+      wire                                  engine_ready;
+      // The span unit counts the lags itself
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire                                  alias_last;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       // Sum pulse polarity pairs while the pulses stream
       mrm_chk_pairs pairs (
@@ -147,11 +162,6 @@ module mrm_chk_span_path #(
           .in_valid   (ev_valid),
           .in_event   (ev_event),
           .done       (pairs_done),
-          .rd_en      (1'b0),
-          .rd_addr    ({MRM_POLSUM_ADDR_W{1'b0}}),
-          .rd_valid   (),
-          .rd_data    (),
-          .rd_mirror  (),
           .corr_sums  (corr_sums),
           .pair_sums  (pair_sums)
       );
@@ -167,12 +177,52 @@ module mrm_chk_span_path #(
         end
       end
 
-      assign fp_span_ready = sink_q;
-      assign alias_valid   = 1'b0;
-      assign alias_value   = {MRM_SPAN_ALIAS_W{1'b0}};
-      assign alias_slope   = {MRM_SPAN_SLOPE_W{1'b0}};
-      assign alias_centre  = {MRM_SPAN_CENTRE_W{1'b0}};
-      assign alias_wide    = 1'b0;
+      // Start the engine once RECIP and the sums are final
+      assign alias_start = span_en && recip_valid && pairs_done && !started_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          started_q <= 1'b0;
+        end else if (job_start || abort) begin
+          started_q <= 1'b0;
+        end else if (alias_start) begin
+          started_q <= 1'b1;
+        end
+      end
+
+      // Let beats in only while the span unit takes the results
+      assign gate = started_q && alias_ready;
+      assign fp_span_ready = sink_q || (gate && engine_ready);
+
+      mrm_chk_alias alias_engine (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .start      (alias_start),
+          .abort      (job_start || abort),
+          .alias_depth(alias_depth),
+          .count      (count),
+          .recip      (recip),
+          .count_len  (count_len),
+          .fp_shift   (fp_shift),
+          .corr_sums  (corr_sums),
+          .pair_sums  (pair_sums),
+          .in_valid   (fp_span_valid && gate),
+          .in_ready   (engine_ready),
+          .in_first   (fp_span_first),
+          .in_last    (fp_span_last),
+          .in_end     (fp_span_end),
+          .in_inside  (fp_span_inside),
+          .in_x_i     (fp_span_x_i),
+          .in_x_q     (fp_span_x_q),
+          .in_tail    (fp_span_tail),
+          .in_slope   (fp_span_slope),
+          .out_valid  (alias_valid),
+          .out_last   (alias_last),
+          .out_alias  (alias_value),
+          .out_slope  (alias_slope),
+          .out_centre (alias_centre),
+          .out_wide   (alias_wide)
+      );
     end else begin : g_no_alias
       assign fp_span_ready = 1'b0;
       assign alias_valid   = 1'b0;

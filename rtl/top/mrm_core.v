@@ -103,10 +103,22 @@ module mrm_core #(
     fp_peak_lag,
     fp_floor,
     fp_thr,
-    fp_busy
+    fp_busy,
+    fp_thr_full,
+    fp_span_valid,
+    fp_span_ready,
+    fp_span_first,
+    fp_span_last,
+    fp_span_end,
+    fp_span_inside,
+    fp_span_x_i,
+    fp_span_x_q,
+    fp_span_tail,
+    fp_span_slope
 );
 
   `include "mrm_defs.vh"
+  `include "mrm_span_defs.vh"
 
   // CONFIG reports no correlator lanes in the verify build
   localparam integer CORR_LANES = VERIFY ? 0 : LANES;
@@ -126,7 +138,7 @@ module mrm_core #(
   localparam integer SAT_INC_W = 2;
   localparam integer CHK_REASON_W = 6;
   localparam integer CHK_TALLY_W = 7;
-  localparam integer MET_IDX_W = 7;
+  localparam integer MET_IDX_W = MRM_MET_IDX_W;
   localparam integer ERR_KIND_W = 2;
 
   input wire clk;
@@ -243,93 +255,109 @@ module mrm_core #(
   input wire [MRM_ENERGY_W-1:0] fp_thr;
   input wire fp_busy;
 
+  // First-path span stream, inline build only
+  input wire [MRM_FP_ENERGY_W-1:0] fp_thr_full;
+  input wire fp_span_valid;
+  output wire fp_span_ready;
+  input wire fp_span_first;
+  input wire fp_span_last;
+  input wire fp_span_end;
+  input wire fp_span_inside;
+  input wire [MRM_SPAN_AMP_W-1:0] fp_span_x_i;
+  input wire [MRM_SPAN_AMP_W-1:0] fp_span_x_q;
+  input wire [MRM_SPAN_TAIL_W-1:0] fp_span_tail;
+  input wire [MRM_SPAN_SLOPE_RAW_W-1:0] fp_span_slope;
+
   // Registers
-  wire [    MRM_DESC_W-1:0] reg_desc;
-  wire                      reg_push;
-  wire                      reg_abort;
-  wire                      reg_mf_tap_we;
-  wire [     TAP_IDX_W-1:0] reg_mf_tap_idx;
-  wire [     MRM_TAP_W-1:0] reg_mf_tap_wdata;
-  wire                      reg_mf_commit;
-  wire                      reg_key_stage_we;
-  wire [     KEY_IDX_W-1:0] reg_key_stage_idx;
-  wire [    KEY_WORD_W-1:0] reg_key_stage_wdata;
-  wire                      reg_key_cmd_we;
-  wire [     KEY_CMD_W-1:0] reg_key_cmd;
-  wire [MRM_AXI_ADDR_W-1:0] reg_ring_base;
-  wire [        RING_W-1:0] reg_ring_size;
-  wire [        RING_W-1:0] reg_ring_rd;
-  wire                      reg_ring_clear;
+  wire [          MRM_DESC_W-1:0] reg_desc;
+  wire                            reg_push;
+  wire                            reg_abort;
+  wire                            reg_mf_tap_we;
+  wire [           TAP_IDX_W-1:0] reg_mf_tap_idx;
+  wire [           MRM_TAP_W-1:0] reg_mf_tap_wdata;
+  wire                            reg_mf_commit;
+  wire                            reg_key_stage_we;
+  wire [           KEY_IDX_W-1:0] reg_key_stage_idx;
+  wire [          KEY_WORD_W-1:0] reg_key_stage_wdata;
+  wire                            reg_key_cmd_we;
+  wire [           KEY_CMD_W-1:0] reg_key_cmd;
+  wire [      MRM_AXI_ADDR_W-1:0] reg_ring_base;
+  wire [              RING_W-1:0] reg_ring_size;
+  wire [              RING_W-1:0] reg_ring_rd;
+  wire                            reg_ring_clear;
 
   // Sequencer
-  wire [       QUEUE_W-1:0] seq_queue_count;
-  wire [     MRM_SEQ_W-1:0] seq_next_seq;
-  wire                      seq_armed;
-  wire                      seq_running;
-  wire                      seq_slot_busy;
-  wire [        SLOT_W-1:0] seq_slot;
-  wire                      seq_cnt_frames;
-  wire                      seq_cnt_ignored;
-  wire                      seq_cnt_in_job;
-  wire                      seq_cnt_missed;
-  wire                      seq_irq_verdict;
-  wire                      seq_irq_missed;
-  wire                      seq_bound;
-  wire [     MRM_GEN_W-1:0] seq_mf_gen;
-  wire                      seq_key_req;
-  wire                      seq_rec_valid;
-  wire [     MRM_REC_W-1:0] seq_rec_data;
-  wire                      seq_rec_snap;
-  wire                      seq_rec_met;
-  wire [     MRM_LAG_W-1:0] seq_rec_window;
-  wire [MRM_AXI_ADDR_W-1:0] seq_rec_snap_addr;
-  wire [MRM_AXI_ADDR_W-1:0] seq_rec_met_addr;
+  wire [             QUEUE_W-1:0] seq_queue_count;
+  wire [           MRM_SEQ_W-1:0] seq_next_seq;
+  wire                            seq_armed;
+  wire                            seq_running;
+  wire                            seq_slot_busy;
+  wire [              SLOT_W-1:0] seq_slot;
+  wire                            seq_cnt_frames;
+  wire                            seq_cnt_ignored;
+  wire                            seq_cnt_in_job;
+  wire                            seq_cnt_missed;
+  wire                            seq_irq_verdict;
+  wire                            seq_irq_missed;
+  wire                            seq_bound;
+  wire [           MRM_GEN_W-1:0] seq_mf_gen;
+  wire                            seq_key_req;
+  wire                            seq_rec_valid;
+  wire [           MRM_REC_W-1:0] seq_rec_data;
+  wire                            seq_rec_snap;
+  wire                            seq_rec_met;
+  wire [           MRM_LAG_W-1:0] seq_rec_window;
+  wire [      MRM_AXI_ADDR_W-1:0] seq_rec_snap_addr;
+  wire [      MRM_AXI_ADDR_W-1:0] seq_rec_met_addr;
 
   // Filter taps
-  wire [   TABLE_SET_W-1:0] mf_taps;
-  wire [     MRM_GEN_W-1:0] mf_gen_active;
-  wire [     MRM_GEN_W-1:0] mf_gen_committed;
-  wire                      mf_pending;
-  wire                      mf_building;
+  wire [         TABLE_SET_W-1:0] mf_taps;
+  wire [           MRM_GEN_W-1:0] mf_gen_active;
+  wire [           MRM_GEN_W-1:0] mf_gen_committed;
+  wire                            mf_pending;
+  wire                            mf_building;
 
   // Keystream and residual
-  wire [ MRM_KEY_SLOTS-1:0] sts_loaded;
-  wire [ MRM_KEY_SLOTS-1:0] sts_exhausted;
-  wire                      sts_busy;
-  wire                      sts_key_ack;
-  wire                      sts_key_ok;
-  wire                      sts_zeroize_job;
-  wire                      sch_resid_valid;
-  wire [     COUNT16_W-1:0] sch_resid_q10;
+  wire [       MRM_KEY_SLOTS-1:0] sts_loaded;
+  wire [       MRM_KEY_SLOTS-1:0] sts_exhausted;
+  wire                            sts_busy;
+  wire                            sts_key_ack;
+  wire                            sts_key_ok;
+  wire                            sts_zeroize_job;
+  wire                            sch_resid_valid;
+  wire [           COUNT16_W-1:0] sch_resid_q10;
 
   // Checker
-  wire                      chk_done_span;
-  wire                      chk_overrun;
-  wire [  CHK_REASON_W-1:0] chk_reason;
-  wire [     COUNT16_W-1:0] chk_n;
-  wire [  MRM_ENERGY_W-1:0] chk_e_fp;
-  wire [  MRM_ENERGY_W-1:0] chk_early;
-  wire [   CHK_TALLY_W-1:0] chk_agree;
-  wire [   CHK_TALLY_W-1:0] chk_disp;
-  wire [     COUNT16_W-1:0] chk_cnt;
-  wire [     MRM_CIR_W-1:0] chk_t_i;
-  wire [     MRM_CIR_W-1:0] chk_t_q;
-  wire                      chk_met_valid;
-  wire [MRM_AXI_DATA_W-1:0] chk_met_data;
+  wire                            chk_done_span;
+  wire                            chk_overrun;
+  wire [        CHK_REASON_W-1:0] chk_reason;
+  wire [           COUNT16_W-1:0] chk_n;
+  wire [        MRM_ENERGY_W-1:0] chk_e_fp;
+  wire [        MRM_ENERGY_W-1:0] chk_early;
+  wire [         CHK_TALLY_W-1:0] chk_agree;
+  wire [         CHK_TALLY_W-1:0] chk_disp;
+  wire [           COUNT16_W-1:0] chk_cnt;
+  wire [           MRM_CIR_W-1:0] chk_t_i;
+  wire [           MRM_CIR_W-1:0] chk_t_q;
+  wire                            chk_met_valid;
+  wire [   MRM_SPAN_REASON_W-1:0] chk_span_reason;
+  wire [MRM_MET_SPAN_BEATS_W-1:0] chk_span_beats;
+  wire [MRM_MET_SPAN_BEATS_W-1:0] seq_rec_met_beats;
+  wire [      MRM_AXI_DATA_W-1:0] chk_met_data;
 
   // DMA
-  wire                      dma_rec_ready;
-  wire [        RING_W-1:0] dma_ring_wr;
-  wire                      dma_ring_free;
-  wire                      dma_met_req;
-  wire [     MET_IDX_W-1:0] dma_met_idx;
-  wire                      dma_irq_rec_written;
-  wire                      dma_irq_block_done;
-  wire                      dma_irq_err;
-  wire [     MRM_SEQ_W-1:0] dma_err_seq;
-  wire [    ERR_KIND_W-1:0] dma_err_kind;
-  wire                      dma_busy;
-  wire                      dma_src_busy;
+  wire                            dma_rec_ready;
+  wire [              RING_W-1:0] dma_ring_wr;
+  wire                            dma_ring_free;
+  wire                            dma_met_req;
+  wire [           MET_IDX_W-1:0] dma_met_idx;
+  wire                            dma_irq_rec_written;
+  wire                            dma_irq_block_done;
+  wire                            dma_irq_err;
+  wire [           MRM_SEQ_W-1:0] dma_err_seq;
+  wire [          ERR_KIND_W-1:0] dma_err_kind;
+  wire                            dma_busy;
+  wire                            dma_src_busy;
 
   mrm_rst_sync reset_sync (
       .clk       (clk),
@@ -477,6 +505,10 @@ module mrm_core #(
       .chk_cnt          (chk_cnt),
       .chk_t_i          (chk_t_i),
       .chk_t_q          (chk_t_q),
+      .chk_span_reason  (chk_span_reason),
+      .chk_span_beats   (chk_span_beats),
+      .mf_taps          (mf_taps),
+      .seq_rec_met_beats(seq_rec_met_beats),
       .sch_resid_valid  (sch_resid_valid),
       .sch_resid_q10    (sch_resid_q10),
       .seq_rec_valid    (seq_rec_valid),
@@ -550,6 +582,17 @@ module mrm_core #(
       .fp_done            (fp_done),
       .fp_no_path         (fp_no_path),
       .fp_lag             (fp_lag),
+      .fp_thr_full        (fp_thr_full),
+      .fp_span_valid      (fp_span_valid),
+      .fp_span_ready      (fp_span_ready),
+      .fp_span_first      (fp_span_first),
+      .fp_span_last       (fp_span_last),
+      .fp_span_end        (fp_span_end),
+      .fp_span_inside     (fp_span_inside),
+      .fp_span_x_i        (fp_span_x_i),
+      .fp_span_x_q        (fp_span_x_q),
+      .fp_span_tail       (fp_span_tail),
+      .fp_span_slope      (fp_span_slope),
       .chk_done_span      (chk_done_span),
       .chk_overrun        (chk_overrun),
       .chk_reason         (chk_reason),
@@ -561,6 +604,8 @@ module mrm_core #(
       .chk_cnt            (chk_cnt),
       .chk_t_i            (chk_t_i),
       .chk_t_q            (chk_t_q),
+      .chk_span_reason    (chk_span_reason),
+      .chk_span_beats     (chk_span_beats),
       .dma_met_req        (dma_met_req),
       .dma_met_idx        (dma_met_idx),
       .chk_met_valid      (chk_met_valid),
@@ -581,6 +626,7 @@ module mrm_core #(
       .seq_rec_window     (seq_rec_window),
       .seq_rec_snap_addr  (seq_rec_snap_addr),
       .seq_rec_met_addr   (seq_rec_met_addr),
+      .seq_rec_met_beats  (seq_rec_met_beats),
       .reg_ring_base      (reg_ring_base),
       .reg_ring_size      (reg_ring_size),
       .reg_ring_rd        (reg_ring_rd),

@@ -59,6 +59,17 @@ module mrm_core_frame #(
     fp_done,
     fp_no_path,
     fp_lag,
+    fp_thr_full,
+    fp_span_valid,
+    fp_span_ready,
+    fp_span_first,
+    fp_span_last,
+    fp_span_end,
+    fp_span_inside,
+    fp_span_x_i,
+    fp_span_x_q,
+    fp_span_tail,
+    fp_span_slope,
     chk_done_span,
     chk_overrun,
     chk_reason,
@@ -70,6 +81,8 @@ module mrm_core_frame #(
     chk_cnt,
     chk_t_i,
     chk_t_q,
+    chk_span_reason,
+    chk_span_beats,
     dma_met_req,
     dma_met_idx,
     chk_met_valid,
@@ -77,6 +90,7 @@ module mrm_core_frame #(
 );
 
   `include "mrm_defs.vh"
+  `include "mrm_span_defs.vh"
 
   localparam integer TAP_IDX_W = 4;
   localparam integer TABLE_SET_W = 128;
@@ -87,7 +101,7 @@ module mrm_core_frame #(
   localparam integer COUNT16_W = 16;
   localparam integer CHK_REASON_W = 6;
   localparam integer CHK_TALLY_W = 7;
-  localparam integer MET_IDX_W = 7;
+  localparam integer MET_IDX_W = MRM_MET_IDX_W;
 
   input wire clk;
   input wire rst_n;
@@ -158,6 +172,19 @@ module mrm_core_frame #(
   input wire fp_no_path;
   input wire [MRM_LAG_W-1:0] fp_lag;
 
+  // First-path span stream, inline build only
+  input wire [MRM_FP_ENERGY_W-1:0] fp_thr_full;
+  input wire fp_span_valid;
+  output wire fp_span_ready;
+  input wire fp_span_first;
+  input wire fp_span_last;
+  input wire fp_span_end;
+  input wire fp_span_inside;
+  input wire [MRM_SPAN_AMP_W-1:0] fp_span_x_i;
+  input wire [MRM_SPAN_AMP_W-1:0] fp_span_x_q;
+  input wire [MRM_SPAN_TAIL_W-1:0] fp_span_tail;
+  input wire [MRM_SPAN_SLOPE_RAW_W-1:0] fp_span_slope;
+
   // Checker results
   output wire chk_done_span;
   output wire chk_overrun;
@@ -170,32 +197,37 @@ module mrm_core_frame #(
   output wire [COUNT16_W-1:0] chk_cnt;
   output wire [MRM_CIR_W-1:0] chk_t_i;
   output wire [MRM_CIR_W-1:0] chk_t_q;
+  output wire [MRM_SPAN_REASON_W-1:0] chk_span_reason;
+  output wire [MRM_MET_SPAN_BEATS_W-1:0] chk_span_beats;
   input wire dma_met_req;
   input wire [MET_IDX_W-1:0] dma_met_idx;
   output wire chk_met_valid;
   output wire [MRM_AXI_DATA_W-1:0] chk_met_data;
 
   // Derotated samples
-  wire                   rot_valid;
-  wire                   rot_sof;
-  wire [  MRM_IDX_W-1:0] rot_idx;
-  wire [  MRM_ROT_W-1:0] rot_i0;
-  wire [  MRM_ROT_W-1:0] rot_q0;
-  wire [  MRM_ROT_W-1:0] rot_i1;
-  wire [  MRM_ROT_W-1:0] rot_q1;
+  wire                    rot_valid;
+  wire                    rot_sof;
+  wire [   MRM_IDX_W-1:0] rot_idx;
+  wire [   MRM_ROT_W-1:0] rot_i0;
+  wire [   MRM_ROT_W-1:0] rot_q0;
+  wire [   MRM_ROT_W-1:0] rot_i1;
+  wire [   MRM_ROT_W-1:0] rot_q1;
 
   // Keystream and checker events
-  wire                   sts_blk_valid;
-  wire                   sts_blk_ready;
-  wire [KEY_BLOCK_W-1:0] sts_blk_data;
-  wire                   sch_k_valid;
-  wire                   sch_k_ready;
-  wire [   MRM_EV_W-1:0] sch_k_event;
-  wire [  COUNT16_W-1:0] sch_n_checked;
+  wire                    sts_blk_valid;
+  wire                    sts_blk_ready;
+  wire [ KEY_BLOCK_W-1:0] sts_blk_data;
+  wire                    sch_k_valid;
+  wire                    sch_k_ready;
+  wire [    MRM_EV_W-1:0] sch_k_event;
+  wire [   COUNT16_W-1:0] sch_n_checked;
+  wire                    sch_jit_valid;
+  wire [MRM_JIT_S1_W-1:0] sch_jit_s1;
+  wire [MRM_JIT_S2_W-1:0] sch_jit_s2;
 
   // Checker outputs that stay here
-  wire                   chk_done;
-  wire [  MRM_LAG_W-1:0] chk_base;
+  wire                    chk_done;
+  wire [   MRM_LAG_W-1:0] chk_base;
 
   // Hold the checker's done until the whole span is in
   generate
@@ -313,49 +345,68 @@ module mrm_core_frame #(
       .sch_span_end   (sch_span_end),
       .sch_resid_valid(sch_resid_valid),
       .sch_resid_q10  (sch_resid_q10),
-      .sch_n_checked  (sch_n_checked)
+      .sch_n_checked  (sch_n_checked),
+      .sch_jit_valid  (sch_jit_valid),
+      .sch_jit_s1     (sch_jit_s1),
+      .sch_jit_s2     (sch_jit_s2)
   );
 
   mrm_chk #(
       .DELAY_EN(VERIFY ? 0 : 1)
   ) chk (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .seq_desc      (seq_desc),
-      .seq_arm       (seq_arm),
-      .seq_end       (seq_end),
-      .mf_valid      (mf_valid),
-      .mf_sof        (mf_sof),
-      .mf_idx        (mf_idx),
-      .mf_i0         (mf_i0),
-      .mf_q0         (mf_q0),
-      .mf_i1         (mf_i1),
-      .mf_q1         (mf_q1),
-      .sch_k_valid   (sch_k_valid),
-      .sch_k_ready   (sch_k_ready),
-      .sch_k_event   (sch_k_event),
-      .fp_place_valid(fp_place_valid),
-      .fp_place_found(fp_place_found),
-      .fp_place_lag  (fp_place_lag),
-      .fp_done       (fp_done),
-      .fp_no_path    (fp_no_path),
-      .fp_lag        (fp_lag),
-      .chk_done      (chk_done),
-      .chk_overrun   (chk_overrun),
-      .chk_reason    (chk_reason),
-      .chk_base      (chk_base),
-      .chk_n         (chk_n),
-      .chk_e_fp      (chk_e_fp),
-      .chk_early     (chk_early),
-      .chk_agree     (chk_agree),
-      .chk_disp      (chk_disp),
-      .chk_cnt       (chk_cnt),
-      .chk_t_i       (chk_t_i),
-      .chk_t_q       (chk_t_q),
-      .dma_met_req   (dma_met_req),
-      .dma_met_idx   (dma_met_idx),
-      .chk_met_valid (chk_met_valid),
-      .chk_met_data  (chk_met_data)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_desc       (seq_desc),
+      .seq_arm        (seq_arm),
+      .seq_end        (seq_end),
+      .mf_valid       (mf_valid),
+      .mf_sof         (mf_sof),
+      .mf_idx         (mf_idx),
+      .mf_i0          (mf_i0),
+      .mf_q0          (mf_q0),
+      .mf_i1          (mf_i1),
+      .mf_q1          (mf_q1),
+      .sch_k_valid    (sch_k_valid),
+      .sch_k_ready    (sch_k_ready),
+      .sch_k_event    (sch_k_event),
+      .fp_place_valid (fp_place_valid),
+      .fp_place_found (fp_place_found),
+      .fp_place_lag   (fp_place_lag),
+      .fp_done        (fp_done),
+      .fp_no_path     (fp_no_path),
+      .fp_lag         (fp_lag),
+      .sch_jit_valid  (sch_jit_valid),
+      .sch_jit_s1     (sch_jit_s1),
+      .sch_jit_s2     (sch_jit_s2),
+      .fp_thr_full    (fp_thr_full),
+      .fp_span_valid  (fp_span_valid),
+      .fp_span_ready  (fp_span_ready),
+      .fp_span_first  (fp_span_first),
+      .fp_span_last   (fp_span_last),
+      .fp_span_end    (fp_span_end),
+      .fp_span_inside (fp_span_inside),
+      .fp_span_x_i    (fp_span_x_i),
+      .fp_span_x_q    (fp_span_x_q),
+      .fp_span_tail   (fp_span_tail),
+      .fp_span_slope  (fp_span_slope),
+      .chk_done       (chk_done),
+      .chk_overrun    (chk_overrun),
+      .chk_reason     (chk_reason),
+      .chk_base       (chk_base),
+      .chk_n          (chk_n),
+      .chk_e_fp       (chk_e_fp),
+      .chk_early      (chk_early),
+      .chk_agree      (chk_agree),
+      .chk_disp       (chk_disp),
+      .chk_cnt        (chk_cnt),
+      .chk_t_i        (chk_t_i),
+      .chk_t_q        (chk_t_q),
+      .chk_span_reason(chk_span_reason),
+      .chk_span_beats (chk_span_beats),
+      .dma_met_req    (dma_met_req),
+      .dma_met_idx    (dma_met_idx),
+      .chk_met_valid  (chk_met_valid),
+      .chk_met_data   (chk_met_data)
   );
 
 endmodule

@@ -54,6 +54,7 @@ module mrm_inline #(
 );
 
   `include "mrm_defs.vh"
+  `include "mrm_span_defs.vh"
 
   localparam ROWS = WMAX / LANES;
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -120,85 +121,96 @@ module mrm_inline #(
   // Interrupt
   output wire irq;
 
-  wire                    rst_sync_n;
+  wire                            rst_sync_n;
 
   // Job signals and span
-  wire [  MRM_DESC_W-1:0] seq_desc;
-  wire                    seq_arm;
-  wire                    seq_end;
-  wire [   MRM_GEN_W-1:0] seq_fp_gen;
-  wire                    sch_span_valid;
-  wire [   MRM_IDX_W-1:0] sch_span_end;
+  wire [          MRM_DESC_W-1:0] seq_desc;
+  wire                            seq_arm;
+  wire                            seq_end;
+  wire [           MRM_GEN_W-1:0] seq_fp_gen;
+  wire                            sch_span_valid;
+  wire [           MRM_IDX_W-1:0] sch_span_end;
 
   // Ingress
-  wire                    ing_edge;
-  wire                    ing_bind;
-  wire [    MRM_TS_W-1:0] ing_frame_ts;
-  wire                    ing_gap;
-  wire                    ing_span_done;
-  wire                    ing_stream_ready;
-  wire [   COUNT16_W-1:0] ing_sat_count;
-  wire [   SAT_INC_W-1:0] ing_sat_inc;
-  wire                    ing_valid;
-  wire                    ing_sof;
-  wire [   MRM_IDX_W-1:0] ing_idx;
-  wire [   MRM_ING_W-1:0] ing_i0;
-  wire [   MRM_ING_W-1:0] ing_q0;
-  wire [   MRM_ING_W-1:0] ing_i1;
-  wire [   MRM_ING_W-1:0] ing_q1;
+  wire                            ing_edge;
+  wire                            ing_bind;
+  wire [            MRM_TS_W-1:0] ing_frame_ts;
+  wire                            ing_gap;
+  wire                            ing_span_done;
+  wire                            ing_stream_ready;
+  wire [           COUNT16_W-1:0] ing_sat_count;
+  wire [           SAT_INC_W-1:0] ing_sat_inc;
+  wire                            ing_valid;
+  wire                            ing_sof;
+  wire [           MRM_IDX_W-1:0] ing_idx;
+  wire [           MRM_ING_W-1:0] ing_i0;
+  wire [           MRM_ING_W-1:0] ing_q0;
+  wire [           MRM_ING_W-1:0] ing_i1;
+  wire [           MRM_ING_W-1:0] ing_q1;
 
   // Filtered samples and correlator events
-  wire                    mf_valid;
-  wire                    mf_sof;
-  wire [   MRM_IDX_W-1:0] mf_idx;
-  wire [    MRM_MF_W-1:0] mf_i0;
-  wire [    MRM_MF_W-1:0] mf_q0;
-  wire [    MRM_MF_W-1:0] mf_i1;
-  wire [    MRM_MF_W-1:0] mf_q1;
-  wire                    sch_c_valid;
-  wire                    sch_c_ready;
-  wire [    MRM_EV_W-1:0] sch_c_event;
+  wire                            mf_valid;
+  wire                            mf_sof;
+  wire [           MRM_IDX_W-1:0] mf_idx;
+  wire [            MRM_MF_W-1:0] mf_i0;
+  wire [            MRM_MF_W-1:0] mf_q0;
+  wire [            MRM_MF_W-1:0] mf_i1;
+  wire [            MRM_MF_W-1:0] mf_q1;
+  wire                            sch_c_valid;
+  wire                            sch_c_ready;
+  wire [            MRM_EV_W-1:0] sch_c_event;
 
   // Correlator and first path
-  wire                    cor_done;
-  wire                    cor_overrun;
-  wire                    cor_wb_valid;
-  wire [       ROW_W-1:0] cor_wb_row;
-  wire [    ROW_BITS-1:0] cor_wb_i;
-  wire [    ROW_BITS-1:0] cor_wb_q;
-  wire                    cor_rd_valid;
-  wire                    cor_rd_tag;
-  wire [       ROW_W-1:0] cor_rd_row;
-  wire [    ROW_BITS-1:0] cor_rd_i;
-  wire [    ROW_BITS-1:0] cor_rd_q;
-  wire                    dma_rd_req;
-  wire [       ROW_W-1:0] dma_rd_row;
-  wire [      LANE_W-1:0] dma_rd_lane;
-  wire                    cor_lane_valid;
-  wire [   MRM_CIR_W-1:0] cor_lane_i;
-  wire [   MRM_CIR_W-1:0] cor_lane_q;
-  wire                    fp_rd_req;
-  wire [       ROW_W-1:0] fp_rd_row;
-  wire                    reg_fp_tpl_we;
-  wire [   TPL_IDX_W-1:0] reg_fp_tpl_idx;
-  wire [   MRM_TAP_W-1:0] reg_fp_tpl_wdata;
-  wire                    reg_fp_commit;
-  wire [ TABLE_SET_W-1:0] fp_tpl;
-  wire [   MRM_GEN_W-1:0] fp_gen_active;
-  wire [   MRM_GEN_W-1:0] fp_gen_committed;
-  wire                    fp_pending;
-  wire                    fp_building;
-  wire                    fp_place_valid;
-  wire                    fp_place_found;
-  wire [   MRM_LAG_W-1:0] fp_place_lag;
-  wire                    fp_done;
-  wire                    fp_no_path;
-  wire [   MRM_LAG_W-1:0] fp_lag;
-  wire [   MRM_Q10_W-1:0] fp_q10;
-  wire [   MRM_LAG_W-1:0] fp_peak_lag;
-  wire [MRM_ENERGY_W-1:0] fp_floor;
-  wire [MRM_ENERGY_W-1:0] fp_thr;
-  wire                    fp_busy;
+  wire                            cor_done;
+  wire                            cor_overrun;
+  wire                            cor_wb_valid;
+  wire [               ROW_W-1:0] cor_wb_row;
+  wire [            ROW_BITS-1:0] cor_wb_i;
+  wire [            ROW_BITS-1:0] cor_wb_q;
+  wire                            cor_rd_valid;
+  wire                            cor_rd_tag;
+  wire [               ROW_W-1:0] cor_rd_row;
+  wire [            ROW_BITS-1:0] cor_rd_i;
+  wire [            ROW_BITS-1:0] cor_rd_q;
+  wire                            dma_rd_req;
+  wire [               ROW_W-1:0] dma_rd_row;
+  wire [              LANE_W-1:0] dma_rd_lane;
+  wire                            cor_lane_valid;
+  wire [           MRM_CIR_W-1:0] cor_lane_i;
+  wire [           MRM_CIR_W-1:0] cor_lane_q;
+  wire                            fp_rd_req;
+  wire [               ROW_W-1:0] fp_rd_row;
+  wire                            reg_fp_tpl_we;
+  wire [           TPL_IDX_W-1:0] reg_fp_tpl_idx;
+  wire [           MRM_TAP_W-1:0] reg_fp_tpl_wdata;
+  wire                            reg_fp_commit;
+  wire [         TABLE_SET_W-1:0] fp_tpl;
+  wire [           MRM_GEN_W-1:0] fp_gen_active;
+  wire [           MRM_GEN_W-1:0] fp_gen_committed;
+  wire                            fp_pending;
+  wire                            fp_building;
+  wire                            fp_place_valid;
+  wire                            fp_place_found;
+  wire [           MRM_LAG_W-1:0] fp_place_lag;
+  wire                            fp_done;
+  wire                            fp_no_path;
+  wire [           MRM_LAG_W-1:0] fp_lag;
+  wire [           MRM_Q10_W-1:0] fp_q10;
+  wire [           MRM_LAG_W-1:0] fp_peak_lag;
+  wire [        MRM_ENERGY_W-1:0] fp_floor;
+  wire [        MRM_ENERGY_W-1:0] fp_thr;
+  wire                            fp_busy;
+  wire [     MRM_FP_ENERGY_W-1:0] fp_thr_full;
+  wire                            fp_span_valid;
+  wire                            fp_span_ready;
+  wire                            fp_span_first;
+  wire                            fp_span_last;
+  wire                            fp_span_end;
+  wire                            fp_span_inside;
+  wire [      MRM_SPAN_AMP_W-1:0] fp_span_x_i;
+  wire [      MRM_SPAN_AMP_W-1:0] fp_span_x_q;
+  wire [     MRM_SPAN_TAIL_W-1:0] fp_span_tail;
+  wire [MRM_SPAN_SLOPE_RAW_W-1:0] fp_span_slope;
 
   mrm_core #(
       .VERIFY(0),
@@ -303,7 +315,18 @@ module mrm_inline #(
       .fp_peak_lag     (fp_peak_lag),
       .fp_floor        (fp_floor),
       .fp_thr          (fp_thr),
-      .fp_busy         (fp_busy)
+      .fp_busy         (fp_busy),
+      .fp_thr_full     (fp_thr_full),
+      .fp_span_valid   (fp_span_valid),
+      .fp_span_ready   (fp_span_ready),
+      .fp_span_first   (fp_span_first),
+      .fp_span_last    (fp_span_last),
+      .fp_span_end     (fp_span_end),
+      .fp_span_inside  (fp_span_inside),
+      .fp_span_x_i     (fp_span_x_i),
+      .fp_span_x_q     (fp_span_x_q),
+      .fp_span_tail    (fp_span_tail),
+      .fp_span_slope   (fp_span_slope)
   );
 
   mrm_ingress ingress (
@@ -423,7 +446,18 @@ module mrm_inline #(
       .fp_peak_lag     (fp_peak_lag),
       .fp_floor        (fp_floor),
       .fp_thr          (fp_thr),
-      .fp_busy         (fp_busy)
+      .fp_busy         (fp_busy),
+      .fp_thr_full     (fp_thr_full),
+      .fp_span_valid   (fp_span_valid),
+      .fp_span_ready   (fp_span_ready),
+      .fp_span_first   (fp_span_first),
+      .fp_span_last    (fp_span_last),
+      .fp_span_end     (fp_span_end),
+      .fp_span_inside  (fp_span_inside),
+      .fp_span_x_i     (fp_span_x_i),
+      .fp_span_x_q     (fp_span_x_q),
+      .fp_span_tail    (fp_span_tail),
+      .fp_span_slope   (fp_span_slope)
   );
 
 endmodule

@@ -52,6 +52,7 @@ module mrm_verify #(
 );
 
   `include "mrm_defs.vh"
+  `include "mrm_span_defs.vh"
 
   // The DMA keeps the inline row geometry; its snapshot path stays idle here
   localparam integer SNAP_LANES = 128;
@@ -170,6 +171,11 @@ module mrm_verify #(
   wire [      ROW_W-1:0] dma_rd_row;
   wire [     LANE_W-1:0] dma_rd_lane;
 
+  // The verify build has no span stream, so the checker's ready goes unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   fp_span_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   mrm_core #(
       .VERIFY(1),
       .LANES (SNAP_LANES),
@@ -276,7 +282,18 @@ module mrm_verify #(
       .fp_peak_lag     ({MRM_LAG_W{1'b0}}),
       .fp_floor        ({MRM_ENERGY_W{1'b0}}),
       .fp_thr          ({MRM_ENERGY_W{1'b0}}),
-      .fp_busy         (1'b0)
+      .fp_busy         (1'b0),
+      .fp_thr_full     ({MRM_FP_ENERGY_W{1'b0}}),
+      .fp_span_valid   (1'b0),
+      .fp_span_ready   (fp_span_ready),
+      .fp_span_first   (1'b0),
+      .fp_span_last    (1'b0),
+      .fp_span_end     (1'b0),
+      .fp_span_inside  (1'b0),
+      .fp_span_x_i     ({MRM_SPAN_AMP_W{1'b0}}),
+      .fp_span_x_q     ({MRM_SPAN_AMP_W{1'b0}}),
+      .fp_span_tail    ({MRM_SPAN_TAIL_W{1'b0}}),
+      .fp_span_slope   ({MRM_SPAN_SLOPE_RAW_W{1'b0}})
   );
 
   mrm_ingress #(

@@ -15,20 +15,17 @@ module mrm_chk_pairs_tb;
   localparam int QuietCycles = 2 * DoneBound;
   localparam int CycleLimit = 2_000_000;
 
-  logic                         clk;
-  logic                         rst_n;
-  logic                         job_start;
-  logic                         job_end;
-  logic [  MRM_D_SPACING_W-1:0] spacing;
-  logic [MRM_ALIAS_DEPTH_W-1:0] alias_depth;
-  logic                         in_valid;
-  logic [         MRM_EV_W-1:0] in_event;
-  logic                         done;
-  logic                         rd_en;
-  logic [MRM_POLSUM_ADDR_W-1:0] rd_addr;
-  logic                         rd_valid;
-  logic [     MRM_POLSUM_W-1:0] rd_data;
-  logic [     MRM_POLSUM_W-1:0] rd_mirror;
+  logic                                  clk;
+  logic                                  rst_n;
+  logic                                  job_start;
+  logic                                  job_end;
+  logic [           MRM_D_SPACING_W-1:0] spacing;
+  logic [         MRM_ALIAS_DEPTH_W-1:0] alias_depth;
+  logic                                  in_valid;
+  logic [                  MRM_EV_W-1:0] in_event;
+  logic                                  done;
+  logic [MRM_CORR_SUMS*MRM_POLSUM_W-1:0] corr_sums;
+  logic [MRM_PAIR_SUMS*MRM_POLSUM_W-1:0] pair_sums;
 
   mrm_chk_pairs dut (
       .clk        (clk),
@@ -40,11 +37,8 @@ module mrm_chk_pairs_tb;
       .in_valid   (in_valid),
       .in_event   (in_event),
       .done       (done),
-      .rd_en      (rd_en),
-      .rd_addr    (rd_addr),
-      .rd_valid   (rd_valid),
-      .rd_data    (rd_data),
-      .rd_mirror  (rd_mirror)
+      .corr_sums  (corr_sums),
+      .pair_sums  (pair_sums)
   );
 
   initial clk = 1'b0;
@@ -81,11 +75,9 @@ module mrm_chk_pairs_tb;
 
   task automatic idle_inputs();
     job_start = 1'b0;
-    job_end = 1'b0;
-    in_valid = 1'b0;
-    in_event = '0;
-    rd_en = 1'b0;
-    rd_addr = '0;
+    job_end   = 1'b0;
+    in_valid  = 1'b0;
+    in_event  = '0;
   endtask
 
   // Random event with the used fields set
@@ -98,37 +90,51 @@ module mrm_chk_pairs_tb;
     in_event[MRM_EV_LAST_LSB] = last;
   endtask
 
-  // Read one address and compare the sum and its mirror
+  // Compare the flat sum that the read address names, and for a
+  // correlation sum also its mirror C(-d)
+  function automatic logic [MRM_POLSUM_W-1:0] flat_sum(input int address);
+    if (address < MRM_PAIR_SUMS) return pair_sums[address*MRM_POLSUM_W+:MRM_POLSUM_W];
+    if (address >= CorrBase && address <= CorrBase + 2 * MRM_SPAN_REACH)
+      return corr_sums[(address-CorrBase)*MRM_POLSUM_W+:MRM_POLSUM_W];
+    return '0;
+  endfunction
+
   task automatic read_check(input int address, input string label, input bit all_zero);
     logic [MRM_POLSUM_W-1:0] want;
     logic [MRM_POLSUM_W-1:0] want_mirror;
-    rd_en   = 1'b1;
-    rd_addr = address[MRM_POLSUM_ADDR_W-1:0];
+    logic [MRM_POLSUM_W-1:0] got_mirror;
     @(negedge clk);
-    rd_en = 1'b0;
-    rd_addr = MRM_POLSUM_ADDR_W'($urandom);
+    sums_checked++;
     want = all_zero ? '0 : expected[address];
     if (all_zero || address < CorrBase || address > CorrBase + 2 * MRM_SPAN_REACH) begin
       want_mirror = '0;
+      got_mirror  = '0;
     end else begin
       want_mirror = expected[2*CorrCentre-address];
+      got_mirror  = flat_sum(2 * CorrCentre - address);
     end
-    check(rd_valid, $sformatf("%s: no answer to the read of %0d", label, address));
-    check(rd_data == want, $sformatf(
-          "%s: address %0d reads %0d, expected %0d", label, address, $signed(rd_data), $signed(want)
-          ));
-    check(rd_mirror == want_mirror, $sformatf(
-          "%s: address %0d mirror %0d, expected %0d",
+    check(flat_sum(address) == want, $sformatf(
+          "%s: sum %0d is %0d, expected %0d",
           label,
           address,
           $signed(
-              rd_mirror
+              flat_sum(address)
+          ),
+          $signed(
+              want
+          )
+          ));
+    check(got_mirror == want_mirror, $sformatf(
+          "%s: mirror of %0d is %0d, expected %0d",
+          label,
+          address,
+          $signed(
+              got_mirror
           ),
           $signed(
               want_mirror
           )
           ));
-    sums_checked++;
   endtask
 
   // Start at a random address, so that the first reads after done reach
@@ -148,7 +154,8 @@ module mrm_chk_pairs_tb;
     idle_inputs();
     repeat (3) begin
       @(negedge clk);
-      check(!done && !rd_valid, $sformatf("%s: output active in reset", label));
+      check(!done && corr_sums == '0 && pair_sums == '0, $sformatf(
+            "%s: output active in reset", label));
     end
     rst_n = 1'b1;
     if (read_first) begin
@@ -228,6 +235,7 @@ module mrm_chk_pairs_tb;
       job_end = 1'b1;
       @(negedge clk);
       job_end = 1'b0;
+      check(corr_sums == '0 && pair_sums == '0, $sformatf("%s: sums kept past the job end", label));
       check(!done, $sformatf("%s: done held after the job end", label));
     end else if (stop == "end") begin
       // End the job in mid-stream or while the history drains
@@ -235,6 +243,7 @@ module mrm_chk_pairs_tb;
       job_end = 1'b1;
       @(negedge clk);
       job_end = 1'b0;
+      check(corr_sums == '0 && pair_sums == '0, $sformatf("%s: sums kept past the job end", label));
       ends_run++;
       if (ends_run % 2 == 1) begin
         for (int i = 0; i < QuietCycles; i++) begin
