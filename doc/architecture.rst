@@ -1033,6 +1033,18 @@ Parameter ``DELAY_EN`` (1 inline, 0 verify).
      - in
      -
      - Placement and final first path (inline)
+   * - ``sch_jit_valid``, ``sch_jit_s1``, ``sch_jit_s2``
+     - in
+     - 1, 31, 45
+     - Residual sums S1 and S2 of the span check (inline)
+   * - ``fp_thr_full``
+     - in
+     - 36
+     - THR at full width, valid from ``fp_done`` (inline)
+   * - ``fp_span_*``
+     - in, ``fp_span_ready`` out
+     -
+     - Class amplitude stream of the first path's span pass (inline)
    * - ``chk_done``
      - out
      - 1
@@ -1049,10 +1061,19 @@ Parameter ``DELAY_EN`` (1 inline, 0 verify).
      - out
      - 11, 16, 32, 32, 7, 7, 16, 26, 26
      - Record fields, stable from ``chk_done`` to the next arm
+   * - ``chk_span_reason``
+     - out
+     - 3
+     - REASON bits 9:7 (SPAN, PRE, WEAK), stable like the record fields
+   * - ``chk_span_beats``
+     - out
+     - 5
+     - Span metrics beats, PRE_SPAN + CHK_SPAN + 2 when the span check ran,
+       else 0
    * - ``dma_met_req``, ``dma_met_idx``
      - in
-     - 1, 7
-     - Metrics beat request
+     - 1, 8
+     - Metrics beat request; indices 128 to 143 read span beat i - 128
    * - ``chk_met_valid``, ``chk_met_data``
      - out
      - 1, 64
@@ -1082,13 +1103,31 @@ end. Each field is first used as follows:
        DISP_LO, DISP_MAX, EARLY_THR, OVR_MAX
      - In the evaluation after the last task, where the verify build also
        takes PLACE_LAG as the first-path lag
+   * - SPACING, ALIAS_DEPTH
+     - At the job start, in the polarity sums (inline)
+   * - SPAN_EN, UEX_REL, COH_MIN, NARROW_MIN, UEX_THR, PRE_SCALE
+     - From the evaluation's start, to form N^2, N REL and the limits
+   * - The other span fields and FP_SHIFT
+     - After the evaluation, in the span check and the alias engine
+
+With SPAN_EN set, the span check runs after the evaluation (section
+``mrm_chk_span``). ``chk_done`` then waits for it, and it is not raised
+for the evaluation alone. The span check takes the lanes' lag read port
+from the evaluation once the evaluation is done, so the two never read at
+once. When the evaluation reports OUTSIDE or the job found no path, the
+span check does not run, and in the inline build the first path's span
+stream is then taken and dropped. When F - B + CHK_SPAN is above 63, the
+span check reports OUTSIDE alone: ``chk_reason`` is then OUTSIDE, the
+metric outputs (``chk_e_fp`` to ``chk_t_q``) are zero, and
+``chk_span_reason`` and ``chk_span_beats`` are zero, as in the model's
+``run_frame``.
 
 mrm_chk_pairs
 ~~~~~~~~~~~~~
 
 This unit keeps the polarity sums of the span check's alias predictor
-(see the user guide, Checking the span after the first path). It is built
-and tested alone and is not yet instantiated in ``mrm_chk``. While the
+(see the user guide, Checking the span after the first path). The
+checker's span path instantiates it in the inline build. While the
 pulses stream, it counts over the checked pulses p:
 
 * the sequence correlation C(d), the sum of s(p) s(p - d) for d = -16 to 16,
@@ -1136,8 +1175,8 @@ from the ``sch_k`` handshake.
    * - ``job_end``
      - in
      - 1
-     - Pulse, drops the history and the events in flight. The sums stay
-       readable until the next start.
+     - Pulse, drops the history and the events in flight and clears every
+       sum
    * - ``spacing``, ``alias_depth``
      - in
      - 2, 4
@@ -1151,42 +1190,29 @@ from the ``sch_k`` handshake.
      - out
      - 1
      - Level, sums final, until the next job start, job end or reset
-   * - ``rd_en``, ``rd_addr``
-     - in
-     - 1, 8
-     - Read request
-   * - ``rd_valid``, ``rd_data``, ``rd_mirror``
+   * - ``corr_sums``
      - out
-     - 1, 16, 16
-     - Answer in the next cycle
+     - 33 x 16
+     - C(d) at bits (d + 16) x 16, for d = -16 to 16, with C(0) = N
+   * - ``pair_sums``
+     - out
+     - 136 x 16
+     - R of slots a <= b at bits (16 a - a (a - 1) / 2 + b - a) x 16,
+       where the offset m has slot m + 8 for m < 0 and m + 7 for m > 0
 
 Each sum is a 16-bit two's complement counter that moves by -1, 0 or +1
 per checked pulse, so its magnitude never exceeds N (at most 16,384). The
 unit's sizes and widths are in ``rtl/include/mrm_span_defs.vh``, apart
 from ``mrm_defs.vh``, so that the other units' files are unchanged.
 
-.. list-table:: Read addresses
-   :header-rows: 1
-
-   * - Address
-     - Value
-   * - 0 to 135
-     - R of slots a <= b at ``16 a - a (a - 1) / 2 + b - a``, where the
-       offset m has slot m + 8 for m < 0 and m + 7 for m > 0
-   * - 192 to 224
-     - C(d) at 208 + d, with C(0) = N at 208
-   * - Others
-     - Zero
-
-For a correlation address ``rd_mirror`` returns C(-d) as well, so the
-product C(d) C(-d) needs one read. For every other address it is zero.
-
 ``done`` rises 72 cycles after the cycle of the last event, which covers
 two input stages, the history entry, 16 drain steps of four cycles, the
-term load and the four counter phases. The polarity history is cleared at
-a job end as well as at a job start, so no polarity outlives its job there.
-The sums, like the checker's per-lag results, are kept until the next job
-start.
+term load and the four counter phases. The history and every sum are
+cleared at a job end (the sequencer's ``seq_end``, which a zeroize and an
+abort also raise) as well as at a job start, so no polarity and no sum
+outlives its job. The alias engine must therefore finish with the sums
+before the job ends, which it does because the record waits for the span
+check.
 
 The bound checker ``mrm_chk_pairs_checker`` asserts that no event comes
 outside a job or after LAST, that no unchecked event follows a checked one,
@@ -1212,10 +1238,135 @@ clears every sum, and that every read is answered in the next cycle.
      - 613.4
 
 The figures come from ``make synth DESIGN=mrm_chk_pairs
-DESIGN_LIST=rtl/chk/mrm_chk_pairs.f SYNTH_DIR=build/synth_pairs``. The
-worst path runs from ``rd_addr`` through the 256-way read multiplexer to
-``rd_data``, with 40% of the cycle budgeted outside the unit. A first
+DESIGN_LIST=rtl/chk/mrm_chk_pairs.f SYNTH_DIR=build/synth_pairs`` on the
+unit as it was then, with a read port (a 256-way multiplexer to a 16-bit
+register) in place of the flat outputs; the worst path ran through that
+multiplexer. The unit has not been synthesized alone since. A first
 version with one adder per counter took 33,961 cells and 4,262 um2.
+
+mrm_chk_span
+~~~~~~~~~~~~
+
+The span check tests the unexplained energy U of each tested lag F + k
+against its limit, the strength of the first path (WEAK) and, in the
+inline build, the width of the peak at F (NARROW). It computes exactly
+what ``core.checker_span``, ``weak_first_path``, ``narrow_peak`` and
+``span_beats`` compute, and the user guide (Checking the span after the
+first path) gives the formulas. The tested lags run from k =
+-min(PRE_SPAN, F - B) to CHK_SPAN. ``mrm_chk_span_path`` holds the unit
+with, in the inline build, the polarity sums and the alias engine
+(``mrm_chk_alias``). Its parameter ``ALIAS_EN`` is the checker's
+``DELAY_EN``.
+
+At the evaluation's start N is final, and the unit forms RECIP in 16
+shift-and-subtract steps (``mrm_chk_recip``), N^2, N (UEX_REL + 16) and
+the COH_MIN and NARROW_MIN limits 256 N E. In the inline build it forms
+JITTER (``mrm_chk_jitter``) once RECIP is known and ``sch_jit_valid`` is
+high, 21 cycles later, and the path starts the alias engine once RECIP
+and the polarity sums are final.
+
+When the evaluation is done, the unit reads T(F) and then issues one item
+per cycle to its lag datapath (``mrm_chk_span_lag``). With NARROW_FRAC set
+the first two items are the width test's Re(T(F - 1) conj T(F)) and
+Re(T(F + 1) conj T(F)), left out where the neighbour is not a checker lag.
+In the verify build the tested lags follow at one per cycle with ALIAS
+and SLOPE zero. In the inline build each tested lag is issued in the cycle
+that the alias engine gives its result. The engine gives a result for
+every lag of the first path's stream, from k = -PRE_SPAN, and the unit
+drops those of lags before B. The path lets the stream into the engine
+only while the unit takes results, so no result is ever offered while the
+unit cannot take it.
+
+The lag datapath takes one item per cycle and gives its fail bit and
+margin 30 cycles later. Every product runs on the shared pipelined
+multiplier ``mrm_chk_mul``, which ``mrm_chk_span_mul`` pads to a latency
+of 7 cycles, and every add longer than 26 bits is sliced with
+``mrm_chk_add`` (at most 23 bits per stage). U and LIMIT are formed at 90
+bits and then tested against their 84-bit width, as is the timing term
+against 72 bits. A lag fails when a term is past its width, when the alias
+engine flags its ALIAS or SLOPE as wide, or when U is above LIMIT. The
+margin U - LIMIT is saturated to 64 bits for its metrics beat. After the
+last item the unit waits for the results and takes 15 more cycles for the
+weak and width compares, each a sliced subtract on held values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``job_start``, ``abort``
+     - in
+     - 1
+     - Job start and job end (``seq_end``). An abort stops the check at once;
+       the results are cleared only at the next job start
+   * - ``prepare``, ``count``
+     - in
+     - 1, 16
+     - N is final (the evaluation's start)
+   * - ``recip_valid``, ``recip``, ``count_len``
+     - out
+     - 1, 16, 5
+     - RECIP of N and the bit length of N, held until the next job start
+   * - ``go``, ``index``
+     - in
+     - 1, 6
+     - Start at the first path, F - B
+   * - ``busy``, ``lag_rd``
+     - out
+     - 1, 6
+     - The unit holds the lanes' lag read port
+   * - ``alias_ready``, ``alias_*``
+     - out, in
+     -
+     - Alias engine results, taken only while ``alias_ready`` is high
+   * - ``done``
+     - out
+     - 1
+     - Pulse, results final
+   * - ``outside``, ``reason``, ``beats``
+     - out
+     - 1, 3, 5
+     - OUTSIDE rule, REASON bits 9:7 and the span beat count, stable from
+       ``done`` to the next job start
+   * - ``beat_rd``, ``beat_data``
+     - in, out
+     - 4, 64
+     - Span metrics beat i: U - LIMIT of lag k = i - PRE_SPAN (the most
+       negative value for a lag before B), then the first-path energy
+       (the sidelobe-free energy inline, |T(F)|^2 in the verify build)
+
+The EXPL values and the threshold are formed at 32 bits and the earlier
+lags' threshold at 34 bits, which holds every value that validation
+admits (an EXPL or UEX_THR shift of at most 21). The COH_MIN and
+NARROW_MIN limits are exact for every field value.
+
+The bound checker ``mrm_chk_span_checker`` asserts that an alias result is
+offered only while the unit takes it, that items are issued only while the
+unit holds the lag port, that every result has an item in flight, that
+``done`` is a one-cycle pulse and comes within 50 cycles of the last lag,
+that an abort or a job start returns the unit to idle at once, that the
+results hold while the unit is idle, and that OUTSIDE comes with no reason
+bit and no beat.
+
+The unit tests (``chk_span_*`` and ``chk_span_verify_*`` in
+``dv/tests.txt``) compare RECIP, JITTER, the reason bits and every beat
+with the model over random lag results, ALIAS and SLOPE and over edge
+cases: U at its limit and one unit either side, earlier lags cut at B,
+every CHK_SPAN from 0 to 4 with every PRE_SPAN from 0 to 10, wide and
+saturating terms, the OUTSIDE rule, the COH_MIN and SLF_FRAC boundaries,
+the NARROW_FRAC boundary and residual spreads up to 2^29. In these tests
+``done`` comes at most 118 cycles after ``go`` in the inline build, with
+the alias results stalled at random, and at most 73 cycles in the verify
+build. The checker tests ``chk_span_verify_jobs`` and
+``chk_span_outside_jobs`` run whole jobs with SPAN_EN set and read the span
+beats through the metrics port.
+
+Note that a lag whose ALIAS is past its 80 bits (the engine's
+``out_wide``) fails as in the model, but its margin beat is formed from
+the truncated ALIAS and so differs from the model's. The unit tests do not
+compare those beats.
 
 mrm_seq
 ~~~~~~~
