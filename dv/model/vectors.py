@@ -46,6 +46,15 @@ def default_desc(**overrides):
     return desc
 
 
+def metrics_lengths(desc):
+    """Data beats that a metrics block of this job can have: 128, and with the span
+    tests on, 128 more for each tested lag and the first-path energy."""
+    lengths = [128]
+    if desc.get("SPAN_EN"):
+        lengths.append(128 + desc["PRE_SPAN"] + desc["CHK_SPAN"] + 2)
+    return lengths
+
+
 def auto_fp_shift(npulses):
     """CIR shift that keeps a strong path clear of the 18-bit lag amplitude clamp."""
     return max(0, int(np.ceil(np.log2(npulses))) - 8)
@@ -56,6 +65,7 @@ class Scenario:
 
     def __init__(self, name, seed, outdir):
         self.name = name
+        self.seed = seed
         self.rng = np.random.default_rng(seed)
         self.outdir = outdir
         os.makedirs(outdir, exist_ok=True)
@@ -147,7 +157,15 @@ class Scenario:
         return self.block.push(fd.unpack_desc(words))
 
     def frame_samples(self, desc, **kwargs):
+        """Draw a frame; true_drift times the pulses at a DRIFT other than the job's, and
+        attack_seed gives the attacker a generator of its own."""
         key = self.block.keys.keys[desc["SLOT"]]
+        drift = kwargs.pop("true_drift", None)
+        if drift is not None:
+            desc = dict(desc, DRIFT=drift)
+        seed = kwargs.pop("attack_seed", None)
+        if seed is not None:
+            kwargs["attack_rng"] = np.random.default_rng(seed)
         return channel.Frame(desc, key, self.rng, **kwargs)
 
     def adc_file(self, x_i, x_q, valid=None, strobes=()):
@@ -228,7 +246,7 @@ class Scenario:
             self.write(fd.A_IRQ_STATUS, 0x1F)
         self.forget_trailers(desc)
         job = self.push(desc)
-        if not self.block.start(job):
+        if not self.start(job):
             raise ValueError("job does not arm")
         return self.play(job, frame_kwargs, latency, delay, snap_error, mode, strobes, irq,
                          met_error, pin, record_error)
@@ -251,7 +269,7 @@ class Scenario:
             self.wait_write(trailer_addr)
             words += self.block_words(job.desc["SNAP_ADDR"], job.snapshot, job.seq, snap_error)
         if job.desc["MET_EN"]:
-            trailer_addr = job.desc["MET_ADDR"] + 8 * 128
+            trailer_addr = job.desc["MET_ADDR"] + 8 * len(job.metrics)
             self.wait_write(trailer_addr)
             words += self.block_words(job.desc["MET_ADDR"], job.metrics, job.seq, met_error)
         self.expect(words, index)
@@ -283,7 +301,15 @@ class Scenario:
         if desc["SNAP_EN"]:
             self.lines.append("N %x" % (desc["SNAP_ADDR"] + 8 * desc["WINDOW"]))
         if desc["MET_EN"]:
-            self.lines.append("N %x" % (desc["MET_ADDR"] + 8 * 128))
+            for beats in metrics_lengths(desc):
+                self.lines.append("N %x" % (desc["MET_ADDR"] + 8 * beats))
+
+    def start(self, job):
+        """Validation against the committed MF taps, then the model's own checks."""
+        if not fd.validate(job.desc, taps=self.block.taps):
+            job.record = {"SEQ": job.seq, "STATUS": fd.ST_INVALID, "TAG": job.desc["TAG"]}
+            return False
+        return self.block.start(job)
 
     def next_slot(self):
         """Ring slot of the next record; counts the record for CNT_RECORDS."""
@@ -386,7 +412,7 @@ def _zeroize(sc):
     sc.setup(key_slots=(0, 3))
     desc = default_desc(WINDOW=512, SEG_LEN0=2048, FP_SHIFT=auto_fp_shift(2048), TAG=0x0F01)
     job = sc.push(desc)
-    sc.block.start(job)
+    sc.start(job)
     frame = quiet_frame(sc, job.desc, snr_db=5.0)
     sc.poll(fd.A_STATUS, fd.STATUS_ARMED, fd.STATUS_ARMED)
     index = sc.start_frame(frame.x_i, frame.x_q, "R", 16)
@@ -458,10 +484,10 @@ def _jobs(sc):
     good = default_desc(WINDOW=256, SEG_LEN0=128, FP_SHIFT=0, TAG=0x0001, SEED=0x200)
     records = []
     bad = sc.push(dict(good, WINDOW=200, TAG=0x0002))
-    sc.block.start(bad)
+    sc.start(bad)
     records.append(bad)
     empty = sc.push(dict(good, SLOT=5, TAG=0x0003))
-    sc.block.start(empty)
+    sc.start(empty)
     records.append(empty)
     for job in records:
         slot = sc.records % RING_SIZE
@@ -470,7 +496,7 @@ def _jobs(sc):
         sc.expect(sc.record_words(job, slot, frame_bound=False))
     job, _ = sc.run_job(good, {"snr_db": 5.0})
     reuse = sc.push(dict(good, TAG=0x0004, SEED=0x200))
-    sc.block.start(reuse)
+    sc.start(reuse)
     slot = sc.records % RING_SIZE
     sc.records += 1
     sc.poll(fd.A_CNT_RECORDS, 0xFFFFFFFF, sc.records)
@@ -484,7 +510,7 @@ def _abort(sc):
     sc.setup()
     first = default_desc(WINDOW=256, SEG_LEN0=128, FP_SHIFT=0, TAG=0x0A01, SEED=0x40)
     jobs = [sc.push(first), sc.push(dict(first, TAG=0x0A02, SEED=0x80))]
-    sc.block.start(jobs[0])
+    sc.start(jobs[0])
     sc.poll(fd.A_STATUS, fd.STATUS_ARMED, fd.STATUS_ARMED)
     sc.write(fd.A_CTRL, 1)
     for job in jobs:
@@ -502,7 +528,7 @@ def _gap(sc):
     sc.setup()
     desc = default_desc(WINDOW=256, SEG_LEN0=128, FP_SHIFT=0, TAG=0x0C01)
     job = sc.push(desc)
-    sc.block.start(job)
+    sc.start(job)
     frame = quiet_frame(sc, job.desc, snr_db=5.0)
     valid = np.ones((len(frame.x_i) + 1) // 2, dtype=np.int64)
     valid[len(valid) // 2] = 0
@@ -542,7 +568,7 @@ def _edges(sc):
     top = (1 << 128) - 1
     edge = default_desc(WINDOW=256, SEG_LEN0=256, FP_SHIFT=0, SLOT=1, SEED=top, TAG=0x0B01)
     wrap = sc.push(edge)
-    sc.block.start(wrap)
+    sc.start(wrap)
     slot = sc.records % RING_SIZE
     sc.records += 1
     sc.poll(fd.A_CNT_RECORDS, 0xFFFFFFFF, sc.records)
@@ -626,7 +652,7 @@ def _reset_frame(sc):
     sc.setup()
     desc = default_desc(WINDOW=512, SEG_LEN0=1024, FP_SHIFT=auto_fp_shift(1024), TAG=0x0D01)
     job = sc.push(desc)
-    sc.block.start(job)
+    sc.start(job)
     frame = sc.frame_samples(job.desc, snr_db=5.0)
     sc.poll(fd.A_STATUS, fd.STATUS_ARMED, fd.STATUS_ARMED)
     sc.start_frame(frame.x_i, frame.x_q, "R", 16)
@@ -642,7 +668,7 @@ def _reset_burst(sc):
     desc = default_desc(WINDOW=1024, SEG_LEN0=512, FP_SHIFT=auto_fp_shift(512), TAG=0x0E01,
                         SNAP_EN=1, SNAP_ADDR=SNAP_BASE)
     job = sc.push(desc)
-    sc.block.start(job)
+    sc.start(job)
     frame = sc.frame_samples(job.desc, snr_db=5.0)
     sc.poll(fd.A_STATUS, fd.STATUS_ARMED, fd.STATUS_ARMED)
     sc.start_frame(frame.x_i, frame.x_q, "R", 16)
@@ -804,7 +830,7 @@ def _latency_sweep(sc):
                            MET_ADDR=met_base + 0x1000 * count,
                            SEED=0x100000 * (count + 1), TAG=0x2400 + count, **fields)
         job = sc.push(desc)
-        if not sc.block.start(job):
+        if not sc.start(job):
             raise ValueError("sweep job does not arm")
         frame = sc.frame_samples(job.desc, snr_db=3.0, ppm=ppm, path_lag=path_lag)
         sc.block.run(job, frame.x_i, frame.x_q)
@@ -883,7 +909,7 @@ def cut_record(sc, job, status, bound=True):
 def bound_job(sc, desc, valid_hole=False):
     """Push a job, replay its frame and wait until it has bound."""
     job = sc.push(desc)
-    if not sc.block.start(job):
+    if not sc.start(job):
         raise ValueError("job does not arm")
     frame = quiet_frame(sc, job.desc, snr_db=5.0)
     valid = None
@@ -908,13 +934,13 @@ def _error_table(sc):
 
     sc.note("INVALID")
     job = sc.push(dict(good, SPACING=3, TAG=0x3001))
-    sc.block.start(job)
+    sc.start(job)
     cut_record(sc, job, fd.ST_INVALID, bound=False)
     check_irq(sc, rec_bits)
 
     sc.note("KEY, empty slot")
     job = sc.push(dict(good, SLOT=5, TAG=0x3002))
-    sc.block.start(job)
+    sc.start(job)
     cut_record(sc, job, fd.ST_KEY, bound=False)
     check_irq(sc, rec_bits)
 
@@ -922,7 +948,7 @@ def _error_table(sc):
     sc.run_job(dict(good, TAG=0x300B, SEED=0x1000), {"snr_db": 5.0}, irq=(rec_bits, 0x1F),
                pin=1)
     job = sc.push(dict(good, TAG=0x300C, SEED=0x1004))
-    sc.block.start(job)
+    sc.start(job)
     cut_record(sc, job, fd.ST_KEY, bound=False)
     check_irq(sc, rec_bits)
 
@@ -979,7 +1005,7 @@ def _error_table(sc):
     sc.run_job(dict(good, TAG=0x3009, SEED=0x7000), {"snr_db": 5.0})
     sc.read(fd.A_RING_WR, 1)
     waiting = sc.push(dict(good, TAG=0x300A, SEED=0x8000))
-    sc.block.start(waiting)
+    sc.start(waiting)
     sc.idle(500)
     sc.read(fd.A_STATUS, 1, fd.STATUS_ARMED | 0x7)
     edge = np.zeros(64, dtype=np.int64)
@@ -1400,7 +1426,7 @@ def _latency_sweep_fp(sc):
                            MET_ADDR=0x800000 + 0x1000 * count,
                            SEED=0x100000 * (count + 1), TAG=0x5100 + count, **fields)
         job = sc.push(desc)
-        if not sc.block.start(job):
+        if not sc.start(job):
             raise ValueError("sweep job does not arm")
         frame = sc.frame_samples(job.desc, snr_db=3.0, ppm=ppm, path_lag=path_lag,
                                  profile=profile)

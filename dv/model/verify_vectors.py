@@ -124,7 +124,8 @@ class VerifyScenario(vectors.Scenario):
             desc = dict(desc, MET_ADDR=desc["MET_ADDR"] + 0x2000 * self.block.next_seq)
         job = self.push(desc)
         job.armed = False
-        if not verify.validate(job.desc):
+        if not verify.validate(job.desc) or \
+                not fd.validate_span(job.desc, True, self.block.taps):
             job.record = {"SEQ": job.seq, "STATUS": fd.ST_INVALID, "TAG": job.desc["TAG"]}
         elif not self.block.keys.reserve(job.desc):
             job.record = {"SEQ": job.seq, "STATUS": fd.ST_KEY, "TAG": job.desc["TAG"]}
@@ -166,7 +167,7 @@ class VerifyScenario(vectors.Scenario):
             mask = MASK64 if masks is None else masks.get(k, MASK64)
             words.append((RING_BASE + 64 * slot + 8 * k, beat, mask, vectors.KIND_EXACT))
         if job.record["STATUS"] == fd.ST_OK and job.desc["MET_EN"]:
-            self.wait_write(job.desc["MET_ADDR"] + 8 * 128)
+            self.wait_write(job.desc["MET_ADDR"] + 8 * len(job.metrics))
             words += self.block_words(job.desc["MET_ADDR"], job.metrics, job.seq)
         self.expect(words)
         if job.desc["SNAP_EN"]:
