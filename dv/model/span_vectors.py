@@ -80,6 +80,9 @@ def policy_span(desc, taps, verify_build=False, sigma=rates.NOISE_SIGMA):
     """Span fields of the user guide's host policy alone, from the modem's noise estimate."""
     fields = rates.span_fields(desc, fd.span_checked(desc), noise_estimate(desc, taps, sigma),
                                rates.SPAN_POLICY, checked_duration(desc), verify_build)
+
+    # Test no earlier lag than the job's PRE_OFFSET allows
+    fields["PRE_SPAN"] = min(fields["PRE_SPAN"], desc["PRE_OFFSET"])
     return {name: fields[name] for name in SPAN_FIELDS}
 
 
@@ -136,6 +139,33 @@ def random_span(rng, desc, verify_build=False):
     return fields
 
 
+def worst_span(desc, taps, verify_build=False):
+    """Host policy fields with the most tested lags and, inline, the largest depth N allows."""
+    desc.update(policy_span(desc, taps, verify_build))
+    if desc["PRE_OFFSET"] < fd.PRE_SPAN_MAX:
+        raise ValueError("tag %04x: PRE_OFFSET %d leaves no room for %d earlier lags" % (
+            desc["TAG"], desc["PRE_OFFSET"], fd.PRE_SPAN_MAX))
+    desc.update({"CHK_SPAN": fd.CHK_SPAN_MAX, "PRE_SPAN": fd.PRE_SPAN_MAX,
+                 "ALIAS_DEPTH": 0 if verify_build else fd.depth_limit(desc)})
+    return desc
+
+
+def draw_span(rng, desc, taps, verify_build=False):
+    """Span fields of a random job: off, the host policy or random legal values."""
+    draw = rng.random()
+    if draw < 0.25:
+        desc["SPAN_EN"] = 0
+        return "off"
+    if draw < 0.65:
+        desc.update(policy_span(desc, taps, verify_build))
+        mode = "on, host policy"
+    else:
+        desc.update(random_span(rng, desc, verify_build))
+        mode = "on, random fields"
+    return "%s, CHK_SPAN %d, PRE_SPAN %d, ALIAS_DEPTH %d" % (
+        mode, desc["CHK_SPAN"], desc["PRE_SPAN"], desc["ALIAS_DEPTH"])
+
+
 def model_record(sc, desc, kwargs):
     """Model record of the frame that the next run_job draws, with the NCO fields a
     modem would hand over; the generator is left where it was."""
@@ -154,10 +184,14 @@ def model_record(sc, desc, kwargs):
     return rec, metrics, info
 
 
-def pinned(sc, desc, draw, accept=None, attempts=1, text="frame"):
+def pinned(sc, desc, draw, accept=None, attempts=1, text="frame", reseed=False):
     """Frame arguments of the first draw whose model record accept takes, with the
-    generator left at that draw."""
+    generator left at that draw. reseed moves SEED on with every draw, because some
+    frames depend on the polarity sequence more than on the noise."""
+    first_seed = desc["SEED"]
     for attempt in range(attempts):
+        if reseed:
+            desc["SEED"] = first_seed + 0x100 * attempt
         kwargs = draw(attempt)
         rec, metrics, info = model_record(sc, desc, kwargs)
         if accept is None or accept(rec, info, kwargs):
@@ -181,9 +215,9 @@ def span_beats_text(desc, metrics):
     return "%d span beats, U less limit %s, energy %d" % (len(beats), " ".join(shown), beats[-1])
 
 
-def run_span(sc, text, desc, draw, accept=None, attempts=1, seen=None):
+def run_span(sc, text, desc, draw, accept=None, attempts=1, seen=None, reseed=False):
     """Find the frame, run its job and confirm that the replay is the frame found."""
-    kwargs, rec, metrics, _ = pinned(sc, desc, draw, accept, attempts, text)
+    kwargs, rec, metrics, _ = pinned(sc, desc, draw, accept, attempts, text, reseed)
     sc.note("%s: model %s" % (text, reason_text(rec)))
     if desc.get("MET_EN"):
         sc.note("  " + span_beats_text(desc, metrics))
@@ -267,7 +301,8 @@ def _span_review(sc):
         twin, _, _ = model_record(sc, desc, common)
         return twin.get("STATUS") == fd.ST_OK and twin["FP_Q6"] - rec["FP_Q6"] >= 64 * 3.3
 
-    run_span(sc, "late twin moved back onto the true path", desc, q1_draw, q1_accept, 20, seen)
+    run_span(sc, "late twin moved back onto the true path", desc, q1_draw, q1_accept, 20, seen,
+             reseed=True)
 
     # Put sidelobes of late true-polarity copies ahead of a -5 dB path
     delays = np.array([0.0, 11.0, 19.0, 27.0, 35.0, 43.0])
@@ -284,7 +319,8 @@ def _span_review(sc):
         return rec.get("STATUS") == fd.ST_OK and first_path_ahead(rec, 100.0) >= 3.3 and \
             rec["REASON"] >> fd.RSN_WEAK & 1
 
-    run_span(sc, "delayed copies, N 128, spacing 4", desc, copies_draw, copies_accept, 200, seen)
+    run_span(sc, "delayed copies, N 128, spacing 4", desc, copies_draw, copies_accept, 200, seen,
+             reseed=True)
 
     # Send the generator's delayed-copy attack, with copies past the alias depth
     desc = host_job(span_job(1, [64], MET_ADDR=MET_BASE + 0x2000, SEED=0x71200, TAG=0x7102),
@@ -299,7 +335,7 @@ def _span_review(sc):
 
     run_span(sc, "delayed-copy attack, N 64, spacing 8", desc, attack_draw,
              lambda rec, info, kwargs: rec.get("STATUS") == fd.ST_OK and
-             first_path_ahead(rec, 100.0) >= 3.3, 40, seen)
+             first_path_ahead(rec, 100.0) >= 3.3, 40, seen, reseed=True)
 
     # Pass a first path whose stronger class path is 16 samples later
     desc = host_job(span_job(0, [128], MET_ADDR=MET_BASE + 0x3000, SEED=0x71300, TAG=0x7103),
@@ -364,7 +400,7 @@ def _span_channels(sc):
     desc = host_job(span_job(0, [4096], MET_ADDR=MET_BASE, SEED=0x72000, TAG=0x7200), sc.taps)
     far = (np.array([0.0, 72.0]), np.array([1.0, 10 ** (-3 / 20.0) * 1j]))
     run_span(sc, "-3 dB path 72 samples later, N 4096, spacing 4", desc,
-             fixed(snr_db=5.0, path_lag=100.0, profile=far, tail=128),
+             fixed(snr_db=5.0, path_lag=100.0, profile=far),
              lambda rec, info, kwargs: rec.get("STATUS") == fd.ST_OK, 1)
 
     # Hand over the offset 60 ppb off, with a +6 dB path 2 samples after the first

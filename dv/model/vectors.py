@@ -225,7 +225,7 @@ class Scenario:
         words.append((base + 8 * len(data), fd.trailer(seq, error, len(data)), MASK64, KIND_EXACT))
         return words
 
-    def label(self, index, desc, info=None):
+    def label(self, index, desc, info=None, record=None):
         """Name a frame's configuration for the latency summary."""
         text = ("spacing %d W %d segments %d place %d snap %d met %d pulses %d "
                 "search-back %d floor 2^%d" % (
@@ -234,6 +234,13 @@ class Scenario:
                     desc["SB_SPAN"], desc["NF_LOG2"]))
         if info is not None:
             text += " base %d" % info["base"]
+        if desc.get("SPAN_EN"):
+            text += " span D %d PRE_SPAN %d CHK_SPAN %d" % (
+                desc["ALIAS_DEPTH"], desc["PRE_SPAN"], desc["CHK_SPAN"])
+            if record is not None:
+                ran = record.get("STATUS") == fd.ST_OK and \
+                    not record["REASON"] >> fd.RSN_OUTSIDE & 1
+                text += " ran" if ran else " not run"
         with open(os.path.join(self.outdir, "labels.txt"), "a") as out:
             out.write("%d %s\n" % (index, text))
 
@@ -592,9 +599,13 @@ def _edges(sc):
 
 @scenario("random40")
 def _random40(sc):
-    """Forty frames with random configurations, channels and attacks."""
+    """Forty frames with random configurations, channels and attacks, and the span check
+    on in most of them."""
+    from . import span_vectors
+    span_vectors.confine_taps(sc)
     sc.setup()
     rng = sc.rng
+    span_rng = np.random.default_rng([sc.seed, 0x5BA4])
     saturated = 0
     for k in range(40):
         spacing = int(rng.integers(0, 3))
@@ -628,8 +639,12 @@ def _random40(sc):
         probe = sc.frame_samples(desc, **frame_kwargs)
         inc, phase = channel.nco_fields(probe)
         desc.update({"NCO_INC": inc, "NCO_PHASE0": phase})
-        sc.note("random frame %d" % k)
+
+        # Draw the span fields from a generator of their own, so the jobs stay as they were
+        mode = span_vectors.draw_span(span_rng, desc, sc.taps)
+        sc.note("random frame %d, span check %s" % (k, mode))
         job, _ = sc.run_job(desc, frame_kwargs)
+        sc.note("model %s" % span_vectors.reason_text(job.record))
         saturated += job.record["SAT_CNT"]
     sc.read(fd.A_CNT_FRAMES, 40)
     sc.read(fd.A_CNT_SAT, saturated)
@@ -814,7 +829,10 @@ for _place, _label, _ppm in ((0, "reg", 40.0), (1, "prev", -40.0)):
 
 @scenario("latency_sweep")
 def _latency_sweep(sc):
-    """Back-to-back jobs over spacing, segments, W, placement and blocks, with backpressure."""
+    """Back-to-back jobs over spacing, segments, W, placement and blocks, with backpressure
+    and the span check on at its most tested lags and largest depth."""
+    from . import span_vectors
+    span_vectors.confine_taps(sc)
     sc.setup()
     sc.memory_mode(aw_ready=35, w_ready=45, b_delay=24)
     snap_base = 0x200000
@@ -823,12 +841,13 @@ def _latency_sweep(sc):
 
     def sweep_job(ppm, path_lag=100.0, **fields):
         count = len(pending)
-        desc = offset_desc(sc, ppm, SEG_LEN0=256, SEG_LEN1=128, SEG_LEN2=64, SEG_LEN3=256,
-                           GAP0=0, GAP1=int(sc.rng.integers(0, 300)),
-                           GAP2=int(sc.rng.integers(0, 300)),
-                           SNAP_ADDR=snap_base + 0x4000 * count,
-                           MET_ADDR=met_base + 0x1000 * count,
-                           SEED=0x100000 * (count + 1), TAG=0x2400 + count, **fields)
+        sweep = {"SEG_LEN0": 256, "SEG_LEN1": 128, "SEG_LEN2": 64, "SEG_LEN3": 256, "GAP0": 0,
+                 "GAP1": int(sc.rng.integers(0, 300)), "GAP2": int(sc.rng.integers(0, 300)),
+                 "SNAP_ADDR": snap_base + 0x4000 * count, "MET_ADDR": met_base + 0x1000 * count,
+                 "SEED": 0x100000 * (count + 1), "TAG": 0x2400 + count}
+        sweep.update(fields)
+        desc = offset_desc(sc, ppm, **sweep)
+        span_vectors.worst_span(desc, sc.taps)
         job = sc.push(desc)
         if not sc.start(job):
             raise ValueError("sweep job does not arm")
@@ -836,7 +855,7 @@ def _latency_sweep(sc):
         sc.block.run(job, frame.x_i, frame.x_q)
         sc.poll(fd.A_STATUS, fd.STATUS_ARMED, fd.STATUS_ARMED)
         index = sc.start_frame(frame.x_i, frame.x_q, "R", 16)
-        sc.label(index, job.desc, job.info)
+        sc.label(index, job.desc, job.info, job.record)
         sc.latency(index, int(job.info["pos"][-1]))
 
         # Push the next job as soon as this record is written
@@ -864,6 +883,14 @@ def _latency_sweep(sc):
                           SPACING=spacing, NSEG=3, WINDOW=window, PLACE=place,
                           SB_SPAN=search, NF_LOG2=8, PRE_OFFSET=40, EARLY_SPAN=8,
                           PLACE_LAG=window - 24, DC_LOG2=10, STS_OFFSET=1100)
+
+    # Add 16,384 pulses with the checker base at W - 64. The ring holds 63 records
+    # before RING_RD must move, so the sweep stops there.
+    for spacing, window, place in ((0, 512, 1), (1, 1024, 0), (2, 1024, 1)):
+        sweep_job(float(sc.rng.uniform(-40, 40)), path_lag=window - 30.0, SPACING=spacing,
+                  NSEG=3, WINDOW=window, PLACE=place, SEG_LEN0=4096, SEG_LEN1=4096,
+                  SEG_LEN2=4096, SEG_LEN3=4096, NF_LOG2=8, PRE_OFFSET=40, EARLY_SPAN=8,
+                  PLACE_LAG=window - 24, DC_LOG2=10, STS_OFFSET=1100)
 
     # Compare every frame once the last blocks are written
     for job, ring, index in pending:
@@ -1412,19 +1439,24 @@ for _pk_log2 in (4, 1):
 
 @scenario("latency_sweep_fp")
 def _latency_sweep_fp(sc):
-    """The latency sweep with PK_LOG2 = 1 and the widest search-back on every job."""
+    """The latency sweep with PK_LOG2 = 1 and the widest search-back on every job, and the
+    span check on at its most tested lags and largest depth."""
+    from . import span_vectors
+    span_vectors.confine_taps(sc)
     sc.setup()
     sc.memory_mode(aw_ready=35, w_ready=45, b_delay=24)
     pending = []
 
     def sweep_job(ppm, path_lag=100.0, profile=None, **fields):
         count = len(pending)
-        desc = offset_desc(sc, ppm, SEG_LEN0=256, SEG_LEN1=128, SEG_LEN2=64, SEG_LEN3=256,
-                           GAP0=0, GAP1=int(sc.rng.integers(0, 300)),
-                           GAP2=int(sc.rng.integers(0, 300)), PK_LOG2=1, SB_SPAN=1023,
-                           SNAP_ADDR=0x200000 + 0x4000 * count,
-                           MET_ADDR=0x800000 + 0x1000 * count,
-                           SEED=0x100000 * (count + 1), TAG=0x5100 + count, **fields)
+        sweep = {"SEG_LEN0": 256, "SEG_LEN1": 128, "SEG_LEN2": 64, "SEG_LEN3": 256, "GAP0": 0,
+                 "GAP1": int(sc.rng.integers(0, 300)), "GAP2": int(sc.rng.integers(0, 300)),
+                 "PK_LOG2": 1, "SB_SPAN": 1023, "SNAP_ADDR": 0x200000 + 0x4000 * count,
+                 "MET_ADDR": 0x800000 + 0x1000 * count, "SEED": 0x100000 * (count + 1),
+                 "TAG": 0x5100 + count}
+        sweep.update(fields)
+        desc = offset_desc(sc, ppm, **sweep)
+        span_vectors.worst_span(desc, sc.taps)
         job = sc.push(desc)
         if not sc.start(job):
             raise ValueError("sweep job does not arm")
@@ -1435,7 +1467,7 @@ def _latency_sweep_fp(sc):
             raise ValueError("sweep job %d: model status %d" % (count, job.record["STATUS"]))
         sc.poll(fd.A_STATUS, fd.STATUS_ARMED, fd.STATUS_ARMED)
         index = sc.start_frame(frame.x_i, frame.x_q, "R", 16)
-        sc.label(index, job.desc, job.info)
+        sc.label(index, job.desc, job.info, job.record)
         sc.latency(index, int(job.info["pos"][-1]))
 
         # Push the next job as soon as this record is written
@@ -1453,6 +1485,16 @@ def _latency_sweep_fp(sc):
                 for blocks in (1, 0):
                     sweep_job(float(sc.rng.uniform(-40, 40)), SPACING=spacing, NSEG=nseg,
                               WINDOW=window, PLACE=place, SNAP_EN=blocks, MET_EN=blocks)
+
+    # Add 16,384 pulses with the peak at the end of the window and the first path
+    # near its start. The ring holds 63 records before RING_RD must move, so the
+    # sweep stops there.
+    for spacing, window, place in ((0, 512, 1), (1, 1024, 0), (2, 1024, 1)):
+        late = (np.array([0.0, window - 44.0]), np.array([1.0 + 0j, 1.2j]))
+        sweep_job(float(sc.rng.uniform(-40, 40)), path_lag=14.0, profile=late,
+                  SPACING=spacing, NSEG=3, WINDOW=window, PLACE=place, SEG_LEN0=4096,
+                  SEG_LEN1=4096, SEG_LEN2=4096, SEG_LEN3=4096, NF_LOG2=3, PRE_OFFSET=40,
+                  EARLY_SPAN=8, PLACE_LAG=40)
 
     # Add the checker base at W - 64, and a peak at the end of the window with
     # the first path near the start, so the search-back runs over the whole window

@@ -304,16 +304,22 @@ def _random40(sc):
 
     A frame holds at most 1,536 pulses, or 4,096 in every tenth frame, to keep
     the run near a minute; full_rate covers 16,384 pulses."""
+    from . import span_vectors
+    span_vectors.confine_taps(sc)
     sc.setup()
     sc.memory_mode(aw_ready=70, w_ready=70, b_delay=6)
     rng = sc.rng
+    span_rng = np.random.default_rng([sc.seed, 0x5BA5])
     saturated = 0
     for k in range(40):
         max_pulses = 4096 if k % 10 == 3 else 1536
         desc, kwargs = random_desc(sc, k, max_pulses)
-        sc.note("random frame %d: spacing %d, %d segments, W %d, %d pulses" % (
+
+        # Draw the span fields from a generator of their own, so the jobs stay as they were
+        mode = span_vectors.draw_span(span_rng, desc, sc.taps, verify_build=True)
+        sc.note("random frame %d: spacing %d, %d segments, W %d, %d pulses, span check %s" % (
             k, 4 << desc["SPACING"], desc["NSEG"] + 1, desc["WINDOW"],
-            sum(fd.seg_lengths(desc))))
+            sum(fd.seg_lengths(desc)), mode))
         sc.set_gaps(str(rng.choice(["full", "random", "burst"])))
         job = sc.push_job(desc)
         if not job.armed:
@@ -359,6 +365,7 @@ def _random40(sc):
         sc.latency_next()
         sc.flush()
         sc.expect_record(job)
+        sc.note("model %s" % span_vectors.reason_text(job.record))
         sc.write(fd.A_IRQ_STATUS, 0x1F)
         saturated += job.record["SAT_CNT"]
     sc.read(fd.A_CNT_FRAMES, 40)
@@ -617,13 +624,17 @@ SWEEP = (
 
 @scenario("latency_sweep")
 def _latency_sweep(sc):
-    """Verdict latency over spacings, windows and bases at full rate."""
+    """Verdict latency over spacings, windows and bases at full rate, with the span check
+    on at its most tested lags."""
+    from . import span_vectors
+    span_vectors.confine_taps(sc)
     sc.setup()
     sc.set_gaps("full")
     for k, (spacing, window, high, pulses) in enumerate(SWEEP):
         ppm = -40.0
         desc = streaming_desc(spacing, window, high, pulses, ppm, 0x2000 + k)
         desc["SEED"] = 0x1000 * (k + 1)
+        span_vectors.worst_span(desc, sc.taps, verify_build=True)
         path = float(desc["PLACE_LAG"] - 8)
         kwargs = {"snr_db": 0.0, "ppm": ppm, "path_lag": path}
         sc.tuned(desc, **kwargs)

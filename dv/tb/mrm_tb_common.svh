@@ -92,7 +92,7 @@
       beat = memory.mem[addr];
       seq  = int'(beat[15:0]);
       if (!pushed.exists(seq) || covered.exists(seq)) continue;
-      cover_job(pushed[seq], beat[23:16], beat[38:32]);
+      cover_job(pushed[seq], beat[23:16], beat[41:32]);
       covered[seq] = 1;
     end
     $fclose(fd);

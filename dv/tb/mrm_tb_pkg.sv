@@ -12,7 +12,7 @@ package mrm_tb_pkg;
   localparam bit [11:0] A_RING_SIZE = 12'h108;
   localparam int DESC_WORDS = 32;
   localparam int RING_SIZE_RESET = 2;
-  localparam bit [63:0] RECORD_KEY_MASK = 64'h0000_007F_00FF_FFFF;
+  localparam bit [63:0] RECORD_KEY_MASK = 64'h0000_03FF_00FF_FFFF;
   localparam int DRIFT_LIMIT = 42950;
 
   // Status codes

@@ -143,7 +143,7 @@ module mrm_tb_top;
       int drift,
       int gap,
       bit [7:0] status,
-      bit [6:0] reason
+      bit [9:0] reason
   );
     cp_spacing: coverpoint spacing iff (status == ST_OK || status == ST_NO_PATH) {
       bins chips4 = {0}; bins chips8 = {1}; bins chips16 = {2};
@@ -184,6 +184,9 @@ module mrm_tb_top;
     cp_over_energy: coverpoint reason[4] {bins set = {1};}
     cp_outside: coverpoint reason[5] {bins set = {1};}
     cp_no_path: coverpoint reason[6] {bins set = {1};}
+    cp_span: coverpoint reason[7] {bins set = {1};}
+    cp_pre: coverpoint reason[8] {bins set = {1};}
+    cp_weak: coverpoint reason[9] {bins set = {1};}
     x_spacing_window: cross cp_spacing, cp_window;
     x_segments_place: cross cp_segments, cp_place;
     x_drift_gap: cross cp_drift, cp_gap;
@@ -191,7 +194,7 @@ module mrm_tb_top;
 
   inline_job_cg job_cover = new();
 
-  function automatic void cover_job(JobDesc desc, bit [7:0] status, bit [6:0] reason);
+  function automatic void cover_job(JobDesc desc, bit [7:0] status, bit [9:0] reason);
     job_cover.sample(desc[0][1:0], desc[0][3:2], int'(desc[1][10:0]), desc[0][7],
                      int'(signed'(desc[6])), gap_class(desc), status, reason);
   endfunction
