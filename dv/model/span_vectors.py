@@ -625,8 +625,7 @@ def _span_zeroize(sc):
     confine_taps(sc)
     sc.setup(key_slots=(0, 3))
     desc = host_job(span_job(1, [2048], MET_ADDR=MET_BASE, TAG=0x7500), sc.taps)
-    job = sc.push(desc)
-    sc.start(job)
+    job = armed_job(sc, desc)
     frame = vectors.quiet_frame(sc, job.desc, snr_db=5.0)
     sc.poll(fd.A_STATUS, fd.STATUS_ARMED, fd.STATUS_ARMED)
     index = sc.start_frame(frame.x_i, frame.x_q, "R", 16)
@@ -650,6 +649,14 @@ def _span_zeroize(sc):
                        MET_ADDR=MET_BASE + 0x1000), "span job after the zeroize")
 
 
+def armed_job(sc, desc):
+    job = sc.push(desc)
+    if not sc.start(job):
+        raise ValueError("tag %04x: the job does not arm, status %d" % (
+            desc["TAG"], job.record["STATUS"]))
+    return job
+
+
 def recover(sc, tag, addr):
     """Reset, an access in the first cycle after it, then a clean span job."""
     sc.reset(5)
@@ -661,7 +668,8 @@ def recover(sc, tag, addr):
     sc.read(fd.A_MF_COMMIT, 0)
     sc.memory_mode()
     sc.setup()
-    desc = host_job(span_job(1, [512], MET_ADDR=addr, SEED=0x75800 + tag, TAG=tag), sc.taps)
+    desc = host_job(span_job(1, [512], MET_ADDR=addr, SEED=0x100 * (tag & 0xF), TAG=tag),
+                    sc.taps)
     clean_job(sc, desc, "span job after the reset")
 
 
@@ -673,8 +681,7 @@ def _span_reset(sc):
     sc.memory_mode(aw_ready=50, w_ready=50, b_delay=8)
     desc = host_job(span_job(1, [1024], window=1024, place_lag=200, MET_ADDR=MET_BASE,
                              TAG=0x7600), sc.taps)
-    job = sc.push(desc)
-    sc.start(job)
+    job = armed_job(sc, desc)
     frame = sc.frame_samples(job.desc, snr_db=5.0, path_lag=190.0)
     sc.poll(fd.A_STATUS, fd.STATUS_ARMED, fd.STATUS_ARMED)
     sc.start_frame(frame.x_i, frame.x_q, "R", 16)
@@ -684,8 +691,7 @@ def _span_reset(sc):
 
     # Reset after the last pulse, while the first-path unit and the checker finish
     desc = dict(desc, TAG=0x7602, SEED=0x76200)
-    job = sc.push(desc)
-    sc.start(job)
+    job = armed_job(sc, desc)
     last = int(core.pulse_positions(job.desc)[0][-1])
     frame = sc.frame_samples(job.desc, snr_db=5.0, path_lag=190.0)
     sc.poll(fd.A_STATUS, fd.STATUS_ARMED, fd.STATUS_ARMED)

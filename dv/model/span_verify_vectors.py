@@ -273,7 +273,7 @@ def _span_zeroize(sc):
     sc.set_gaps("random")
     desc = verify_host(verify_job(1, [2048], place_lag=107, TAG=0x7A00, EARLIEST=0xD0000),
                        sc.taps)
-    job = sc.push_job(desc)
+    job = armed_job(sc, desc)
     x_i, x_q, _ = sc.frame(job.desc, 8, 0, snr_db=5.0)
     sc.add(verify.capture(0xD0000 - 8, x_i, x_q))
     sc.model.index = len(sc.beats)
@@ -299,6 +299,14 @@ def _span_zeroize(sc):
               "span job after the zeroize")
 
 
+def armed_job(sc, desc):
+    job = sc.push_job(desc)
+    if not job.armed:
+        raise ValueError("tag %04x: the job does not arm, status %d" % (
+            desc["TAG"], job.record["STATUS"]))
+    return job
+
+
 def recover(sc, tag, addr):
     """Reset, accesses in the first cycles after it, then a clean span job."""
     sc.reset(5)
@@ -312,7 +320,7 @@ def recover(sc, tag, addr):
     sc.read(fd.A_MF_COMMIT, 0)
     sc.memory_mode()
     sc.setup()
-    desc = verify_host(verify_job(1, [512], place_lag=107, SEED=0x7B800 + tag, TAG=tag,
+    desc = verify_host(verify_job(1, [512], place_lag=107, SEED=0x100 * (tag & 0xF), TAG=tag,
                                   EARLIEST=0x100000 * (tag & 0xF), MET_ADDR=addr),
                        sc.taps)
     clean_job(sc, desc, "span job after the reset")
@@ -326,7 +334,7 @@ def _span_reset(sc):
     sc.set_gaps("random")
     desc = verify_host(verify_job(1, [1024], place_lag=107, TAG=0x7B00, EARLIEST=0x30000),
                        sc.taps)
-    job = sc.push_job(desc)
+    job = armed_job(sc, desc)
     x_i, x_q, _ = sc.frame(desc, 8, 0, snr_db=5.0)
     sc.add(verify.capture(0x30000 - 8, x_i, x_q))
     sc.flush()
@@ -338,7 +346,7 @@ def _span_reset(sc):
     # Reset as the last beat of the span is taken, while the checker finishes
     sc.set_gaps("full")
     desc = dict(desc, TAG=0x7B02, SEED=0x7B200, EARLIEST=0x60000)
-    job = sc.push_job(desc)
+    job = armed_job(sc, desc)
     x_i, x_q, _ = sc.frame(job.desc, 8, 0, snr_db=5.0)
     sc.add(verify.capture(0x60000 - 8, x_i, x_q))
     sc.flush()

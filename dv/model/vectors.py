@@ -860,7 +860,7 @@ def _latency_sweep(sc):
 
         # Push the next job as soon as this record is written
         ring = sc.next_slot()
-        sc.poll(fd.A_CNT_RECORDS, 0xFFFFFFFF, sc.records)
+        sc.poll(fd.A_CNT_RECORDS, 0xFFFFFFFF, sc.records, POLL_TIMEOUT + len(frame.x_i) // 2)
         sc.write(fd.A_IRQ_STATUS, 0x1F)
         pending.append((job, ring, index))
 
@@ -1472,7 +1472,7 @@ def _latency_sweep_fp(sc):
 
         # Push the next job as soon as this record is written
         ring = sc.next_slot()
-        sc.poll(fd.A_CNT_RECORDS, 0xFFFFFFFF, sc.records)
+        sc.poll(fd.A_CNT_RECORDS, 0xFFFFFFFF, sc.records, POLL_TIMEOUT + len(frame.x_i) // 2)
         sc.write(fd.A_IRQ_STATUS, 0x1F)
         pending.append((job, ring, index))
 
