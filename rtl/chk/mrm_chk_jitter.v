@@ -45,20 +45,8 @@ module mrm_chk_jitter (
   output reg valid;
   output reg [MRM_JITTER_W-1:0] jitter;
 
-  // Hold the sums
-  reg [S1_W-1:0] first_q;
-  reg [S2_W-1:0] second_q;
-  reg [MRM_RECIP_W-1:0] recip_q;
-  reg [MRM_COUNT_LEN_W-1:0] length_q;
-
-  always @(posedge clk) begin
-    if (start) begin
-      first_q  <= sum_first;
-      second_q <= sum_second;
-      recip_q  <= recip;
-      length_q <= count_len;
-    end
-  end
+  // The scheduler holds the sums and the reciprocal unit holds RECIP until
+  // the next job start, so neither is registered again here.
 
   // Count the pipeline
   reg [AT_DONE:0] step_q;
@@ -89,8 +77,8 @@ module mrm_chk_jitter (
   ) square_mul (
       .clk    (clk),
       .rst_n  (rst_n),
-      .a      (first_q),
-      .b      (first_q),
+      .a      (sum_first),
+      .b      (sum_first),
       .product(square)
   );
 
@@ -104,7 +92,7 @@ module mrm_chk_jitter (
       .clk    (clk),
       .rst_n  (rst_n),
       .a      (square[MAGNITUDE_W-1:0]),
-      .b      (recip_q),
+      .b      (recip),
       .product(product)
   );
 
@@ -115,7 +103,7 @@ module mrm_chk_jitter (
   wire round_carry;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign half = {{(PRODUCT_W - 1) {1'b0}}, 1'b1} << (MRM_RECIP_BITS - 1 + {27'd0, length_q});
+  assign half = {{(PRODUCT_W - 1) {1'b0}}, 1'b1} << (MRM_RECIP_BITS - 1 + {27'd0, count_len});
 
   mrm_chk_add #(
       .WIDTH (PRODUCT_W),
@@ -135,7 +123,7 @@ module mrm_chk_jitter (
   wire [PRODUCT_W-1:0] quotient;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign quotient = rounded >> (MRM_RECIP_BITS + {27'd0, length_q});
+  assign quotient = rounded >> (MRM_RECIP_BITS + {27'd0, count_len});
 
   always @(posedge clk) begin
     quotient_q <= quotient[SPREAD_W-1:0];
@@ -152,7 +140,7 @@ module mrm_chk_jitter (
       .SLICES(SPREAD_SLICES)
   ) spread_add (
       .clk      (clk),
-      .a        ({{(SPREAD_W - S2_W) {1'b0}}, second_q}),
+      .a        ({{(SPREAD_W - S2_W) {1'b0}}, sum_second}),
       .b        (~quotient_q),
       .carry_in (1'b1),
       .sum      (spread),

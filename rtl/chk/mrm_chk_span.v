@@ -84,7 +84,7 @@ module mrm_chk_span #(
   localparam integer ENERGY_CMP_W = CENTRE_W + 4;
   localparam integer COMPARE_SLICES = 3;
   localparam integer MUL_LAT = 7;
-  localparam integer FINAL_STEPS = 14;
+  localparam integer FINAL_STEPS = MUL_LAT + 2 * COMPARE_SLICES + 1;
   localparam integer FINAL_STEP_W = $clog2(FINAL_STEPS + 1);
   localparam integer PENDING_W = 5;
 
@@ -631,6 +631,37 @@ module mrm_chk_span #(
 
   assign beat_data = beat_q[beat_rd];
 
+  // Hold the terms of the final compares. They start with the final steps,
+  // so the compares never depend on how long the results took to drain.
+  reg  [   DOT_W-1:0] final_power_q;
+  reg  [   DOT_W-1:0] final_before_q;
+  reg  [   DOT_W-1:0] final_after_q;
+  reg                 final_before_valid_q;
+  reg                 final_after_valid_q;
+  reg  [CENTRE_W-1:0] final_centre_q;
+  wire                final_load;
+
+  assign final_load = (state_q == ST_DRAIN) && (pending_q == {PENDING_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      final_before_valid_q <= 1'b0;
+      final_after_valid_q  <= 1'b0;
+    end else if (final_load) begin
+      final_before_valid_q <= before_valid_q;
+      final_after_valid_q  <= after_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (final_load) begin
+      final_power_q  <= power_q;
+      final_before_q <= before_q;
+      final_after_q  <= after_q;
+      final_centre_q <= centre_energy_q;
+    end
+  end
+
   // Compare the weak and narrow terms
   wire [FRAC_POWER_W-1:0] frac_power;
   wire [SLF_PRODUCT_W-1:0] slf_product;
@@ -650,7 +681,7 @@ module mrm_chk_span #(
   ) frac_mul (
       .clk    (clk),
       .rst_n  (rst_n),
-      .a      (power_q[POWER_W-1:0]),
+      .a      (final_power_q[POWER_W-1:0]),
       .b      (narrow_frac),
       .product(frac_power)
   );
@@ -689,7 +720,7 @@ module mrm_chk_span #(
       .SLICES(COMPARE_SLICES)
   ) coh_compare (
       .clk      (clk),
-      .a        ({{(LIMIT_W - DOT_W) {1'b0}}, power_q}),
+      .a        ({{(LIMIT_W - DOT_W) {1'b0}}, final_power_q}),
       .b        (~coh_limit_q),
       .carry_in (1'b1),
       .sum      (coh_difference),
@@ -701,7 +732,7 @@ module mrm_chk_span #(
       .SLICES(COMPARE_SLICES)
   ) narrow_compare (
       .clk      (clk),
-      .a        ({{(LIMIT_W - DOT_W) {1'b0}}, power_q}),
+      .a        ({{(LIMIT_W - DOT_W) {1'b0}}, final_power_q}),
       .b        (~narrow_limit_q),
       .carry_in (1'b1),
       .sum      (narrow_difference),
@@ -714,8 +745,8 @@ module mrm_chk_span #(
       .SLICES(COMPARE_SLICES)
   ) side_compare (
       .clk      (clk),
-      .a        ({!before_q[DOT_W-1], before_q[DOT_W-2:0]}),
-      .b        (~{!after_q[DOT_W-1], after_q[DOT_W-2:0]}),
+      .a        ({!final_before_q[DOT_W-1], final_before_q[DOT_W-2:0]}),
+      .b        (~{!final_after_q[DOT_W-1], final_after_q[DOT_W-2:0]}),
       .carry_in (1'b1),
       .sum      (side_difference),
       .carry_out(side_carry)
@@ -738,7 +769,7 @@ module mrm_chk_span #(
       .SLICES(COMPARE_SLICES)
   ) centre_compare (
       .clk      (clk),
-      .a        ({centre_energy_q, 4'd0}),
+      .a        ({final_centre_q, 4'd0}),
       .b        (~{{(ENERGY_CMP_W - SLF_PRODUCT_W) {1'b0}}, slf_product}),
       .carry_in (1'b1),
       .sum      (centre_difference),
@@ -751,13 +782,12 @@ module mrm_chk_span #(
   assign side_small = !frac_carry;
   assign centre_small = !centre_carry;
 
-  // Take the larger neighbour. The compares run on held values, so every
-  // result has settled well before the last final step.
+  // Take the larger neighbour
   always @(posedge clk) begin
-    if (!after_valid_q || (before_valid_q && !after_larger)) begin
-      side_q <= before_q;
+    if (!final_after_valid_q || (final_before_valid_q && !after_larger)) begin
+      side_q <= final_before_q;
     end else begin
-      side_q <= after_q;
+      side_q <= final_after_q;
     end
   end
 
@@ -768,7 +798,8 @@ module mrm_chk_span #(
 
   assign weak_path = ((coh_min != {MRM_D_COH_MIN_W{1'b0}}) && power_low_coh) ||
       ((ALIAS_EN != 0) && (slf_frac != {MRM_D_SLF_FRAC_W{1'b0}}) && centre_small);
-  assign narrow = narrow_en && !power_low_narrow && (before_valid_q || after_valid_q) && side_small;
+  assign narrow = narrow_en && !power_low_narrow && (final_before_valid_q || final_after_valid_q) &&
+      side_small;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -84,7 +84,6 @@ module mrm_chk_span_lag #(
   localparam integer AT_MARGIN = AT_LIMIT + WIDE_SLICES;
   localparam integer AT_OUT = AT_MARGIN + 1;
 
-  localparam integer U_LIMIT_BITS = MRM_SPAN_U_W;
   localparam integer TIMING_LIMIT_BITS = MRM_SPAN_TIMING_W;
 
   input wire clk;
@@ -531,24 +530,12 @@ module mrm_chk_span_lag #(
     end
   end
 
-  // Test U and the limit against their width
+  // U and the limit need no width test. From the widths of their terms
+  // |U| < 2^81 and 0 <= LIMIT < 2^82, so both always fit their 84 bits, and
+  // the bound checker asserts it.
   wire [WIDE_W-1:0] u_final;
-  wire u_fits;
-  wire limit_fits;
-  reg [WIDE_SLICES:1] over_d;
 
   assign u_final = u_value_d[AT_LIMIT-AT_U];
-  assign u_fits = (u_final[WIDE_W-1:U_LIMIT_BITS-1] == {(WIDE_W - U_LIMIT_BITS + 1) {1'b0}}) ||
-      (u_final[WIDE_W-1:U_LIMIT_BITS-1] == {(WIDE_W - U_LIMIT_BITS + 1) {1'b1}});
-  assign limit_fits = (limit_value[WIDE_W-1:U_LIMIT_BITS-1] == {(WIDE_W - U_LIMIT_BITS + 1) {1'b0}}) ||
-      (limit_value[WIDE_W-1:U_LIMIT_BITS-1] == {(WIDE_W - U_LIMIT_BITS + 1) {1'b1}});
-
-  always @(posedge clk) begin
-    over_d[1] <= !u_fits || !limit_fits;
-    for (stage = 2; stage <= WIDE_SLICES; stage = stage + 1) begin
-      over_d[stage] <= over_d[stage-1];
-    end
-  end
 
   // Take the margin
   wire [WIDE_W-1:0] margin;
@@ -588,7 +575,7 @@ module mrm_chk_span_lag #(
 
   always @(posedge clk) begin
     out_tag  <= tag_pipe_q[AT_MARGIN];
-    out_fail <= wide_pipe_q[AT_MARGIN] || over_d[WIDE_SLICES] || margin_positive;
+    out_fail <= wide_pipe_q[AT_MARGIN] || margin_positive;
     if (margin_fits) begin
       out_margin <= margin[MARGIN_W-1:0];
     end else begin

@@ -332,8 +332,9 @@ module mrm_chk_span_tb;
       check(saw_done, $sformatf("case %0d: no done within %0d cycles", c, DoneLimit));
       if (latency > worst_latency) worst_latency = latency;
 
-      // Compare with the model
+      // Compare with the model, once RECIP is formed
       @(negedge clk);
+      for (int wait_cycles = 0; wait_cycles < 40 && !recip_valid; wait_cycles++) @(negedge clk);
       check(recip == want_recip, $sformatf("case %0d: RECIP %0d, model %0d", c, recip, want_recip));
       check(count_len == want_len, $sformatf(
             "case %0d: length %0d, model %0d", c, count_len, want_len));

@@ -250,7 +250,13 @@ def boundary_cases(rng, verify):
 
 def make_cases(name, rng, verify):
     if name == "random":
-        return [draw_case(rng, verify) for _ in range(60)]
+        # Random lags, with a few cases of each edge mixed in
+        cases = [draw_case(rng, verify) for _ in range(40)]
+        cases += boundary_cases(rng, verify)
+        for edge in ("narrow", "weak", "outside", "cut"):
+            cases += make_cases(edge, rng, verify)[:5]
+        rng.shuffle(cases)
+        return cases
     if name == "boundary":
         return [c for _ in range(6) for c in boundary_cases(rng, verify)]
     if name == "cut":
