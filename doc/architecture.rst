@@ -1273,9 +1273,11 @@ In the verify build the tested lags follow at one per cycle with ALIAS
 and SLOPE zero. In the inline build each tested lag is issued in the cycle
 that the alias engine gives its result. The engine gives a result for
 every lag of the first path's stream, from k = -PRE_SPAN, and the unit
-drops those of lags before B. The path lets the stream into the engine
-only while the unit takes results, so no result is ever offered while the
-unit cannot take it.
+drops those of lags before B. The path lets the stream into the engine as
+soon as the engine has started, and a 16-entry queue (``mrm_fifo``) holds
+the results until the unit takes them, so the engine runs beside the
+evaluation. One job gives at most 15 results, so the queue never refuses
+one (asserted by ``mrm_chk_span_path_checker``).
 
 The lag datapath takes one item per cycle and gives its fail bit and
 margin 30 cycles later. Every product runs on the shared pipelined

@@ -50,6 +50,11 @@ module mrm_chk_span_path #(
   localparam integer OFFSET_W = $clog2(MRM_CHK_LAGS);
   localparam integer EXPL_FIELDS = MRM_CHK_SPAN_MAX + 2;
   localparam integer SLOT_W = 4;
+  localparam integer RESULT_W = MRM_SPAN_ALIAS_W + MRM_SPAN_SLOPE_W + MRM_SPAN_CENTRE_W + 1;
+  // One queue entry for each lag of the stream, which has at most
+  // MRM_SPAN_LAGS_MAX (15)
+  localparam integer RESULT_DEPTH = 16;
+  localparam integer RESULT_COUNT_W = $clog2(RESULT_DEPTH + 1);
 
   input wire clk;
   input wire rst_n;
@@ -136,19 +141,31 @@ module mrm_chk_span_path #(
   wire [MRM_SPAN_CENTRE_W-1:0] alias_centre;
   wire                         alias_wide;
 
+  // Engine and queue state, read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                         sink;
+  wire                         started;
+  wire                         alias_start;
+  wire                         result_valid;
+  wire                         held_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   generate
     if (ALIAS_EN != 0) begin : g_alias
+      reg                                   sink_q;
+      reg                                   started_q;
       wire                                  pairs_done;
       wire [MRM_CORR_SUMS*MRM_POLSUM_W-1:0] corr_sums;
       wire [MRM_PAIR_SUMS*MRM_POLSUM_W-1:0] pair_sums;
-      reg                                   sink_q;
-      reg                                   started_q;
-      wire                                  alias_start;
       wire                                  gate;
       wire                                  engine_ready;
-      // The span unit counts the lags itself
+      wire [                  RESULT_W-1:0] result;
+      wire                                  held_valid;
+      wire [                  RESULT_W-1:0] held;
+      // The span unit counts the lags itself, and the queue never fills
       /* verilator lint_off UNUSEDSIGNAL */
       wire                                  alias_last;
+      wire [            RESULT_COUNT_W-1:0] held_count;
       /* verilator lint_on UNUSEDSIGNAL */
 
       // Sum pulse polarity pairs while the pulses stream
@@ -190,8 +207,11 @@ module mrm_chk_span_path #(
         end
       end
 
-      // Let beats in only while the span unit takes the results
-      assign gate = started_q && alias_ready;
+      // Let beats in from the engine's start. Its results wait in a queue
+      // for the span unit, so the engine runs beside the evaluation.
+      assign sink = sink_q;
+      assign started = started_q;
+      assign gate = started_q && !sink_q;
       assign fp_span_ready = sink_q || (gate && engine_ready);
 
       mrm_chk_alias alias_engine (
@@ -216,14 +236,42 @@ module mrm_chk_span_path #(
           .in_x_q     (fp_span_x_q),
           .in_tail    (fp_span_tail),
           .in_slope   (fp_span_slope),
-          .out_valid  (alias_valid),
+          .out_valid  (result_valid),
           .out_last   (alias_last),
-          .out_alias  (alias_value),
-          .out_slope  (alias_slope),
-          .out_centre (alias_centre),
-          .out_wide   (alias_wide)
+          .out_alias  (result[MRM_SPAN_ALIAS_W-1:0]),
+          .out_slope  (result[MRM_SPAN_ALIAS_W+:MRM_SPAN_SLOPE_W]),
+          .out_centre (result[MRM_SPAN_ALIAS_W+MRM_SPAN_SLOPE_W+:MRM_SPAN_CENTRE_W]),
+          .out_wide   (result[RESULT_W-1])
       );
+
+      // Queue one job's results, one for each streamed lag
+      mrm_fifo #(
+          .DEPTH(RESULT_DEPTH),
+          .WIDTH(RESULT_W)
+      ) results (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .flush    (job_start || abort),
+          .in_valid (result_valid),
+          .in_ready (held_in_ready),
+          .in_data  (result),
+          .out_valid(held_valid),
+          .out_ready(alias_ready),
+          .out_data (held),
+          .count    (held_count)
+      );
+
+      assign alias_valid  = held_valid && alias_ready;
+      assign alias_value  = held[MRM_SPAN_ALIAS_W-1:0];
+      assign alias_slope  = held[MRM_SPAN_ALIAS_W+:MRM_SPAN_SLOPE_W];
+      assign alias_centre = held[MRM_SPAN_ALIAS_W+MRM_SPAN_SLOPE_W+:MRM_SPAN_CENTRE_W];
+      assign alias_wide   = held[RESULT_W-1];
     end else begin : g_no_alias
+      assign sink          = 1'b0;
+      assign started       = 1'b0;
+      assign alias_start   = 1'b0;
+      assign result_valid  = 1'b0;
+      assign held_in_ready = 1'b1;
       assign fp_span_ready = 1'b0;
       assign alias_valid   = 1'b0;
       assign alias_value   = {MRM_SPAN_ALIAS_W{1'b0}};
