@@ -1079,6 +1079,322 @@ worst path runs from ``rd_addr`` through the 256-way read multiplexer to
 ``rd_data``, with 40% of the cycle budgeted outside the unit. A first
 version with one adder per counter took 33,961 cells and 4,262 um2.
 
+mrm_chk_mul and mrm_chk_dot
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These two pipelined arithmetic units serve the span check. ``mrm_chk_mul``
+multiplies two operands, and ``mrm_chk_dot`` sums TERMS products plus an
+addend, which is how the alias engine forms its sums of products and folds
+a rounding constant into a product. Both accept new operands every cycle
+and have no stall. Every partial product bit is formed from the registered
+operands, bits of negative weight are inverted (Baugh-Wooley), and their
+constants are summed into one row at elaboration. A tree of 3:2 carry-save
+compressors takes the rows down to two, with a register after every six
+levels, and ``mrm_chk_add`` adds the last two rows in slices of at most 24
+bits, one slice per cycle. No stage holds a carry-propagate add wider than
+24 bits.
+
+.. list-table:: Parameters and ports
+   :header-rows: 1
+
+   * - Name
+     - Dir
+     - Width
+     - Meaning
+   * - ``A_W``, ``B_W``
+     - parameter
+     -
+     - Operand widths. The rows grow with ``B_W``, so ``b`` should be the
+       narrower operand.
+   * - ``SIGNED_A``, ``SIGNED_B``
+     - parameter
+     -
+     - 1 for a two's complement operand, 0 for an unsigned one
+   * - ``TERMS``, ``SUM_W``
+     - parameter
+     -
+     - ``mrm_chk_dot`` only: products summed, and the sum width, at least
+       ``A_W + B_W``. The sum is exact modulo 2^SUM_W.
+   * - ``clk``
+     - in
+     - 1
+     -
+   * - ``rst_n``
+     - in
+     - 1
+     - ``mrm_chk_mul`` only: clears the valid pipeline
+   * - ``in_valid``, ``a``, ``b``
+     - in
+     - 1, ``A_W``, ``B_W``
+     - ``mrm_chk_mul``: operands. ``mrm_chk_dot`` has no valid and takes
+       ``TERMS`` operands of each width, term t at bits ``t A_W`` and
+       ``t B_W``, and an ``addend`` of ``SUM_W`` bits.
+   * - ``out_valid``, ``product``
+     - out
+     - 1, ``A_W + B_W``
+     - ``mrm_chk_mul``: the exact product, ``mrm_mul_latency(A_W, B_W)``
+       cycles after its operands. ``mrm_chk_dot`` gives ``sum`` after
+       ``mrm_dot_latency(TERMS, B_W, SUM_W)`` cycles.
+
+The latencies are constant functions of the widths in
+``rtl/include/mrm_mul_defs.vh``, which you include in the module that
+instantiates either unit. With L(r) the number of 3:2 levels that take r
+rows down to two (17 rows take 6 levels, 274 rows take 13):
+
+``mrm_mul_latency(A_W, B_W) = 1 + ceil(L(B_W + 1) / 6) + ceil((A_W + B_W) / 24)``
+
+``mrm_dot_latency(TERMS, B_W, SUM_W) = 1 + ceil(L(TERMS B_W + 2) / 6) + ceil(SUM_W / 24)``
+
+A 16 x 16 multiply takes 4 cycles, a 37 x 16 one 5 and a 72 x 16 one 6.
+``mrm_chk_mul`` has no reset of its data pipeline, and its valid pipeline is
+cleared by ``rst_n`` only, so a product in flight at a job end still comes
+out and the user discards it.
+
+The test ``chk_mul_random`` runs seven width pairs of ``mrm_chk_mul``
+(16 x 16, 37 x 16 and 72 x 16 among them, every signedness) and four shapes
+of ``mrm_chk_dot`` for 40,000 cycles with random valid gaps and two resets
+in mid-traffic. The operands are random, and one in three is a corner (0,
+all ones, the most negative value, the most positive value, 1). Every
+result is compared at exactly the latency with the simulator's own wide
+product.
+
+.. list-table:: Synthesis of ``mrm_chk_mul`` alone, slow corner, before placement
+   :header-rows: 1
+
+   * - Widths
+     - Cells
+     - Area (um2)
+     - Flops
+     - Worst setup slack (ps)
+   * - 37 x 16, both signed
+     - MUL37_CELLS
+     - MUL37_AREA
+     - MUL37_FLOPS
+     - MUL37_SLACK
+   * - 72 x 16, A signed
+     - MUL72_CELLS
+     - MUL72_AREA
+     - MUL72_FLOPS
+     - MUL72_SLACK
+
+The figures come from ``make synth DESIGN=mrm_chk_mul
+DESIGN_LIST=rtl/chk/mrm_chk_mul.f SYNTH_DIR=build/synth_mul37
+VERILOG_TOP_PARAMS="A_W 37 B_W 16 SIGNED_A 1 SIGNED_B 1"`` and the same with
+``A_W 72`` and ``SIGNED_B 0``. In both the worst path is the output port,
+with 40% of the cycle budgeted outside the unit, and the worst
+register-to-register path (the six carry-save levels with the partial
+products) has more slack still.
+
+mrm_chk_alias
+~~~~~~~~~~~~~
+
+The alias engine turns the class amplitudes of each tested lag into ALIAS,
+the scaled slope and the sidelobe-free centre energy of the user guide's
+section "Checking the span after the first path". It matches the model's
+``inline_alias`` (through ``remove_sidelobes`` and ``class_alias``) bit for
+bit. It is built and tested alone and is not yet instantiated in
+``mrm_chk``.
+
+The engine works on 17 class lags u = 0 to 16, which hold the offsets
+m = u - 8, and uses only those with |m| <= D. Each lag passes through two
+passes, and each pass takes one step per cycle for every class lag in
+range and each channel, I first, so a lag takes 2 (2 D + 1) cycles in each
+(34 at D = 8). The two passes work on different lags at the same time.
+
+1. The beats of a lag are written into one of two amplitude buffers. TAIL,
+   SLOPE and END go into a ring of eight lag entries that holds them until
+   the lag's result.
+2. The sidelobe pass takes one buffered lag. Step (c, u) forms
+   s = sum over k of C(k - u) x_c(k) over the class lags inside (a 17-term
+   dot product with C(0) forced to zero), G(u) from the products
+   C(e) C(-e), and writes xh_c(u) into one of three holds. The products
+   C(e) C(-e) for e = 1 to 16 are formed once per job by one 16 x 16
+   multiplier in the 21 cycles after ``start``, and the first step waits
+   for them.
+3. The form pass starts on a hold once its I amplitudes are in, and its Q
+   steps wait for the Q amplitudes. Step (c, u) sums R[u, k] xh_c(k) over
+   the other class lags, weighs the sum by xh_c(u) and accumulates it in
+   carry-save form. At the centre (u = 8) the step sums C(k - 8) xh_c(k)
+   instead, which is S, and subtracts (S / N) S. The last step adds N TAIL
+   and starts the centre energy.
+4. The result is shifted left by 2 FP_SHIFT and written to the outputs.
+
+Every ``v / N`` of the model is ``(v RECIP + 2^(13 + L)) >> (14 + L)``
+with an arithmetic shift, and the engine forms it the same way, with the
+rounding constant as the addend of the product. The gain's first scaling
+of ``v << 24`` is formed as ``((v RECIP + a) << 9) >> (L - 1)``, where
+a = 2^(L - 11) when 14 + L > 24 and 0 otherwise, which is the same value
+without a 73-bit product.
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     -
+   * - ``start``
+     - in
+     - 1
+     - Pulse. Drops any work in flight and takes the job values below,
+       which must then be held until the next ``start``.
+   * - ``abort``
+     - in
+     - 1
+     - Pulse. Drops any work in flight. No result follows it, and
+       ``in_ready`` stays low until the next ``start``.
+   * - ``alias_depth``
+     - in
+     - 4
+     - D. A value above 8 acts as 8.
+   * - ``count``, ``recip``, ``count_len``
+     - in
+     - 16, 16, 5
+     - N, RECIP of N and the bit length L of N
+   * - ``fp_shift``
+     - in
+     - 4
+     - FP_SHIFT
+   * - ``corr_sums``
+     - in
+     - 33 x 16
+     - C(d) at bits ``(d + 16) 16``, d = -16 to 16. C(0) is not used.
+   * - ``pair_sums``
+     - in
+     - 136 x 16
+     - R in the read address order of ``mrm_chk_pairs``
+   * - ``in_valid``, ``in_ready``
+     - in, out
+     - 1
+     - One class amplitude per beat, 2 D + 1 beats per tested lag
+   * - ``in_first``, ``in_last``, ``in_end``
+     - in
+     - 1
+     - m = -D, m = D, and with ``in_last`` the last tested lag
+   * - ``in_inside``, ``in_x_i``, ``in_x_q``
+     - in
+     - 1, 18, 18
+     - The class lag is inside the window, and its amplitude
+   * - ``in_tail``, ``in_slope``
+     - in
+     - 42, 38
+     - TAIL and the unshifted slope of the lag, with ``in_last``
+   * - ``out_valid``, ``out_last``
+     - out
+     - 1
+     - One result per lag, in stream order, and the lag with END
+   * - ``out_alias``
+     - out
+     - 80
+     - ALIAS << 2 FP_SHIFT, two's complement
+   * - ``out_slope``
+     - out
+     - 58
+     - SLOPE << 2 FP_SHIFT
+   * - ``out_centre``
+     - out
+     - 56
+     - (xh_i(0)^2 + xh_q(0)^2) << 2 FP_SHIFT of this lag
+   * - ``out_wide``
+     - out
+     - 1
+     - ALIAS does not fit 80 bits, or the slope or centre energy does not
+       fit its field. The lag must fail.
+
+``in_ready`` is low until the first ``start`` and after an ``abort``, and it
+is low while both amplitude buffers are full or eight lags are held. Every
+beat must be held with ``in_valid`` until it is taken. A result has no
+ready and comes out for one cycle.
+
+The terms are sized for |C(d)| <= N and |R[j, k]| <= N, which the polarity
+sums always meet, and for any 16-bit RECIP. The widest is the accumulated
+quadratic form, at most 2^59 in magnitude, which is kept in 62 bits. With
+FP_SHIFT at most 10, as the validation rules require, the slope and centre
+energy always fit. A larger FP_SHIFT can only raise ``out_wide``.
+
+At D = 8 the engine takes one lag every 34 cycles. The sidelobe pass has a
+latency of 25 cycles, the form pass 22, and the result register one more.
+With a stream that offers a beat every cycle, ``chk_alias_timing`` measures
+597 cycles from the first beat taken to the 15th result, which is
+343 cycles after the last beat would have arrived at one beat a
+cycle (255 cycles), against a budget of 350. Because the engine holds the
+stream back, the last beat is in fact taken 117 cycles before the
+last result.
+
+The engine holds 45 multiplier arrays: a 17-term 18 x 16 dot product in
+each pass, 9 single products from 16 x 16 to 46 x 16 and the two-term
+18 x 18 centre energy. The gain sum over the class lags is a 17-term dot
+product with 1-bit weights, which needs adders only.
+
+The bound checker ``mrm_chk_alias_checker`` asserts that ``count_len`` is
+the bit length of N at ``start`` and every polarity sum is within plus or
+minus N, that no beat is taken without a job, that FIRST and LAST frame
+every lag at 2 D + 1 beats, that a beat is held until taken, that no beat
+enters a full buffer, that at most eight lags and three holds are in use,
+that each pass starts only on a filled buffer or hold, that no result comes
+with no lag held or in the cycle after ``start`` or ``abort``, and that a
+held lag leaves within 400 cycles.
+
+.. list-table:: Unit tests of the alias engine (``dv/units/chk_alias``)
+   :header-rows: 1
+
+   * - Test
+     - Jobs
+   * - ``chk_alias_random``, ``chk_alias_random_2``
+     - Random D, N and FP_SHIFT, random C and R within plus or minus N,
+       some lags cut by a window edge
+   * - ``chk_alias_edges``
+     - Every D from 0 to 8 with every lag cut by a window edge at either end
+   * - ``chk_alias_clamp``
+     - Amplitudes, TAIL and SLOPE at their limits, FP_SHIFT 10 and 11 to 15,
+       where the terms outgrow their fields
+   * - ``chk_alias_real``
+     - C and R from real polarity sequences with a gap and a slip, and a
+       random CIR, expected results from ``inline_alias``
+   * - ``chk_alias_timing``
+     - 15 lags at D = 8 with no stall, against the 350-cycle budget
+   * - ``chk_alias_stall``
+     - Stream with 30% to 90% idle cycles
+   * - ``chk_alias_abort``
+     - An abort at a random beat, then a job that must be exact
+   * - ``chk_alias_back``
+     - Jobs back to back, with 0 to 5 idle cycles between them
+   * - ``chk_alias_reset``
+     - A reset at a random beat, then a job that must be exact
+   * - ``chk_alias_small``
+     - N from 1 to 64 at every D, below the validation rule of N >= 16 D
+
+The vector script ``alias_vectors.py`` takes every expected value from the
+model (``remove_sidelobes``, ``class_alias``, ``per_pulse``,
+``recip_field`` and, for ``chk_alias_real``, ``inline_alias``, which it
+also checks against the first three).
+
+.. list-table:: Synthesis of ``mrm_chk_alias`` alone, slow corner, before placement
+   :header-rows: 1
+
+   * - Cells
+     - Area (um2)
+     - Flops
+     - Worst setup slack (ps)
+   * - 155,466
+     - 22,120
+     - 17,511
+     - 704.8
+
+The figures come from ``make synth DESIGN=mrm_chk_alias
+DESIGN_LIST=rtl/chk/mrm_chk_alias.f SYNTH_DIR=build/synth_alias
+NUM_CORES=2``, which took 20 minutes. The worst path runs from the
+``in_first`` port to an amplitude buffer, with 40% of the cycle budgeted
+outside the unit. The worst path inside a pass has 849.4 ps of slack in
+the sidelobe pass and 925.0 ps in the form pass. The two 17-term dot
+products take 28,365 cells each, and about 55,000 cells are the engine's
+own buffers, holds, windows and row selection. The engine is as large as
+the rest of the checker, so it is the first place to look for area.
+
 mrm_seq
 ~~~~~~~
 

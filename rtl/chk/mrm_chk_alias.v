@@ -277,21 +277,21 @@ module mrm_chk_alias (
   endgenerate
 
   // Count lags at each point of the engine
-  reg  [      RING_W:0] in_lag_q;
-  reg  [      RING_W:0] side_lag_q;
-  reg  [      RING_W:0] form_lag_q;
-  reg  [      RING_W:0] out_lag_q;
-  wire [      RING_W:0] lags_held = in_lag_q - out_lag_q;
+  reg  [        RING_W:0] in_lag_q;
+  reg  [        RING_W:0] side_lag_q;
+  reg  [        RING_W:0] form_lag_q;
+  reg  [        RING_W:0] out_lag_q;
+  wire [        RING_W:0] lags_held = in_lag_q - out_lag_q;
 
   // Take the beats into two amplitude buffers
-  reg  [LAGS*AMP_W-1:0] x_i_q                                  [0:1];
-  reg  [LAGS*AMP_W-1:0] x_q_q                                  [0:1];
-  reg  [      LAGS-1:0] inside_q                               [0:1];
-  reg  [           1:0] x_full_q;
-  reg  [       U_W-1:0] beat_u_q;
-  wire                  in_buffer = in_lag_q[0];
-  wire                  in_take = in_valid && in_ready;
-  wire [       U_W-1:0] beat_u = in_first ? low_u_q : beat_u_q;
+  wire [2*LAGS*AMP_W-1:0] x_i_all;
+  wire [2*LAGS*AMP_W-1:0] x_q_all;
+  wire [      2*LAGS-1:0] inside_all;
+  reg  [             1:0] x_full_q;
+  reg  [         U_W-1:0] beat_u_q;
+  wire                    in_buffer = in_lag_q[0];
+  wire                    in_take = in_valid && in_ready;
+  wire [         U_W-1:0] beat_u = in_first ? low_u_q : beat_u_q;
 
   assign in_ready = job_q && !x_full_q[in_buffer] && (lags_held < RING_FULL);
 
@@ -303,13 +303,30 @@ module mrm_chk_alias (
     end
   end
 
-  always @(posedge clk) begin
-    if (in_take) begin
-      x_i_q[in_buffer][beat_u*AMP_W+:AMP_W] <= in_x_i;
-      x_q_q[in_buffer][beat_u*AMP_W+:AMP_W] <= in_x_q;
-      inside_q[in_buffer][beat_u]           <= in_inside;
+  generate
+    for (e = 0; e < 2 * LAGS; e = e + 1) begin : g_beat
+      localparam integer BUFFER_INDEX = e / LAGS;
+      localparam integer LAG_INDEX = e % LAGS;
+      localparam BUFFER = BUFFER_INDEX[0];
+      localparam [U_W-1:0] LAG = LAG_INDEX[U_W-1:0];
+
+      reg [AMP_W-1:0] x_i_q;
+      reg [AMP_W-1:0] x_q_q;
+      reg             inside_q;
+
+      always @(posedge clk) begin
+        if (in_take && in_buffer == BUFFER && beat_u == LAG) begin
+          x_i_q    <= in_x_i;
+          x_q_q    <= in_x_q;
+          inside_q <= in_inside;
+        end
+      end
+
+      assign x_i_all[e*AMP_W+:AMP_W] = x_i_q;
+      assign x_q_all[e*AMP_W+:AMP_W] = x_q_q;
+      assign inside_all[e]           = inside_q;
     end
-  end
+  endgenerate
 
   // Keep TAIL, SLOPE and END of every lag until its result
   reg [TAIL_W-1:0] tail_q[0:RING-1];
@@ -411,8 +428,13 @@ module mrm_chk_alias (
   end
 
   // Select the step's amplitudes, masked to the class lags inside
-  wire [LAGS*AMP_W-1:0] side_x = side_channel_q ? x_q_q[side_lag_q[0]] : x_i_q[side_lag_q[0]];
-  wire [LAGS-1:0] side_inside = inside_q[side_lag_q[0]] & range_q;
+  wire [LAGS*AMP_W-1:0] side_x_i = side_lag_q[0] ? x_i_all[LAGS*AMP_W+:LAGS*AMP_W] :
+      x_i_all[0+:LAGS*AMP_W];
+  wire [LAGS*AMP_W-1:0] side_x_q = side_lag_q[0] ? x_q_all[LAGS*AMP_W+:LAGS*AMP_W] :
+      x_q_all[0+:LAGS*AMP_W];
+  wire [LAGS*AMP_W-1:0] side_x = side_channel_q ? side_x_q : side_x_i;
+  wire [LAGS-1:0] side_inside = (side_lag_q[0] ? inside_all[LAGS+:LAGS] : inside_all[0+:LAGS])
+      & range_q;
   wire [LAGS*AMP_W-1:0] side_x_masked;
 
   generate
@@ -422,11 +444,27 @@ module mrm_chk_alias (
   endgenerate
 
   // Shift C and the gain products so that lag k sees offset k - u
-  wire [U_W-1:0] side_offset = CENTRE_U + CENTRE_U - side_u_q;
+  wire    [           U_W-1:0] side_offset = CENTRE_U + CENTRE_U - side_u_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [CORRS*CORR_W-1:0] corr_window = corr_off_centre >> (side_offset * CORR_W);
-  wire [CORRS*SQUARE_W-1:0] gain_window = gain_line >> (side_offset * SQUARE_W);
+  wire    [  CORRS*CORR_W-1:0] corr_window = corr_off_centre >> (side_offset * CORR_W);
+  wire    [CORRS*SQUARE_W-1:0] gain_window = gain_line >> (side_offset * SQUARE_W);
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Pick the step's own class lag, one-hot, to avoid a shifter over the row
+  reg     [         AMP_W-1:0] side_x_own;
+  reg                          side_inside_own;
+  integer                      lag;
+
+  always @(*) begin
+    side_x_own      = {AMP_W{1'b0}};
+    side_inside_own = 1'b0;
+    for (lag = 0; lag < LAGS; lag = lag + 1) begin
+      if (side_u_q == lag[U_W-1:0]) begin
+        side_x_own      = side_x_own | side_x[lag*AMP_W+:AMP_W];
+        side_inside_own = side_inside_own | side_inside[lag];
+      end
+    end
+  end
 
   wire side_out_valid;
   wire [TAG_W-1:0] side_out_tag;
@@ -445,8 +483,8 @@ module mrm_chk_alias (
       .in_valid   (side_active_q),
       .in_tag     ({side_hold_q, side_channel_q, side_u_q, side_last}),
       .in_x       (side_x_masked),
-      .in_x_own   (side_x[side_u_q*AMP_W+:AMP_W]),
-      .in_inside  (side_inside[side_u_q]),
+      .in_x_own   (side_x_own),
+      .in_inside  (side_inside_own),
       .in_c_window(corr_window[LAGS*CORR_W-1:0]),
       .in_p_window(gain_window[LAGS*SQUARE_W-1:0]),
       .in_p_mask  (side_inside),
@@ -456,22 +494,37 @@ module mrm_chk_alias (
   );
 
   // Hold the sidelobe-free amplitudes of three lags
-  reg [LAGS*AMP_W-1:0] h_i_q[0:HOLDS-1];
-  reg [LAGS*AMP_W-1:0] h_q_q[0:HOLDS-1];
+  wire [HOLDS*LAGS*AMP_W-1:0] h_i_all;
+  wire [HOLDS*LAGS*AMP_W-1:0] h_q_all;
   wire [HOLD_W-1:0] done_hold = side_out_tag[TAG_W-1-:HOLD_W];
   wire done_channel = side_out_tag[U_W+1];
   wire [U_W-1:0] done_u = side_out_tag[1+:U_W];
   wire done_last = side_out_tag[0];
 
-  always @(posedge clk) begin
-    if (side_out_valid) begin
-      if (done_channel) begin
-        h_q_q[done_hold][done_u*AMP_W+:AMP_W] <= side_out_h;
-      end else begin
-        h_i_q[done_hold][done_u*AMP_W+:AMP_W] <= side_out_h;
+  generate
+    for (e = 0; e < HOLDS * LAGS; e = e + 1) begin : g_hold
+      localparam integer HOLD_INDEX = e / LAGS;
+      localparam integer LAG_INDEX = e % LAGS;
+      localparam [HOLD_W-1:0] HOLD = HOLD_INDEX[HOLD_W-1:0];
+      localparam [U_W-1:0] LAG = LAG_INDEX[U_W-1:0];
+
+      reg [AMP_W-1:0] h_i_q;
+      reg [AMP_W-1:0] h_q_q;
+      wire write = side_out_valid && done_hold == HOLD && done_u == LAG;
+
+      always @(posedge clk) begin
+        if (write && !done_channel) begin
+          h_i_q <= side_out_h;
+        end
+        if (write && done_channel) begin
+          h_q_q <= side_out_h;
+        end
       end
+
+      assign h_i_all[e*AMP_W+:AMP_W] = h_i_q;
+      assign h_q_all[e*AMP_W+:AMP_W] = h_q_q;
     end
-  end
+  endgenerate
 
   // The form pass may start on a lag once its I amplitudes are in, and its
   // Q steps wait for the Q amplitudes, which saves half a pass per lag.
@@ -576,7 +629,27 @@ module mrm_chk_alias (
   endgenerate
 
   // Select the step's amplitudes, without the centre and the lags past D
-  wire [LAGS*AMP_W-1:0] form_h = form_channel_q ? h_q_q[hold_drain_q] : h_i_q[hold_drain_q];
+  reg [LAGS*AMP_W-1:0] form_h_i;
+  reg [LAGS*AMP_W-1:0] form_h_q;
+
+  always @(*) begin
+    case (hold_drain_q)
+      2'd1: begin
+        form_h_i = h_i_all[LAGS*AMP_W+:LAGS*AMP_W];
+        form_h_q = h_q_all[LAGS*AMP_W+:LAGS*AMP_W];
+      end
+      2'd2: begin
+        form_h_i = h_i_all[2*LAGS*AMP_W+:LAGS*AMP_W];
+        form_h_q = h_q_all[2*LAGS*AMP_W+:LAGS*AMP_W];
+      end
+      default: begin
+        form_h_i = h_i_all[0+:LAGS*AMP_W];
+        form_h_q = h_q_all[0+:LAGS*AMP_W];
+      end
+    endcase
+  end
+
+  wire [LAGS*AMP_W-1:0] form_h = form_channel_q ? form_h_q : form_h_i;
   wire [LAGS*AMP_W-1:0] form_h_masked;
 
   generate
@@ -588,6 +661,21 @@ module mrm_chk_alias (
       end
     end
   endgenerate
+
+  // Pick the step's row and own amplitude, one-hot
+  reg [LAGS*CORR_W-1:0] form_row;
+  reg [AMP_W-1:0] form_h_own;
+
+  always @(*) begin
+    form_row   = {(LAGS * CORR_W) {1'b0}};
+    form_h_own = {AMP_W{1'b0}};
+    for (lag = 0; lag < LAGS; lag = lag + 1) begin
+      if (form_u_q == lag[U_W-1:0]) begin
+        form_row   = form_row | rows[lag*LAGS*CORR_W+:LAGS*CORR_W];
+        form_h_own = form_h_own | form_h[lag*AMP_W+:AMP_W];
+      end
+    end
+  end
 
   wire form_out_valid;
   wire [ALIAS_W-1:0] form_out_alias;
@@ -605,13 +693,11 @@ module mrm_chk_alias (
       .in_first(!form_channel_q && form_u_q == low_u_q),
       .in_last(form_last),
       .in_centre(form_u_q == CENTRE_U),
-      .in_row(rows[form_u_q*LAGS*CORR_W+:LAGS*CORR_W]),
+      .in_row(form_row),
       .in_h(form_h_masked),
-      .in_h_own(form_h[form_u_q*AMP_W+:AMP_W]),
+      .in_h_own(form_h_own),
       .in_tail(tail_q[form_lag_q[RING_W-1:0]]),
-      .in_centre_pair({
-        h_q_q[hold_drain_q][CENTRE*AMP_W+:AMP_W], h_i_q[hold_drain_q][CENTRE*AMP_W+:AMP_W]
-      }),
+      .in_centre_pair({form_h_q[CENTRE*AMP_W+:AMP_W], form_h_i[CENTRE*AMP_W+:AMP_W]}),
       .out_valid(form_out_valid),
       .out_alias(form_out_alias),
       .out_centre(form_out_centre)

@@ -38,6 +38,7 @@ module mrm_chk_mul #(
     input integer j;
     integer i;
     begin
+      negative_bits = {A_W{1'b0}};
       for (i = 0; i < A_W; i = i + 1) begin
         negative_bits[i] = negative(i, j);
       end
