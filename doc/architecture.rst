@@ -1166,24 +1166,27 @@ product.
      - Area (um2)
      - Flops
      - Worst setup slack (ps)
+     - Register to register (ps)
    * - 37 x 16, both signed
-     - MUL37_CELLS
-     - MUL37_AREA
-     - MUL37_FLOPS
-     - MUL37_SLACK
+     - 3,462
+     - 517.1
+     - 371
+     - 1,103.8
+     - 1,316.9
    * - 72 x 16, A signed
-     - MUL72_CELLS
-     - MUL72_AREA
-     - MUL72_FLOPS
-     - MUL72_SLACK
+     - 6,533
+     - 991.8
+     - 751
+     - 1,103.8
+     - 1,286.2
 
 The figures come from ``make synth DESIGN=mrm_chk_mul
 DESIGN_LIST=rtl/chk/mrm_chk_mul.f SYNTH_DIR=build/synth_mul37
 VERILOG_TOP_PARAMS="A_W 37 B_W 16 SIGNED_A 1 SIGNED_B 1"`` and the same with
-``A_W 72`` and ``SIGNED_B 0``. In both the worst path is the output port,
-with 40% of the cycle budgeted outside the unit, and the worst
-register-to-register path (the six carry-save levels with the partial
-products) has more slack still.
+``A_W 72`` and ``SIGNED_B 0``. In both the worst path ends at the output
+port, with 40% of the cycle budgeted outside the unit. The register to
+register figure is the worst path between flops, read from the same
+netlist with OpenSTA.
 
 mrm_chk_alias
 ~~~~~~~~~~~~~

@@ -453,15 +453,15 @@ module mrm_chk_alias (
   // Pick the step's own class lag, one-hot, to avoid a shifter over the row
   reg     [         AMP_W-1:0] side_x_own;
   reg                          side_inside_own;
-  integer                      lag;
+  integer                      side_index;
 
   always @(*) begin
     side_x_own      = {AMP_W{1'b0}};
     side_inside_own = 1'b0;
-    for (lag = 0; lag < LAGS; lag = lag + 1) begin
-      if (side_u_q == lag[U_W-1:0]) begin
-        side_x_own      = side_x_own | side_x[lag*AMP_W+:AMP_W];
-        side_inside_own = side_inside_own | side_inside[lag];
+    for (side_index = 0; side_index < LAGS; side_index = side_index + 1) begin
+      if (side_u_q == side_index[U_W-1:0]) begin
+        side_x_own      = side_x_own | side_x[side_index*AMP_W+:AMP_W];
+        side_inside_own = side_inside_own | side_inside[side_index];
       end
     end
   end
@@ -663,16 +663,17 @@ module mrm_chk_alias (
   endgenerate
 
   // Pick the step's row and own amplitude, one-hot
+  integer form_index;
   reg [LAGS*CORR_W-1:0] form_row;
   reg [AMP_W-1:0] form_h_own;
 
   always @(*) begin
     form_row   = {(LAGS * CORR_W) {1'b0}};
     form_h_own = {AMP_W{1'b0}};
-    for (lag = 0; lag < LAGS; lag = lag + 1) begin
-      if (form_u_q == lag[U_W-1:0]) begin
-        form_row   = form_row | rows[lag*LAGS*CORR_W+:LAGS*CORR_W];
-        form_h_own = form_h_own | form_h[lag*AMP_W+:AMP_W];
+    for (form_index = 0; form_index < LAGS; form_index = form_index + 1) begin
+      if (form_u_q == form_index[U_W-1:0]) begin
+        form_row   = form_row | rows[form_index*LAGS*CORR_W+:LAGS*CORR_W];
+        form_h_own = form_h_own | form_h[form_index*AMP_W+:AMP_W];
       end
     end
   end
