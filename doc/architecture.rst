@@ -1351,7 +1351,8 @@ held lag leaves within 400 cycles.
      - Random D, N and FP_SHIFT, random C and R within plus or minus N,
        some lags cut by a window edge
    * - ``chk_alias_edges``
-     - Every D from 0 to 8 with every lag cut by a window edge at either end
+     - Every D from 0 to 8 with every lag cut by a window edge at either
+       end, and one lag in four with an arbitrary inside mask
    * - ``chk_alias_clamp``
      - Amplitudes, TAIL and SLOPE at their limits, FP_SHIFT 10 and 11 to 15,
        where the terms outgrow their fields

@@ -159,10 +159,16 @@ def random_amplitude(rng, clamp=False):
 
 
 def random_inside(rng, depth, edge):
-    """Inside mask of one lag, a window edge cutting off either end when edge is set."""
+    """Inside mask of one lag, a window edge cutting off either end when edge is set.
+
+    One edge lag in four gets an arbitrary mask instead, which no window
+    gives but the engine must still follow.
+    """
     size = 2 * depth + 1
     inside = [True] * size
-    if edge:
+    if edge and rng.random() < 0.25:
+        inside = [rng.random() < 0.5 for _ in range(size)]
+    elif edge:
         cut = rng.randint(0, depth + 1)
         if rng.random() < 0.5:
             inside[:cut] = [False] * cut
