@@ -49,12 +49,15 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/top/mrm_verify.v" -match "*'lookup_*'
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/mrm_verify.v" -match "*'q0_*'*"
 
 // First path: only the span pass reads the lane amplitudes. Its credits
-// guarantee room in both FIFOs, which the bound checker asserts, and TAIL
+// guarantee room in its FIFOs, which the bound checker asserts, and TAIL
 // leaves the sign bit of its 43-bit difference because the field is unsigned.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/fp/mrm_fp.v" -match "*'out_amp_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fp/mrm_fp_span.v" -match "*'side_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fp/mrm_fp_span.v" -match "*'beat_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fp/mrm_fp_span.v" -match "*'beats_held'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fp/mrm_fp_span.v" -match "*'lag_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fp/mrm_fp_span.v" -match "*'lag_valid_out'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fp/mrm_fp_span.v" -match "*'lags_held'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fp/mrm_fp_span.v" -match "*'tail_s12'*"
 
 // DMA: credits guarantee FIFO room, which the bound checker asserts

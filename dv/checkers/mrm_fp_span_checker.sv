@@ -5,7 +5,9 @@ module mrm_fp_span_checker #(
     parameter int COUNT_W = 5,
     parameter int BEAT_COUNT_W = 5,
     parameter int READ_COUNT_W = 3,
+    parameter int LAG_COUNT_W = 4,
     parameter int BEATS = 16,
+    parameter int LAGS = 8,
     parameter int READS = 4
 ) (
     input logic                    clk,
@@ -20,6 +22,11 @@ module mrm_fp_span_checker #(
     input logic                    push,
     input logic                    side_ready,
     input logic                    beat_ready,
+    input logic                    lag_push,
+    input logic                    lag_ready,
+    input logic                    lag_valid,
+    input logic [ LAG_COUNT_W-1:0] lags_reserved,
+    input logic [ LAG_COUNT_W-1:0] lags_held,
     input logic [READ_COUNT_W-1:0] reads_out,
     input logic [BEAT_COUNT_W-1:0] reserved,
     input logic [BEAT_COUNT_W-1:0] beats_held,
@@ -132,6 +139,20 @@ module mrm_fp_span_checker #(
   a_beat_room :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) push |-> beat_ready)
   else $error("mrm_fp_span %m: beat pushed with the beat FIFO full");
+
+  a_lag_room :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) lag_push |-> lag_ready)
+  else $error("mrm_fp_span %m: lag word pushed with the lag FIFO full");
+
+  // The lag word of a last beat waits at the head with it
+  a_lag_with_last :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) span_valid && span_last |-> lag_valid)
+  else $error("mrm_fp_span %m: last beat without its lag word");
+
+  a_lags_bound :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      int'(lags_reserved) <= LAGS && int'(lags_held) <= int'(lags_reserved))
+  else $error("mrm_fp_span %m: %0d lags reserved, %0d held", lags_reserved, lags_held);
 
   a_reserved_bound :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)

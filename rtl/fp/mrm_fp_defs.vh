@@ -46,3 +46,4 @@ localparam integer MRM_FP_SPACING_MAX = 2;
 // Span pass: reads in flight and beats buffered for the checker
 localparam integer MRM_FP_SPAN_READS = 4;
 localparam integer MRM_FP_SPAN_BEATS = 20;
+localparam integer MRM_FP_SPAN_LAGS = 8;

@@ -76,6 +76,8 @@ module mrm_fp_span (
   localparam integer READ_COUNT_W = $clog2(READS + 1);
   localparam integer BEATS = MRM_FP_SPAN_BEATS;
   localparam integer BEAT_COUNT_W = $clog2(BEATS + 1);
+  localparam integer LAGS = MRM_FP_SPAN_LAGS;
+  localparam integer LAG_COUNT_W = $clog2(LAGS + 1);
 
   localparam [2:0] SP_IDLE = 3'd0;
   localparam [2:0] SP_SCAN = 3'd1;
@@ -101,9 +103,7 @@ module mrm_fp_span (
   localparam integer SIDE_W = TAG_W + LANE_W;
 
   // Beat word fields
-  localparam integer BEAT_SLOPE = 0;
-  localparam integer BEAT_TAIL = BEAT_SLOPE + SLOPE_W;
-  localparam integer BEAT_X_Q = BEAT_TAIL + TAIL_W;
+  localparam integer BEAT_X_Q = 0;
   localparam integer BEAT_X_I = BEAT_X_Q + AMP_W;
   localparam integer BEAT_INSIDE = BEAT_X_I + AMP_W;
   localparam integer BEAT_END = BEAT_INSIDE + 1;
@@ -111,8 +111,14 @@ module mrm_fp_span (
   localparam integer BEAT_FIRST = BEAT_LAST + 1;
   localparam integer BEAT_W = BEAT_FIRST + 1;
 
+  // Lag word fields, one word per last beat
+  localparam integer LAG_SLOPE = 0;
+  localparam integer LAG_TAIL = LAG_SLOPE + SLOPE_W;
+  localparam integer LAG_WORD_W = LAG_TAIL + TAIL_W;
+
   localparam [READ_COUNT_W-1:0] READS_FULL = READS[READ_COUNT_W-1:0];
   localparam [BEAT_COUNT_W-1:0] BEATS_FULL = BEATS[BEAT_COUNT_W-1:0];
+  localparam [LAG_COUNT_W-1:0] LAGS_FULL = LAGS[LAG_COUNT_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -190,6 +196,7 @@ module mrm_fp_span (
   reg signed [LAG_S_W-1:0] lag_q;
   reg signed [LAG_S_W-1:0] target_q;
   reg [BEAT_COUNT_W-1:0] reserved_q;
+  reg [LAG_COUNT_W-1:0] lags_reserved_q;
   reg rd_req_q;
   reg [ROW_W-1:0] rd_row_q;
   wire slot_beat;
@@ -286,6 +293,12 @@ module mrm_fp_span (
   wire beat_ready;
   wire [BEAT_W-1:0] out_word;
   wire [BEAT_COUNT_W-1:0] beats_held;
+  wire [LAG_WORD_W-1:0] lag_word;
+  wire lag_ready;
+  wire lag_valid_out;
+  wire [LAG_WORD_W-1:0] lag_out;
+  wire [LAG_COUNT_W-1:0] lags_held;
+  wire pop_last;
   wire pop;
 
   // Derive the period and the class reach. A spacing code past 16 chips is
@@ -481,7 +494,8 @@ module mrm_fp_span (
 
   // Issue while reads and beats have room. Both counts are registers, so
   // the read request has no path from span_ready.
-  assign room = (reads_out != READS_FULL) && (reserved_q != BEATS_FULL);
+  assign room = (reads_out != READS_FULL) && (reserved_q != BEATS_FULL) &&
+      (lags_reserved_q != LAGS_FULL);
   assign issue = (state_q == SP_STREAM) && room && !abort;
 
   always @(posedge clk or negedge rst_n) begin
@@ -551,6 +565,19 @@ module mrm_fp_span (
       reserved_q <= reserved_q + 1'b1;
     end else if (!(issue && slot_beat) && pop) begin
       reserved_q <= reserved_q - 1'b1;
+    end
+  end
+
+  // Count lags issued whose last beat is not yet taken
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lags_reserved_q <= {LAG_COUNT_W{1'b0}};
+    end else if (abort) begin
+      lags_reserved_q <= {LAG_COUNT_W{1'b0}};
+    end else if ((issue && slot_last) && !pop_last) begin
+      lags_reserved_q <= lags_reserved_q + 1'b1;
+    end else if (!(issue && slot_last) && pop_last) begin
+      lags_reserved_q <= lags_reserved_q - 1'b1;
     end
   end
 
@@ -769,9 +796,8 @@ module mrm_fp_span (
   assign beat_word[BEAT_INSIDE] = tag_s12[TAG_INSIDE];
   assign beat_word[BEAT_X_I+:AMP_W] = amp_i_s12;
   assign beat_word[BEAT_X_Q+:AMP_W] = amp_q_s12;
-  assign beat_word[BEAT_TAIL+:TAIL_W] = (tag_s12[TAG_LAST] && tag_s12[TAG_LAG_IN]) ?
-      tail_s12[TAIL_W-1:0] : {TAIL_W{1'b0}};
-  assign beat_word[BEAT_SLOPE+:SLOPE_W] = tag_s12[TAG_LAST] ? slope_q : {SLOPE_W{1'b0}};
+  assign lag_word[LAG_TAIL+:TAIL_W] = tag_s12[TAG_LAG_IN] ? tail_s12[TAIL_W-1:0] : {TAIL_W{1'b0}};
+  assign lag_word[LAG_SLOPE+:SLOPE_W] = slope_q;
 
   mrm_fifo #(
       .DEPTH(BEATS),
@@ -789,7 +815,25 @@ module mrm_fp_span (
       .count    (beats_held)
   );
 
+  // Keep TAIL and the slope apart, since only last beats carry them
+  mrm_fifo #(
+      .DEPTH(LAGS),
+      .WIDTH(LAG_WORD_W)
+  ) lag_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort),
+      .in_valid (push && tag_s12[TAG_LAST]),
+      .in_ready (lag_ready),
+      .in_data  (lag_word),
+      .out_valid(lag_valid_out),
+      .out_ready(pop_last),
+      .out_data (lag_out),
+      .count    (lags_held)
+  );
+
   assign pop = span_valid && span_ready;
+  assign pop_last = pop && span_last;
 
   assign span_first = out_word[BEAT_FIRST];
   assign span_last = out_word[BEAT_LAST];
@@ -797,7 +841,7 @@ module mrm_fp_span (
   assign span_inside = out_word[BEAT_INSIDE];
   assign span_x_i = out_word[BEAT_X_I+:AMP_W];
   assign span_x_q = out_word[BEAT_X_Q+:AMP_W];
-  assign span_tail = out_word[BEAT_TAIL+:TAIL_W];
-  assign span_slope = out_word[BEAT_SLOPE+:SLOPE_W];
+  assign span_tail = span_last ? lag_out[LAG_TAIL+:TAIL_W] : {TAIL_W{1'b0}};
+  assign span_slope = span_last ? lag_out[LAG_SLOPE+:SLOPE_W] : {SLOPE_W{1'b0}};
 
 endmodule

@@ -335,6 +335,8 @@ module mrm_fp_span_tb;
   task automatic run_job(job_t j);
     int waited;
     int cor_cycle;
+    int scan_cycle;
+    int stream_cycle;
     int done_cycle;
     bit expect_beats;
     cur = j;
@@ -396,9 +398,14 @@ module mrm_fp_span_tb;
     done_cycle = -1;
     waited = 0;
     expect_beats = 1'b0;
+    scan_cycle = -1;
+    stream_cycle = -1;
     while (waited < JobTimeout) begin
       @(posedge clk);
       waited++;
+      // Note when the scan starts and the first slot reads
+      if (dut.span_start && scan_cycle < 0) scan_cycle = cycle;
+      if (dut.span_rd_req && stream_cycle < 0) stream_cycle = cycle;
       if (fp_done) begin
         done_cycle   = cycle;
         expect_beats = j.span_en && !fp_no_path;
@@ -490,6 +497,8 @@ module mrm_fp_span_tb;
       $display(
           "job %s: W %0d P %0d D %0d, %0d beats, last beat %0d cycles after fp_done, %0d after cor_done",
           j.name, j.window, 8 << j.spacing, j.depth, beats.size(), after_done, after_cor);
+      $display("job %s: scan from %0d to %0d, fp_done at %0d cycles after cor_done", j.name,
+               scan_cycle - cor_cycle, stream_cycle - cor_cycle, done_cycle - cor_cycle);
     end else begin
       $display("job %s: W %0d, %s, %0d beats", j.name, j.window, fp_no_path ? "no path" : "path",
                beats.size());
