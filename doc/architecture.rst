@@ -950,18 +950,21 @@ returned row and passes through a one-lane copy of the energy lanes.
 Per-lag sums of the inside terms and TAIL are again split into 22-bit and
 21-bit slices, and each square of the slope is joined from 9 x 9 products
 with one 26-bit add. A slot's tag waits in a four-entry FIFO for its row,
-so the stream does not depend on the read latency. A beat is pushed into a
-20-entry FIFO whose credits are counted at issue, because the pipeline
-from issue to push takes 17 cycles and cannot stall.
+so the stream does not depend on the read latency. The flags and
+amplitudes of every beat go into a 20-entry FIFO, and TAIL and the slope
+of each last beat into an 8-entry FIFO beside it. The slot pipeline cannot
+stall, so room in both is counted when a slot issues. A beat's place comes
+back 17 cycles after its issue at the earliest, which 20 entries cover at
+a read latency of up to five cycles.
 
 The scan reads rows only while the reader holds ``final_pass``. A
 write-back row arrives only while the placement pass runs, so the span
-pass never meets one. The DMA reads the CIR only after the record has been
-written, which is after ``chk_done`` and so after the last beat, and
-``fp_busy`` covers the span pass to keep the next job from being admitted
-while fp still reads. A job end (``seq_end``) or a new arm flushes both
-FIFOs and returns the pass to idle in the next cycle. A request issued in
-the cycle of the job end is still answered and dropped.
+pass never meets one. A job end (``seq_end``) or a new arm flushes the
+three FIFOs and returns the pass to idle in the next cycle, and a request
+issued in the cycle of the job end is still answered and dropped. The DMA
+reads the CIR only after the job has ended, so the two never read
+together. ``fp_busy`` covers the span pass, which keeps the next job from
+being admitted while fp still reads.
 
 .. list-table::
    :header-rows: 1
@@ -980,10 +983,12 @@ the cycle of the job end is still answered and dropped.
      - 187 cycles
 
 The stream takes (PRE_SPAN + CHK_SPAN + 1)(2 D + 2) + 1 slots, 271 at the
-largest fields, plus 17 cycles of pipeline. At W = 1,024 it waits about
-170 cycles after ``fp_done`` for the scan, which takes about 290 cycles.
-The test ``fp_span`` fails when the last beat comes more than 512 cycles
-after ``fp_done`` with the checker always ready.
+largest fields, plus 16 cycles from the last issue to the last beat. At
+W = 1,024 the scan runs from 292 to 578 cycles after ``cor_done`` and
+``fp_done`` comes at 364, so the stream starts 214 cycles after
+``fp_done``. At D = 0 the eight-entry FIFO slows the stream by about two
+cycles. The test ``fp_span`` fails when the last beat comes more than 512
+cycles after ``fp_done`` with the checker always ready.
 
 mrm_chk
 ~~~~~~~
