@@ -653,6 +653,29 @@ module mrm_fp_span_tb;
     j.chk_span = 4;
     run_job(j);
 
+    // Class lags at exactly W and at -1, where the CIR beyond the window
+    // holds noise that must not be read
+    fill_noise(200);
+    add_path(496, 70000);
+    j = default_job("class_lag_at_window");
+    j.window = 512;
+    j.sb_span = 0;
+    j.depth = 2;
+    j.pre_span = 0;
+    j.chk_span = 0;
+    run_job(j);
+    fill_noise(200);
+    add_path(15, 70000);
+    j = default_job("class_lag_below_zero");
+    j.window = 256;
+    j.nf_log2 = 3;
+    j.thr_min = 2000000;
+    j.sb_span = 0;
+    j.depth = 1;
+    j.pre_span = 0;
+    j.chk_span = 0;
+    run_job(j);
+
     // Stalled streams, briefly and for long stretches
     make_cir(640, 1024, 1, 300, 70000);
     j = default_job("stall_half");
