@@ -990,6 +990,12 @@ W = 1,024 the scan runs from 292 to 578 cycles after ``cor_done`` and
 cycles. The test ``fp_span`` fails when the last beat comes more than 512
 cycles after ``fp_done`` with the checker always ready.
 
+Synthesized alone (``make synth DESIGN=mrm_fp``), ``mrm_fp_span`` takes
+33,703 cells and 3,817 um2, of which the two beat FIFOs take 8,003 cells,
+the one-lane energy copy 3,814 and the tag FIFO 502. Most of the rest is
+the 128-to-1 lane selection of I and Q. Its worst setup slack before
+placement is 437.9 ps, and the unit's worst stays 278.0 ps, in the floor.
+
 mrm_chk
 ~~~~~~~
 
