@@ -17,6 +17,7 @@ bind mrm_seq mrm_seq_checker seq_checker (
     .seq_rec_data   (seq_rec_data),
     .seq_rec_snap   (seq_rec_snap),
     .seq_rec_met    (seq_rec_met),
+    .seq_rec_met_beats(seq_rec_met_beats),
     .dma_src_busy   (dma_src_busy),
     .fp_busy        (fp_busy),
     .dma_ring_free  (dma_ring_free)

@@ -17,6 +17,7 @@ module mrm_seq_checker (
     input logic [511:0] seq_rec_data,
     input logic         seq_rec_snap,
     input logic         seq_rec_met,
+    input logic [  4:0] seq_rec_met_beats,
     input logic         dma_src_busy,
     input logic         fp_busy,
     input logic         dma_ring_free
@@ -89,6 +90,8 @@ module mrm_seq_checker (
       seq_rec_snap
   ) && $stable(
       seq_rec_met
+  ) && $stable(
+      seq_rec_met_beats
   ))
   else $error("mrm_seq: record offer changed before it was taken");
 
@@ -100,6 +103,24 @@ module mrm_seq_checker (
   a_armed_job_ends :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $fell(seq_arm) |-> seq_end)
   else $error("mrm_seq: armed job dropped without an end pulse");
+
+  // Span fields of the record: REASON bits 9:7 and the span beats only with
+  // status OK, PASS only with all ten REASON bits clear
+  a_span_status_ok :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      seq_rec_valid && seq_rec_data[23:16] != 8'd0 |->
+      seq_rec_data[41:39] == 3'd0 && seq_rec_met_beats == 5'd0)
+  else $error("mrm_seq: span reason or span beats on a record of status %0d", seq_rec_data[23:16]);
+
+  a_span_beats_range :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      seq_rec_valid |-> seq_rec_met_beats <= 5'd16)
+  else $error("mrm_seq: %0d span metrics beats", seq_rec_met_beats);
+
+  a_pass_needs_no_reason :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      seq_rec_valid && seq_rec_data[24] |-> seq_rec_data[41:32] == 10'd0)
+  else $error("mrm_seq: PASS with REASON %03h", seq_rec_data[41:32]);
 
   a_end_single :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) seq_end |=> !seq_end)
