@@ -1,5 +1,6 @@
 """Inline span check scenarios"""
 
+import copy
 import math
 
 import numpy as np
@@ -7,7 +8,7 @@ import numpy as np
 from . import channel, core, rates, vectors
 from . import fields as fd
 from .jobs import Block
-from .vectors import MET_BASE, RING_SIZE, auto_fp_shift, default_desc, scenario
+from .vectors import MET_BASE, auto_fp_shift, default_desc, scenario
 
 REACH_TAPS = channel.reach_taps(channel.mf_taps())
 SINGLE = (np.array([0.0]), np.array([1.0 + 0j]))
@@ -253,6 +254,20 @@ def fixed(**kwargs):
     return lambda attempt: dict(kwargs)
 
 
+def confined_attack(sc, case, desc, index):
+    """Attacked frame of a case; with the taps confined, a commit-only attacker may not
+    move the first path a whole metre, so the case then takes a move of one sample."""
+    try:
+        return vectors.attack_frame(sc, case, desc, index)
+    except ValueError as error:
+        if case.move <= 1.0:
+            raise
+        sc.note("%s, so the case takes a first path one sample ahead" % error)
+        shorter = copy.copy(case)
+        shorter.move = 1.0
+        return vectors.attack_frame(sc, shorter, desc, index)
+
+
 @scenario("span_attacks")
 def _span_attacks(sc):
     """Cicada and every early-detect/late-commit variant with the span check on."""
@@ -266,7 +281,7 @@ def _span_attacks(sc):
         host_job(desc, sc.taps)
         if case.pk_log2 is not None:
             desc["PK_LOG2"] = case.pk_log2
-        kwargs, attack_seed, twin, rec, _ = vectors.attack_frame(sc, case, desc, k)
+        kwargs, attack_seed, twin, rec, _ = confined_attack(sc, case, desc, k)
         vectors.attack_note(sc, case, desc, kwargs, twin, rec)
         sc.note("model span verdict %s" % reason_text(rec))
         job, _ = sc.run_job(desc, dict(kwargs, attack_seed=attack_seed))
@@ -285,7 +300,7 @@ def _span_review(sc):
     seen = [0]
 
     # Move a late twin back onto the true path with a raised commit
-    desc = host_job(span_job(1, [1024], MET_ADDR=MET_BASE, SEED=0x71000, TAG=0x7100),
+    desc = host_job(span_job(1, [1024], MET_ADDR=MET_BASE, SEED=0x710000, TAG=0x7100),
                     sc.taps)
     profile = (np.array([0.0, 6.0]), np.array([1.0, 10 ** (17 / 20.0) * 1j]))
     common = dict(snr_db=-12.0, path_lag=100.0, profile=profile)
@@ -306,7 +321,7 @@ def _span_review(sc):
 
     # Put sidelobes of late true-polarity copies ahead of a -5 dB path
     delays = np.array([0.0, 11.0, 19.0, 27.0, 35.0, 43.0])
-    desc = host_job(span_job(0, [128], MET_ADDR=MET_BASE + 0x1000, SEED=0x71100, TAG=0x7101),
+    desc = host_job(span_job(0, [128], MET_ADDR=MET_BASE + 0x1000, SEED=0x720000, TAG=0x7101),
                     sc.taps)
 
     def copies_draw(attempt):
@@ -323,7 +338,7 @@ def _span_review(sc):
              reseed=True)
 
     # Send the generator's delayed-copy attack, with copies past the alias depth
-    desc = host_job(span_job(1, [64], MET_ADDR=MET_BASE + 0x2000, SEED=0x71200, TAG=0x7102),
+    desc = host_job(span_job(1, [64], MET_ADDR=MET_BASE + 0x2000, SEED=0x730000, TAG=0x7102),
                     sc.taps)
 
     def attack_draw(attempt):
@@ -338,7 +353,7 @@ def _span_review(sc):
              first_path_ahead(rec, 100.0) >= 3.3, 40, seen, reseed=True)
 
     # Pass a first path whose stronger class path is 16 samples later
-    desc = host_job(span_job(0, [128], MET_ADDR=MET_BASE + 0x3000, SEED=0x71300, TAG=0x7103),
+    desc = host_job(span_job(0, [128], MET_ADDR=MET_BASE + 0x3000, SEED=0x740000, TAG=0x7103),
                     sc.taps)
     strong = (np.array([0.0, 16.0]), np.array([1.0, 10 ** (6 / 20.0) * 1j]))
     run_span(sc, "legitimate path with a stronger class path", desc,
@@ -353,7 +368,7 @@ def _span_review(sc):
                                          dict(attack="cicada", attack_db=-5.0,
                                               attack_shift=1.0)))):
         desc = host_job(span_job(0, [1024], SB_SPAN=7, MET_ADDR=MET_BASE + 0x4000 + 0x1000 * k,
-                                 SEED=0x71400 + 0x100 * k, TAG=0x7104 + k), sc.taps)
+                                 SEED=0x750000 + 0x100 * k, TAG=0x7104 + k), sc.taps)
         if desc["ALIAS_DEPTH"] != 8:
             raise ValueError("%s: host depth %d" % (text, desc["ALIAS_DEPTH"]))
         kwargs = dict(snr_db=5.0, path_lag=100.0, profile=alias)
@@ -373,7 +388,7 @@ def _span_review(sc):
             ("N 64, spacing 4, +15 dB Cicada ghost", dict(profile=SINGLE, attack="cicada",
                                                           attack_db=15.0, attack_shift=5.0)))):
         desc = host_job(span_job(0, [64], window=256, MET_ADDR=MET_BASE + 0x6000 + 0x1000 * k,
-                                 SEED=0x71600 + 0x100 * k, TAG=0x7106 + k), sc.taps)
+                                 SEED=0x760000 + 0x100 * k, TAG=0x7106 + k), sc.taps)
         if desc["ALIAS_DEPTH"] != 4:
             raise ValueError("%s: host depth %d" % (text, desc["ALIAS_DEPTH"]))
 
@@ -422,14 +437,6 @@ def _span_channels(sc):
                         MF_SHIFT=2, STS_OFFSET=64, THR_MIN=1000, PLACE_LAG=120, MET_EN=1,
                         TAG=0x7202)
     quiet = dict(noise_sigma=0.0, dc=(0.0, 0.0), amplitude=20.0, profile=SINGLE)
-    lag = None
-    for trial in range(100, 132):
-        rec, _, info = model_record(sc, dict(base), dict(quiet, path_lag=float(trial)))
-        if rec["STATUS"] == fd.ST_OK and info["fp"]["FLOOR_FULL"] == 0:
-            lag = float(trial)
-            break
-    if lag is None:
-        raise ValueError("no path lag gives an all-zero floor")
     for k, sigma in enumerate((rates.NOISE_SIGMA, 0.0)):
         desc = dict(base, MET_ADDR=MET_BASE + 0x2000 + 0x1000 * k, SEED=0x72200 + 0x100 * k,
                     TAG=0x7202 + k)
@@ -439,9 +446,11 @@ def _span_channels(sc):
             sc.note("%s: the descriptor is INVALID, UEX_THR %04x" % (text, desc["UEX_THR"]))
             invalid_record(sc, desc)
             continue
-        run_span(sc, text, desc, fixed(path_lag=lag, **quiet),
+
+        # Find a path lag whose floor lags hold exactly zero under this job's sequence
+        run_span(sc, text, desc, lambda attempt: dict(quiet, path_lag=100.0 + attempt),
                  lambda rec, info, kwargs: rec.get("STATUS") == fd.ST_OK and
-                 info["fp"]["FLOOR_FULL"] == 0, 1)
+                 info["fp"]["FLOOR_FULL"] == 0, 32)
 
 
 def invalid_record(sc, desc):

@@ -7,8 +7,9 @@ import numpy as np
 from . import channel, core, rates, vectors, verify
 from . import fields as fd
 from .jobs import Block
-from .span_vectors import (EXPL_NAMES, HUGE_LIMIT, REACH_TAPS, SINGLE, SPAN_BITS, confine_taps,
-                           host_job, policy_span, reason_text, require_bits, span_beats_text)
+from .span_vectors import (EXPL_NAMES, HUGE_LIMIT, REACH_TAPS, SINGLE, SPAN_BITS,
+                           confine_taps, confined_attack, host_job, reason_text, require_bits,
+                           span_beats_text)
 from .verify_vectors import scenario, verify_desc
 from .vectors import MET_BASE, auto_fp_shift
 
@@ -90,7 +91,7 @@ def _span_attacks(sc):
             desc["PK_LOG2"] = case.pk_log2
 
         # Take the inline model's first path of the attacked frame as the host's candidate
-        kwargs, attack_seed, twin, rec, info = vectors.attack_frame(sc, case, desc, k)
+        kwargs, attack_seed, twin, rec, info = confined_attack(sc, case, desc, k)
         desc["PLACE_LAG"] = info["fp"]["L"]
         vectors.attack_note(sc, case, desc, kwargs, twin, rec)
         run_verify(sc, case.name(), desc, dict(kwargs, attack_seed=attack_seed), seen=seen)
