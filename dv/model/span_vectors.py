@@ -500,6 +500,26 @@ def _span_lags(sc):
         run_span(sc, "F + CHK_SPAN at checked lag %d" % reach, desc, fixed(**kwargs), accept,
                  1, seen)
 
+    # Repeat both ends on a legitimate frame, which passes at the last checked lag
+    clean = host_job(span_job(1, [512], MET_ADDR=MET_BASE + 0xB000, SEED=0x73B00,
+                              TAG=0x730B), sc.taps)
+    clean_kwargs, _, _, clean_info = pinned(
+        sc, clean, fixed(snr_db=5.0, path_lag=path, profile=SINGLE),
+        lambda rec, info, kwargs: rec.get("STATUS") == fd.ST_OK and rec["REASON"] == 0, 10,
+        "legitimate frame")
+    clean_first = clean_info["fp"]["L"]
+    clean_state = sc.rng.bit_generator.state
+    for k, reach in enumerate((63, 64)):
+        desc = dict(clean, PLACE_LAG=clean_first + clean["CHK_SPAN"] - reach +
+                    clean["PRE_OFFSET"], MET_ADDR=MET_BASE + 0xC000 + 0x1000 * k,
+                    TAG=0x730C + k)
+        want = 1 << fd.RSN_OUTSIDE if reach == 64 else 0
+        replay(sc, clean_state)
+        run_span(sc, "legitimate frame, F + CHK_SPAN at checked lag %d" % reach, desc,
+                 fixed(**clean_kwargs),
+                 lambda rec, info, kwargs, want=want: rec.get("STATUS") == fd.ST_OK and
+                 rec["REASON"] == want, 1, seen)
+
     # Leave the earlier lags before the base untested, with F 5 lags after it
     desc = dict(probe, PLACE_LAG=first + 5, PRE_OFFSET=10, EARLY_SPAN=4, TAG=0x7303,
                 MET_ADDR=MET_BASE + 0x3000)

@@ -155,16 +155,24 @@ def _span_cases(sc):
     # Put F + CHK_SPAN at the last checked lag, then one past it, on an attacked frame
     attack = dict(snr_db=0.0, path_lag=100.0, profile=SINGLE, attack="cicada", attack_db=10.0,
                   attack_shift=5.0, attack_seed=[0x79, 0])
-    for k, (pre_offset, chk_span) in enumerate(((59, 4), (63, 0), (60, 4), (63, 1))):
-        desc = verify_host(verify_job(1, [512], place_lag=102, SEED=0x78000 + 0x100 * k,
+    legit = dict(snr_db=5.0, path_lag=100.0, profile=SINGLE)
+    edges = ((59, 4, attack, 102), (63, 0, attack, 102), (60, 4, attack, 102),
+             (63, 1, attack, 102), (59, 4, legit, 107), (60, 4, legit, 107))
+    for k, (pre_offset, chk_span, kwargs, candidate) in enumerate(edges):
+        desc = verify_host(verify_job(1, [512], place_lag=candidate, SEED=0x78000 + 0x100 * k,
                                       TAG=0x7800 + k, EARLIEST=earliest(k),
                                       MET_ADDR=MET_BASE + 0x1000 * k), sc.taps)
         desc.update({"PRE_OFFSET": pre_offset, "CHK_SPAN": chk_span})
         outside = pre_offset + chk_span > 63
-        accept = (lambda rec: rec["REASON"] == 1 << fd.RSN_OUTSIDE) if outside else \
-            (lambda rec: not rec["REASON"] >> fd.RSN_OUTSIDE & 1)
-        run_verify(sc, "F + CHK_SPAN at checked lag %d" % (pre_offset + chk_span), desc,
-                   dict(attack), accept, seen)
+        if outside:
+            accept = lambda rec: rec["REASON"] == 1 << fd.RSN_OUTSIDE
+        elif kwargs is legit:
+            accept = lambda rec: rec["REASON"] == 0
+        else:
+            accept = lambda rec: not rec["REASON"] >> fd.RSN_OUTSIDE & 1
+        text = "%s, F + CHK_SPAN at checked lag %d" % (
+            "legitimate frame" if kwargs is legit else "Cicada at +10 dB", pre_offset + chk_span)
+        run_verify(sc, text, desc, dict(kwargs), accept, seen)
 
     # Check a far path, a carrier 60 ppb off over 16,384 pulses and 64 pulses at spacing 4
     far = (np.array([0.0, 72.0]), np.array([1.0, 10 ** (-3 / 20.0) * 1j]))
@@ -183,22 +191,23 @@ def _span_cases(sc):
          dict(snr_db=0.0, path_lag=100.0, profile=ghost)),
     )
     for k, (text, desc, kwargs) in enumerate(jobs):
-        desc.update(SEED=0x79000 + 0x1000 * k, TAG=0x7804 + k, EARLIEST=earliest(4 + k),
-                    MET_ADDR=MET_BASE + 0x1000 * (4 + k), PLACE_LAG=107)
+        desc.update(SEED=0x79000 + 0x1000 * k, TAG=0x7806 + k, EARLIEST=earliest(6 + k),
+                    MET_ADDR=MET_BASE + 0x1000 * (6 + k), PLACE_LAG=107)
         verify_host(desc, sc.taps)
         run_verify(sc, text, desc, kwargs, seen=seen)
 
     # Give a noise-free frame, so the floor and E at the candidate are zero
     desc = verify_host(verify_job(2, [128], window=256, place_lag=107, SEED=0x7C000,
-                                  TAG=0x7808, EARLIEST=earliest(8), MET_ADDR=MET_BASE + 0x8000,
+                                  TAG=0x780A, EARLIEST=earliest(10), MET_ADDR=MET_BASE + 0xA000,
                                   DC_EN=0), sc.taps)
     for k, (text, kwargs) in enumerate((
             ("noise-free path", dict(noise_sigma=0.0, dc=(0.0, 0.0), amplitude=20.0,
                                      profile=SINGLE, path_lag=100.0)),
             ("every sample zero", dict(noise_sigma=0.0, dc=(0.0, 0.0), amplitude=0.0,
                                        path_lag=100.0)))):
-        run_verify(sc, text, dict(desc, TAG=0x7808 + k, SEED=0x7C000 + 0x100 * k,
-                                  EARLIEST=earliest(8 + k)), kwargs, seen=seen)
+        run_verify(sc, text, dict(desc, TAG=0x780A + k, SEED=0x7C000 + 0x100 * k,
+                                  EARLIEST=earliest(10 + k), MET_ADDR=MET_BASE + 0xA000 +
+                                  0x1000 * k), kwargs, seen=seen)
     require_bits(seen[0], (1 << fd.RSN_OUTSIDE) | (1 << fd.RSN_WEAK), "verify span_cases")
 
 
