@@ -1378,6 +1378,14 @@ build. The checker tests ``chk_span_verify_jobs`` and
 ``chk_span_outside_jobs`` run whole jobs with SPAN_EN set and read the span
 beats through the metrics port.
 
+With the span check on in every frame that finds a path, the latency
+sweeps give a worst verdict latency of 1,904 cycles in the inline build
+(``top_latency_sweep``, spacing 8, W = 1,024, four segments, checker base
+960, 16,384 pulses; 1,903 cycles in ``top_latency_sweep_fp``) and 270
+cycles in the verify build (``top_verify_latency_sweep``), against the
+specification's 2,048. In the inline build the alias engine's work after
+the polarity sums are final sets the verdict at the largest checker base.
+
 Note that a lag whose ALIAS is past its 80 bits (the engine's
 ``out_wide``) fails as in the model, but its margin beat is formed from
 the truncated ALIAS and so differs from the model's. The unit tests do not
