@@ -248,6 +248,27 @@ def boundary_cases(rng, verify):
     return cases
 
 
+def stale_pair(rng, verify):
+    """A width test with a strong later neighbour, then one at lag 63, which has none.
+
+    The second case's result depends on the earlier neighbour alone, so a
+    neighbour kept from the first case would change it.
+    """
+    if verify:
+        return []
+    cases = []
+    for index, chk_span in ((30, rng.randint(0, fd.CHK_SPAN_MAX)), (LAGS - 1, 0)):
+        desc = base_desc(rng, verify)
+        desc.update(CHK_SPAN=chk_span, NARROW_FRAC=15, NARROW_MIN=1)
+        case = draw_case(rng, verify, desc, index=index)
+        case.t_i[index], case.t_q[index] = 1 << 20, 0
+        case.t_i[index - 1], case.t_q[index - 1] = 0, 0
+        if index + 1 < LAGS:
+            case.t_i[index + 1], case.t_q[index + 1] = 1 << 20, 0
+        cases.append(case)
+    return cases
+
+
 def make_cases(name, rng, verify):
     if name == "random":
         # Random lags, with a few cases of each edge mixed in
@@ -256,7 +277,7 @@ def make_cases(name, rng, verify):
         for edge in ("narrow", "weak", "outside", "cut"):
             cases += make_cases(edge, rng, verify)[:5]
         rng.shuffle(cases)
-        return cases
+        return cases + stale_pair(rng, verify)
     if name == "boundary":
         return [c for _ in range(6) for c in boundary_cases(rng, verify)]
     if name == "cut":
@@ -345,7 +366,7 @@ def make_cases(name, rng, verify):
                     case.t_i[side] = a
                     case.t_q[side] = 0
             out.append(case)
-        return out
+        return out + stale_pair(rng, verify)
     if name == "jitter":
         out = []
         for scale in (1, 1 << 14, 1 << 20, 1 << 26, 1 << 29):
