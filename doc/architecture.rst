@@ -1386,6 +1386,39 @@ cycles in the verify build (``top_verify_latency_sweep``), against the
 specification's 2,048. In the inline build the alias engine's work after
 the polarity sums are final sets the verdict at the largest checker base.
 
+.. list-table:: Synthesis of ``mrm_chk`` at full size, inline, slow corner, before placement
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Area (um2)
+   * - Whole checker
+     - 453,604
+     - 76,200
+   * - Span path, of which
+     - 292,523
+     - 44,307
+   * - Alias engine
+     - 152,981
+     - 21,857
+   * - Span unit (lag datapath 60,733 cells)
+     - 85,233
+     - 15,168
+   * - Polarity sums
+     - 25,644
+     - 3,360
+   * - Alias result queue
+     - 17,162
+     - 2,360
+
+The figures come from ``make synth DESIGN=mrm_chk
+SYNTH_DIR=build/synth_chk NUM_CORES=2``, which also gives a worst setup
+slack of +540.3 ps, in the span path (+540.6 ps). Without the span check the checker
+took 159,488 cells and 31,476 um2, so the span check nearly triples it.
+The lag datapath takes one item per cycle although the alias engine gives
+a result every few cycles at most, so sharing its multipliers over two or
+more cycles per lag would save area at a small cost in latency.
+
 Note that a lag whose ALIAS is past its 80 bits (the engine's
 ``out_wide``) fails as in the model, but its margin beat is formed from
 the truncated ALIAS and so differs from the model's. The unit tests do not
