@@ -123,8 +123,6 @@ module mrm_chk_span_lag #(
   output reg out_fail;
   output reg [MARGIN_W-1:0] out_margin;
 
-  integer stage;
-
   // Register the item
   reg [E_W-1:0] e_s0;
   reg [T_W-1:0] x_i_s0;
@@ -164,7 +162,9 @@ module mrm_chk_span_lag #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : shift_tags
+    integer stage;
+
     tag_pipe_q[0]  <= in_tag;
     wide_pipe_q[0] <= in_wide;
     for (stage = 1; stage < AT_OUT; stage = stage + 1) begin
@@ -355,7 +355,9 @@ module mrm_chk_span_lag #(
   reg [     TIMING_W-1:0] timing_d   [1:AT_SQUARE_E-AT_PRODUCTS];
   reg [REL_PRODUCT_W-1:0] alias_rel_d[1:AT_COHERENT-AT_PRODUCTS];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : hold_terms
+    integer stage;
+
     alias_d[1]     <= alias_s0;
     timing_d[1]    <= timing_raw[TIMING_RAW_W-1:10];
     alias_rel_d[1] <= alias_rel;
@@ -459,7 +461,9 @@ module mrm_chk_span_lag #(
   reg [WIDE_W-1:0] u_part_d    [1:AT_COHERENT-AT_U_PART];
   reg [WIDE_W-1:0] limit_part_d[ 1:AT_REL-AT_LIMIT_PART];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : hold_parts
+    integer stage;
+
     u_part_d[1]     <= u_part;
     limit_part_d[1] <= limit_part;
     for (stage = 2; stage <= AT_COHERENT - AT_U_PART; stage = stage + 1) begin
@@ -523,7 +527,9 @@ module mrm_chk_span_lag #(
   // Hold U for the margin
   reg [WIDE_W-1:0] u_value_d[1:AT_LIMIT-AT_U];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : hold_u
+    integer stage;
+
     u_value_d[1] <= u_value;
     for (stage = 2; stage <= AT_LIMIT - AT_U; stage = stage + 1) begin
       u_value_d[stage] <= u_value_d[stage-1];
