@@ -1166,27 +1166,27 @@ product.
      - Area (um2)
      - Flops
      - Worst setup slack (ps)
-     - Register to register (ps)
+     - Worst in the final adder (ps)
    * - 37 x 16, both signed
      - 3,462
      - 517.1
      - 371
      - 1,103.8
-     - 1,316.9
+     - 1,500.6
    * - 72 x 16, A signed
      - 6,533
      - 991.8
      - 751
      - 1,103.8
-     - 1,286.2
+     - 1,410.3
 
 The figures come from ``make synth DESIGN=mrm_chk_mul
 DESIGN_LIST=rtl/chk/mrm_chk_mul.f SYNTH_DIR=build/synth_mul37
 VERILOG_TOP_PARAMS="A_W 37 B_W 16 SIGNED_A 1 SIGNED_B 1"`` and the same with
 ``A_W 72`` and ``SIGNED_B 0``. In both the worst path ends at the output
-port, with 40% of the cycle budgeted outside the unit. The register to
-register figure is the worst path between flops, read from the same
-netlist with OpenSTA.
+port, with 40% of the cycle budgeted outside the unit. The last column is
+the worst endpoint inside ``mrm_chk_add`` from the synth target's
+per-unit report.
 
 mrm_chk_alias
 ~~~~~~~~~~~~~
@@ -1384,20 +1384,21 @@ also checks against the first three).
      - Area (um2)
      - Flops
      - Worst setup slack (ps)
-   * - 155,466
-     - 22,120
+   * - 150,318
+     - 21,703
      - 17,511
-     - 704.8
+     - 744.1
 
 The figures come from ``make synth DESIGN=mrm_chk_alias
-DESIGN_LIST=rtl/chk/mrm_chk_alias.f SYNTH_DIR=build/synth_alias
-NUM_CORES=2``, which took 20 minutes. The worst path runs from the
-``in_first`` port to an amplitude buffer, with 40% of the cycle budgeted
-outside the unit. The worst path inside a pass has 849.4 ps of slack in
-the sidelobe pass and 925.0 ps in the form pass. The two 17-term dot
-products take 28,365 cells each, and about 55,000 cells are the engine's
-own buffers, holds, windows and row selection. The engine is as large as
-the rest of the checker, so it is the first place to look for area.
+DESIGN_LIST=rtl/chk/mrm_chk_alias.f SYNTH_DIR=build/synth_alias3
+NUM_CORES=2``, whose Yosys step took 11 minutes. The worst path runs from
+the ``in_first`` port to an amplitude buffer, with 40% of the cycle
+budgeted outside the unit. Inside the passes the worst endpoint has
+891.9 ps of slack in the sidelobe pass and 963.3 ps in the form pass. The
+two 17-term dot products take 28,365 cells each, and 41,908 cells are the
+engine's own buffers, holds, windows and selects. The engine is about
+two thirds of the area of the rest of the checker, so it is the first
+place to look for area.
 
 mrm_seq
 ~~~~~~~

@@ -4,7 +4,7 @@
 // that instantiates mrm_chk_mul includes it to align its own pipeline with
 // mrm_mul_latency(A_W, B_W).
 
-// Carry-save mul_levels per stage and final adder slice width
+// Carry-save levels per stage and final adder slice width
 localparam integer MRM_MUL_LEVELS_PER_STAGE = 6;
 localparam integer MRM_MUL_SLICE_W = 24;
 
