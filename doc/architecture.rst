@@ -1395,7 +1395,7 @@ NUM_CORES=2``, whose Yosys step took 11 minutes. The worst path runs from
 the ``in_first`` port to an amplitude buffer, with 40% of the cycle
 budgeted outside the unit. Inside the passes the worst endpoint has
 891.9 ps of slack in the sidelobe pass and 963.3 ps in the form pass. The
-two 17-term dot products take 28,365 cells each, and 41,908 cells are the
+two 17-term dot products take 28,283 cells each, and 41,908 cells are the
 engine's own buffers, holds, windows and selects. The engine is about
 two thirds of the area of the rest of the checker, so it is the first
 place to look for area.
