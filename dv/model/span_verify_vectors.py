@@ -15,7 +15,8 @@ from .vectors import MET_BASE, auto_fp_shift
 
 
 def verify_job(spacing, lengths, window=512, place_lag=108, **fields):
-    """Verify job with its metrics block on."""
+    """Verify job with its metrics block on; push_job moves the block to a region of
+    its own for every sequence number."""
     segments = {"SEG_LEN%d" % k: v for k, v in enumerate(lengths)}
     segments["MET_ADDR"] = MET_BASE
     return verify_desc(SPACING=spacing, NSEG=len(lengths) - 1, WINDOW=window,
@@ -84,7 +85,7 @@ def _span_attacks(sc):
     seen = [0]
     for k, case in enumerate(vectors.ATTACK_CASES):
         desc = verify_desc(SPACING=case.spacing, WINDOW=case.window, SEG_LEN0=case.pulses,
-                           MET_EN=1, MET_ADDR=MET_BASE + 0x1000 * k, SEED=0x92000 * (k + 1),
+                           MET_EN=1, MET_ADDR=MET_BASE, SEED=0x92000 * (k + 1),
                            EARLIEST=earliest(k), TAG=0x7700 + k)
         verify_host(desc, sc.taps)
         if case.pk_log2 is not None:
@@ -138,7 +139,7 @@ def _span_attacks(sc):
     for k, (text, lag, kwargs, accept) in enumerate(cases):
         desc = verify_host(verify_job(1, [4096], place_lag=lag, SEED=0x810000 + 0x100 * k,
                                       TAG=0x770D + k, EARLIEST=earliest(13 + k),
-                                      MET_ADDR=MET_BASE + 0x1000 * k), sc.taps)
+                                      MET_ADDR=MET_BASE), sc.taps)
         run_verify(sc, text, desc, kwargs, accept, seen)
     require_bits(seen[0], SPAN_BITS, "verify span_attacks")
 
@@ -161,7 +162,7 @@ def _span_cases(sc):
     for k, (pre_offset, chk_span, kwargs, candidate) in enumerate(edges):
         desc = verify_host(verify_job(1, [512], place_lag=candidate, SEED=0x78000 + 0x100 * k,
                                       TAG=0x7800 + k, EARLIEST=earliest(k),
-                                      MET_ADDR=MET_BASE + 0x1000 * k), sc.taps)
+                                      MET_ADDR=MET_BASE), sc.taps)
         desc.update({"PRE_OFFSET": pre_offset, "CHK_SPAN": chk_span})
         outside = pre_offset + chk_span > 63
         if outside:
@@ -190,15 +191,19 @@ def _span_cases(sc):
         ("N 64, spacing 4, +15 dB path 3 samples later", verify_job(0, [64], window=256),
          dict(snr_db=0.0, path_lag=100.0, profile=ghost)),
     )
+    # Stream these at one beat every two cycles, so 16,384 pulses end inside the poll limit
+    sc.set_gaps("full")
     for k, (text, desc, kwargs) in enumerate(jobs):
         desc.update(SEED=0x79000 + 0x1000 * k, TAG=0x7806 + k, EARLIEST=earliest(6 + k),
-                    MET_ADDR=MET_BASE + 0x1000 * (6 + k), PLACE_LAG=107)
+                    MET_ADDR=MET_BASE, PLACE_LAG=107)
         verify_host(desc, sc.taps)
         run_verify(sc, text, desc, kwargs, seen=seen)
 
+    sc.set_gaps("random")
+
     # Give a noise-free frame, so the floor and E at the candidate are zero
     desc = verify_host(verify_job(2, [128], window=256, place_lag=107, SEED=0x7C000,
-                                  TAG=0x780A, EARLIEST=earliest(10), MET_ADDR=MET_BASE + 0xA000,
+                                  TAG=0x780A, EARLIEST=earliest(10), MET_ADDR=MET_BASE,
                                   DC_EN=0), sc.taps)
     for k, (text, kwargs) in enumerate((
             ("noise-free path", dict(noise_sigma=0.0, dc=(0.0, 0.0), amplitude=20.0,
@@ -206,8 +211,7 @@ def _span_cases(sc):
             ("every sample zero", dict(noise_sigma=0.0, dc=(0.0, 0.0), amplitude=0.0,
                                        path_lag=100.0)))):
         run_verify(sc, text, dict(desc, TAG=0x780A + k, SEED=0x7C000 + 0x100 * k,
-                                  EARLIEST=earliest(10 + k), MET_ADDR=MET_BASE + 0xA000 +
-                                  0x1000 * k), kwargs, seen=seen)
+                                  EARLIEST=earliest(10 + k)), kwargs, seen=seen)
     require_bits(seen[0], (1 << fd.RSN_OUTSIDE) | (1 << fd.RSN_WEAK), "verify span_cases")
 
 
@@ -262,7 +266,7 @@ def _span_invalid(sc):
     )
     for k, (text, change) in enumerate(limits):
         desc = dict(good, TAG=0x7930 + k, SEED=0x79300 + 0x100 * k, EARLIEST=earliest(3 + k),
-                    MET_ADDR=MET_BASE + 0x1000 * k, **change)
+                    MET_ADDR=MET_BASE, **change)
         if not verify.validate(desc) or not fd.validate_span(desc, True, sc.taps):
             raise ValueError("%s: the descriptor is refused" % text)
         run_verify(sc, text, desc, {"snr_db": 5.0, "path_lag": 100.0})
@@ -305,7 +309,7 @@ def _span_zeroize(sc):
     sc.write(fd.A_IRQ_STATUS, 0x1F)
     sc.load_key(0)
     clean_job(sc, dict(desc, TAG=0x7A01, SEG_LEN0=512, FP_SHIFT=auto_fp_shift(512),
-                       EARLIEST=0xF0000, MET_ADDR=MET_BASE + 0x1000),
+                       EARLIEST=0xF0000, MET_ADDR=MET_BASE),
               "span job after the zeroize")
 
 
@@ -351,7 +355,7 @@ def _span_reset(sc):
     sc.poll(fd.A_STATUS, fd.STATUS_RUNNING, fd.STATUS_RUNNING)
     sc.note("reset in mid-capture")
     sc.idle(2000)
-    recover(sc, 0x7B01, MET_BASE + 0x1000)
+    recover(sc, 0x7B01, MET_BASE)
 
     # Reset as the last beat of the span is taken, while the checker finishes
     sc.set_gaps("full")
@@ -363,4 +367,4 @@ def _span_reset(sc):
     sc.poll(fd.A_STATUS, fd.STATUS_RUNNING, fd.STATUS_RUNNING)
     sc.note("reset 20 cycles after the last beat of the span")
     sc.idle(len(x_i) // 2 + 20)
-    recover(sc, 0x7B03, MET_BASE + 0x2000)
+    recover(sc, 0x7B03, MET_BASE)
