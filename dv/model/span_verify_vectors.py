@@ -135,13 +135,84 @@ def _span_attacks(sc):
                    attack_taps=channel.mf_taps(), attack_seed=[0x78, 0]),
               lambda rec: rec["REASON"] >> fd.RSN_WEAK & 1),
              ("legitimate frame, candidate on the true peak", true_lag, q4,
-              lambda rec: rec["REASON"] == 0))
+              lambda rec: rec["REASON"] == 0),
+             ("legitimate frame, candidate on noise", None, q4,
+              lambda rec: rec["REASON"] >> fd.RSN_WEAK & 1))
     for k, (text, lag, kwargs, accept) in enumerate(cases):
-        desc = verify_host(verify_job(1, [4096], place_lag=lag, SEED=0x810000 + 0x100 * k,
-                                      TAG=0x770D + k, EARLIEST=earliest(13 + k),
-                                      MET_ADDR=MET_BASE), sc.taps)
+        desc = verify_host(verify_job(1, [4096], place_lag=lag or 60,
+                                      SEED=0x810000 + 0x100 * k, TAG=0x770D + k,
+                                      EARLIEST=earliest(13 + k), MET_ADDR=MET_BASE), sc.taps)
+
+        # Put a candidate on noise where its coherent energy is below COH_MIN, which a
+        # noise lag is with a probability of about 99.7%
+        if lag is None:
+            for trial in range(60, 40, -1):
+                desc["PLACE_LAG"] = trial
+                if accept(model_record(sc, desc, kwargs)[0]):
+                    break
         run_verify(sc, text, desc, kwargs, accept, seen)
+
+    # Move a late twin back onto the true path with a raised commit, and send the
+    # generator's delayed copies; the candidate is the inline model's first path
+    profile = (np.array([0.0, 6.0]), np.array([1.0, 10 ** (17 / 20.0) * 1j]))
+    common = dict(snr_db=-12.0, path_lag=100.0, profile=profile)
+    draws = (
+        ("late twin moved back onto the true path", 1, 1024,
+         lambda attempt: dict(common, attack="edlc", attack_db=10.0, attack_shift=6.0,
+                              edlc_variant="raised", commit_raise=1.0, attack_taps=REACH_TAPS,
+                              attack_seed=[0x7A, attempt]), common),
+        ("delayed-copy attack, N 64, spacing 8", 1, 64,
+         lambda attempt: delayed_draw(attempt), None),
+    )
+    for k, (text, spacing, count, draw, twin) in enumerate(draws):
+        desc = verify_host(verify_job(spacing, [count], SEED=0x820000 + 0x10000 * k,
+                                      TAG=0x7710 + k, EARLIEST=earliest(16 + k)), sc.taps)
+        kwargs, first = moved_candidate(sc, desc, draw, text, twin)
+        desc["PLACE_LAG"] = first
+        run_verify(sc, text, desc, kwargs, seen=seen)
     require_bits(seen[0], SPAN_BITS, "verify span_attacks")
+
+
+def delayed_draw(attempt):
+    draw = np.random.default_rng([0x72, attempt])
+    advance = float(draw.choice([4.0, 5.0, 6.0]))
+    return dict(snr_db=-5.0, path_lag=100.0, profile=SINGLE, attack="delayed",
+                attack_db=float(draw.uniform(10.0, 14.0)),
+                delays=channel.copy_delays(16, advance, 5), attack_seed=[0x7B, attempt])
+
+
+def inline_first_path(sc, desc, kwargs):
+    """Inline model record and first path of the frame that the next job draws."""
+    key = sc.block.keys.keys[desc["SLOT"]]
+    state = sc.rng.bit_generator.state
+    frame = sc.frame_samples(desc, **kwargs)
+    sc.rng.bit_generator.state = state
+    inc, phase = channel.nco_fields(frame)
+    inline = dict(desc, NCO_INC=inc, NCO_PHASE0=phase, SPAN_EN=0, EARLY_EN=0)
+    rec, _, _, info = core.run_frame(fd.unpack_desc(fd.pack_desc(inline)), key, sc.taps,
+                                     sc.tpl0, sc.tpl1, frame.x_i, frame.x_q)
+    return rec, info
+
+
+def moved_candidate(sc, desc, draw, text, twin=None, attempts=40):
+    """Frame arguments of the first draw whose inline first path lies at least 1 m ahead
+    of the true one, or of its unattacked twin's when twin gives the twin's arguments,
+    and that first path, which the host hands over as its candidate. SEED moves on with
+    every draw, so the polarity sequence changes as well."""
+    first_seed = desc["SEED"]
+    for attempt in range(attempts):
+        desc["SEED"] = first_seed + 0x100 * attempt
+        kwargs = draw(attempt)
+        rec, info = inline_first_path(sc, desc, kwargs)
+        if rec["STATUS"] == fd.ST_OK:
+            ahead = 100.0 + channel.MF_CENTRE - rec["FP_Q6"] / 64.0
+            if twin is not None:
+                other, _ = inline_first_path(sc, desc, twin)
+                ahead = (other.get("FP_Q6", 0) - rec["FP_Q6"]) / 64.0
+            if ahead >= rates.MOVE_LEAST:
+                return kwargs, info["fp"]["L"]
+        sc.rng.random()
+    raise ValueError("%s: no draw in %d moves the first path" % (text, attempts))
 
 
 @scenario("span_cases")
