@@ -143,8 +143,7 @@ def _span_attacks(sc):
                                       SEED=0x810000 + 0x100 * k, TAG=0x770D + k,
                                       EARLIEST=earliest(13 + k), MET_ADDR=MET_BASE), sc.taps)
 
-        # Put a candidate on noise where its coherent energy is below COH_MIN, which a
-        # noise lag is with a probability of about 99.7%
+        # Move the candidate over noise lags until its coherent energy is below COH_MIN
         if lag is None:
             for trial in range(60, 40, -1):
                 desc["PLACE_LAG"] = trial
@@ -428,7 +427,7 @@ def _span_reset(sc):
     sc.idle(2000)
     recover(sc, 0x7B01, MET_BASE)
 
-    # Reset as the last beat of the span is taken, while the checker finishes
+    # Reset 20 cycles after the last beat of the span, while the checker finishes
     sc.set_gaps("full")
     desc = dict(desc, TAG=0x7B02, SEED=0x7B200, EARLIEST=0x60000)
     job = armed_job(sc, desc)
