@@ -15,7 +15,8 @@ from .vectors import MET_BASE, auto_fp_shift
 
 
 def verify_job(spacing, lengths, window=512, place_lag=108, **fields):
-    """Verify job with its metrics block on."""
+    """Verify job with its metrics block on; push_job moves the block to a region of
+    its own for every sequence number."""
     segments = {"SEG_LEN%d" % k: v for k, v in enumerate(lengths)}
     segments["MET_ADDR"] = MET_BASE
     return verify_desc(SPACING=spacing, NSEG=len(lengths) - 1, WINDOW=window,
@@ -84,7 +85,7 @@ def _span_attacks(sc):
     seen = [0]
     for k, case in enumerate(vectors.ATTACK_CASES):
         desc = verify_desc(SPACING=case.spacing, WINDOW=case.window, SEG_LEN0=case.pulses,
-                           MET_EN=1, MET_ADDR=MET_BASE + 0x1000 * k, SEED=0x92000 * (k + 1),
+                           MET_EN=1, MET_ADDR=MET_BASE, SEED=0x92000 * (k + 1),
                            EARLIEST=earliest(k), TAG=0x7700 + k)
         verify_host(desc, sc.taps)
         if case.pk_log2 is not None:
@@ -134,13 +135,83 @@ def _span_attacks(sc):
                    attack_taps=channel.mf_taps(), attack_seed=[0x78, 0]),
               lambda rec: rec["REASON"] >> fd.RSN_WEAK & 1),
              ("legitimate frame, candidate on the true peak", true_lag, q4,
-              lambda rec: rec["REASON"] == 0))
+              lambda rec: rec["REASON"] == 0),
+             ("legitimate frame, candidate on noise", None, q4,
+              lambda rec: rec["REASON"] >> fd.RSN_WEAK & 1))
     for k, (text, lag, kwargs, accept) in enumerate(cases):
-        desc = verify_host(verify_job(1, [4096], place_lag=lag, SEED=0x810000 + 0x100 * k,
-                                      TAG=0x770D + k, EARLIEST=earliest(13 + k),
-                                      MET_ADDR=MET_BASE + 0x1000 * k), sc.taps)
+        desc = verify_host(verify_job(1, [4096], place_lag=lag or 60,
+                                      SEED=0x810000 + 0x100 * k, TAG=0x770D + k,
+                                      EARLIEST=earliest(13 + k), MET_ADDR=MET_BASE), sc.taps)
+
+        # Move the candidate over noise lags until its coherent energy is below COH_MIN
+        if lag is None:
+            for trial in range(60, 40, -1):
+                desc["PLACE_LAG"] = trial
+                if accept(model_record(sc, desc, kwargs)[0]):
+                    break
         run_verify(sc, text, desc, kwargs, accept, seen)
+
+    # Move a late twin back onto the true path with a raised commit, and send the
+    # generator's delayed copies; the candidate is the inline model's first path
+    profile = (np.array([0.0, 6.0]), np.array([1.0, 10 ** (17 / 20.0) * 1j]))
+    common = dict(snr_db=-12.0, path_lag=100.0, profile=profile)
+    draws = (
+        ("late twin moved back onto the true path", 1, 1024,
+         lambda attempt: dict(common, attack="edlc", attack_db=10.0, attack_shift=6.0,
+                              edlc_variant="raised", commit_raise=1.0, attack_taps=REACH_TAPS,
+                              attack_seed=[0x7A, attempt]), common),
+        ("delayed-copy attack, N 64, spacing 8", 1, 64,
+         lambda attempt: delayed_draw(attempt), None),
+    )
+    for k, (text, spacing, count, draw, twin) in enumerate(draws):
+        desc = verify_host(verify_job(spacing, [count], SEED=0x820000 + 0x10000 * k,
+                                      TAG=0x7710 + k, EARLIEST=earliest(16 + k)), sc.taps)
+        kwargs, first = moved_candidate(sc, desc, draw, text, twin)
+        desc["PLACE_LAG"] = first
+        run_verify(sc, text, desc, kwargs, seen=seen)
     require_bits(seen[0], SPAN_BITS, "verify span_attacks")
+
+
+def delayed_draw(attempt):
+    draw = np.random.default_rng([0x72, attempt])
+    advance = float(draw.choice([4.0, 5.0, 6.0]))
+    return dict(snr_db=-5.0, path_lag=100.0, profile=SINGLE, attack="delayed",
+                attack_db=float(draw.uniform(10.0, 14.0)),
+                delays=channel.copy_delays(16, advance, 5), attack_seed=[0x7B, attempt])
+
+
+def inline_first_path(sc, desc, kwargs):
+    """Inline model record and first path of the frame that the next job draws."""
+    key = sc.block.keys.keys[desc["SLOT"]]
+    state = sc.rng.bit_generator.state
+    frame = sc.frame_samples(desc, **kwargs)
+    sc.rng.bit_generator.state = state
+    inc, phase = channel.nco_fields(frame)
+    inline = dict(desc, NCO_INC=inc, NCO_PHASE0=phase, SPAN_EN=0, EARLY_EN=0)
+    rec, _, _, info = core.run_frame(fd.unpack_desc(fd.pack_desc(inline)), key, sc.taps,
+                                     sc.tpl0, sc.tpl1, frame.x_i, frame.x_q)
+    return rec, info
+
+
+def moved_candidate(sc, desc, draw, text, twin=None, attempts=40):
+    """Frame arguments of the first draw whose inline first path lies at least 1 m ahead
+    of the true one, or of its unattacked twin's when twin gives the twin's arguments,
+    and that first path, which the host hands over as its candidate. SEED moves on with
+    every draw, so the polarity sequence changes as well."""
+    first_seed = desc["SEED"]
+    for attempt in range(attempts):
+        desc["SEED"] = first_seed + 0x100 * attempt
+        kwargs = draw(attempt)
+        rec, info = inline_first_path(sc, desc, kwargs)
+        if rec["STATUS"] == fd.ST_OK:
+            ahead = 100.0 + channel.MF_CENTRE - rec["FP_Q6"] / 64.0
+            if twin is not None:
+                other, _ = inline_first_path(sc, desc, twin)
+                ahead = (other.get("FP_Q6", 0) - rec["FP_Q6"]) / 64.0
+            if ahead >= rates.MOVE_LEAST:
+                return kwargs, info["fp"]["L"]
+        sc.rng.random()
+    raise ValueError("%s: no draw in %d moves the first path" % (text, attempts))
 
 
 @scenario("span_cases")
@@ -161,7 +232,7 @@ def _span_cases(sc):
     for k, (pre_offset, chk_span, kwargs, candidate) in enumerate(edges):
         desc = verify_host(verify_job(1, [512], place_lag=candidate, SEED=0x78000 + 0x100 * k,
                                       TAG=0x7800 + k, EARLIEST=earliest(k),
-                                      MET_ADDR=MET_BASE + 0x1000 * k), sc.taps)
+                                      MET_ADDR=MET_BASE), sc.taps)
         desc.update({"PRE_OFFSET": pre_offset, "CHK_SPAN": chk_span})
         outside = pre_offset + chk_span > 63
         if outside:
@@ -190,15 +261,19 @@ def _span_cases(sc):
         ("N 64, spacing 4, +15 dB path 3 samples later", verify_job(0, [64], window=256),
          dict(snr_db=0.0, path_lag=100.0, profile=ghost)),
     )
+    # Stream these at one beat every two cycles, so 16,384 pulses end inside the poll limit
+    sc.set_gaps("full")
     for k, (text, desc, kwargs) in enumerate(jobs):
         desc.update(SEED=0x79000 + 0x1000 * k, TAG=0x7806 + k, EARLIEST=earliest(6 + k),
-                    MET_ADDR=MET_BASE + 0x1000 * (6 + k), PLACE_LAG=107)
+                    MET_ADDR=MET_BASE, PLACE_LAG=107)
         verify_host(desc, sc.taps)
         run_verify(sc, text, desc, kwargs, seen=seen)
 
+    sc.set_gaps("random")
+
     # Give a noise-free frame, so the floor and E at the candidate are zero
     desc = verify_host(verify_job(2, [128], window=256, place_lag=107, SEED=0x7C000,
-                                  TAG=0x780A, EARLIEST=earliest(10), MET_ADDR=MET_BASE + 0xA000,
+                                  TAG=0x780A, EARLIEST=earliest(10), MET_ADDR=MET_BASE,
                                   DC_EN=0), sc.taps)
     for k, (text, kwargs) in enumerate((
             ("noise-free path", dict(noise_sigma=0.0, dc=(0.0, 0.0), amplitude=20.0,
@@ -206,8 +281,7 @@ def _span_cases(sc):
             ("every sample zero", dict(noise_sigma=0.0, dc=(0.0, 0.0), amplitude=0.0,
                                        path_lag=100.0)))):
         run_verify(sc, text, dict(desc, TAG=0x780A + k, SEED=0x7C000 + 0x100 * k,
-                                  EARLIEST=earliest(10 + k), MET_ADDR=MET_BASE + 0xA000 +
-                                  0x1000 * k), kwargs, seen=seen)
+                                  EARLIEST=earliest(10 + k)), kwargs, seen=seen)
     require_bits(seen[0], (1 << fd.RSN_OUTSIDE) | (1 << fd.RSN_WEAK), "verify span_cases")
 
 
@@ -262,7 +336,7 @@ def _span_invalid(sc):
     )
     for k, (text, change) in enumerate(limits):
         desc = dict(good, TAG=0x7930 + k, SEED=0x79300 + 0x100 * k, EARLIEST=earliest(3 + k),
-                    MET_ADDR=MET_BASE + 0x1000 * k, **change)
+                    MET_ADDR=MET_BASE, **change)
         if not verify.validate(desc) or not fd.validate_span(desc, True, sc.taps):
             raise ValueError("%s: the descriptor is refused" % text)
         run_verify(sc, text, desc, {"snr_db": 5.0, "path_lag": 100.0})
@@ -305,7 +379,7 @@ def _span_zeroize(sc):
     sc.write(fd.A_IRQ_STATUS, 0x1F)
     sc.load_key(0)
     clean_job(sc, dict(desc, TAG=0x7A01, SEG_LEN0=512, FP_SHIFT=auto_fp_shift(512),
-                       EARLIEST=0xF0000, MET_ADDR=MET_BASE + 0x1000),
+                       EARLIEST=0xF0000, MET_ADDR=MET_BASE),
               "span job after the zeroize")
 
 
@@ -351,9 +425,9 @@ def _span_reset(sc):
     sc.poll(fd.A_STATUS, fd.STATUS_RUNNING, fd.STATUS_RUNNING)
     sc.note("reset in mid-capture")
     sc.idle(2000)
-    recover(sc, 0x7B01, MET_BASE + 0x1000)
+    recover(sc, 0x7B01, MET_BASE)
 
-    # Reset as the last beat of the span is taken, while the checker finishes
+    # Reset 20 cycles after the last beat of the span, while the checker finishes
     sc.set_gaps("full")
     desc = dict(desc, TAG=0x7B02, SEED=0x7B200, EARLIEST=0x60000)
     job = armed_job(sc, desc)
@@ -363,4 +437,4 @@ def _span_reset(sc):
     sc.poll(fd.A_STATUS, fd.STATUS_RUNNING, fd.STATUS_RUNNING)
     sc.note("reset 20 cycles after the last beat of the span")
     sc.idle(len(x_i) // 2 + 20)
-    recover(sc, 0x7B03, MET_BASE + 0x2000)
+    recover(sc, 0x7B03, MET_BASE)
