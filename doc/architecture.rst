@@ -463,6 +463,10 @@ mrm_sched
      - out
      - 16
      - N, valid with ``sch_resid_valid``
+   * - ``sch_jit_valid``, ``sch_jit_s1``, ``sch_jit_s2``
+     - out
+     - 1, 31, 45
+     - Level once S1 (signed) and S2 of the span check are final
 
 Both event streams carry every pulse of the frame in order. The event
 fields (``MRM_EV_*``) are: pulse index, position t_p, NEG (polarity -1),
@@ -485,6 +489,26 @@ that the dividend is never negative, and a restoring divider on a 26-bit
 work register forms eleven quotient bits, one a cycle, from which 512 is
 subtracted. RESID_Q10 is known 16 cycles after the last residual enters
 the unit.
+
+``mrm_sched_jitter`` forms the two sums that the checker needs for JITTER
+in the span check: S1 is the sum of r_p >> 14 and S2 the sum of its square,
+over the checked pulses. The residual r_p is the low 30 bits of the
+position accumulator read as a signed value, which equals the
+specification's residual in 2^-30 sample because the position rounds half
+up. r_p >> 14 is taken from the top 16 bits, so the unit never sees the
+fraction below 2^-16 sample. The square is formed from the magnitude in
+two stages without a wide multiplier. Three 8 x 8 products of its halves
+come first, then one 23-bit add places the cross product, which enters
+twice, one bit above the half width. S1 (31 bits) and S2 (45 bits) are each
+kept in two slices with a registered carry, like RSUM. ``sch_jit_valid``
+rises five cycles after the last event enters and follows the rules of
+``sch_resid_valid``: it holds until the next arm, and a job that ends
+before its last pulse leaves it low. The bound checker asserts that the
+sums hold once final, stay within N 2^15 and N 2^30, and that S1^2 is at
+most N S2. ``sched_unit`` checks the sums of every job against the
+testbench's own position model, and ``sched_jitter`` against the
+reference model's, including residuals of exactly -1/2 sample and the
+longest frames at both drift limits.
 
 The checker sets the pace of the buffer. It reads its samples through the
 1,280-sample delay line and takes pulse event k only once its tasks for
@@ -720,10 +744,32 @@ mrm_fp
      - Results, stable from ``fp_done`` to the next arm. F and THR are 36
        bits inside the unit and saturate at 2^32 - 1 here, as the record
        fields do
+   * - ``fp_thr_full``
+     - out
+     - 36
+     - THR at full width (THR_FULL), stable from ``fp_done`` to the next arm
    * - ``fp_busy``
      - out
      - 1
-     - fp still reads the CIR
+     - fp still reads the CIR, in the final pass or in the span pass
+   * - ``fp_span_valid``, ``fp_span_ready``
+     - out, in
+     - 1, 1
+     - Span beat handshake. A beat is held, unchanged, until it is taken
+   * - ``fp_span_first``, ``fp_span_last``, ``fp_span_end``
+     - out
+     - 1, 1, 1
+     - Beat m = -D of a tested lag, beat m = +D, and the last beat of the
+       last tested lag (k = CHK_SPAN)
+   * - ``fp_span_inside``, ``fp_span_x_i``, ``fp_span_x_q``
+     - out
+     - 1, 18, 18
+     - Class lag l + m P inside the window, and its amplitude a (0 outside)
+   * - ``fp_span_tail``, ``fp_span_slope``
+     - out
+     - 42, 38
+     - TAIL[l] and the raw slope of the tested lag, on the last beat only
+       (0 on the others)
 
 The unit makes one pass over a CIR for the placement (segment 1's
 write-back rows, PLACE = 1) and one for the final first path (rows read
@@ -871,6 +917,109 @@ from ``cor_done`` to ``fp_done``, and the worst placement as 81 cycles from
 the last write-back row to ``fp_place_valid`` (test ``fp_unit``). The
 placement skips the anchor search, because only L places the checker.
 
+Span pass
+^^^^^^^^^
+
+When the job has SPAN_EN set and its final pass finds a path, fp reads the
+CIR a second time (``mrm_fp_span``) and streams the class amplitudes of
+the tested lags to the checker. Here P = 8 << SPACING samples, D is
+ALIAS_DEPTH and F is the final leading edge. The tested lags are
+l = F + k for k = -PRE_SPAN to CHK_SPAN, every one of them, including lags
+that the checker will not test. For each tested lag the stream carries
+2 D + 1 beats, m = -D to +D in that order, with the amplitude a[l + m P].
+
+The amplitude is the one that the energy lanes form (CIR >> FP_SHIFT,
+rounded half up and clamped to 18 bits) and e = a_i^2 + a_q^2. A class
+lag outside 0 to W - 1 gives a beat with ``fp_span_inside`` low and a
+zero amplitude. A tested lag outside the window gives 2 D + 1 such beats,
+and its TAIL and slope are 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Definition
+   * - Class sum S(c)
+     - Sum of e - FLOOR over every lag of residue c mod P with e > THR,
+       43 bits signed
+   * - TAIL[l]
+     - S(l mod P) less the same sum over the inside class lags l + m P,
+       |m| <= D. This equals the model's class tail
+   * - Slope
+     - (a_i[l + 1] - a_i[l - 1])^2 + (a_q[l + 1] - a_q[l - 1])^2, not
+       shifted, 0 when l < 1 or l + 1 >= W
+
+FLOOR and THR are the unit's full-width values. When THR is below FLOOR
+(THR_FACTOR below 16 and THR_MIN below FLOOR) a term, and so a TAIL, can
+be negative. The TAIL field then carries the low 42 bits of the two's
+complement value, which the checker reads as a large unsigned number.
+
+The scan starts as soon as the final pass has a path, five cycles after
+its last word, and runs beside the edge search and the fit. The row reader
+and the main energy lanes are reused at four lags a cycle. While the scan
+runs, its energy words are kept from the energy RAM, the floor, the peak
+tracker and the edge search. Every lane's term is formed in two stages
+from split compares and 18-bit subtractions. The sums are kept as a 22-bit
+low slice and a 21-bit high slice, added one stage apart with a registered
+carry, in eight entries per lane. A class's first word writes its entry
+instead of adding to it, so the sums need no clear.
+
+The stream starts when the scan has finished and ``fp_done`` has come.
+Every slot reads its row through the unit's own read port, one slot a
+cycle. A PREV slot reads a[l - 1] for the first tested lag, and every
+tested lag then has a NEXT slot for a[l + 1] and its 2 D + 1 beats. The
+lag before each NEXT slot comes from the previous lag's centre beat, so
+each lag needs one extra read. The slot's lane is selected from the
+returned row and passes through a one-lane copy of the energy lanes.
+Per-lag sums of the inside terms and TAIL are again split into 22-bit and
+21-bit slices, and each square of the slope is joined from 9 x 9 products
+with one 26-bit add. A slot's tag waits in a four-entry FIFO for its row,
+so the stream does not depend on the read latency. The flags and
+amplitudes of every beat go into a 20-entry FIFO, and TAIL and the slope
+of each last beat into an 8-entry FIFO beside it. The slot pipeline cannot
+stall, so room in both is counted when a slot issues. A beat's place comes
+back 17 cycles after its issue at the earliest, which 20 entries cover at
+a read latency of up to five cycles.
+
+The scan reads rows only while the reader holds ``final_pass``. A
+write-back row arrives only while the placement pass runs, so the span
+pass never meets one. A job end (``seq_end``) or a new arm flushes the
+three FIFOs and returns the pass to idle in the next cycle, and a request
+issued in the cycle of the job end is still answered and dropped. The DMA
+reads the CIR only after the job has ended, so the two never read
+together. ``fp_busy`` covers the span pass, which keeps the next job from
+being admitted while fp still reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job (test ``fp_span``)
+     - Last beat after ``fp_done``
+     - Last beat after ``cor_done``
+   * - W = 1,024, D = 8, PRE_SPAN = 10, CHK_SPAN = 4, P = 16 or 32
+     - 499 cycles
+     - 863 cycles
+   * - W = 512, D = 8, PRE_SPAN = 10, CHK_SPAN = 4, P = 8
+     - 363 cycles
+     - 591 cycles
+   * - W = 256, D = 0, PRE_SPAN = 0, CHK_SPAN = 0
+     - 27 cycles
+     - 187 cycles
+
+The stream takes (PRE_SPAN + CHK_SPAN + 1)(2 D + 2) + 1 slots, 271 at the
+largest fields, plus 16 cycles from the last issue to the last beat. At
+W = 1,024 the scan runs from 292 to 578 cycles after ``cor_done`` and
+``fp_done`` comes at 364, so the stream starts 214 cycles after
+``fp_done``. At D = 0 the eight-entry FIFO slows the stream by about two
+cycles. The test ``fp_span`` fails when the last beat comes more than 512
+cycles after ``fp_done`` with the checker always ready.
+
+Synthesized alone (``make synth DESIGN=mrm_fp``), ``mrm_fp_span`` takes
+33,703 cells and 3,817 um2, of which the two beat FIFOs take 8,003 cells,
+the one-lane energy copy 3,814 and the tag FIFO 502. Most of the rest is
+the 128-to-1 lane selection of I and Q. Its worst setup slack before
+placement is 437.9 ps, and the unit's worst stays 278.0 ps, in the floor.
+
 mrm_chk
 ~~~~~~~
 
@@ -895,6 +1044,18 @@ Parameter ``DELAY_EN`` (1 inline, 0 verify).
      - in
      -
      - Placement and final first path (inline)
+   * - ``sch_jit_valid``, ``sch_jit_s1``, ``sch_jit_s2``
+     - in
+     - 1, 31, 45
+     - Residual sums S1 and S2 of the span check (inline)
+   * - ``fp_thr_full``
+     - in
+     - 36
+     - THR at full width, valid from ``fp_done`` (inline)
+   * - ``fp_span_*``
+     - in, ``fp_span_ready`` out
+     -
+     - Class amplitude stream of the first path's span pass (inline)
    * - ``chk_done``
      - out
      - 1
@@ -911,10 +1072,19 @@ Parameter ``DELAY_EN`` (1 inline, 0 verify).
      - out
      - 11, 16, 32, 32, 7, 7, 16, 26, 26
      - Record fields, stable from ``chk_done`` to the next arm
+   * - ``chk_span_reason``
+     - out
+     - 3
+     - REASON bits 9:7 (SPAN, PRE, WEAK), stable like the record fields
+   * - ``chk_span_beats``
+     - out
+     - 5
+     - Span metrics beats, PRE_SPAN + CHK_SPAN + 2 when the span check ran,
+       else 0
    * - ``dma_met_req``, ``dma_met_idx``
      - in
-     - 1, 7
-     - Metrics beat request
+     - 1, 8
+     - Metrics beat request; indices 128 to 143 read span beat i - 128
    * - ``chk_met_valid``, ``chk_met_data``
      - out
      - 1, 64
@@ -944,6 +1114,636 @@ end. Each field is first used as follows:
        DISP_LO, DISP_MAX, EARLY_THR, OVR_MAX
      - In the evaluation after the last task, where the verify build also
        takes PLACE_LAG as the first-path lag
+   * - SPACING, ALIAS_DEPTH
+     - At the job start, in the polarity sums (inline)
+   * - SPAN_EN, UEX_REL, COH_MIN, NARROW_MIN, UEX_THR, PRE_SCALE
+     - From the evaluation's start, to form N^2, N REL and the limits
+   * - The other span fields and FP_SHIFT
+     - After the evaluation, in the span check and the alias engine
+
+With SPAN_EN set, the span check runs after the evaluation (section
+``mrm_chk_span``). ``chk_done`` then waits for it, and it is not raised
+for the evaluation alone. The span check takes the lanes' lag read port
+from the evaluation once the evaluation is done, so the two never read at
+once. When the evaluation reports OUTSIDE or the job found no path, the
+span check does not run, and in the inline build the first path's span
+stream is then taken and dropped. When F - B + CHK_SPAN is above 63, the
+span check reports OUTSIDE alone: ``chk_reason`` is then OUTSIDE, the
+metric outputs (``chk_e_fp`` to ``chk_t_q``) are zero, and
+``chk_span_reason`` and ``chk_span_beats`` are zero, as in the model's
+``run_frame``.
+
+mrm_chk_pairs
+~~~~~~~~~~~~~
+
+This unit keeps the polarity sums of the span check's alias predictor
+(see the user guide, Checking the span after the first path). The
+checker's span path instantiates it in the inline build. While the
+pulses stream, it counts over the checked pulses p:
+
+* the sequence correlation C(d), the sum of s(p) s(p - d) for d = -16 to 16,
+  and
+* the pair sums R[j, k], the sum of s(p - m_j) s(p - m_k) for the offsets
+  -8 to -1 and 1 to 8, with j <= k (136 sums).
+
+A partner p - d counts only when its position is exactly d P samples from
+t_p, with P = 8 << SPACING, so pairs across a segment gap or a slip are
+left out as in ``core.alias_pairs`` and ``core.sequence_correlation``.
+ALIAS_DEPTH (D) is taken at the job start, and the sums beyond it
+(|d| > 2 D, |m| > D) stay zero. A value above 8 acts as 8.
+
+The unit is meant to see every event as the checker loads or drops it
+from its event register (``event_take`` with ``event_q``), checked or not,
+because an unchecked pulse can still be a partner. It subtracts p P from
+each position, and two pulses are exact partners when these excesses are
+equal, which one 20-bit compare decides at any distance. A pulse entering
+the history is compared with the 16 before it and keeps one exact flag for
+each. It is summed once it reaches the anchor slot 16 entries later, when
+the flags of its later partners are known too. After the event with LAST,
+16 empty entries are shifted in so that the last pulses reach the anchor.
+
+The 169 counters share 43 adders. An anchor's terms are held for four
+cycles, and in phase k adder u steps counter 4 u + k. This relies on the
+checker, which loads a checked event at most once every four cycles (one
+task for each of its four lag groups), and on the checked pulses ending the
+frame, so that a checked pulse reaches the anchor only when a checked event
+arrives. Unchecked events can come every cycle. The empty entries of the
+drain step once every four cycles. Note that two ``sch_k`` transfers of
+checked events can come in adjacent cycles, so the unit must not be fed
+from the ``sch_k`` handshake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``job_start``
+     - in
+     - 1
+     - Pulse, clears every sum and takes ``spacing`` and ``alias_depth``
+   * - ``job_end``
+     - in
+     - 1
+     - Pulse, drops the history and the events in flight and clears every
+       sum
+   * - ``spacing``, ``alias_depth``
+     - in
+     - 2, 4
+     - SPACING and ALIAS_DEPTH of the job
+   * - ``in_valid``, ``in_event``
+     - in
+     - 1, 52
+     - An event that the checker loads or drops. POS, NEG, CHECKED and
+       LAST are used. Checked events must be at least four cycles apart.
+   * - ``done``
+     - out
+     - 1
+     - Level, sums final, until the next job start, job end or reset
+   * - ``corr_sums``
+     - out
+     - 33 x 16
+     - C(d) at bits (d + 16) x 16, for d = -16 to 16, with C(0) = N
+   * - ``pair_sums``
+     - out
+     - 136 x 16
+     - R of slots a <= b at bits (16 a - a (a - 1) / 2 + b - a) x 16,
+       where the offset m has slot m + 8 for m < 0 and m + 7 for m > 0
+
+Each sum is a 16-bit two's complement counter that moves by -1, 0 or +1
+per checked pulse, so its magnitude never exceeds N (at most 16,384). The
+unit's sizes and widths are in ``rtl/include/mrm_span_defs.vh``, apart
+from ``mrm_defs.vh``, so that the other units' files are unchanged.
+
+``done`` rises 72 cycles after the cycle of the last event, which covers
+two input stages, the history entry, 16 drain steps of four cycles, the
+term load and the four counter phases. The history and every sum are
+cleared at a job end (the sequencer's ``seq_end``, which a zeroize and an
+abort also raise) as well as at a job start, so no polarity and no sum
+outlives its job. The alias engine must therefore finish with the sums
+before the job ends, which it does because the record waits for the span
+check.
+
+The bound checker ``mrm_chk_pairs_checker`` asserts that no event comes
+outside a job or after LAST, that no unchecked event follows a checked one,
+that checked events are at least four cycles apart and no anchor loads
+while the counters still take the previous one, that at most 18 pulses wait
+between the input and the anchor slot, that ``done`` comes within 72 cycles
+of the last event and only once every pulse has been summed and no update
+is in flight, that it holds until the job end, that C(0) then equals the
+checked events taken, that every sum stays within plus or minus the checked
+events taken since the job start and those within 16,384, that a job start
+clears every sum, and that every read is answered in the next cycle.
+
+.. list-table:: Synthesis of ``mrm_chk_pairs`` alone, slow corner, before placement
+   :header-rows: 1
+
+   * - Cells
+     - Area (um2)
+     - Flops
+     - Worst setup slack (ps)
+   * - 29,952
+     - 3,804
+     - 3,562
+     - 613.4
+
+The figures come from ``make synth DESIGN=mrm_chk_pairs
+DESIGN_LIST=rtl/chk/mrm_chk_pairs.f SYNTH_DIR=build/synth_pairs`` on the
+unit as it was then, with a read port (a 256-way multiplexer to a 16-bit
+register) in place of the flat outputs; the worst path ran through that
+multiplexer. The unit has not been synthesized alone since. A first
+version with one adder per counter took 33,961 cells and 4,262 um2.
+
+mrm_chk_span
+~~~~~~~~~~~~
+
+The span check tests the unexplained energy U of each tested lag F + k
+against its limit, the strength of the first path (WEAK) and, in the
+inline build, the width of the peak at F (NARROW). It computes exactly
+what ``core.checker_span``, ``weak_first_path``, ``narrow_peak`` and
+``span_beats`` compute, and the user guide (Checking the span after the
+first path) gives the formulas. The tested lags run from k =
+-min(PRE_SPAN, F - B) to CHK_SPAN. ``mrm_chk_span_path`` holds the unit
+with, in the inline build, the polarity sums and the alias engine
+(``mrm_chk_alias``). Its parameter ``ALIAS_EN`` is the checker's
+``DELAY_EN``.
+
+At the evaluation's start N is final, and the unit forms RECIP in 16
+shift-and-subtract steps (``mrm_chk_recip``), N^2, N (UEX_REL + 16) and
+the COH_MIN and NARROW_MIN limits 256 N E. In the inline build it forms
+JITTER (``mrm_chk_jitter``) once RECIP is known and ``sch_jit_valid`` is
+high, 21 cycles later, and the path starts the alias engine once RECIP
+and the polarity sums are final.
+
+When the evaluation is done, the unit reads T(F) and then issues one item
+per cycle to its lag datapath (``mrm_chk_span_lag``). With NARROW_FRAC set
+the first two items are the width test's Re(T(F - 1) conj T(F)) and
+Re(T(F + 1) conj T(F)), left out where the neighbour is not a checker lag.
+In the verify build the tested lags follow at one per cycle with ALIAS
+and SLOPE zero. In the inline build each tested lag is issued in the cycle
+that the alias engine gives its result. The engine gives a result for
+every lag of the first path's stream, from k = -PRE_SPAN, and the unit
+drops those of lags before B. The path lets the stream into the engine as
+soon as the engine has started, and a 16-entry queue (``mrm_fifo``) holds
+the results until the unit takes them, so the engine runs beside the
+evaluation. One job gives at most 15 results, so the queue never refuses
+one (asserted by ``mrm_chk_span_path_checker``).
+
+The lag datapath takes one item per cycle and gives its fail bit and
+margin 30 cycles later. Every product runs on the shared pipelined
+multiplier ``mrm_chk_mul``, which ``mrm_chk_span_mul`` pads to a latency
+of 7 cycles, and every add longer than 26 bits is sliced with
+``mrm_chk_add`` (at most 23 bits per stage). U and LIMIT are formed at 90
+bits. The widths of their terms keep |U| below 2^81 and LIMIT between 0
+and 2^82, so both always fit their 84 bits (``mrm_chk_span_lag_checker``
+asserts it), and only the timing term is tested against its width of 72
+bits. A lag fails when the timing term is past its width, when the alias
+engine flags its ALIAS or SLOPE as wide, or when U is above LIMIT. The
+margin U - LIMIT is saturated to 64 bits for its metrics beat. After the
+last item the unit waits for the results and takes 15 more cycles for the
+weak and width compares, each a sliced subtract on held values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``job_start``, ``abort``
+     - in
+     - 1
+     - Job start and job end (``seq_end``). An abort stops the check at once;
+       the results are cleared only at the next job start
+   * - ``prepare``, ``count``
+     - in
+     - 1, 16
+     - N is final (the evaluation's start)
+   * - ``recip_valid``, ``recip``, ``count_len``
+     - out
+     - 1, 16, 5
+     - RECIP of N and the bit length of N, held until the next job start
+   * - ``go``, ``index``
+     - in
+     - 1, 6
+     - Start at the first path, F - B
+   * - ``busy``, ``lag_rd``
+     - out
+     - 1, 6
+     - The unit holds the lanes' lag read port
+   * - ``alias_ready``, ``alias_*``
+     - out, in
+     -
+     - Alias engine results, taken only while ``alias_ready`` is high
+   * - ``done``
+     - out
+     - 1
+     - Pulse, results final
+   * - ``outside``, ``reason``, ``beats``
+     - out
+     - 1, 3, 5
+     - OUTSIDE rule, REASON bits 9:7 and the span beat count, stable from
+       ``done`` to the next job start
+   * - ``beat_rd``, ``beat_data``
+     - in, out
+     - 4, 64
+     - Span metrics beat i: U - LIMIT of lag k = i - PRE_SPAN (the most
+       negative value for a lag before B), then the first-path energy
+       (the sidelobe-free energy inline, |T(F)|^2 in the verify build)
+
+The EXPL values and the threshold are formed at 32 bits and the earlier
+lags' threshold at 34 bits, which holds every value that validation
+admits (an EXPL or UEX_THR shift of at most 21). The COH_MIN and
+NARROW_MIN limits are exact for every field value.
+
+The bound checker ``mrm_chk_span_checker`` asserts that an alias result is
+offered only while the unit takes it, that items are issued only while the
+unit holds the lag port, that every result has an item in flight, that
+``done`` is a one-cycle pulse and comes within 50 cycles of the last lag,
+that an abort or a job start returns the unit to idle at once, that the
+results hold while the unit is idle, and that OUTSIDE comes with no reason
+bit and no beat.
+
+The unit tests (``chk_span_*`` and ``chk_span_verify_*`` in
+``dv/tests.txt``) compare RECIP, JITTER, the reason bits and every beat
+with the model over random lag results, ALIAS and SLOPE and over edge
+cases: U at its limit and one unit either side, earlier lags cut at B,
+every CHK_SPAN from 0 to 4 with every PRE_SPAN from 0 to 10, wide and
+saturating terms, the OUTSIDE rule, the COH_MIN and SLF_FRAC boundaries,
+the NARROW_FRAC boundary and residual spreads up to 2^29. In these tests
+``done`` comes at most 118 cycles after ``go`` in the inline build, with
+the alias results stalled at random, and at most 73 cycles in the verify
+build. The checker tests ``chk_span_verify_jobs`` and
+``chk_span_outside_jobs`` run whole jobs with SPAN_EN set and read the span
+beats through the metrics port.
+
+With the span check on in every frame that finds a path, the latency
+sweeps give a worst verdict latency of 1,904 cycles in the inline build
+(``top_latency_sweep``, spacing 8, W = 1,024, four segments, checker base
+960, 16,384 pulses; 1,903 cycles in ``top_latency_sweep_fp``) and 270
+cycles in the verify build (``top_verify_latency_sweep``), against the
+specification's 2,048. In the inline build the alias engine's work after
+the polarity sums are final sets the verdict at the largest checker base.
+
+.. list-table:: Synthesis of ``mrm_chk`` at full size, inline, slow corner, before placement
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Area (um2)
+   * - Whole checker
+     - 453,604
+     - 76,200
+   * - Span path, of which
+     - 292,523
+     - 44,307
+   * - Alias engine
+     - 152,981
+     - 21,857
+   * - Span unit (lag datapath 60,733 cells)
+     - 85,233
+     - 15,168
+   * - Polarity sums
+     - 25,644
+     - 3,360
+   * - Alias result queue
+     - 17,162
+     - 2,360
+
+The figures come from ``make synth DESIGN=mrm_chk
+SYNTH_DIR=build/synth_chk NUM_CORES=2``, which also gives a worst setup
+slack of +540.3 ps, in the span path (+540.6 ps). Without the span check the checker
+took 159,488 cells and 31,476 um2, so the span check nearly triples it.
+The lag datapath takes one item per cycle although the alias engine gives
+a result every few cycles at most, so sharing its multipliers over two or
+more cycles per lag would save area at a small cost in latency.
+
+Note that a lag whose ALIAS is past its 80 bits (the engine's
+``out_wide``) fails as in the model, but its margin beat is formed from
+the truncated ALIAS and so differs from the model's. The unit tests do not
+compare those beats.
+
+mrm_chk_mul and mrm_chk_dot
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These two pipelined arithmetic units serve the span check. ``mrm_chk_mul``
+multiplies two operands, and ``mrm_chk_dot`` sums TERMS products plus an
+addend, which is how the alias engine forms its sums of products and folds
+a rounding constant into a product. Both accept new operands every cycle
+and have no stall. Every partial product bit is formed from the registered
+operands, bits of negative weight are inverted (Baugh-Wooley), and their
+constants are summed into one row at elaboration. A tree of 3:2 carry-save
+compressors takes the rows down to two, with a register after every six
+levels, and ``mrm_chk_add`` adds the last two rows in slices of at most 24
+bits, one slice per cycle. No stage holds a carry-propagate add wider than
+24 bits.
+
+.. list-table:: Parameters and ports
+   :header-rows: 1
+
+   * - Name
+     - Dir
+     - Width
+     - Meaning
+   * - ``A_W``, ``B_W``
+     - parameter
+     -
+     - Operand widths. The rows grow with ``B_W``, so ``b`` should be the
+       narrower operand.
+   * - ``SIGNED_A``, ``SIGNED_B``
+     - parameter
+     -
+     - 1 for a two's complement operand, 0 for an unsigned one
+   * - ``TERMS``, ``SUM_W``
+     - parameter
+     -
+     - ``mrm_chk_dot`` only: products summed, and the sum width, at least
+       ``A_W + B_W``. The sum is exact modulo 2^SUM_W.
+   * - ``clk``
+     - in
+     - 1
+     -
+   * - ``rst_n``
+     - in
+     - 1
+     - ``mrm_chk_mul`` only: clears the valid pipeline
+   * - ``in_valid``, ``a``, ``b``
+     - in
+     - 1, ``A_W``, ``B_W``
+     - ``mrm_chk_mul``: operands. ``mrm_chk_dot`` has no valid and takes
+       ``TERMS`` operands of each width, term t at bits ``t A_W`` and
+       ``t B_W``, and an ``addend`` of ``SUM_W`` bits.
+   * - ``out_valid``, ``product``
+     - out
+     - 1, ``A_W + B_W``
+     - ``mrm_chk_mul``: the exact product, ``mrm_mul_latency(A_W, B_W)``
+       cycles after its operands. ``mrm_chk_dot`` gives ``sum`` after
+       ``mrm_dot_latency(TERMS, B_W, SUM_W)`` cycles.
+
+The latencies are constant functions of the widths in
+``rtl/include/mrm_mul_defs.vh``, which you include in the module that
+instantiates either unit. With L(r) the number of 3:2 levels that take r
+rows down to two (17 rows take 6 levels, 274 rows take 13):
+
+``mrm_mul_latency(A_W, B_W) = 1 + ceil(L(B_W + 1) / 6) + ceil((A_W + B_W) / 24)``
+
+``mrm_dot_latency(TERMS, B_W, SUM_W) = 1 + ceil(L(TERMS B_W + 2) / 6) + ceil(SUM_W / 24)``
+
+A 16 x 16 multiply takes 4 cycles, a 37 x 16 one 5 and a 72 x 16 one 6.
+``mrm_chk_mul`` has no reset of its data pipeline, and its valid pipeline is
+cleared by ``rst_n`` only, so a product in flight at a job end still comes
+out and the user discards it.
+
+The test ``chk_mul_random`` runs seven width pairs of ``mrm_chk_mul``
+(16 x 16, 37 x 16 and 72 x 16 among them, every signedness) and four shapes
+of ``mrm_chk_dot`` for 40,000 cycles with random valid gaps and two resets
+in mid-traffic. The operands are random, and one in three is a corner (0,
+all ones, the most negative value, the most positive value, 1). Every
+result is compared at exactly the latency with the simulator's own wide
+product.
+
+.. list-table:: Synthesis of ``mrm_chk_mul`` alone, slow corner, before placement
+   :header-rows: 1
+
+   * - Widths
+     - Cells
+     - Area (um2)
+     - Flops
+     - Worst setup slack (ps)
+     - Worst in the final adder (ps)
+   * - 37 x 16, both signed
+     - 3,462
+     - 517.1
+     - 371
+     - 1,103.8
+     - 1,500.6
+   * - 72 x 16, A signed
+     - 6,533
+     - 991.8
+     - 751
+     - 1,103.8
+     - 1,410.3
+
+The figures come from ``make synth DESIGN=mrm_chk_mul
+DESIGN_LIST=rtl/chk/mrm_chk_mul.f SYNTH_DIR=build/synth_mul37
+VERILOG_TOP_PARAMS="A_W 37 B_W 16 SIGNED_A 1 SIGNED_B 1"`` and the same with
+``A_W 72`` and ``SIGNED_B 0``. In both the worst path ends at the output
+port, with 40% of the cycle budgeted outside the unit. The last column is
+the worst endpoint inside ``mrm_chk_add`` from the synth target's
+per-unit report.
+
+mrm_chk_alias
+~~~~~~~~~~~~~
+
+The alias engine turns the class amplitudes of each tested lag into ALIAS,
+the scaled slope and the sidelobe-free centre energy of the user guide's
+section "Checking the span after the first path". It matches the model's
+``inline_alias`` (through ``remove_sidelobes`` and ``class_alias``) bit for
+bit. It is built and tested alone and is not yet instantiated in
+``mrm_chk``.
+
+The engine works on 17 class lags u = 0 to 16, which hold the offsets
+m = u - 8, and uses only those with |m| <= D. Each lag passes through two
+passes, and each pass takes one step per cycle for every class lag in
+range and each channel, I first, so a lag takes 2 (2 D + 1) cycles in each
+(34 at D = 8). The two passes work on different lags at the same time.
+
+1. The beats of a lag are written into one of two amplitude buffers. TAIL,
+   SLOPE and END go into a ring of eight lag entries that holds them until
+   the lag's result.
+2. The sidelobe pass takes one buffered lag. Step (c, u) forms
+   s = sum over k of C(k - u) x_c(k) over the class lags inside (a 17-term
+   dot product with C(0) forced to zero), G(u) from the products
+   C(e) C(-e), and writes xh_c(u) into one of three holds. The products
+   C(e) C(-e) for e = 1 to 16 are formed once per job by one 16 x 16
+   multiplier in the 21 cycles after ``start``, and the first step waits
+   for them.
+3. The form pass starts on a hold once its I amplitudes are in, and its Q
+   steps wait for the Q amplitudes. Step (c, u) sums R[u, k] xh_c(k) over
+   the other class lags, weighs the sum by xh_c(u) and accumulates it in
+   carry-save form. At the centre (u = 8) the step sums C(k - 8) xh_c(k)
+   instead, which is S, and subtracts (S / N) S. The last step adds N TAIL
+   and starts the centre energy.
+4. The result is shifted left by 2 FP_SHIFT and written to the outputs.
+
+Every ``v / N`` of the model is ``(v RECIP + 2^(13 + L)) >> (14 + L)``
+with an arithmetic shift, and the engine forms it the same way, with the
+rounding constant as the addend of the product. The gain's first scaling
+of ``v << 24`` is formed as ``((v RECIP + a) << 9) >> (L - 1)``, where
+a = 2^(L - 11) when 14 + L > 24 and 0 otherwise, which is the same value
+without a 73-bit product.
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     -
+   * - ``start``
+     - in
+     - 1
+     - Pulse. Drops any work in flight and takes the job values below,
+       which must then be held until the next ``start``.
+   * - ``abort``
+     - in
+     - 1
+     - Pulse. Drops any work in flight. No result follows it, and
+       ``in_ready`` stays low until the next ``start``.
+   * - ``alias_depth``
+     - in
+     - 4
+     - D. A value above 8 acts as 8.
+   * - ``count``, ``recip``, ``count_len``
+     - in
+     - 16, 16, 5
+     - N, RECIP of N and the bit length L of N
+   * - ``fp_shift``
+     - in
+     - 4
+     - FP_SHIFT
+   * - ``corr_sums``
+     - in
+     - 33 x 16
+     - C(d) at bits ``(d + 16) 16``, d = -16 to 16. C(0) is not used.
+   * - ``pair_sums``
+     - in
+     - 136 x 16
+     - R in the read address order of ``mrm_chk_pairs``
+   * - ``in_valid``, ``in_ready``
+     - in, out
+     - 1
+     - One class amplitude per beat, 2 D + 1 beats per tested lag
+   * - ``in_first``, ``in_last``, ``in_end``
+     - in
+     - 1
+     - m = -D, m = D, and with ``in_last`` the last tested lag
+   * - ``in_inside``, ``in_x_i``, ``in_x_q``
+     - in
+     - 1, 18, 18
+     - The class lag is inside the window, and its amplitude
+   * - ``in_tail``, ``in_slope``
+     - in
+     - 42, 38
+     - TAIL and the unshifted slope of the lag, with ``in_last``
+   * - ``out_valid``, ``out_last``
+     - out
+     - 1
+     - One result per lag, in stream order, and the lag with END
+   * - ``out_alias``
+     - out
+     - 80
+     - ALIAS << 2 FP_SHIFT, two's complement
+   * - ``out_slope``
+     - out
+     - 58
+     - SLOPE << 2 FP_SHIFT
+   * - ``out_centre``
+     - out
+     - 56
+     - (xh_i(0)^2 + xh_q(0)^2) << 2 FP_SHIFT of this lag
+   * - ``out_wide``
+     - out
+     - 1
+     - ALIAS does not fit 80 bits, or the slope or centre energy does not
+       fit its field. The lag must fail.
+
+``in_ready`` is low until the first ``start`` and after an ``abort``, and it
+is low while both amplitude buffers are full or eight lags are held. Every
+beat must be held with ``in_valid`` until it is taken. A result has no
+ready and comes out for one cycle.
+
+The terms are sized for |C(d)| <= N and |R[j, k]| <= N, which the polarity
+sums always meet, and for any 16-bit RECIP. The widest is the accumulated
+quadratic form, at most 2^59 in magnitude, which is kept in 62 bits. With
+FP_SHIFT at most 10, as the validation rules require, the slope and centre
+energy always fit. A larger FP_SHIFT can only raise ``out_wide``.
+
+At D = 8 the engine takes one lag every 34 cycles. The sidelobe pass has a
+latency of 25 cycles, the form pass 22, and the result register one more.
+With a stream that offers a beat every cycle, ``chk_alias_timing`` measures
+597 cycles from the first beat taken to the 15th result, which is
+343 cycles after the last beat would have arrived at one beat a
+cycle (255 cycles), against a budget of 350. Because the engine holds the
+stream back, the last beat is in fact taken 117 cycles before the
+last result.
+
+The engine holds 45 multiplier arrays: a 17-term 18 x 16 dot product in
+each pass, 9 single products from 16 x 16 to 46 x 16 and the two-term
+18 x 18 centre energy. The gain sum over the class lags is a 17-term dot
+product with 1-bit weights, which needs adders only.
+
+The bound checker ``mrm_chk_alias_checker`` asserts that ``count_len`` is
+the bit length of N at ``start`` and every polarity sum is within plus or
+minus N, that no beat is taken without a job, that FIRST and LAST frame
+every lag at 2 D + 1 beats, that a beat is held until taken, that no beat
+enters a full buffer, that at most eight lags and three holds are in use,
+that each pass starts only on a filled buffer or hold, that no result comes
+with no lag held or in the cycle after ``start`` or ``abort``, and that a
+held lag leaves within 400 cycles.
+
+.. list-table:: Unit tests of the alias engine (``dv/units/chk_alias``)
+   :header-rows: 1
+
+   * - Test
+     - Jobs
+   * - ``chk_alias_random``, ``chk_alias_random_2``
+     - Random D, N and FP_SHIFT, random C and R within plus or minus N,
+       some lags cut by a window edge
+   * - ``chk_alias_edges``
+     - Every D from 0 to 8 with every lag cut by a window edge at either
+       end, and one lag in four with an arbitrary inside mask
+   * - ``chk_alias_clamp``
+     - Amplitudes, TAIL and SLOPE at their limits, FP_SHIFT 10 and 11 to 15,
+       where the terms outgrow their fields
+   * - ``chk_alias_real``
+     - C and R from real polarity sequences with a gap and a slip, and a
+       random CIR, expected results from ``inline_alias``
+   * - ``chk_alias_timing``
+     - 15 lags at D = 8 with no stall, against the 350-cycle budget
+   * - ``chk_alias_stall``
+     - Stream with 30% to 90% idle cycles
+   * - ``chk_alias_abort``
+     - An abort at a random beat, then a job that must be exact
+   * - ``chk_alias_back``
+     - Jobs back to back, with 0 to 5 idle cycles between them
+   * - ``chk_alias_reset``
+     - A reset at a random beat, then a job that must be exact
+   * - ``chk_alias_small``
+     - N from 1 to 64 at every D, below the validation rule of N >= 16 D
+
+The vector script ``alias_vectors.py`` takes every expected value from the
+model (``remove_sidelobes``, ``class_alias``, ``per_pulse``,
+``recip_field`` and, for ``chk_alias_real``, ``inline_alias``, which it
+also checks against the first three).
+
+.. list-table:: Synthesis of ``mrm_chk_alias`` alone, slow corner, before placement
+   :header-rows: 1
+
+   * - Cells
+     - Area (um2)
+     - Flops
+     - Worst setup slack (ps)
+   * - 150,318
+     - 21,703
+     - 17,511
+     - 744.1
+
+The figures come from ``make synth DESIGN=mrm_chk_alias
+DESIGN_LIST=rtl/chk/mrm_chk_alias.f SYNTH_DIR=build/synth_alias3
+NUM_CORES=2``, whose Yosys step took 11 minutes. The worst path runs from
+the ``in_first`` port to an amplitude buffer, with 40% of the cycle
+budgeted outside the unit. Inside the passes the worst endpoint has
+891.9 ps of slack in the sidelobe pass and 963.3 ps in the form pass. The
+two 17-term dot products take 28,283 cells each, and 41,908 cells are the
+engine's own buffers, holds, windows and selects. The engine is about
+two thirds of the area of the rest of the checker, so it is the first
+place to look for area.
 
 mrm_seq
 ~~~~~~~
@@ -996,6 +1796,38 @@ the job signals, ``seq_key_req``, and the record hand-off to the DMA:
      - 1, 3
      - Key slot of the job, from the cycle before the key request to the
        job's end, for the key-commit SLVERR
+   * - ``mf_taps``
+     - in
+     - 128
+     - MF shadow taps, read for the span check's reach rule
+   * - ``chk_span_reason``, ``chk_span_beats``
+     - in
+     - 3, 5
+     - REASON bits 9:7 and the span metrics beats, valid with ``chk_done``
+   * - ``seq_rec_met_beats``
+     - out
+     - 5
+     - Span beats of the record's metrics block, 0 unless status OK
+
+The validator (``mrm_seq_validate``) takes two cycles. Its first stage
+registers one flag per rule, and with SPAN_EN set it adds the span rules
+and two pair sums of the checked segment lengths (segment 1 is left out
+when PLACE is set). Its second stage adds the pair sums to N and fails an
+inline job whose ALIAS_DEPTH is above N / 16, which needs only the bits of
+N from 4 up. The verify build checks ALIAS_DEPTH, SLF_FRAC and NARROW_FRAC
+for zero and COH_MIN for nonzero instead.
+
+The reach rule needs the taps of the generation that the job will run on,
+which is the one committed before its push. The shadow taps hold still
+from a commit until the swap, so the sequencer samples their reach while
+``mf_building`` is high and keeps the last value, which tap writes after
+the swap cannot change. A push in the first cycle of a build takes the
+reach from the taps directly, because the register has not caught up yet.
+Each queue entry stores the flag beside its generations. ``seq_unit`` and
+``seq_unit_verify`` push one descriptor per rule and boundary with the
+verdict of the reference model (``dv/units/seq/span_cases.py``), write
+taps that are not committed after every commit, and push in the first
+cycle of a build.
 
 The record former (``mrm_seq_record``) takes FP_Q10 from fp and RESID_Q10
 from the scheduler and rounds to 1/64 sample only at the end, so TS_Q6 is
@@ -1046,6 +1878,14 @@ DMA tests, whose correlator stub answers in one or three cycles
 (``dma_full_lat1``, ``dma_full_lat3``, ``dma_small``), fail on any cycle in
 which W is ready but the fetch has no beat for a snapshot that is still
 being read.
+
+The metrics block has 128 beats plus the span beats that the sequencer
+hands over with the record (``seq_rec_met_beats``, at most 16), and its
+trailer counts them all. ``dma_met_idx`` is 8 bits wide, so the checker
+sees indices 128 to 143 for the span beats. The DMA tests draw the span
+beat count of every metrics block from 0 to 16, and the bound checker
+asserts the block length, the index range and an outstanding request for
+every metrics answer.
 
 ``dma_irq_rec_written`` and ``dma_irq_block_done`` are high in the second
 cycle after the write response that completes the record or trailer. They

@@ -46,6 +46,15 @@ def default_desc(**overrides):
     return desc
 
 
+def metrics_lengths(desc):
+    """Data beats that a metrics block of this job can have: 128, and with the span
+    tests on, 128 more for each tested lag and the first-path energy."""
+    lengths = [128]
+    if desc.get("SPAN_EN"):
+        lengths.append(128 + desc["PRE_SPAN"] + desc["CHK_SPAN"] + 2)
+    return lengths
+
+
 def auto_fp_shift(npulses):
     """CIR shift that keeps a strong path clear of the 18-bit lag amplitude clamp."""
     return max(0, int(np.ceil(np.log2(npulses))) - 8)
@@ -56,6 +65,7 @@ class Scenario:
 
     def __init__(self, name, seed, outdir):
         self.name = name
+        self.seed = seed
         self.rng = np.random.default_rng(seed)
         self.outdir = outdir
         os.makedirs(outdir, exist_ok=True)
@@ -147,7 +157,15 @@ class Scenario:
         return self.block.push(fd.unpack_desc(words))
 
     def frame_samples(self, desc, **kwargs):
+        """Draw a frame; true_drift times the pulses at a DRIFT other than the job's, and
+        attack_seed gives the attacker a generator of its own."""
         key = self.block.keys.keys[desc["SLOT"]]
+        drift = kwargs.pop("true_drift", None)
+        if drift is not None:
+            desc = dict(desc, DRIFT=drift)
+        seed = kwargs.pop("attack_seed", None)
+        if seed is not None:
+            kwargs["attack_rng"] = np.random.default_rng(seed)
         return channel.Frame(desc, key, self.rng, **kwargs)
 
     def adc_file(self, x_i, x_q, valid=None, strobes=()):
@@ -207,7 +225,7 @@ class Scenario:
         words.append((base + 8 * len(data), fd.trailer(seq, error, len(data)), MASK64, KIND_EXACT))
         return words
 
-    def label(self, index, desc, info=None):
+    def label(self, index, desc, info=None, record=None):
         """Name a frame's configuration for the latency summary."""
         text = ("spacing %d W %d segments %d place %d snap %d met %d pulses %d "
                 "search-back %d floor 2^%d" % (
@@ -216,6 +234,13 @@ class Scenario:
                     desc["SB_SPAN"], desc["NF_LOG2"]))
         if info is not None:
             text += " base %d" % info["base"]
+        if desc.get("SPAN_EN"):
+            text += " span D %d PRE_SPAN %d CHK_SPAN %d" % (
+                desc["ALIAS_DEPTH"], desc["PRE_SPAN"], desc["CHK_SPAN"])
+            if record is not None:
+                ran = record.get("STATUS") == fd.ST_OK and \
+                    not record["REASON"] >> fd.RSN_OUTSIDE & 1
+                text += " ran" if ran else " not run"
         with open(os.path.join(self.outdir, "labels.txt"), "a") as out:
             out.write("%d %s\n" % (index, text))
 
@@ -228,7 +253,7 @@ class Scenario:
             self.write(fd.A_IRQ_STATUS, 0x1F)
         self.forget_trailers(desc)
         job = self.push(desc)
-        if not self.block.start(job):
+        if not self.start(job):
             raise ValueError("job does not arm")
         return self.play(job, frame_kwargs, latency, delay, snap_error, mode, strobes, irq,
                          met_error, pin, record_error)
@@ -251,7 +276,7 @@ class Scenario:
             self.wait_write(trailer_addr)
             words += self.block_words(job.desc["SNAP_ADDR"], job.snapshot, job.seq, snap_error)
         if job.desc["MET_EN"]:
-            trailer_addr = job.desc["MET_ADDR"] + 8 * 128
+            trailer_addr = job.desc["MET_ADDR"] + 8 * len(job.metrics)
             self.wait_write(trailer_addr)
             words += self.block_words(job.desc["MET_ADDR"], job.metrics, job.seq, met_error)
         self.expect(words, index)
@@ -283,7 +308,15 @@ class Scenario:
         if desc["SNAP_EN"]:
             self.lines.append("N %x" % (desc["SNAP_ADDR"] + 8 * desc["WINDOW"]))
         if desc["MET_EN"]:
-            self.lines.append("N %x" % (desc["MET_ADDR"] + 8 * 128))
+            for beats in metrics_lengths(desc):
+                self.lines.append("N %x" % (desc["MET_ADDR"] + 8 * beats))
+
+    def start(self, job):
+        """Validation against the committed MF taps, then the model's own checks."""
+        if not fd.validate(job.desc, taps=self.block.taps):
+            job.record = {"SEQ": job.seq, "STATUS": fd.ST_INVALID, "TAG": job.desc["TAG"]}
+            return False
+        return self.block.start(job)
 
     def next_slot(self):
         """Ring slot of the next record; counts the record for CNT_RECORDS."""
@@ -386,7 +419,7 @@ def _zeroize(sc):
     sc.setup(key_slots=(0, 3))
     desc = default_desc(WINDOW=512, SEG_LEN0=2048, FP_SHIFT=auto_fp_shift(2048), TAG=0x0F01)
     job = sc.push(desc)
-    sc.block.start(job)
+    sc.start(job)
     frame = quiet_frame(sc, job.desc, snr_db=5.0)
     sc.poll(fd.A_STATUS, fd.STATUS_ARMED, fd.STATUS_ARMED)
     index = sc.start_frame(frame.x_i, frame.x_q, "R", 16)
@@ -458,10 +491,10 @@ def _jobs(sc):
     good = default_desc(WINDOW=256, SEG_LEN0=128, FP_SHIFT=0, TAG=0x0001, SEED=0x200)
     records = []
     bad = sc.push(dict(good, WINDOW=200, TAG=0x0002))
-    sc.block.start(bad)
+    sc.start(bad)
     records.append(bad)
     empty = sc.push(dict(good, SLOT=5, TAG=0x0003))
-    sc.block.start(empty)
+    sc.start(empty)
     records.append(empty)
     for job in records:
         slot = sc.records % RING_SIZE
@@ -470,7 +503,7 @@ def _jobs(sc):
         sc.expect(sc.record_words(job, slot, frame_bound=False))
     job, _ = sc.run_job(good, {"snr_db": 5.0})
     reuse = sc.push(dict(good, TAG=0x0004, SEED=0x200))
-    sc.block.start(reuse)
+    sc.start(reuse)
     slot = sc.records % RING_SIZE
     sc.records += 1
     sc.poll(fd.A_CNT_RECORDS, 0xFFFFFFFF, sc.records)
@@ -484,7 +517,7 @@ def _abort(sc):
     sc.setup()
     first = default_desc(WINDOW=256, SEG_LEN0=128, FP_SHIFT=0, TAG=0x0A01, SEED=0x40)
     jobs = [sc.push(first), sc.push(dict(first, TAG=0x0A02, SEED=0x80))]
-    sc.block.start(jobs[0])
+    sc.start(jobs[0])
     sc.poll(fd.A_STATUS, fd.STATUS_ARMED, fd.STATUS_ARMED)
     sc.write(fd.A_CTRL, 1)
     for job in jobs:
@@ -502,7 +535,7 @@ def _gap(sc):
     sc.setup()
     desc = default_desc(WINDOW=256, SEG_LEN0=128, FP_SHIFT=0, TAG=0x0C01)
     job = sc.push(desc)
-    sc.block.start(job)
+    sc.start(job)
     frame = quiet_frame(sc, job.desc, snr_db=5.0)
     valid = np.ones((len(frame.x_i) + 1) // 2, dtype=np.int64)
     valid[len(valid) // 2] = 0
@@ -542,7 +575,7 @@ def _edges(sc):
     top = (1 << 128) - 1
     edge = default_desc(WINDOW=256, SEG_LEN0=256, FP_SHIFT=0, SLOT=1, SEED=top, TAG=0x0B01)
     wrap = sc.push(edge)
-    sc.block.start(wrap)
+    sc.start(wrap)
     slot = sc.records % RING_SIZE
     sc.records += 1
     sc.poll(fd.A_CNT_RECORDS, 0xFFFFFFFF, sc.records)
@@ -566,9 +599,13 @@ def _edges(sc):
 
 @scenario("random40")
 def _random40(sc):
-    """Forty frames with random configurations, channels and attacks."""
+    """Forty frames with random configurations, channels and attacks, and the span check
+    on in most of them."""
+    from . import span_vectors
+    span_vectors.confine_taps(sc)
     sc.setup()
     rng = sc.rng
+    span_rng = np.random.default_rng([sc.seed, 0x5BA4])
     saturated = 0
     for k in range(40):
         spacing = int(rng.integers(0, 3))
@@ -602,8 +639,12 @@ def _random40(sc):
         probe = sc.frame_samples(desc, **frame_kwargs)
         inc, phase = channel.nco_fields(probe)
         desc.update({"NCO_INC": inc, "NCO_PHASE0": phase})
-        sc.note("random frame %d" % k)
+
+        # Draw the span fields from a generator of their own, so the jobs stay as they were
+        mode = span_vectors.draw_span(span_rng, desc, sc.taps)
+        sc.note("random frame %d, span check %s" % (k, mode))
         job, _ = sc.run_job(desc, frame_kwargs)
+        sc.note("model %s" % span_vectors.reason_text(job.record))
         saturated += job.record["SAT_CNT"]
     sc.read(fd.A_CNT_FRAMES, 40)
     sc.read(fd.A_CNT_SAT, saturated)
@@ -626,7 +667,7 @@ def _reset_frame(sc):
     sc.setup()
     desc = default_desc(WINDOW=512, SEG_LEN0=1024, FP_SHIFT=auto_fp_shift(1024), TAG=0x0D01)
     job = sc.push(desc)
-    sc.block.start(job)
+    sc.start(job)
     frame = sc.frame_samples(job.desc, snr_db=5.0)
     sc.poll(fd.A_STATUS, fd.STATUS_ARMED, fd.STATUS_ARMED)
     sc.start_frame(frame.x_i, frame.x_q, "R", 16)
@@ -642,7 +683,7 @@ def _reset_burst(sc):
     desc = default_desc(WINDOW=1024, SEG_LEN0=512, FP_SHIFT=auto_fp_shift(512), TAG=0x0E01,
                         SNAP_EN=1, SNAP_ADDR=SNAP_BASE)
     job = sc.push(desc)
-    sc.block.start(job)
+    sc.start(job)
     frame = sc.frame_samples(job.desc, snr_db=5.0)
     sc.poll(fd.A_STATUS, fd.STATUS_ARMED, fd.STATUS_ARMED)
     sc.start_frame(frame.x_i, frame.x_q, "R", 16)
@@ -788,7 +829,10 @@ for _place, _label, _ppm in ((0, "reg", 40.0), (1, "prev", -40.0)):
 
 @scenario("latency_sweep")
 def _latency_sweep(sc):
-    """Back-to-back jobs over spacing, segments, W, placement and blocks, with backpressure."""
+    """Back-to-back jobs over spacing, segments, W, placement and blocks, with backpressure
+    and the span check on at its most tested lags and largest depth."""
+    from . import span_vectors
+    span_vectors.confine_taps(sc)
     sc.setup()
     sc.memory_mode(aw_ready=35, w_ready=45, b_delay=24)
     snap_base = 0x200000
@@ -797,25 +841,26 @@ def _latency_sweep(sc):
 
     def sweep_job(ppm, path_lag=100.0, **fields):
         count = len(pending)
-        desc = offset_desc(sc, ppm, SEG_LEN0=256, SEG_LEN1=128, SEG_LEN2=64, SEG_LEN3=256,
-                           GAP0=0, GAP1=int(sc.rng.integers(0, 300)),
-                           GAP2=int(sc.rng.integers(0, 300)),
-                           SNAP_ADDR=snap_base + 0x4000 * count,
-                           MET_ADDR=met_base + 0x1000 * count,
-                           SEED=0x100000 * (count + 1), TAG=0x2400 + count, **fields)
+        sweep = {"SEG_LEN0": 256, "SEG_LEN1": 128, "SEG_LEN2": 64, "SEG_LEN3": 256, "GAP0": 0,
+                 "GAP1": int(sc.rng.integers(0, 300)), "GAP2": int(sc.rng.integers(0, 300)),
+                 "SNAP_ADDR": snap_base + 0x4000 * count, "MET_ADDR": met_base + 0x1000 * count,
+                 "SEED": 0x100000 * (count + 1), "TAG": 0x2400 + count}
+        sweep.update(fields)
+        desc = offset_desc(sc, ppm, **sweep)
+        span_vectors.worst_span(desc, sc.taps)
         job = sc.push(desc)
-        if not sc.block.start(job):
+        if not sc.start(job):
             raise ValueError("sweep job does not arm")
         frame = sc.frame_samples(job.desc, snr_db=3.0, ppm=ppm, path_lag=path_lag)
         sc.block.run(job, frame.x_i, frame.x_q)
         sc.poll(fd.A_STATUS, fd.STATUS_ARMED, fd.STATUS_ARMED)
         index = sc.start_frame(frame.x_i, frame.x_q, "R", 16)
-        sc.label(index, job.desc, job.info)
+        sc.label(index, job.desc, job.info, job.record)
         sc.latency(index, int(job.info["pos"][-1]))
 
         # Push the next job as soon as this record is written
         ring = sc.next_slot()
-        sc.poll(fd.A_CNT_RECORDS, 0xFFFFFFFF, sc.records)
+        sc.poll(fd.A_CNT_RECORDS, 0xFFFFFFFF, sc.records, POLL_TIMEOUT + len(frame.x_i) // 2)
         sc.write(fd.A_IRQ_STATUS, 0x1F)
         pending.append((job, ring, index))
 
@@ -838,6 +883,14 @@ def _latency_sweep(sc):
                           SPACING=spacing, NSEG=3, WINDOW=window, PLACE=place,
                           SB_SPAN=search, NF_LOG2=8, PRE_OFFSET=40, EARLY_SPAN=8,
                           PLACE_LAG=window - 24, DC_LOG2=10, STS_OFFSET=1100)
+
+    # Add 16,384 pulses with the checker base at W - 64. The ring holds 63 records
+    # before RING_RD must move, so the sweep stops there.
+    for spacing, window, place in ((0, 512, 1), (1, 1024, 0), (2, 1024, 1)):
+        sweep_job(float(sc.rng.uniform(-40, 40)), path_lag=window - 30.0, SPACING=spacing,
+                  NSEG=3, WINDOW=window, PLACE=place, SEG_LEN0=4096, SEG_LEN1=4096,
+                  SEG_LEN2=4096, SEG_LEN3=4096, NF_LOG2=8, PRE_OFFSET=40, EARLY_SPAN=8,
+                  PLACE_LAG=window - 24, DC_LOG2=10, STS_OFFSET=1100)
 
     # Compare every frame once the last blocks are written
     for job, ring, index in pending:
@@ -883,7 +936,7 @@ def cut_record(sc, job, status, bound=True):
 def bound_job(sc, desc, valid_hole=False):
     """Push a job, replay its frame and wait until it has bound."""
     job = sc.push(desc)
-    if not sc.block.start(job):
+    if not sc.start(job):
         raise ValueError("job does not arm")
     frame = quiet_frame(sc, job.desc, snr_db=5.0)
     valid = None
@@ -908,13 +961,13 @@ def _error_table(sc):
 
     sc.note("INVALID")
     job = sc.push(dict(good, SPACING=3, TAG=0x3001))
-    sc.block.start(job)
+    sc.start(job)
     cut_record(sc, job, fd.ST_INVALID, bound=False)
     check_irq(sc, rec_bits)
 
     sc.note("KEY, empty slot")
     job = sc.push(dict(good, SLOT=5, TAG=0x3002))
-    sc.block.start(job)
+    sc.start(job)
     cut_record(sc, job, fd.ST_KEY, bound=False)
     check_irq(sc, rec_bits)
 
@@ -922,7 +975,7 @@ def _error_table(sc):
     sc.run_job(dict(good, TAG=0x300B, SEED=0x1000), {"snr_db": 5.0}, irq=(rec_bits, 0x1F),
                pin=1)
     job = sc.push(dict(good, TAG=0x300C, SEED=0x1004))
-    sc.block.start(job)
+    sc.start(job)
     cut_record(sc, job, fd.ST_KEY, bound=False)
     check_irq(sc, rec_bits)
 
@@ -979,7 +1032,7 @@ def _error_table(sc):
     sc.run_job(dict(good, TAG=0x3009, SEED=0x7000), {"snr_db": 5.0})
     sc.read(fd.A_RING_WR, 1)
     waiting = sc.push(dict(good, TAG=0x300A, SEED=0x8000))
-    sc.block.start(waiting)
+    sc.start(waiting)
     sc.idle(500)
     sc.read(fd.A_STATUS, 1, fd.STATUS_ARMED | 0x7)
     edge = np.zeros(64, dtype=np.int64)
@@ -1386,21 +1439,26 @@ for _pk_log2 in (4, 1):
 
 @scenario("latency_sweep_fp")
 def _latency_sweep_fp(sc):
-    """The latency sweep with PK_LOG2 = 1 and the widest search-back on every job."""
+    """The latency sweep with PK_LOG2 = 1 and the widest search-back on every job, and the
+    span check on at its most tested lags and largest depth."""
+    from . import span_vectors
+    span_vectors.confine_taps(sc)
     sc.setup()
     sc.memory_mode(aw_ready=35, w_ready=45, b_delay=24)
     pending = []
 
     def sweep_job(ppm, path_lag=100.0, profile=None, **fields):
         count = len(pending)
-        desc = offset_desc(sc, ppm, SEG_LEN0=256, SEG_LEN1=128, SEG_LEN2=64, SEG_LEN3=256,
-                           GAP0=0, GAP1=int(sc.rng.integers(0, 300)),
-                           GAP2=int(sc.rng.integers(0, 300)), PK_LOG2=1, SB_SPAN=1023,
-                           SNAP_ADDR=0x200000 + 0x4000 * count,
-                           MET_ADDR=0x800000 + 0x1000 * count,
-                           SEED=0x100000 * (count + 1), TAG=0x5100 + count, **fields)
+        sweep = {"SEG_LEN0": 256, "SEG_LEN1": 128, "SEG_LEN2": 64, "SEG_LEN3": 256, "GAP0": 0,
+                 "GAP1": int(sc.rng.integers(0, 300)), "GAP2": int(sc.rng.integers(0, 300)),
+                 "PK_LOG2": 1, "SB_SPAN": 1023, "SNAP_ADDR": 0x200000 + 0x4000 * count,
+                 "MET_ADDR": 0x800000 + 0x1000 * count, "SEED": 0x100000 * (count + 1),
+                 "TAG": 0x5100 + count}
+        sweep.update(fields)
+        desc = offset_desc(sc, ppm, **sweep)
+        span_vectors.worst_span(desc, sc.taps)
         job = sc.push(desc)
-        if not sc.block.start(job):
+        if not sc.start(job):
             raise ValueError("sweep job does not arm")
         frame = sc.frame_samples(job.desc, snr_db=3.0, ppm=ppm, path_lag=path_lag,
                                  profile=profile)
@@ -1409,12 +1467,12 @@ def _latency_sweep_fp(sc):
             raise ValueError("sweep job %d: model status %d" % (count, job.record["STATUS"]))
         sc.poll(fd.A_STATUS, fd.STATUS_ARMED, fd.STATUS_ARMED)
         index = sc.start_frame(frame.x_i, frame.x_q, "R", 16)
-        sc.label(index, job.desc, job.info)
+        sc.label(index, job.desc, job.info, job.record)
         sc.latency(index, int(job.info["pos"][-1]))
 
         # Push the next job as soon as this record is written
         ring = sc.next_slot()
-        sc.poll(fd.A_CNT_RECORDS, 0xFFFFFFFF, sc.records)
+        sc.poll(fd.A_CNT_RECORDS, 0xFFFFFFFF, sc.records, POLL_TIMEOUT + len(frame.x_i) // 2)
         sc.write(fd.A_IRQ_STATUS, 0x1F)
         pending.append((job, ring, index))
 
@@ -1427,6 +1485,16 @@ def _latency_sweep_fp(sc):
                 for blocks in (1, 0):
                     sweep_job(float(sc.rng.uniform(-40, 40)), SPACING=spacing, NSEG=nseg,
                               WINDOW=window, PLACE=place, SNAP_EN=blocks, MET_EN=blocks)
+
+    # Add 16,384 pulses with the peak at the end of the window and the first path
+    # near its start. The ring holds 63 records before RING_RD must move, so the
+    # sweep stops there.
+    for spacing, window, place in ((0, 512, 1), (1, 1024, 0), (2, 1024, 1)):
+        late = (np.array([0.0, window - 44.0]), np.array([1.0 + 0j, 1.2j]))
+        sweep_job(float(sc.rng.uniform(-40, 40)), path_lag=14.0, profile=late,
+                  SPACING=spacing, NSEG=3, WINDOW=window, PLACE=place, SEG_LEN0=4096,
+                  SEG_LEN1=4096, SEG_LEN2=4096, SEG_LEN3=4096, NF_LOG2=3, PRE_OFFSET=40,
+                  EARLY_SPAN=8, PLACE_LAG=40)
 
     # Add the checker base at W - 64, and a peak at the end of the window with
     # the first path near the start, so the search-back runs over the whole window
