@@ -15,8 +15,9 @@
 #   make pnr-hier  OpenROAD flow on a unit's hard blocks and then the unit
 #                  with the blocks as macros (UNIT=..., PNR_PARAMS=...)
 #   make gls       unit testbench and reset from X on a routed unit (UNIT=...)
-#   make rates     check rates on 2,000 frames of each kind, outside CI
-#   make rates-full  check rates at up to 16,384 pulses, outside CI
+#   make rates     rates of both builds on 2,000 frames of each kind at up to
+#                  1,024 pulses, outside CI
+#   make rates-full  the same at up to 16,384 pulses, outside CI
 #   make ts-full   timestamp accuracy at up to 16,384 pulses, outside CI
 #   make fp-error  first-path error against the true delay, outside CI
 
@@ -386,21 +387,24 @@ FULL_PULSES ?= 16384
 FULL_FRAMES ?= 2000
 FULL_JOBS ?= $(shell nproc)
 # Counted frames of the delayed-copy attack, which has no target
-EXTRA_FRAMES ?= 500
+EXTRA_FRAMES ?= $(FULL_FRAMES)
+# Seed set of the rate runs; the thresholds were chosen on seed set 11
+RATES_SEED ?= 12
 
 .PHONY: rates rates-full ts-full fp-error
 rates:
 	@$(call need,$(PYTHON))
 	@mkdir -p build/rates
 	$(PYTHON) -m dv.model.rates --frames $(FULL_FRAMES) --extra-frames $(EXTRA_FRAMES) \
-	  --seed 12 --jobs $(FULL_JOBS) 2>&1 | tee build/rates/rates.log
+	  --seed $(RATES_SEED) --jobs $(FULL_JOBS) --save build/rates/rates.pkl 2>&1 | \
+	  tee build/rates/rates.log
 
 rates-full:
 	@$(call need,$(PYTHON))
 	@mkdir -p build/rates
 	$(PYTHON) -m dv.model.rates --frames $(FULL_FRAMES) --max-pulses $(FULL_PULSES) \
-	  --extra-frames $(EXTRA_FRAMES) --jobs $(FULL_JOBS) --save build/rates/full.pkl 2>&1 | \
-	  tee build/rates/full.log
+	  --extra-frames $(EXTRA_FRAMES) --seed $(RATES_SEED) --jobs $(FULL_JOBS) \
+	  --save build/rates/full.pkl 2>&1 | tee build/rates/full.log
 
 ts-full:
 	@$(call need,$(PYTHON))

@@ -67,6 +67,11 @@ SEGMENT1_SHARE = 0.25
 # Noise that the modem reports, per ADC component in LSB
 NOISE_SIGMA = 12.0
 
+# Least noise estimate of the span fields, per ADC component in LSB. A noise-free
+# frame still leaves the rounding of the ADC and of the signed MF output unexplained,
+# and it fails at F from an estimate of the rounding noise alone (model_span_cases).
+NOISE_FLOOR_SIGMA = 1.0
+
 # Seed sets: thresholds are chosen on TUNE_SEED and measured on MEASURE_SEED
 TUNE_SEED = 11
 MEASURE_SEED = 12
@@ -109,8 +114,11 @@ SPAN_STUDY = 4
 PRE_STUDY = 10
 ALIAS_REACH = 64
 ALIAS_DEPTH_MAX = 8
-SPAN = False
 OVER_KEEP = 512
+
+# The shipped checker runs the span check; --no-span measures the tests at F alone
+# with all 16 MF taps, as shipped before the span check
+SPAN = True
 
 # In-band noise reference: every REFERENCE_STEP-th checked lag from the base, up to
 # REFERENCE_LAGS of them and no closer than REFERENCE_GUARD lags to F
@@ -148,8 +156,8 @@ SPAN_POLICY = {"CHK_SPAN": 4, "PRE_SPAN": 10, "UEX_K": 3.5, "PRE_K": 4.0, "UEX_G
 SPAN_COUNT = dict(SPAN_POLICY, UEX_K=1e9, PRE_K=1e9, SLF=0, MARGIN_DB=0.0, OVC_RATE=192,
                   NARROW_FRAC=0)
 
-# Confine the MF taps to 6 to 9 (the reach study)
-REACH = False
+# Confine the MF taps to 6 to 9, as the span check requires
+REACH = True
 
 SNR_BINS = (-15, -10, -5, 0, 5)
 PULSE_BINS = (64, 256, 1024, 4096, 16385)
@@ -520,6 +528,10 @@ def span_fields(desc, count, noise, policy, duration=0, verify=False):
     duration is the run of the checked pulses in samples, which sets UEX_REL.
     """
     root = math.sqrt(count)
+
+    # Raise the estimate to its floor
+    dc_log2 = desc["DC_LOG2"] if desc.get("DC_EN") else None
+    noise = max(noise, noise_pe(NOISE_FLOOR_SIGMA, mf_taps(), desc["MF_SHIFT"], dc_log2))
     exact = noise
     noise *= 10 ** (policy.get("MARGIN_DB", 0.0) / 10.0)
     depth = 0 if verify else alias_depth(desc)
@@ -663,13 +675,27 @@ def span_reason(data, desc, policy, sigma=NOISE_SIGMA, verify=False, inband=Fals
     return reason, fail_span | fail_pre << 8, deviations
 
 
-def frame_fields(desc, taps, sigma=NOISE_SIGMA):
+def frame_fields(desc, taps, sigma=NOISE_SIGMA, span=False):
+    """Fields that the host writes for a job; span adds the shipped span policy."""
     dc_log2 = desc["DC_LOG2"] if desc["DC_EN"] else None
     count = checked_count(desc)
     policy = policy_for(desc["SPACING"], count) if GROUPED else POLICY
+    if span:
+        policy = dict(POLICY, **SPAN_POLICY["F_CHANGE"])
     desc.update(first_path_policy(desc))
     desc.update(host_policy(sigma, taps, desc["MF_SHIFT"], count, dc_log2, policy))
+    if span:
+        noise = noise_pe(sigma, taps, desc["MF_SHIFT"], dc_log2)
+        desc.update(span_fields(desc, count, noise, SPAN_POLICY, checked_duration(desc)))
     return desc
+
+
+def checked_duration(desc):
+    """Samples from the first to the last checked pulse, as the host knows it."""
+    pos, _, segment = core.pulse_positions(desc)
+    if desc["PLACE"]:
+        pos = pos[segment > 0]
+    return int(pos[-1] - pos[0])
 
 
 def first_path_only(desc, frame):
@@ -734,7 +760,7 @@ def one_frame(args):
     rng = np.random.default_rng([seed, KIND_CODES[kind], index])
     extra = frame_draws(seed, kind, index)
     desc, ppm, lag = draw_config(rng, max_pulses)
-    frame_fields(desc, taps)
+    frame_fields(desc, taps, span=SPAN)
     snr = float(rng.uniform(*SNR_RANGE))
     profile = channel.multipath_profile(rng)
     noise_seed = int(rng.integers(0, 1 << 62))
@@ -862,6 +888,29 @@ def verdict(data, desc):
     cnt[i] = over_count(data, desc["OVR_THR"])
     acc = {"T_I": t_i, "T_Q": t_q, "E": e_lags, "C_I": c_i, "C_Q": c_q, "CNT": cnt}
     return core.checker_metrics(acc, desc, data["L"], data["base"], rec["N"])["REASON"]
+
+
+def expected_reason(data, desc, sigma=NOISE_SIGMA):
+    """Reason bits re-evaluated from the saved checker values under the fields of desc.
+
+    With SPAN_EN set the span tests are formed again from the saved lag values, and a
+    span that leaves the checked lags reports OUTSIDE alone, as the record does.
+    """
+    if not desc.get("SPAN_EN"):
+        return verdict(data, desc)
+    reason = span_reason(data, desc, SPAN_POLICY, sigma)[0]
+    if reason >> fd.RSN_OUTSIDE & 1:
+        return 1 << fd.RSN_OUTSIDE
+    return reason
+
+
+def test_names():
+    """Names of the tests whose reason bits the measured checker sets."""
+    names = dict(TEST_NAMES)
+    if SPAN:
+        names.update({fd.RSN_SPAN: "span lags", fd.RSN_PRE: "earlier lags",
+                      fd.RSN_WEAK: "weak first path"})
+    return names
 
 
 def over_count(data, threshold):
@@ -1093,8 +1142,8 @@ def noise_error_sweep(legit, attacks):
             rejected = 0
             for r in rows:
                 desc = dict(r["desc"])
-                frame_fields(desc, taps, sigma)
-                rejected += int(verdict(r["data"], desc) != 0)
+                frame_fields(desc, taps, sigma, span=SPAN)
+                rejected += int(expected_reason(r["data"], desc, sigma) != 0)
             if kind == "legit":
                 cells.append("false alarms %d of %d" % (rejected, len(rows)))
             else:
@@ -1105,7 +1154,7 @@ def noise_error_sweep(legit, attacks):
 def contributions(legit, attacks):
     """Detections lost with each test alone switched off, and false alarms it alone causes."""
     print("what each test adds (R = reason bits of the record):")
-    for bit, name in sorted(TEST_NAMES.items()):
+    for bit, name in sorted(test_names().items()):
         alone = sum(1 for r in legit if r["reason"] == 1 << bit)
         lost = []
         for kind in KINDS[1:]:
@@ -1129,11 +1178,11 @@ def summarise(legit, drawn, attacks, reevaluate=False, decide=True):
     for r in legit + [a for kind in KINDS[1:] + tuple(extra) for a in attacks[kind]]:
         data = r["data"]
         if reevaluate:
-            frame_fields(r["desc"], taps)
-            r["reason"] = verdict(data, r["desc"])
+            frame_fields(r["desc"], taps, span=SPAN)
+            r["reason"] = expected_reason(data, r["desc"])
             continue
         model = data["record"].get("REASON", 1 << fd.RSN_NO_PATH)
-        if model != verdict(data, r["desc"]):
+        if model != expected_reason(data, r["desc"]):
             mismatches += 1
         r["reason"] = model
     if reevaluate:
@@ -1551,8 +1600,10 @@ def main(argv=None):
                         help="use the per-group policy of the second attempt")
     parser.add_argument("--reevaluate", action="store_true",
                         help="with --load, apply the current policy to the saved values")
-    parser.add_argument("--span", action="store_true",
-                        help="also run the span study: unexplained energy at F to F + CHK_SPAN")
+    parser.add_argument("--no-span", action="store_true",
+                        help="measure the tests at F alone, with all 16 MF taps")
+    parser.add_argument("--inband", action="store_true",
+                        help="also rate the span tests with an in-band noise estimate")
     parser.add_argument("--kinds", default=",".join(KINDS + EXTRA_KINDS),
                         help="kinds of frame to draw, of %s" % ", ".join(KINDS + EXTRA_KINDS))
     parser.add_argument("--extra-frames", type=int,
@@ -1561,15 +1612,15 @@ def main(argv=None):
                         help="pass when the false alarms (legit) and misses of each kind are "
                         "at most these, for example legit=4,cicada=60")
     parser.add_argument("--reach", action="store_true",
-                        help="confine the MF taps to taps 6 to 9")
+                        help="with --no-span, confine the MF taps to taps 6 to 9")
     args = parser.parse_args(argv)
 
     def log(text):
         print(text, flush=True)
 
     global SPAN, REACH
-    SPAN = args.span
-    REACH = args.reach
+    SPAN = not args.no_span
+    REACH = SPAN or args.reach
     start = time.time()
     formula_ok = check_noise_pe()
     if args.load:
@@ -1597,6 +1648,9 @@ def main(argv=None):
                 ", ".join("%s %d" % kv for kv in sorted(POLICIES[group].items()))))
     else:
         log("host policy %s" % ", ".join("%s %d" % kv for kv in sorted(POLICY.items())))
+    if SPAN:
+        log("span policy %s" % ", ".join("%s %s" % kv for kv in sorted(SPAN_POLICY.items())))
+    log("MF taps %s" % ("6 to 9" if REACH else "0 to 15"))
     log("noise sigma %.1f LSB" % NOISE_SIGMA)
     frames = min([len(legit)] + [len(attacks[k]) for k in KINDS[1:]])
     decide = frames >= DECIDING_FRAMES and not args.regression
@@ -1611,6 +1665,7 @@ def main(argv=None):
         passed = False
     if SPAN:
         summarise_span(legit, attacks, SPAN_POLICY, decide=decide)
+    if SPAN and args.inband:
         summarise_span(legit, attacks, SPAN_POLICY, inband=True, decide=decide)
     print("TEST PASSED" if passed else "TEST FAILED")
     return 0 if passed else 1

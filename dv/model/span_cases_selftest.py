@@ -171,12 +171,17 @@ def check_zero_estimate():
           fd.validate(dict(vdesc, **vfields), True, TAPS),
           "UEX_THR %d, COH_MIN %d" % (vfields["UEX_THR"], vfields["COH_MIN"]))
 
-    # Run the noise-free frame with the estimate of the rounding noise alone
+    # Run the noise-free frame with the span fields of the zero estimate
+    floor = rates.noise_pe(rates.NOISE_FLOOR_SIGMA, TAPS, desc["MF_SHIFT"], desc["DC_LOG2"])
+    check("zero estimate raised to the floor of %.0f LSB" % rates.NOISE_FLOOR_SIGMA,
+          fields["UEX_THR"] == core.expl_encode(rates.SPAN_POLICY["UEX_K"] * 32.0 * floor
+                                                * 10 ** (rates.SPAN_POLICY["MARGIN_DB"] / 10.0)),
+          "UEX_THR %d, pe_noise %.3f" % (fields["UEX_THR"], floor))
     profile = (np.array([0.0, 3.0]), np.array([1.0, 0.5j]))
     frame = channel.Frame(desc, KEY, np.random.default_rng(1), amplitude=20.0, noise_sigma=0.0,
                           dc=(0.0, 0.0), path_lag=100.0, profile=profile)
-    rec, metrics, _ = run(desc, frame)
-    check("noise-free frame with the rounding-noise estimate passes", span_clear(rec),
+    rec, metrics, _ = run(desc, frame, after=fields)
+    check("noise-free frame with the raised estimate passes", span_clear(rec),
           "%s, U less limit %s" % (bits(rec), deviations(desc, metrics, rec.get("N", 1))))
 
 
