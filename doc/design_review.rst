@@ -454,9 +454,10 @@ only. The attacker in segment 1 only (previous-segment placement moves the
 checker base in 22 of 40 frames and gives OUTSIDE in 11, which costs
 availability, not distance) and ADC clipping caused by the attacker (every
 moving frame at +20 and +28 dB fails with SPAN) came out right and have no
-row. The fixes below are in the bit-exact model and in the user guide's
-specification of the candidate. None of them is in the RTL or in a
-top-level test yet.
+row. The fixes below are in the bit-exact model and in the specification
+of the span check, which has since moved from the user guide into the
+interface specification (Span check). At the time of the review none of
+them was in the RTL or in a top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -537,7 +538,7 @@ top-level test yet.
        76-bit claim for U is not derived (ALIAS can reach 2^77). JITTER in
        Q12.8 cannot hold N / 4 at N = 16,384.
      - moderate
-     - Every width is derived in the user guide's width table. The
+     - Every width is derived in the span check's width table. The
        sidelobe-free amplitudes saturate to 18 bits, U and LIMIT are 84-bit
        values, and a term that would not fit its width fails the lag.
        JITTER is formed and saturated to 24 bits by the block, and RECIP
@@ -567,8 +568,8 @@ Review of the span decisions
 
 A reviewer who had no part in them read the requirements, the span
 candidate, rows S1 to S6 and the decisions that followed them. The fixes
-are in the bit-exact model and the user guide's span specification, not yet
-in the RTL.
+are in the bit-exact model and the span specification, now in the
+interface specification. At the time of the review none was in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -669,9 +670,11 @@ Span corner cases
 A reviewer who had no part in the span candidate worked nine cases through
 the user guide's span specification by hand and then through the model,
 with the measured host policy of ``span_fields``, on one to six frames per
-case. The three faults below are not fixed, because the algorithm is the
-designers' to change, and their cases fail in ``model_span_cases`` (listed
-in ``dv/known_issues.txt``). Spacings are in chips.
+case. Rows T6 and T9 are fixed in the host policy and the interface
+specification. Rows T2 and T4 need a change to the block's arithmetic (TAIL
+and the timing term), which the RTL of the span check does not have, so
+their cases still fail in ``model_span_cases`` (listed in
+``dv/known_issues.txt``). Spacings are in chips.
 
 .. list-table::
    :header-rows: 1
@@ -705,11 +708,13 @@ in ``dv/known_issues.txt``). Spacings are in chips.
        that sum runs high. The rate channel ends
        at 48 samples plus one far path, so the rate runs never meet this.
      - serious
-     - Proposed: TAIL takes every class lag past the depth above a tail
-       threshold well below THR (for example 2 FLOOR), and the limit
-       allows for the noise that the added lags bring, about
-       sqrt(k / N) deviations for k lags. The designers must remeasure
-       detection with a dense tail in the rate channel.
+     - Not fixed. No host field can cover it, because the host does not
+       know the tail when it writes the descriptor. The fix needs TAIL to
+       take every class lag past the depth above a tail threshold well
+       below THR (for example 2 FLOOR), with a limit that allows for the
+       noise of the added lags (about sqrt(k / N) deviations for k lags),
+       and detection remeasured with a dense tail in the rate channel.
+       That changes the block's arithmetic.
      - ``model_span_cases`` (fails, known issue)
    * - T3
      - A -3 dB path 70 samples after a +5 dB first path at spacing 16
@@ -734,11 +739,15 @@ in ``dv/known_issues.txt``). Spacings are in chips.
        most 1,024 pulses, where the
        drift stays below a sample.
      - serious
-     - Proposed: the timing term uses the SLOPE sum over the class lags
-       inside the window, which needs the two neighbours of each class lag
-       (up to 34 more amplitude reads per tested lag), and its width is
-       rederived. A frame above 1,024 pulses with the offset at its bound
-       must join the rate runs.
+     - Not fixed. A host that knows its drift could raise UEX_GAIN, but
+       at its largest value (255) the lag at F - 4 of the 60 ppb frame
+       still fails by 5 deviations, because the class lag F + 4 lies on
+       the slope of the +6 dB path where its own alias energy is small.
+       The fix needs the timing term to use the SLOPE sum over the class
+       lags inside the window (up to 34 more amplitude reads per tested
+       lag, and a new width), which changes the block's arithmetic. A
+       frame above 1,024 pulses with the offset at its bound must then
+       join the rate runs.
      - ``model_span_cases`` (fails, known issue)
    * - T5
      - The generator's delayed copies at +12 dB, aimed 5 samples ahead of
@@ -759,10 +768,15 @@ in ``dv/known_issues.txt``). Spacings are in chips.
        of the rounding noise alone the noise-free frame passes, 40
        deviations inside its limit.
      - moderate
-     - Proposed: the host raises its estimate to at least the rounding
-       noise of the ADC, rotator and MF (``noise_pe`` at zero sigma), and
-       the host policy says so.
-     - ``model_span_cases`` (fails, known issue)
+     - The host raises its estimate to at least the pe_noise of 1 LSB per
+       ADC component before it writes the span fields. The rounding noise
+       alone (``noise_pe`` at zero sigma) is not enough: the noise-free
+       frame then fails SPAN and PRE, by 63 deviations at F, because the
+       rounding of a noise-free signal is not spread like noise. From the
+       floor of 1 LSB the frame passes, 11 deviations inside its limit at
+       F, and both builds' descriptors are valid.
+     - ``model_span_cases`` (zero estimate: valid descriptors of both
+       builds, the floor applied, the noise-free frame passes)
    * - T7
      - Cicada and early-detect/late-commit attackers at +20 and +28 dB
        against a 0 dB path (spacing 8, N = 1,024), SAT_CNT 38 to 2,049.
@@ -791,12 +805,15 @@ in ``dv/known_issues.txt``). Spacings are in chips.
        not say what a zeroize, abort or reset in the span phase does. The
        block has one clock and one reset, so no other domain applies.
      - moderate
-     - Proposed: the span section states that the job ends ZEROIZED or
-       ABORTED with REASON 0 and no metrics block, that the polarity
-       window and every span sum are cleared within the zeroize bound, and
-       that the sums are cleared at every job start.
-     - Not yet covered (the model has no zeroize inside a job, and the
-       span check is not in the RTL)
+     - The interface specification (Span check, span state at a job end)
+       states that the polarity window, the pair and correlation sums, S1,
+       S2, the class sums of TAIL and every span term in flight are
+       cleared at every job start and job end and by reset, and that a
+       zeroize or abort during the span check ends the job ZEROIZED or
+       ABORTED with REASON 0, no metrics block and the span state cleared
+       within 16 cycles.
+     - Not yet covered by a test. The model has no zeroize inside a job,
+       so a top-level scenario must check it
    * - T10
      - Text slips against the model. The WEAK test and TAIL named THR and
        FLOOR "of the record", whose fields saturate at 2^32 - 1, while the
@@ -809,8 +826,9 @@ in ``dv/known_issues.txt``). Spacings are in chips.
        COH_MIN and the metrics trailer after the span beats were not
        stated.
      - minor
-     - Text fixed in the user guide to match the model. The block takes
-       up to 145 beats at MET_ADDR.
+     - Text fixed to match the model, and moved with the span
+       specification into the interface specification. The block takes up
+       to 145 beats at MET_ADDR.
      - ``model_span_cases`` (JITTER of equal residuals); the other slips
        by the model's own code (``span_check``, ``class_alias``,
        ``coh_value``, ``block_words``)

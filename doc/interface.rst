@@ -442,6 +442,16 @@ The descriptor is 32 words (DESC0 to DESC31). Reserved bits are ignored.
      - 31:0, 15:0
      - EARLIEST
      - Earliest frame timestamp, bits 31:0 and 47:32
+   * - 14
+     - 27:16
+     - NARROW_MIN
+     - Least coherent energy at F for the width test, in pe units (inline
+       build)
+   * - 14
+     - 31:28
+     - NARROW_FRAC
+     - Least in-phase share of the larger neighbour of F, in sixteenths,
+       0 for no width test (inline build)
    * - 15
      - 7:0
      - THR_FACTOR
@@ -520,6 +530,62 @@ The descriptor is 32 words (DESC0 to DESC31). Reserved bits are ignored.
      - E_NOISE
      - Noise energy expected at one checked lag over all N checked pulses,
        in pe units; 0 turns the noise correction off
+   * - 27
+     - 15:0, 31:16
+     - EXPL_0, EXPL_1
+     - Energy expected at F and at F + 1 that the block does not compute,
+       in pe units over the N pulses
+   * - 28
+     - 15:0, 31:16
+     - EXPL_2, EXPL_3
+     - As EXPL_0, at F + 2 and F + 3
+   * - 29
+     - 15:0, 31:16
+     - EXPL_4, EXPL_PRE
+     - As EXPL_0, at F + 4 and at every lag before F
+   * - 30
+     - 0
+     - SPAN_EN
+     - Run the span check
+   * - 30
+     - 3:1
+     - CHK_SPAN
+     - Last tested lag after F, 0 to 4
+   * - 30
+     - 7:4
+     - ALIAS_DEPTH
+     - Class lags D on each side for the alias predictor, 0 to 8 (inline
+       build)
+   * - 30
+     - 11:8
+     - PRE_SPAN
+     - Tested lags before F, 0 to 10
+   * - 30
+     - 15:12
+     - PRE_SCALE
+     - Limit of the lags before F, in quarters of UEX_THR
+   * - 30
+     - 23:16
+     - UEX_REL
+     - Share of the coherent and alias energy added to the limit, in
+       1/1024, above the fixed 16/1024
+   * - 30
+     - 31:24
+     - UEX_GAIN
+     - Share of the alias energy added to the limit, in 1/4096
+   * - 31
+     - 15:0
+     - UEX_THR
+     - Limit on the unexplained energy at F to F + CHK_SPAN, in pe units
+   * - 31
+     - 27:16
+     - COH_MIN
+     - Least coherent energy at F, in pe units, 0 for no test
+   * - 31
+     - 31:28
+     - SLF_FRAC
+     - Least sidelobe-free energy at F in sixteenths of THR, 0 for no test
+       (inline build)
 
 Validation
 ~~~~~~~~~~
@@ -541,6 +607,21 @@ A descriptor gives an INVALID record when any of these holds:
 * PLACE is 1 and there is one segment, or the build is the verify build.
 * EARLY_EN is clear in the verify build.
 * SNAP_EN or MET_EN is set and its address is not 8-byte aligned.
+
+With SPAN_EN set the descriptor also gives an INVALID record when any of
+these holds:
+
+* CHK_SPAN is above 4, PRE_SPAN is above 10, or PRE_SPAN is above
+  PRE_OFFSET.
+* UEX_THR is 0, or PRE_SCALE is 0 while PRE_SPAN is not.
+* The exponent of EXPL_0 to EXPL_4, EXPL_PRE or UEX_THR is above 21, or
+  that of COH_MIN or NARROW_MIN is above 24.
+* NARROW_FRAC is not 0 while NARROW_MIN is 0.
+* In the inline build, ALIAS_DEPTH is above 8 or above N / 16 rounded down.
+* In the verify build, ALIAS_DEPTH, SLF_FRAC or NARROW_FRAC is not 0, or
+  COH_MIN is 0.
+* An MF tap outside taps 6 to 9 of the generation that the job records at
+  its push is not 0.
 
 Keystream
 ---------
@@ -895,6 +976,246 @@ and the other metrics read zero; N is still reported. Otherwise, at lag F:
 The verdict passes when the status is OK and every test passes. Each
 failing test sets its reason bit.
 
+Span check
+~~~~~~~~~~
+
+With SPAN_EN set the checker also tests the lags around F once F is known.
+It rejects energy that no legitimate cause explains at F - PRE_SPAN to
+F + CHK_SPAN, a first path made only of the sequence sidelobes of later
+paths, and, in the inline build, a first path narrower than one path. The
+tests at F above are unchanged. With SPAN_EN clear the span fields are
+ignored, and the record and the metrics block are exactly those of the
+tests at F alone.
+
+The span check runs when SPAN_EN is set, the status is OK and i passes the
+OUTSIDE rule of `Checker`_. In the formulas below ``v / N`` stands for
+``(v * RECIP + 2^(13 + Lb)) >>> (14 + Lb)``, with Lb the bit length of N and
+
+``RECIP = floor((2^(14 + Lb) + floor(N / 2)) / N)``
+
+which is 2^14 to 2^15 and fits 16 bits unsigned. The block forms RECIP from
+N, so the host never writes it.
+
+Tested lags
+^^^^^^^^^^^
+
+The tested lags are l = F + k for k from -min(PRE_SPAN, i) to CHK_SPAN.
+When i + CHK_SPAN is above 63, REASON holds the OUTSIDE bit alone, the
+other checker metrics read zero and no span beat is written, as for an F
+outside the checked lags. A lag from F - PRE_SPAN to F - 1 that lies
+before B is not tested. With register placement the rule PRE_SPAN at most
+PRE_OFFSET keeps every earlier lag inside, and the verify build always
+has F = B + PRE_OFFSET.
+
+Unexplained energy
+^^^^^^^^^^^^^^^^^^
+
+At each tested lag the block forms, with E and T the checker's sums at
+that lag and no signal divided:
+
+``U[k] = 256 N^2 (E - EXPL_k) - N (T_i^2 + T_q^2) - ALIAS[l] - ((SLOPE[l] * JITTER) >> 10)``
+
+``LIMIT[k] = 256 N^2 THR_k + ((max(ALIAS[l], 0) * UEX_GAIN) >> 12) + (((N (T_i^2 + T_q^2) + max(ALIAS[l], 0)) * (UEX_REL + 16)) >> 10)``
+
+EXPL_k is the value of field EXPL_k for k = 0 to CHK_SPAN and of EXPL_PRE
+for k below 0. THR_k is the value of UEX_THR for k = 0 to CHK_SPAN and
+``(UEX_THR * PRE_SCALE) >> 2`` for k below 0. EXPL_0 to EXPL_4, EXPL_PRE
+and UEX_THR are coded as an 11-bit mantissa (bits 10:0) shifted left by
+a 5-bit exponent (bits 15:11). The lag fails when U[k] is above LIMIT[k],
+or when ALIAS[l], the timing term, U[k] or LIMIT[k] does not fit its width
+in `Span widths`_. A failing lag from F to F + CHK_SPAN sets REASON bit 7
+(SPAN), and a failing lag before F sets bit 8 (PRE).
+
+The fixed 16/1024 of the relative term is added in the block, so the limit
+keeps it when UEX_REL is 0.
+
+Alias predictor
+^^^^^^^^^^^^^^^
+
+In the inline build ALIAS[l] predicts the energy that the paths at the
+lags l + m P of the residue class of l put on lag l with an unrelated
+polarity, with P = 8 << SPACING the pulse period in samples and m from -D
+to D, D = ALIAS_DEPTH. The verify build takes ALIAS[l] = 0.
+
+Polarity sums. For a checked pulse p and an offset d, the partner p - d is
+the pulse d places earlier in the job's pulse order (later for negative
+d), checked or not, and it counts only when it sits exactly d P samples
+before pulse p. Pairs across a segment gap or a timing slip are therefore
+left out. With s the pulse polarities and s'(p - d) = s(p - d) for a
+partner that counts and 0 otherwise, summed over the checked pulses p:
+
+* ``C(d) = sum of s(p) s'(p - d)`` for d = -2D to 2D, so C(0) = N.
+* ``R[j, k] = sum of s'(p - m_j) s'(p - m_k)`` for the offsets m_j and m_k
+  of -D to D other than 0.
+
+Class amplitudes. x(m) = a[l + m P], the lag amplitude of `First path`_,
+for a class lag inside 0 to W - 1, and 0 for one outside. Each class lag
+also carries the sequence sidelobes of the other paths of its class, and
+the block takes them out in one pass, with the sums over k taken over
+class lags inside the window, k not m:
+
+``xh(m) = sat18(x(m) - (sum of C(k - m) x(k)) / N + ((x(m) * G(m) + 2^23) >>> 24))``
+
+``G(m) = (((sum of C(k - m) C(m - k)) << 24) / N) / N``
+
+sat18 clamps to -2^17 to 2^17 - 1, and xh(m) is 0 for a class lag outside
+the window. The last term gives back the mean of the second-order error
+that the first pass leaves.
+
+Alias energy. With the quadratic form
+``Q = sum over j, k of R[j, k] (xh_i(m_j) xh_i(m_k) + xh_q(m_j) xh_q(m_k))``
+and ``S = sum over m != 0 of C(m) xh(m)`` (complex):
+
+``ALIAS[l] = (Q - (S_i / N) S_i - (S_q / N) S_q + N * TAIL[l]) << (2 FP_SHIFT)``
+
+The S terms take off the share of the alias sidelobes that the coherent
+sum already holds. TAIL[l] covers the paths of the class past the depth:
+
+``TAIL[l] = sum over lags j = l mod P, 0 <= j < W, |j - l| > D P, e[j] > THR of (e[j] - F)``
+
+with e[j], the noise floor F and THR those of `First path`_ at their full
+36 bits, not the saturated record fields. With D = 0, Q and S are 0.
+
+Timing term
+^^^^^^^^^^^
+
+In the inline build
+
+``SLOPE[l] = ((a_i[l + 1] - a_i[l - 1])^2 + (a_q[l + 1] - a_q[l - 1])^2) << (2 FP_SHIFT)``
+
+and SLOPE[l] is 0 when l - 1 or l + 1 lies outside 0 to W - 1. JITTER is
+formed from the residuals r_p of the checked pulses (`Pulse positions`_,
+in 2^-30 sample). With ``S1 = sum of (r_p >>> 14)`` and
+``S2 = sum of (r_p >>> 14)^2``:
+
+``JITTER = min(max(S2 - (S1 * S1) / N, 0) >> 24, 2^24 - 1)``
+
+The clamp at 0 is needed because the rounded ``(S1 * S1) / N`` can exceed
+S2 by a few units when the residuals are nearly equal. The verify build
+takes SLOPE and JITTER as 0.
+
+Weak first path
+^^^^^^^^^^^^^^^
+
+REASON bit 9 (WEAK) is set when either rule holds:
+
+* SLF_FRAC is not 0 and ``(|xh(0)|^2 << (2 FP_SHIFT)) * 16 < THR * SLF_FRAC``,
+  with xh(0) of the class of F and THR at its full 36 bits (inline build
+  only).
+* COH_MIN is not 0 and ``T_i^2 + T_q^2 < 256 N * COH_MIN`` at F.
+
+COH_MIN and NARROW_MIN are coded as a 7-bit mantissa (bits 6:0 of the
+field) shifted left by a 5-bit exponent (bits 11:7).
+
+Width of the first path
+^^^^^^^^^^^^^^^^^^^^^^^
+
+In the inline build, with NARROW_FRAC not 0 and
+``T_i^2 + T_q^2 >= 256 N * NARROW_MIN`` at F, REASON bit 7 (SPAN) is also
+set when
+
+``max(Re(T[F - 1] conj(T[F])), Re(T[F + 1] conj(T[F]))) << 4 < NARROW_FRAC * |T[F]|^2``
+
+A neighbour outside the checked lags is left out, and the test passes when
+both are. The verify build does not run this test.
+
+Span widths
+^^^^^^^^^^^
+
+Every product and sum below is exact at its width for N up to 2^14, lag
+amplitudes of 18 bits, MF outputs up to 2^11 per component, FP_SHIFT up to
+10 and D up to 8. A term that would not fit fails its lag, so an overflow
+always resolves towards a rejected frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Bound
+     - Width
+   * - C(d), R[j, k]
+     - at most N
+     - 16 bits signed
+   * - RECIP
+     - 2^14 to 2^15
+     - 16 bits unsigned
+   * - Sum of C(k - m) x(k)
+     - 2^35
+     - 37 bits signed
+   * - Its product with RECIP
+     - 2^50
+     - 52 bits signed
+   * - Sum of C(k - m) C(m - k), shifted by 24, times RECIP
+     - 2^71
+     - 72 bits unsigned
+   * - G(m)
+     - 16 * 2^24
+     - 29 bits unsigned
+   * - x(m) G(m)
+     - 2^45
+     - 47 bits signed
+   * - xh(m)
+     - saturated
+     - 18 bits signed
+   * - Q
+     - 2^57
+     - 59 bits signed
+   * - S
+     - 2^35
+     - 37 bits signed
+   * - (S_i / N) S_i + (S_q / N) S_q
+     - 2^57
+     - 59 bits signed
+   * - N * TAIL
+     - 2^14 * 63 * 2^35
+     - 56 bits unsigned
+   * - ALIAS, after the shift by 2 FP_SHIFT
+     - 2^78.2
+     - 80 bits signed
+   * - SLOPE
+     - 2^57
+     - 58 bits unsigned
+   * - S1, S2
+     - 2^30, 2^44
+     - 31 bits signed, 45 bits unsigned
+   * - JITTER
+     - saturated
+     - 24 bits unsigned
+   * - Timing term
+     - 2^71
+     - 72 bits unsigned
+   * - ``256 N^2 E``, ``256 N^2 EXPL_k``, ``N |T|^2``
+     - 2^65, 2^68, 2^65
+     - 69 bits unsigned
+   * - U and LIMIT
+     - below 2^79
+     - 84 bits signed
+   * - ``Re(T[F +- 1] conj(T[F]))`` and ``|T[F]|^2``
+     - below 2^51
+     - 53 bits signed
+   * - Both sides of the width comparison
+     - below 2^55
+     - 57 bits signed
+   * - ``256 N * NARROW_MIN``, ``256 N * COH_MIN``
+     - below 2^53
+     - 54 bits unsigned
+   * - ``|xh(0)|^2 << (2 FP_SHIFT)``
+     - below 2^56
+     - 56 bits unsigned
+
+Span state at a job end
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The polarity window of the pair sums, C(d), R[j, k], S1, S2, the class
+sums of TAIL and every span term in flight belong to one job. They are
+cleared at every job start and at every job end, whatever ends the job,
+and by reset, so nothing of a job outlives it. A zeroize of the job's slot
+or an abort that arrives while the span check runs ends the job with a
+ZEROIZED or ABORTED record as in `Zeroization`_ and `Abort`_: REASON is 0,
+no metrics block is written and the span state is cleared within the
+16-cycle bound of `Zeroization`_. A job whose record has already been
+formed keeps it.
+
 Records
 -------
 
@@ -937,7 +1258,8 @@ Status codes
      - Ended by CTRL.ABORT
 
 Reason bits: 0 COHERENCE, 1 PHASE, 2 DISPERSION, 3 EARLY, 4 OVER_ENERGY,
-5 OUTSIDE, 6 NO_PATH.
+5 OUTSIDE, 6 NO_PATH, 7 SPAN, 8 PRE, 9 WEAK. Bits 7 to 9 come from the
+`Span check`_ and are 0 with SPAN_EN clear.
 
 Record format
 ~~~~~~~~~~~~~
@@ -966,7 +1288,7 @@ SAMPLE_GAP, NO_PATH and OK.
      - 24
      - PASS
    * - 0
-     - 38:32
+     - 41:32
      - REASON
    * - 0
      - 63:48
@@ -1045,6 +1367,28 @@ SNAP_ADDR, beat l holding CIR[l] with I sign-extended in bits 31:0 and Q in
 63:32. The metrics block is 128 beats at MET_ADDR, two per checked lag
 B + j: beat 2j holds T_i and T_q sign-extended (31:0 and 63:32), beat
 2j + 1 holds E in 31:0 and CNT in 47:32.
+
+When the span check ran, PRE_SPAN + CHK_SPAN + 2 span beats follow beat
+127, so the metrics block holds up to 144 data beats:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Contents
+   * - 128 to 128 + PRE_SPAN + CHK_SPAN
+     - U[k] - LIMIT[k] for k = -PRE_SPAN to CHK_SPAN in order, saturated to
+       64 bits two's complement, and 2^63 (the most negative value) for a
+       lag that was not tested
+   * - 129 + PRE_SPAN + CHK_SPAN
+     - The energy of the WEAK test, ``|xh(0)|^2 << (2 FP_SHIFT)`` in the
+       inline build and ``T_i^2 + T_q^2`` at F in the verify build,
+       saturated to 2^64 - 1
+
+The span check does not run for a NO_PATH job, an F outside the checked
+lags or a span past B + 63, and their metrics blocks hold the 128 beats
+alone. The trailer beat follows the last data beat and counts the span
+beats too, so the block takes up to 145 beats at MET_ADDR.
 
 Each block ends with a trailer beat right after its data, written after
 every data beat of the block has its response: bits 15:0 hold SEQ, bit 16
@@ -1375,6 +1719,9 @@ Requests that meet
      - A range that has already passed the check stays reserved
    * - Abort at a job's end
      - A record already handed to the DMA stands; otherwise ABORTED
+   * - Zeroize of the job's slot or abort while the span check runs
+     - Job ends ZEROIZED or ABORTED with REASON 0 and no metrics block;
+       every span sum and term is cleared within 16 cycles
    * - Frame-start edge during a job
      - Counted in CNT_IN_JOB and STROBES; the job is not re-bound
    * - Strobe held for two or more cycles
