@@ -142,6 +142,14 @@ HOST_SLF_SWEEP = (0, 4, 8, 12, 16)
 SPAN_RESIDUAL_PPB = 60.0
 RESIDUAL_GAIN = 1.5
 
+# The timing term covers the slope of each tested lag alone, not that of its class
+# lags. The host adds JITTER_GAIN times the spread of the checked pulses' residuals
+# (in samples squared) to UEX_REL, because the timing error of a class lag on the
+# slope of a strong path is about that share of its alias energy. The spacing-4 frame
+# of model_span_cases (4 x 4,096 pulses at 12 ppm, spread 0.085) needs 1.2, and 2
+# leaves a margin over it.
+JITTER_GAIN = 2.0
+
 # Span policy chosen on seed set 11 (legitimate frames with far paths and carrier
 # residuals, attacked frames counted against the twin) with dv.model.tune_checks
 # --span 4 --budget 0.005 --reach. The over-energy count across the span adds no
@@ -522,6 +530,15 @@ def residual_share(duration, ppb=SPAN_RESIDUAL_PPB):
     return (1.0 - kept) / kept
 
 
+def residual_spread(desc):
+    """Mean square deviation of the checked pulses' residuals in samples squared,
+    from JITTER as the block forms it."""
+    _, resid, segment = core.pulse_positions(desc)
+    if desc["PLACE"]:
+        resid = resid[segment > 0]
+    return core.jitter_field(resid, len(resid)) / (256.0 * len(resid))
+
+
 def span_fields(desc, count, noise, policy, duration=0, verify=False):
     """Span-test fields that the host writes from its noise estimate, raised by its margin.
 
@@ -535,6 +552,9 @@ def span_fields(desc, count, noise, policy, duration=0, verify=False):
     exact = noise
     noise *= 10 ** (policy.get("MARGIN_DB", 0.0) / 10.0)
     depth = 0 if verify else alias_depth(desc)
+
+    # Take the residual spread from the schedule, as the block forms JITTER
+    spread = 0.0 if verify else residual_spread(desc)
 
     # Allow the over-energy count a share of the pulses and three deviations of it
     allowed = count * policy["OVC_RATE"] / 1024.0
@@ -555,7 +575,8 @@ def span_fields(desc, count, noise, policy, duration=0, verify=False):
         "EXPL_PRE": expl,
         "UEX_THR": thr,
         "UEX_GAIN": min(int(round(policy["UEX_G"] * (1 << core.GAIN_FRACTION) / root)), 255),
-        "UEX_REL": min(int(math.ceil(RESIDUAL_GAIN * residual_share(duration)
+        "UEX_REL": min(int(math.ceil((RESIDUAL_GAIN * residual_share(duration)
+                                      + (0 if verify else JITTER_GAIN * spread))
                                      * (1 << core.REL_FRACTION))), 255),
         "SLF_FRAC": 0 if verify else policy["SLF"],
         "COH_MIN": 0,

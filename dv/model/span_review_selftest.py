@@ -283,9 +283,11 @@ def check_residual_carrier():
                                        max(rise) / loss, loss))
     check("raised loss covers the share that 60 ppb adds at every lag", max(rise) <= direct,
           "largest %.4f, raised loss %.4f" % (max(rise), direct))
-    check("UEX_REL holds the raised loss of a direct sum at the stated residual",
-          direct <= field <= direct + 2.0 / (1 << core.REL_FRACTION),
-          "%.4f against %.4f" % (field, direct))
+    spread = rates.JITTER_GAIN * rates.residual_spread(desc)
+    wanted = min(direct + spread, 255.0 / (1 << core.REL_FRACTION))
+    check("UEX_REL holds the raised loss of a direct sum and the residual spread share",
+          wanted <= field <= wanted + 2.0 / (1 << core.REL_FRACTION),
+          "%.4f against %.4f (loss %.4f, spread share %.4f)" % (field, wanted, direct, spread))
 
 
 def check_floor():
