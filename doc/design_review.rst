@@ -670,11 +670,11 @@ Span corner cases
 A reviewer who had no part in the span candidate worked nine cases through
 the user guide's span specification by hand and then through the model,
 with the measured host policy of ``span_fields``, on one to six frames per
-case. Rows T6 and T9 are fixed in the host policy and the interface
-specification. Rows T2 and T4 need a change to the block's arithmetic (TAIL
-and the timing term), which the RTL of the span check does not have, so
-their cases still fail in ``model_span_cases`` (listed in
-``dv/known_issues.txt``). Spacings are in chips.
+case. Rows T4, T6 and T9 are fixed in the host policy and the interface
+specification. Row T2 needs a change to the block's TAIL arithmetic, which
+the RTL of the span check does not have, so its cases still fail in
+``model_span_cases`` (listed in ``dv/known_issues.txt``). Spacings are in
+chips.
 
 .. list-table::
    :header-rows: 1
@@ -739,16 +739,19 @@ their cases still fail in ``model_span_cases`` (listed in
        most 1,024 pulses, where the
        drift stays below a sample.
      - serious
-     - Not fixed. A host that knows its drift could raise UEX_GAIN, but
-       at its largest value (255) the lag at F - 4 of the 60 ppb frame
-       still fails by 5 deviations, because the class lag F + 4 lies on
-       the slope of the +6 dB path where its own alias energy is small.
-       The fix needs the timing term to use the SLOPE sum over the class
-       lags inside the window (up to 34 more amplitude reads per tested
-       lag, and a new width), which changes the block's arithmetic. A
-       frame above 1,024 pulses with the offset at its bound must then
-       join the rate runs.
-     - ``model_span_cases`` (fails, known issue)
+     - Fixed in the host policy, because the block's arithmetic stays as
+       specified. The host knows the spread v of the checked pulses'
+       residuals from the descriptor and adds 2 v to UEX_REL, so the limit
+       grows with the alias and coherent energy that the timing error
+       spreads. Both frames need about 1.2 v and pass with 2 v (UEX_REL
+       195 and 197), every lag at least 17.9 deviations inside its limit.
+       UEX_GAIN alone cannot do it: at its largest value (255) F - 4 of
+       the 60 ppb frame still fails by 5 deviations. Summing SLOPE over
+       the class lags in the block would cost less detection and is left
+       for a later change of the arithmetic. The rate runs above 1,024
+       pulses (``make rates-full``) have not been run with this policy.
+     - ``model_span_cases`` (both frames pass), ``model_span_review``
+       (UEX_REL holds both shares)
    * - T5
      - The generator's delayed copies at +12 dB, aimed 5 samples ahead of
        a -5 dB path at spacing 8 and 16 (N = 256). The report stays on the
