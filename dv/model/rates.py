@@ -120,6 +120,9 @@ OVER_KEEP = 512
 # with all 16 MF taps, as shipped before the span check
 SPAN = True
 
+# Measure the verify build too, at the candidate of the host's own filter
+VERIFY = True
+
 # In-band noise reference: every REFERENCE_STEP-th checked lag from the base, up to
 # REFERENCE_LAGS of them and no closer than REFERENCE_GUARD lags to F
 REFERENCE_STEP = 4
@@ -308,7 +311,7 @@ def analyse(desc, frame):
     out = {"record": rec, "base": info["base"]}
 
     # Verify build: the host's candidate does not depend on the block's first path
-    if SPAN and not desc["PLACE"]:
+    if SPAN and VERIFY and not desc["PLACE"]:
         out["verify"] = verify_features(desc, info)
     if rec["STATUS"] != fd.ST_OK:
         return out
@@ -830,7 +833,7 @@ def one_frame(args):
     result["condition"] = condition(result)
 
     # Draw the verify build's candidate from the host's own unconfined filter
-    if SPAN and not desc["PLACE"]:
+    if SPAN and VERIFY and not desc["PLACE"]:
         result["host_twin"] = host_candidate(desc, frame)
         result["host_fp"] = host_candidate(desc, attacked)
         result["verify_condition"] = host_condition(result["host_twin"], result["host_fp"], lag)
@@ -1623,6 +1626,8 @@ def main(argv=None):
                         help="with --load, apply the current policy to the saved values")
     parser.add_argument("--no-span", action="store_true",
                         help="measure the tests at F alone, with all 16 MF taps")
+    parser.add_argument("--inline-only", action="store_true",
+                        help="leave out the verify build and the span study, to save time")
     parser.add_argument("--inband", action="store_true",
                         help="also rate the span tests with an in-band noise estimate")
     parser.add_argument("--kinds", default=",".join(KINDS + EXTRA_KINDS),
@@ -1639,8 +1644,9 @@ def main(argv=None):
     def log(text):
         print(text, flush=True)
 
-    global SPAN, REACH
+    global SPAN, REACH, VERIFY
     SPAN = not args.no_span
+    VERIFY = not args.inline_only
     REACH = SPAN or args.reach
     start = time.time()
     formula_ok = check_noise_pe()
@@ -1684,7 +1690,7 @@ def main(argv=None):
     else:
         print("targets not decided: %d frames of each kind, %d needed" % (frames, DECIDING_FRAMES))
         passed = False
-    if SPAN:
+    if SPAN and VERIFY:
         summarise_span(legit, attacks, SPAN_POLICY, decide=decide)
     if SPAN and args.inband:
         summarise_span(legit, attacks, SPAN_POLICY, inband=True, decide=decide)
