@@ -814,7 +814,7 @@ chips.
        cleared at every job start and job end and by reset, and that a
        zeroize or abort during the span check ends the job ZEROIZED or
        ABORTED with REASON 0, no metrics block and the span state cleared
-       within 16 cycles.
+       at the job end (within 16 cycles for a zeroize).
      - Not yet covered by a test. The model has no zeroize inside a job,
        so a top-level scenario must check it
    * - T10

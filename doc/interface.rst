@@ -1071,10 +1071,11 @@ and ``S = sum over m != 0 of C(m) xh(m)`` (complex):
 The S terms take off the share of the alias sidelobes that the coherent
 sum already holds. TAIL[l] covers the paths of the class past the depth:
 
-``TAIL[l] = sum over lags j = l mod P, 0 <= j < W, |j - l| > D P, e[j] > THR of (e[j] - F)``
+``TAIL[l] = sum over lags j = l mod P, 0 <= j < W, |j - l| > D P, e[j] > THR of (e[j] - FLOOR)``
 
-with e[j], the noise floor F and THR those of `First path`_ at their full
-36 bits, not the saturated record fields. With D = 0, Q and S are 0.
+with e[j], THR and FLOOR (the noise floor F) those of `First path`_ at
+their full 36 bits, not the saturated record fields. With D = 0, Q and S
+are 0.
 
 Timing term
 ^^^^^^^^^^^
@@ -1211,10 +1212,10 @@ sums of TAIL and every span term in flight belong to one job. They are
 cleared at every job start and at every job end, whatever ends the job,
 and by reset, so nothing of a job outlives it. A zeroize of the job's slot
 or an abort that arrives while the span check runs ends the job with a
-ZEROIZED or ABORTED record as in `Zeroization`_ and `Abort`_: REASON is 0,
-no metrics block is written and the span state is cleared within the
-16-cycle bound of `Zeroization`_. A job whose record has already been
-formed keeps it.
+ZEROIZED or ABORTED record as in `Zeroization`_ and `Abort`_. Its REASON
+is 0 and no metrics block is written. The span state is cleared when the
+job ends, which for a zeroize is within the 16-cycle bound of
+`Zeroization`_. A job whose record has already been formed keeps it.
 
 Records
 -------
@@ -1720,8 +1721,8 @@ Requests that meet
    * - Abort at a job's end
      - A record already handed to the DMA stands; otherwise ABORTED
    * - Zeroize of the job's slot or abort while the span check runs
-     - Job ends ZEROIZED or ABORTED with REASON 0 and no metrics block;
-       every span sum and term is cleared within 16 cycles
+     - Job ends ZEROIZED or ABORTED with REASON 0 and no metrics block,
+       and every span sum and term is cleared at the job end
    * - Frame-start edge during a job
      - Counted in CNT_IN_JOB and STROBES; the job is not re-bound
    * - Strobe held for two or more cycles

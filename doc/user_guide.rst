@@ -867,8 +867,7 @@ later paths (bit 9 WEAK) and a first path narrower than one path (bit 7).
 The shipped host policy sets SPAN_EN in every job, confines the MF taps to
 taps 6 to 9 and keeps the early-lag test alone at F (PHA_MIN 0, DISP_MAX
 64, and the over-energy count off with OVR_FACTOR 100 and OVR_RATE 1,024).
-The rate script and the model's checker run it by default. With
-``--no-span`` the rate script measures the tests at F alone with all 16
+The rate script runs this policy by default. With ``--no-span`` it measures the tests at F alone with all 16
 MF taps, the policy of `Setting the checker thresholds`_.
 
 The RTL of both builds computes the span check as the interface
@@ -991,13 +990,13 @@ Measured rates of the span check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make rates`` and ``make rates-full`` decide the targets for the shipped
-checker, and neither has finished on the present policy. ``make rates``
-was started with ``FULL_JOBS=2`` on two cores of a machine whose load
-average stood at 15 to 25. After 16 minutes it had drawn its 2,000
+checker, and neither has finished on the present policy. ``make rates
+FULL_JOBS=2 EXTRA_FRAMES=500`` was started on two cores of a machine whose
+load average stood at 15 to 25. After 16 minutes it had drawn its 2,000
 legitimate frames (3 minutes) and was still on its first batch of Cicada
-frames. At that speed the run needs more than three hours, so it was
-stopped, and ``make rates-full``, with frames about ten times longer, was
-not started. The figures below come from 500 frames of each target kind
+frames. At the speed of the 500-frame run below it would have needed more
+than two hours more, so it was stopped, and ``make rates-full``, whose
+frames are about ten times longer, was not started. The figures below come from 500 frames of each target kind
 instead:
 
 .. code-block:: sh
