@@ -748,8 +748,10 @@ chips.
        UEX_GAIN alone cannot do it: at its largest value (255) F - 4 of
        the 60 ppb frame still fails by 5 deviations. Summing SLOPE over
        the class lags in the block would cost less detection and is left
-       for a later change of the arithmetic. The rate runs above 1,024
-       pulses (``make rates-full``) have not been run with this policy.
+       for a later change of the arithmetic. ``make rates-full`` has not
+       been run with this policy. On 500 legitimate frames of up to 16,384
+       pulses the share changes no verdict (4 false alarms with and
+       without it).
      - ``model_span_cases`` (both frames pass), ``model_span_review``
        (UEX_REL holds both shares)
    * - T5

@@ -1175,6 +1175,40 @@ lies on a sequence sidelobe 14.9 samples ahead of the true path, which the
 host's rule withholds. Without the rule the verify build would pass that
 frame 4.5 m short.
 
+Above 1,024 pulses the inline build was measured on smaller samples of
+seed set 12, with frames of up to 16,384 pulses:
+
+.. code-block:: sh
+
+   python3 -m dv.model.rates --frames 500 --max-pulses 16384 --seed 12 --kinds legit --jobs 2 --inline-only
+   python3 -m dv.model.rates --frames 200 --max-pulses 16384 --seed 12 --kinds cicada,edlc --jobs 2 --inline-only
+
+The frames took 64 s and 1,063 s with two processes. They are too few to
+decide a target:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Population (seed set 12, up to 16,384 pulses)
+     - Result
+     - Above 1,024 pulses
+   * - Legitimate frames with a path
+     - 4 false alarms in 490 (0.82%, 0.22% to 2.08%)
+     - 3 in 246
+   * - Cicada, 200 counted of 5,710 drawn
+     - 198 detected (99.00%, 96.43% to 99.88%)
+     - 35 of 35
+   * - Early-detect/late-commit, 200 counted of 7,532 drawn
+     - 183 detected (91.50%, 86.74% to 94.97%)
+     - 28 of 28
+
+Three of the false alarms fail PRE (one also SPAN) at +3.9 to +5.0 dB:
+two at spacing 8 with N = 4,651 and 5,418 and a far path, and one at
+spacing 4 with N = 1,049, previous-segment placement and a residual spread
+of 0.197, where UEX_REL saturates at 255. The fourth is OUTSIDE. The same
+four frames fail without the spread share of UEX_REL, so another term
+grows with N there, and it has not been found.
+
 Choosing the span thresholds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1256,8 +1290,10 @@ What is not done
   (design review row T2, ``model_span_cases`` fails). The rate channel
   ends at 48 samples plus one far path, so the rate runs do not meet it.
 * The spread share of UEX_REL rests on one frame (1.2 v needed, 2 v
-  written), was not tuned on seed set 11, and has not been measured above
-  1,024 pulses, where the spread is largest.
+  written) and was not tuned on seed set 11.
+* Above 1,024 pulses 500 legitimate frames give 4 false alarms (0.82%),
+  three of them from PRE at strong SNR and large N whose cause is not
+  known, and ``make rates-full`` has not been run.
 * The width test rejects a legitimate frame whose weak first path is
   followed two or three samples later by a stronger path in antiphase,
   and it has not been run in the verify build.
