@@ -136,6 +136,9 @@ PRE_SPAN_MAX = 10
 ALIAS_DEPTH_MAX = 8
 EXPL_SHIFT_MAX = 21
 COH_SHIFT_MAX = 24
+# Least THR_FACTOR of an inline span job, so THR is never below FLOOR and every
+# term of TAIL is positive
+THR_FACTOR_SPAN_MIN = 16
 
 # Matched-filter taps that may be nonzero with SPAN_EN set
 MF_REACH = (6, 9)
@@ -225,7 +228,7 @@ def validate_span(desc, verify_build=False, taps=None):
             return False
         if desc.get("NARROW_FRAC", 0):
             return False
-    elif desc["ALIAS_DEPTH"] > depth_limit(desc):
+    elif desc["ALIAS_DEPTH"] > depth_limit(desc) or desc["THR_FACTOR"] < THR_FACTOR_SPAN_MIN:
         return False
     if taps is not None:
         low, high = MF_REACH

@@ -61,6 +61,7 @@ module mrm_seq_validate #(
   localparam [MRM_D_ALIAS_DEPTH_W-1:0] DEPTH_MAX = MRM_ALIAS_DEPTH_MAX[MRM_D_ALIAS_DEPTH_W-1:0];
   localparam [CODE_EXP_W-1:0] EXPL_EXP_MAX = 21;
   localparam [CODE_EXP_W-1:0] COH_EXP_MAX = 24;
+  localparam [MRM_D_THR_FACTOR_W-1:0] THR_FACTOR_SPAN_MIN = 16;
 
   // Fields
   wire    [    MRM_D_SPACING_W-1:0] spacing;
@@ -94,11 +95,13 @@ module mrm_seq_validate #(
   wire    [   MRM_D_SLF_FRAC_W-1:0] slf_frac;
   wire    [ MRM_D_NARROW_MIN_W-1:0] narrow_min;
   wire    [MRM_D_NARROW_FRAC_W-1:0] narrow_frac;
+  wire    [ MRM_D_THR_FACTOR_W-1:0] thr_factor;
   wire    [         CODE_EXP_W-1:0] expl_exp          [0:EXPL_FIELDS-1];
   wire    [         CODE_EXP_W-1:0] uex_thr_exp;
   wire    [         CODE_EXP_W-1:0] coh_min_exp;
   wire    [         CODE_EXP_W-1:0] narrow_min_exp;
-  reg                               expl_exp_bad;
+  wire    [        EXPL_FIELDS-1:0] expl_exp_over;
+  wire                              expl_exp_bad;
   wire    [            COUNT_W-1:0] seg_count         [   0:SEGMENTS-1];
 
   // Stage 1
@@ -139,7 +142,6 @@ module mrm_seq_validate #(
   reg     [           SEGMENTS-1:0] seg_bad;
 
   integer                           segment;
-  integer                           expl_index;
 
   assign spacing = desc[MRM_D_SPACING_LSB+:MRM_D_SPACING_W];
   assign nseg = desc[MRM_D_NSEG_LSB+:MRM_D_NSEG_W];
@@ -174,6 +176,7 @@ module mrm_seq_validate #(
   assign slf_frac = desc[MRM_D_SLF_FRAC_LSB+:MRM_D_SLF_FRAC_W];
   assign narrow_min = desc[MRM_D_NARROW_MIN_LSB+:MRM_D_NARROW_MIN_W];
   assign narrow_frac = desc[MRM_D_NARROW_FRAC_LSB+:MRM_D_NARROW_FRAC_W];
+  assign thr_factor = desc[MRM_D_THR_FACTOR_LSB+:MRM_D_THR_FACTOR_W];
 
   // Pick the exponents of the coded energies
   genvar expl;
@@ -187,12 +190,14 @@ module mrm_seq_validate #(
   assign coh_min_exp = coh_min[COH_EXP_LSB+:CODE_EXP_W];
   assign narrow_min_exp = narrow_min[COH_EXP_LSB+:CODE_EXP_W];
 
-  always @(*) begin
-    expl_exp_bad = (uex_thr_exp > EXPL_EXP_MAX);
-    for (expl_index = 0; expl_index < EXPL_FIELDS; expl_index = expl_index + 1) begin
-      expl_exp_bad = expl_exp_bad || (expl_exp[expl_index] > EXPL_EXP_MAX);
+  // Flag coded energies past their exponent limit
+  generate
+    for (expl = 0; expl < EXPL_FIELDS; expl = expl + 1) begin : g_expl_over
+      assign expl_exp_over[expl] = (expl_exp[expl] > EXPL_EXP_MAX);
     end
-  end
+  endgenerate
+
+  assign expl_exp_bad = (uex_thr_exp > EXPL_EXP_MAX) || (|expl_exp_over);
 
   // Count the checked pulses, every used segment but the placing one
   assign seg_count[0] = place ? {COUNT_W{1'b0}} : {2'b00, seg_len[0]};
@@ -298,7 +303,7 @@ module mrm_seq_validate #(
             ((VERIFY != 0) && ((alias_depth != {MRM_D_ALIAS_DEPTH_W{1'b0}}) ||
              (slf_frac != {MRM_D_SLF_FRAC_W{1'b0}}) || (coh_min == {MRM_D_COH_MIN_W{1'b0}}) ||
              (narrow_frac != {MRM_D_NARROW_FRAC_W{1'b0}}))) ||
-            ((VERIFY == 0) && (alias_depth > DEPTH_MAX)));
+            ((VERIFY == 0) && ((alias_depth > DEPTH_MAX) || (thr_factor < THR_FACTOR_SPAN_MIN))));
         depth_check_s1 <= span_en && (VERIFY == 0);
         alias_depth_s1 <= alias_depth;
         count_pair_s1[0] <= seg_count[0] + seg_count[1];

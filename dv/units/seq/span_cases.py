@@ -30,7 +30,7 @@ def base_desc(verify):
     """A descriptor that passes every rule, with the span check on."""
     desc = {name: 0 for name in fd.DESC_FIELDS}
     desc.update({"SPACING": 1, "NSEG": 0, "SEG_LEN0": 1024, "WINDOW": 512, "STS_OFFSET": 100,
-                 "MF_SHIFT": 4, "FP_SHIFT": 4, "NF_LOG2": 5, "PLACE_LAG": 100,
+                 "MF_SHIFT": 4, "FP_SHIFT": 4, "NF_LOG2": 5, "PLACE_LAG": 100, "THR_FACTOR": 0xC0,
                  "PRE_OFFSET": 12, "EARLY_SPAN": 4, "EARLY_EN": 1, "TAG": 0,
                  "SPAN_EN": 1, "CHK_SPAN": 4, "PRE_SPAN": 10, "PRE_SCALE": 4,
                  "UEX_REL": 8, "UEX_GAIN": 16, "UEX_THR": code(100, 5, 11),
@@ -90,9 +90,13 @@ def rule_cases(verify):
             ("verify_coh_min_1", {"COH_MIN": 1}),
             ("verify_narrow_frac_1", {"NARROW_FRAC": 1, "NARROW_MIN": 1}),
             ("verify_short", {"SEG_LEN0": 64}),
+            ("verify_thr_factor_0", {"THR_FACTOR": 0}),
         ]
     else:
         cases += [
+            ("thr_factor_0", {"THR_FACTOR": 0}),
+            ("thr_factor_15", {"THR_FACTOR": 15}),
+            ("thr_factor_16", {"THR_FACTOR": 16}),
             ("depth_8", {"ALIAS_DEPTH": 8}),
             ("depth_9", {"ALIAS_DEPTH": 9}),
             ("depth_15", {"ALIAS_DEPTH": 15}),
