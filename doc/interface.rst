@@ -618,6 +618,8 @@ these holds:
   that of COH_MIN or NARROW_MIN is above 24.
 * NARROW_FRAC is not 0 while NARROW_MIN is 0.
 * In the inline build, ALIAS_DEPTH is above 8 or above N / 16 rounded down.
+* In the inline build, THR_FACTOR is below 16. THR is then never below FLOOR,
+  so every term of TAIL is positive.
 * In the verify build, ALIAS_DEPTH, SLF_FRAC or NARROW_FRAC is not 0, or
   COH_MIN is 0.
 * An MF tap outside taps 6 to 9 of the generation that the job records at
