@@ -431,6 +431,16 @@ def _span_channels(sc):
                    true_drift=channel.ppm_fields(ppm)[0]),
              lambda rec, info, kwargs: rec.get("STATUS") == fd.ST_OK, 1)
 
+    # Repeat it at spacing 4, where the model has given PRE on this frame
+    desc = span_job(0, [4096] * 4, MET_ADDR=MET_BASE + 0x1800, SEED=0x72180, TAG=0x7210)
+    desc.update({"DRIFT": drift, "NCO_INC": inc})
+    host_job(desc, sc.taps)
+    run_span(sc, "+6 dB path 2 samples later, 60 ppb residual, N 16384, spacing 4, UEX_REL %d" %
+             desc["UEX_REL"], desc,
+             fixed(snr_db=5.0, ppm=ppm, path_lag=100.0, profile=strong,
+                   true_drift=channel.ppm_fields(ppm)[0]),
+             lambda rec, info, kwargs: rec.get("STATUS") == fd.ST_OK, 1)
+
     # Leave the floor lags exactly zero, with the noise estimate of a working modem
     # and with an estimate of zero
     base = default_desc(SPACING=2, WINDOW=256, SEG_LEN0=128, FP_SHIFT=2, DC_EN=0, NF_LOG2=3,
