@@ -894,10 +894,12 @@ MARGIN_DB, and pe_noise below is that value.
    * - SPAN_EN
      - 1
    * - CHK_SPAN, PRE_SPAN
-     - 4 and 10
+     - 4, and 10 or PRE_OFFSET when that is smaller
    * - EXPL_0 to EXPL_4, EXPL_PRE
      - ``(N - 1 - 2 D) pe_noise``, because the coherent sum and each of the
-       2 D alias lags already carry one pe_noise of noise
+       2 D alias lags already carry one pe_noise of noise. In the verify
+       build add your own alias, tail and timing terms of each lag (see
+       Verify build below), or legitimate multipath frames fail.
    * - UEX_THR
      - ``UEX_K sqrt(N) pe_noise``
    * - PRE_SCALE

@@ -563,14 +563,15 @@ def span_fields(desc, count, noise, policy, duration=0, verify=False):
     allowed = count * policy["OVC_RATE"] / 1024.0
     over_max = int(math.ceil(allowed + 3.0 * math.sqrt(allowed))) if policy["OVC_RATE"] else 0
 
-    # Take out the noise that the coherent sum and every alias lag carry as well
+    # Take out the noise that the coherent sum and every alias lag carry as well. The
+    # earlier lags stop at PRE_OFFSET, because a longer PRE_SPAN is INVALID.
     expl = core.expl_encode((count - 1 - 2 * depth) * noise)
     thr = core.expl_encode(policy["UEX_K"] * root * noise)
     scale = int(round(4.0 * policy["PRE_K"] / policy["UEX_K"]))
     out = {
         "SPAN_EN": 1,
         "CHK_SPAN": policy["CHK_SPAN"],
-        "PRE_SPAN": policy["PRE_SPAN"],
+        "PRE_SPAN": min(policy["PRE_SPAN"], desc.get("PRE_OFFSET", policy["PRE_SPAN"])),
         "PRE_SCALE": min(max(scale, 1), 15),
         "ALIAS_DEPTH": depth,
         "SIDELOBE": policy["SIDELOBE"],
