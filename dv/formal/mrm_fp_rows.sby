@@ -22,13 +22,14 @@ prove: abc pdr
 reach: smtbmc yices
 
 [script]
-read_slang -Iinclude -Ifp --top mrm_fp_rows_formal --blackboxed-module mrm_fp_energy --blackboxed-module mrm_ram_1r1w --blackboxed-module mrm_fp_floor --blackboxed-module mrm_fp_peak --blackboxed-module mrm_fp_edge --blackboxed-module mrm_fp_fit --blackboxed-module mrm_fp_tpl fakeram7_128x64.v fakeram7_2048x39.v fakeram7_256x256.v fakeram7_256x32.v fakeram7_256x34.v fakeram7_64x21.v fakeram7_64x25.v fakeram7_64x256.v fakeram7_64x28.v fakeregfile_128x64.v fakeregfile_32x46.v fakeregfile_64x64.v mrm_sim_regfile.v mrm_sim_sram.v mrm_fp_energy.v mrm_ram_tiles.v mrm_ram_1r1w.v mrm_fp_floor.v mrm_fp_peak.v mrm_fp_search.v mrm_fp_edge.v mrm_fp_divider.v mrm_fp_fit.v mrm_fp_tpl.v mrm_fp_reader.v mrm_fp.v mrm_fp_rows_formal.sv
+read_slang -Iinclude -Ifp --top mrm_fp_rows_formal --blackboxed-module mrm_fp_energy --blackboxed-module mrm_ram_1r1w --blackboxed-module mrm_fp_floor --blackboxed-module mrm_fp_peak --blackboxed-module mrm_fp_edge --blackboxed-module mrm_fp_fit --blackboxed-module mrm_fp_tpl fakeram7_128x64.v fakeram7_2048x39.v fakeram7_256x256.v fakeram7_256x32.v fakeram7_256x34.v fakeram7_64x21.v fakeram7_64x25.v fakeram7_64x256.v fakeram7_64x28.v fakeregfile_128x64.v fakeregfile_32x46.v fakeregfile_64x64.v mrm_sim_regfile.v mrm_sim_sram.v mrm_fp_energy.v mrm_ram_tiles.v mrm_ram_1r1w.v mrm_fp_floor.v mrm_fp_peak.v mrm_fp_search.v mrm_fp_edge.v mrm_fp_divider.v mrm_fp_fit.v mrm_fp_tpl.v mrm_fp_reader.v mrm_fifo.v mrm_fp_span.v mrm_fp.v mrm_fp_rows_formal.sv
 cutpoint -blackbox
 prep -top mrm_fp_rows_formal
 
 [files]
 include/mrm_defs.vh ../../rtl/include/mrm_defs.vh
 include/mrm_ram_macros.vh ../../rtl/include/mrm_ram_macros.vh
+include/mrm_span_defs.vh ../../rtl/include/mrm_span_defs.vh
 fp/mrm_fp_defs.vh ../../rtl/fp/mrm_fp_defs.vh
 ../../rtl/common/macros_sim/fakeram7_128x64.v
 ../../rtl/common/macros_sim/fakeram7_2048x39.v
@@ -55,5 +56,7 @@ fp/mrm_fp_defs.vh ../../rtl/fp/mrm_fp_defs.vh
 ../../rtl/fp/mrm_fp_fit.v
 ../../rtl/fp/mrm_fp_tpl.v
 ../../rtl/fp/mrm_fp_reader.v
+../../rtl/common/mrm_fifo.v
+../../rtl/fp/mrm_fp_span.v
 ../../rtl/fp/mrm_fp.v
 mrm_fp_rows_formal.sv
