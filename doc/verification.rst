@@ -36,9 +36,10 @@ The model lives in ``dv/model`` and needs Python 3.11 with NumPy and the
      - Pulse shape, multipath, clock offset, noise, ADC, attacks
    * - ``floatref``
      - Floating-point twin of the same algorithm for the timestamp study
-   * - ``vectors``
+   * - ``vectors``, ``span_vectors``
      - Test scenarios, each written as a register program, ADC replay
-       files and expected memory words
+       files and expected memory words (``span_vectors`` holds those of
+       the span check)
    * - ``selftest``
      - Checks of the model against independent computations
    * - ``rates``, ``ts_accuracy``
@@ -337,6 +338,21 @@ run like any other test.
      - The in-phase neighbour share of one path above NARROW_FRAC / 16,
        the bit-exact decision against floating point, the field placement
        and validation, and SPAN clear on the frames
+   * - ``model_span_cases``
+     - Model only, the span check's corner cases: a weak first path 2
+       samples ahead of a path 8 dB stronger, a dense tail of weak paths
+       33 to 199 samples after the first at spacing 4, a -3 dB path past
+       the tested reach, a +6 dB path 2 samples late at the 60 ppb residual
+       bound, the generator's delayed copies, a zero noise estimate,
+       attackers at +20 and +28 dB that clip the ADC, equal residuals and
+       64-pulse frames at every spacing
+     - Legitimate frames pass and no attacked frame passes 1 m ahead, the
+       host's depth rule, a zero estimate raised to the noise floor and
+       valid in both builds, JITTER of equal residuals zero, RECIP of
+       N = 64 within 16 bits, and placement from one 64-pulse segment
+       INVALID. The test is listed in ``dv/known_issues.txt``, because the
+       dense tail of design review row T2 fails SPAN and PRE on legitimate
+       frames
    * - ``model_verify_span``
      - Model only, the verify build's span check: a noise-free single-path
        CIR correlated by hand, the frame of design review row Q4 (N =
@@ -394,7 +410,10 @@ run like any other test.
        CNT_IN_JOB
    * - ``top_random40``
      - 40 frames with random spacing, segments, gaps, window, drift, DC
-       window, placement, blocks, SNR and attacks
+       window, placement, blocks, SNR and attacks. The span fields are
+       drawn from a generator of their own, so the frames stay as they
+       were. The span check is off in about a quarter of the jobs and at
+       the host policy or at random legal values in the rest
      - Every record and block bit-exact, mismatches listed per frame,
        CNT_FRAMES and CNT_SAT
    * - ``top_reset_mid_frame``
@@ -445,7 +464,8 @@ run like any other test.
    * - ``top_latency_sweep``
      - 60 back-to-back jobs with AXI backpressure over spacing, W, one or
        four segments, PLACE, blocks on and off, and the checker base at
-       W - 64 with SB_SPAN 15 and 1,023
+       W - 64 with SB_SPAN 15 and 1,023. The span check is on at its most
+       tested lags and the largest depth that N allows
      - Verdict latency of each; the worst is printed
    * - ``model_ts_accuracy``, ``model_ts_accuracy_seed8``,
        ``model_ts_accuracy_seed9``
@@ -454,9 +474,15 @@ run like any other test.
      - Timestamp target
    * - ``model_rates``
      - 500 frames of each target attack and 500 legitimate frames across
-       configurations, seed set 12
+       configurations, seed set 12, inline build, with the shipped checker
+       and the span check at the host policy
      - No more false alarms or misses than the committed model gave on the
-       same frames (a regression check; ``make rates`` decides the targets)
+       same frames (a regression check of the span check; ``make rates``
+       decides the targets)
+   * - ``model_rates_no_span``
+     - The same frames with the span check off and all 16 MF taps, so only
+       the tests at F decide
+     - The same regression for the tests at F alone
    * - ``model_rates_selftest``
      - Hand-made attacked frames for each counting condition, the 95%
        intervals against textbook values, the far-path, carrier-error and
@@ -514,8 +540,9 @@ into an ordinary frame unnoticed. Fields not named are those of the host policy 
        verdict latency against 2,048 cycles
    * - ``top_latency_sweep_fp``
      - The grid of ``top_latency_sweep`` with PK_LOG2 = 1 and
-       SB_SPAN = 1,023 on every job, the checker base at W - 64, and a
-       first path near lag 21 with the peak at W - 22
+       SB_SPAN = 1,023 on every job, the checker base at W - 64, a first
+       path near lag 21 with the peak at W - 22, and the span check on as
+       in ``top_latency_sweep``
      - Verdict latency of each of the 60 jobs, records and blocks
        bit-exact
    * - ``top_record_saturation``
@@ -565,7 +592,81 @@ and 1,093 cycles at spacing 16 with either PK_LOG2. The worst latency of
 segments, PLACE = 0 and a checker base of 960, the same as
 ``top_latency_sweep``. The first 48 jobs of the two sweeps replay the
 same frames, and on them PK_LOG2 = 1 and SB_SPAN = 1,023 add at most
-8 cycles.
+8 cycles. These latencies were measured before the sweeps ran the span
+check (see Top-level results).
+
+Span check scenarios
+~~~~~~~~~~~~~~~~~~~~
+
+The span check has scenarios of its own in both builds, written in
+``dv/model/span_vectors.py`` and ``dv/model/span_verify_vectors.py``. Each
+scenario commits MF taps 6 to 9 only, as the span check requires, and sets
+the span fields by the host policy of the user guide unless a case needs
+other values. A case that must show a verdict is drawn until the model's
+record of the frame meets its condition, and the generator stops when no
+draw does or when the replayed frame gives another record. It also stops
+when no frame of the scenario sets the reason bits named below, so a
+change of the model cannot turn these cases into ordinary frames
+unnoticed. Every record and metrics word, the span beats included, is
+compared with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checked
+   * - ``top_span_attacks``
+     - Cicada and every early-detect/late-commit variant of
+       ``top_attack_variants``, with the span check on
+     - Bit-exact, SPAN and PRE each set by some frame
+   * - ``top_span_review``
+     - A late twin moved back onto the true path with a raised commit,
+       sidelobes of delayed true-polarity copies ahead of a -5 dB path
+       (N = 128, spacing 4), the generator's delayed-copy attack with
+       copies past the alias depth (N = 64, spacing 8), a legitimate first
+       path with a stronger class path 16 samples later, a +11 dB path
+       aliased onto a +5 dB first path at spacing 4 and depth 8, and 64
+       pulses at spacing 4 with a strong ghost
+     - Bit-exact, SPAN, PRE and WEAK each set by some frame
+   * - ``top_span_channels``
+     - A -3 dB path 72 samples later at N = 4,096 and spacing 4, a +6 dB
+       path 2 samples after the first with a 60 ppb carrier residual at
+       N = 16,384 (spacing 8 and spacing 4), and floor lags exactly zero
+       under the span fields of a working modem's noise estimate and of an
+       estimate of zero, with AXI backpressure
+     - Bit-exact, every frame with status OK. Status OK does not mean PASS,
+       and the model gives PRE on the residual frame at spacing 4. If the
+       fields from the zero estimate fail validation, that job is run as an
+       INVALID record instead
+   * - ``top_span_lags``
+     - F + CHK_SPAN at checked lag 63 and one lag past it, on an attacked
+       and on a legitimate frame, F five lags after the checker base with
+       PRE_SPAN = 10, the width test on a single path at PK_LOG2 = 1 with
+       each neighbour left out in turn, and a raised commit that leaves a
+       narrow first path
+     - Bit-exact, SPAN and OUTSIDE each set by some frame
+   * - ``top_span_invalid``
+     - A span job while taps outside 6 to 9 are active, then every
+       validation rule of the span fields once, then jobs at the legal
+       limit of each bounded field
+     - INVALID records, then the jobs at the limits bit-exact
+   * - ``top_span_zeroize``
+     - Zeroize of another slot, then of the running span job's slot in
+       mid-frame, then a clean job
+     - KEY_STATUS, the ZEROIZED record, next job bit-exact
+   * - ``top_span_reset``
+     - Reset in mid-frame and 1,300 cycles after the last pulse, while the
+       first path and the checker finish, each followed by register reads
+       from the first cycle after reset and a clean span job
+     - Reset values, next job bit-exact
+
+The random and sweep scenarios of both builds (``top_random40``,
+``top_verify_random40``, ``top_latency_sweep``, ``top_latency_sweep_fp``
+and ``top_verify_latency_sweep``) also run the span check, as their rows
+state. ``run_top.py`` prints ALIAS_DEPTH, PRE_SPAN and CHK_SPAN with the
+configuration of every job that has the span check on. The verify
+scenarios are listed with the verify build testbench below.
 
 Correlator write-back spacing test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -695,6 +796,15 @@ to their boundaries from the model's metrics of that job.
    * - ``chk_random_1`` to ``chk_random_3``
      - Four jobs each with random spacing, W, one to three segments,
        attacks and noise correction
+   * - ``chk_span_verify_jobs``
+     - DELAY_EN = 0 with span fields that pass the verify build's
+       validation, at spacings 4, 8 and 16, three of the jobs with
+       PRE_OFFSET of 59 to 63 so that the span check meets the OUTSIDE rule
+       past lag 63
+   * - ``chk_span_outside_jobs``
+     - Inline jobs whose tested lags pass lag 63 (F at 60 to 63 from the
+       base with CHK_SPAN 4 down to 1), a NO_PATH job and a job whose F
+       lies outside the checked lags
 
 Every job that completes is checked for one ``chk_done`` pulse and for its
 ten record fields against the model, once at ``chk_done`` and again after
@@ -703,6 +813,14 @@ ended job must give neither ``chk_done`` nor ``chk_overrun``. Each job prints
 its comparisons and mismatches, and the test ends with the count of fields
 compared with the model and of mismatches before TEST PASSED or TEST FAILED.
 A test that compares no field fails.
+
+The span fields of every job are packed by the model's own field table,
+and the testbench reads the span beats after the 128 metrics beats with
+the same random gaps. Only the two ``chk_span_`` jobs tests turn the span
+check on, with ALIAS_DEPTH = 0. Every job of ``chk_span_outside_jobs`` is
+built to meet the OUTSIDE rule or to have no path, so below the top level
+the alias engine and the polarity sums run inside the checker in no test,
+and only their own unit tests and the top-level tests run them.
 
 For a NO_PATH job, ``chk_n`` is compared with the number of checked
 pulses, ``chk_base`` with the base and the other fields with zero, because
@@ -718,6 +836,8 @@ a separate Python reference in ``dv/units/chk`` gave the expected values.
 The two also agreed on seeds 4 to 43 of the random scenario and on seeds 2
 to 4 of ``outside``, ``efloor``, ``place1``, ``noise``, ``noise_max`` and
 ``zero_block``, a comparison that was run once and is not in the suite.
+These counts were taken before the span check and its two jobs tests were
+added.
 
 The 35 rows of ``dv/mutants/mutants.tsv`` whose test is a ``chk_`` test
 were run with the model's expected values (``make mutants MUTANT_JOBS=2
@@ -740,8 +860,11 @@ except in one directed job. The testbench sends checked events four to
 eight cycles apart (four in 30% of them), unchecked ones every cycle in 30%
 of them and otherwise with gaps of one to five cycles. It sets the unused
 event bits at random and changes ``spacing`` and ``alias_depth`` after the
-job start. After ``done`` it reads all 256 addresses from a random first
-one, holes included, and compares ``rd_data`` and ``rd_mirror``.
+job start. After ``done`` it checks the flat outputs ``pair_sums`` and
+``corr_sums`` at all 256 read addresses of the model's layout, from a random
+first one and holes included, and each correlation sum C(d) together with
+its mirror C(-d). Every sum must be zero in reset and in the cycle after a
+job end.
 
 .. list-table::
    :header-rows: 1
@@ -780,11 +903,13 @@ and hold it until the job end, and ``done`` must fall in the cycle after
 the job end. The next job starts in the cycle after the job end, except
 that after every other ended job the testbench first checks for 42 cycles
 that ``done`` stays low. Where a read follows a reset, every address must
-read zero. All seven tests pass (``make test JOBS=3 TESTS='chk_pairs_*'``).
-Seeds 2 to 11 of the ``random``, ``back``, ``reset``, ``gap``, ``short`` and
-``slip`` cases, with the same seed for the testbench, also passed in a run
-outside the suite. The longest time from the last
-event to ``done`` is 72 cycles in every test.
+read zero. All seven tests passed (``make test JOBS=3
+TESTS='chk_pairs_*'``). Seeds 2 to 11 of the ``random``, ``back``,
+``reset``, ``gap``, ``short`` and ``slip`` cases, with the same seed for
+the testbench, also passed in a run outside the suite. The longest time
+from the last event to ``done`` was 72 cycles in every test. Note that
+these results were recorded while the unit still had its read port, before
+it was connected in the checker with flat outputs.
 
 Planted faults, each applied to a copy of the unit and run against the
 tests named, were all caught: the exact-partner compare forced true
@@ -803,6 +928,230 @@ phase (``random``, ``short``, ``back``, by ``a_done_complete``). A
 testbench copy that sends checked events one or two cycles apart stops at
 ``a_checked_pace``. These faults are not rows of
 ``dv/mutants/mutants.tsv``.
+
+Span check unit tests
+~~~~~~~~~~~~~~~~~~~~~
+
+Each unit of the span check has its own testbench, and the expected values
+come from the reference model unless stated. The lag results, alias
+results and residual sums that a unit takes from its neighbours are
+driven by the testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checked
+   * - ``sched_jitter``
+     - ``mrm_sched_tb`` on the build of ``sched_unit``, with directed and
+       random jobs from ``dv/units/sched/jitter_cases.py``
+     - S1 and S2 of the pulse residuals over the checked pulses against
+       the testbench's own sums, as in every ``sched_unit`` job, and those
+       against ``core.pulse_positions``, no valid sums after a job that
+       ended early, and no sums of the previous job left valid after a
+       start
+   * - ``fp_span``
+     - ``mrm_fp`` in ``mrm_fp_span_tb`` with generated CIRs (a path and
+       its copies on the residue class under a noise floor) and row reads
+       answered after a fixed latency with DMA answers between. The cases
+       are the full window at the largest depth and span, the smallest
+       window, first paths at the window's ends, class lags at exactly W
+       and at -1, short and long stalls, SPAN_EN clear and no path, job
+       ends in the scan and in the stream, a reset in mid-stream,
+       back-to-back jobs, previous-segment placement, THR below FLOOR,
+       clamped amplitudes and 24 random CIRs
+     - Every span beat (first, last, end, inside, class amplitudes, tail
+       and slope) against the model by ``dv/units/fp/check_span.py``, row
+       reads only inside a job with ``fp_busy`` high and never in the
+       placement pass, outputs cleared in reset and silent after a job
+       end, and the last beat within 512 cycles of ``fp_done``, which
+       leaves the checker's span arithmetic inside the 2,048-cycle verdict
+       limit
+   * - ``chk_mul_random``
+     - ``mrm_chk_mul`` at seven operand width pairs from 5 x 2 to 72 x 16,
+       signed and unsigned, and ``mrm_chk_dot`` at four, random operands
+       for 40,000 cycles, with a reset in mid-traffic and one held for
+       two cycles
+     - Every product and dot product against the simulator's own
+       arithmetic. A harness that checks fewer than 1,000 products fails
+   * - ``chk_alias_*``
+     - ``mrm_chk_alias`` alone. ``dv/units/chk_alias/alias_vectors.py``
+       gives each job's values, C(d) and the pair sums R as the polarity
+       sums unit lays them out, then the class amplitudes of every tested
+       lag
+     - ALIAS, slope and centre energy of every lag in stream order
+       against ``remove_sidelobes``, ``class_alias``, ``per_pulse`` and
+       ``recip_field``, or ``inline_alias`` for jobs built from a CIR, every
+       result within its bound of the job's last beat, and nothing out
+       after a dropped job
+   * - ``chk_span_*``, ``chk_span_verify_*``
+     - ``mrm_chk_span`` with its lag datapath, RECIP and JITTER units.
+       ``dv/units/chk_span/span_vectors.py`` gives the lag values, ALIAS,
+       SLOPE and residual sums, and the testbench answers the lag port and
+       streams the alias results with random gaps. The verify tests build
+       the unit with ALIAS_EN = 0
+     - RECIP, the bit length of N, OUTSIDE, the SPAN, PRE and WEAK reason
+       bits, the span beat count and every span beat against
+       ``recip_field``, ``jitter_field``, ``checker_span``,
+       ``weak_first_path``, ``narrow_peak`` and ``span_beats``, and JITTER
+       in the inline build when the check runs. Some jobs are aborted part
+       way and then run again whole
+   * - ``seq_unit``, ``seq_unit_seed3``, ``seq_unit_verify``
+     - One descriptor for each rule of the span fields on each side of its
+       boundary, from ``dv/units/seq/span_cases.py``, pushed on a committed
+       tap set, some in the first cycle of a tap build, with uncommitted
+       tap writes after every commit
+     - INVALID exactly where the model's validation gives it. Because tap
+       writes follow every commit, a job that took the reach of the
+       written taps instead of the committed ones fails
+   * - ``dma_full_lat1``, ``dma_full_lat3``, ``dma_small``
+     - Metrics blocks with none up to 16 span beats after the 128 metrics
+       beats
+     - Every beat of the block written and none read past its length. The
+       scoreboard fails the test unless it saw blocks with span beats and
+       blocks of 144 beats
+
+The cases of the alias engine tests are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``chk_alias_random``, ``chk_alias_random_2``
+     - 60 random jobs on seeds 1 and 2
+   * - ``chk_alias_edges``
+     - Four jobs at every depth with a window edge cutting off either end
+       of the inside mask
+   * - ``chk_alias_clamp``
+     - Clamped terms at every depth, at FP_SHIFT = 10 and past the
+       validation limit of 10, where terms outgrow their fields and the
+       engine must flag them
+   * - ``chk_alias_real``
+     - Two jobs at every depth from a random CIR and a real polarity
+       sequence with a gap and a slip
+   * - ``chk_alias_timing``
+     - D = 8 with 15 lags and the stream at full rate, the latency from the
+       last beat to the last result measured against its bound
+   * - ``chk_alias_stall``, ``chk_alias_back``
+     - Stalls of 30 to 90 cycles, and back-to-back jobs 0 to 5 cycles apart
+   * - ``chk_alias_abort``, ``chk_alias_reset``
+     - A job dropped or reset at a random beat, each followed by a clean
+       job
+   * - ``chk_alias_small``
+     - 40 jobs with small values
+
+The cases of the span check tests, in both builds, are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+   * - ``random``
+     - 40 random cases mixed with a few of each edge case below, and a
+       width test at lag 30 with a strong later neighbour followed by one at
+       lag 63, which has none, so a neighbour kept from the first case
+       would change the second
+   * - ``boundary``
+     - U exactly at its limit and one unit either side of it at every
+       tested lag
+   * - ``cut``
+     - Every PRE_SPAN with F at, just below and just past the checker base
+   * - ``spans``
+     - Every pair of CHK_SPAN and PRE_SPAN
+   * - ``overflow``
+     - ALIAS at its 80-bit extremes or flagged as too wide (inline), and E
+       and T at their extremes (verify)
+   * - ``outside``
+     - F + CHK_SPAN at, and one and more lags past, lag 63
+   * - ``weak``
+     - \|T(F)\|^2 just below, at and just above the COH_MIN limit, and the
+       centre energy at the SLF_FRAC limit
+   * - ``narrow``
+     - An in-phase neighbour at the NARROW_FRAC limit, with F at 0, 1, 31
+       and at the end of the checker's lags, and the stale-neighbour pair of
+       ``random``
+   * - ``jitter``
+     - Residual sums at five scales from 1 to 2^29
+
+The margin beat of a lag whose ALIAS is too wide for its 80 bits is left
+out of the comparison. Such a lag fails in the RTL as in the model, but the
+RTL forms its margin from the 80-bit ALIAS that the alias engine carries,
+so the beat differs from the model's. ``dv/known_issues.txt`` records this.
+
+The bound checkers below come with the span check. They run in every unit
+test that builds their unit and in every top-level test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Assertions
+   * - ``mrm_chk_span_checker``
+     - Outputs quiet in reset and known after it, an alias result taken
+       only when ready, no start while a check runs, at most the bounded
+       number of lag items in flight and no result without one, one-cycle
+       ``done`` within its bound of the last lag, idle after an abort,
+       results held until the next job, the span beat count in range, and
+       no span result with OUTSIDE. Cover properties for OUTSIDE, all
+       three span reason bits at once and an abort while busy
+   * - ``mrm_chk_span_lag_checker``
+     - U and LIMIT always fit their 84 bits (``a_u_fits``,
+       ``a_limit_fits``)
+   * - ``mrm_chk_span_path_checker``
+     - The alias result queue never full when a result arrives, the alias
+       engine started once a job, and no span beat taken before it starts
+   * - ``mrm_chk_alias_checker``
+     - The count length of N, the polarity sums within N, no ready
+       without a job, FIRST and LAST on the right beats, valid held until
+       taken, the amplitude buffers, lag ring and holds never overfilled,
+       each pass started only with room or work, results in order and
+       never just after a start or abort, and a bound on the cycles
+       without a result while lags are held. Four cover properties: both
+       amplitude buffers full with a beat offered, every hold in use, and
+       each pass started in the last cycle of the one before
+   * - ``mrm_chk_pairs_checker``
+     - Outputs quiet in reset and known after it, a legal depth, events only
+       inside a job, the pace of checked events and anchors, the job size
+       and history bound, ``done`` within its bound, complete and held, the
+       final counts, sums cleared at a job start and every pair and
+       correlation sum within range
+   * - ``mrm_fp_span_checker``
+     - The stream quiet in reset, valid held and data stable while
+       stalled, FIRST and LAST on the right beats of each lag, END only on
+       the last beat of the last lag and no beat after it, no slot issued
+       before its lag and sums or during the scan, no push into a full tag,
+       beat or lag FIFO, every last beat with its lag word, and bounds on
+       the reserved lags and beats and the reads in flight. Cover
+       properties for a stall, a full FIFO and an end
+
+These checkers of the existing units gained span rules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - New assertions
+   * - ``mrm_sched_checker``
+     - The residual sums hold once final (``a_jit_hold``), stay within
+       the bounds that N residuals of at most half a sample allow
+       (``a_jit_bound``), and S1^2 never exceeds N S2 (``a_jit_spread``)
+   * - ``mrm_seq_checker``
+     - REASON bits 9 to 7 and span beats only with status OK
+       (``a_span_status_ok``), the span beat count in range
+       (``a_span_beats_range``), and PASS only with all ten REASON bits
+       clear (``a_pass_needs_no_reason``)
+   * - ``mrm_fp_checker``
+     - Every row read with ``fp_busy`` high, the final pass's reader and
+       the span pass never reading together, and ``fp_done`` once the final
+       pass's reader is finished, because the span pass may still read the
+       CIR
+   * - ``mrm_dma_checker``
+     - A metrics block of 128 to 144 beats, every requested index below the
+       block's length, no metrics beat without a request and at most 8
+       outstanding requests
 
 Event buffer read-back
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1000,7 +1349,9 @@ the test when the port takes beats in two cycles in a row.
        to 1,024, drift to 40 ppm, Cicada and early-detect/late-commit
        attacks, EARLIEST across the 2^48 wrap, random TVALID gaps, repeated
        tags, dropped captures, orphan beats, tag jumps before binding and
-       after the span. At most 1,536 pulses a frame (4,096 in every tenth)
+       after the span. At most 1,536 pulses a frame (4,096 in every tenth).
+       The span fields are drawn as in ``top_random40``, by the verify
+       build's rules
      - Every record and metrics word, CNT_SAT, verdict latency, no snapshot
        written
    * - ``top_verify_sample_gap``
@@ -1018,7 +1369,8 @@ the test when the port takes beats in two cycles in a row.
        two cycles, AXI backpressure
      - No stall in the span, verdict latency, record and metrics
    * - ``top_verify_latency_sweep``
-     - Seven configurations over spacing, window and base at full rate
+     - Seven configurations over spacing, window and base at full rate,
+       with the span check on at its most tested lags
      - Verdict latency of each
    * - ``top_verify_long_gaps``
      - Four segments with gaps of up to 65,535 chips at +40 and -40 ppm
@@ -1048,6 +1400,36 @@ the test when the port takes beats in two cycles in a row.
        and a tag beat in the first cycle after reset
      - Reset values, the capture held until a job is armed, next job
        bit-exact
+   * - ``top_verify_span_attacks``
+     - Every attack kind and variant with the host's candidate on the
+       inline model's first path of the attacked frame, a candidate on the
+       sidelobes of delayed true-polarity copies, the frame of design
+       review row Q4 (commit-only attacker at +20 dB, candidate 5 samples
+       early) with its legitimate twin, the candidate on the true peak and
+       on noise lags below COH_MIN, a late twin moved back onto the true
+       path and the generator's delayed copies
+     - Records and metrics bit-exact, SPAN, PRE and WEAK each set by some
+       frame
+   * - ``top_verify_span_cases``
+     - F + CHK_SPAN at the last checked lag and one past it on an attacked
+       frame, a far path, a carrier 60 ppb off over 16,384 pulses and 64
+       pulses at spacing 4, streamed at one beat every two cycles, and a
+       noise-free frame with the floor and E at the candidate zero
+     - Records and metrics bit-exact, OUTSIDE and WEAK each set by some
+       frame
+   * - ``top_verify_span_invalid``
+     - A span job while taps outside 6 to 9 are active, every validation
+       rule of the span fields once, then jobs at the legal limits
+     - INVALID records, then the jobs at the limits bit-exact
+   * - ``top_verify_span_zeroize``
+     - Zeroize of another slot, then of the running span job's slot, then
+       a clean job
+     - ZEROIZED record (SAT_CNT not compared), next job bit-exact
+   * - ``top_verify_span_reset``
+     - Reset in mid-capture and 20 cycles after the last beat of the span,
+       while the checker finishes, each followed by accesses in the first
+       cycles after reset and a clean span job
+     - Reset values, next job bit-exact
 
 Functional coverage
 -------------------
@@ -1094,6 +1476,10 @@ block's. The covergroups are ``inline_job_cg`` in ``mrm_tb_top`` and
      - All
    * - ``cp_coherence`` to ``cp_no_path``
      - Each reason bit set (NO_PATH only in the inline build)
+     - All
+   * - ``cp_span``, ``cp_pre``, ``cp_weak``
+     - The span check's reason bits SPAN, PRE and WEAK (REASON bits 7 to 9)
+       set, in both builds
      - All
    * - ``x_spacing_window``
      - Spacing crossed with W
@@ -1147,6 +1533,14 @@ line or branch coverage, at nearly the plain speed. Run it after the code
 coverage and any ``TESTS=`` rerun, because it writes over the coverage
 files of the top-level tests. A later ``make coverage TESTS=<glob>`` would
 merge top-level files that have no line or branch points.
+
+The three span cover points were added with the span check, after the run
+below, so its bin counts do not include them and no coverage run on the RTL
+with the span check is recorded here. The span scenarios
+(``top_span_attacks``, ``top_span_review``, ``top_span_lags``,
+``top_verify_span_attacks`` and ``top_verify_span_cases``) are built so
+that the model sets these bits, as listed with the tests above. The
+include now samples REASON at its full ten bits.
 
 On the RTL of commit 350082a, ``make coverage COVERAGE_MODE=functional
 COVERAGE_JOBS=3`` ran the 72 top-level tests and their two testbench
@@ -1419,6 +1813,14 @@ cycles, and a row read is requested on the last group at the earliest, so
 its data arrives after the buffer has emptied. The ``fp_unit`` case above
 reaches it.
 
+The figures of this section were measured before the span check was
+added, so they cover neither its units (``mrm_chk_span`` and its lag
+datapath, ``mrm_chk_alias`` with its passes, ``mrm_chk_mul``,
+``mrm_chk_dot``, ``mrm_chk_pairs``, ``mrm_fp_span`` and
+``mrm_sched_jitter``) nor the ten cover properties that their checkers add
+(three in ``mrm_chk_span_checker``, three in ``mrm_fp_span_checker`` and
+four in ``mrm_chk_alias_checker``). ``make coverage`` measures both.
+
 Measured targets
 ----------------
 
@@ -1464,6 +1866,15 @@ first-path fields and the causal early-detect/late-commit model.
 ``make rates-full`` and ``make ts-full`` run the same measurements at up to
 16,384 pulses. The two missed detection targets are listed in
 ``dv/known_issues.txt``.
+
+The rate figures above were measured before the span check. Neither
+``make rates`` nor ``make rates-full`` has finished on the shipped checker
+with the span check, so neither rate target has been decided on it, and
+``dv/known_issues.txt`` says so. ``model_rates`` checks the span check
+against the counts of the committed model on 500 frames of each kind, and
+``model_rates_no_span`` checks the tests at F alone on the same frames.
+Their limits and the counts they were taken from are given in
+``dv/tests.txt``.
 
 The timestamp script compares TS_Q6 with the floating-point twin, in which
 nothing after the ADC is quantized and every first-path rule is the same,
@@ -1511,6 +1922,12 @@ On the verify build the 40 random frames of ``top_verify_random40`` match
 in every record and metrics word (2,384 words), and the worst latency is
 204 cycles, with the checker base at W - 64. The detection targets are
 missed (``make rates``) and listed in ``dv/known_issues.txt``.
+
+These figures were measured before the span check. The sweeps
+``top_latency_sweep``, ``top_latency_sweep_fp`` and
+``top_verify_latency_sweep`` now run it on every job at its most tested
+lags, so they measure the worst verdict latency with the span check on,
+and the architecture gives that figure with the span check's timing.
 
 Formal proofs
 -------------
@@ -3061,6 +3478,85 @@ edge at plus and minus 1/2048 sample and just beside it, where RESID_Q10 is
 m588 again after the new jobs. Before their removal the nine slang-rejected
 rows built in Verilator and survived, because each extra padding bit is cut
 off again.
+
+The span check rows
+~~~~~~~~~~~~~~~~~~~
+
+Rows m800 to m988 cover the lines that the span check added or changed.
+The summary table above holds only the rows from before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Lines
+     - Test
+   * - m800 to m835 (33 rows)
+     - ``mrm_chk_span``, ``mrm_chk_span_lag``, ``mrm_chk_span_mul``,
+       ``mrm_chk_recip``, ``mrm_chk_jitter`` and the span wiring of
+       ``mrm_chk``
+     - ``chk_span_random``, and ``chk_span_verify_jobs`` for the three rows
+       of ``mrm_chk.v``
+   * - m850 to m869 (18 rows)
+     - ``mrm_chk_alias`` with its side and form passes, ``mrm_chk_mul`` and
+       ``mrm_chk_dot``
+     - ``chk_alias_random``, and ``chk_mul_random`` for the multiplier and
+       the dot product
+   * - m900 to m918 (18 rows)
+     - ``mrm_fp_span`` and the span lines of ``mrm_fp.v`` and
+       ``mrm_fp_energy.v``
+     - ``fp_span``
+   * - m950 to m988 (38 rows)
+     - The span validation and THR_FACTOR rule of ``mrm_seq_validate``, the
+       span reason and beats of ``mrm_seq`` and ``mrm_seq_record``,
+       ``mrm_sched_jitter`` and its wiring in ``mrm_sched``, and the span
+       beats of ``mrm_dma``
+     - ``seq_unit`` (``seq_unit_verify`` for m954), ``sched_unit`` and
+       ``dma_small``
+
+m950 to m975 were drawn by ``scripts/mutants_draw.py`` over the lines
+that the span check changed in these units. m976 to m986 were written by
+hand on the new lines that the draw cannot reach (the committed tap reach,
+the span beat hand-off, the record's span reason, the checked pulse count
+and the residual magnitude), and m987 and m988 on the THR_FACTOR rule of
+inline span jobs and on the flags of the coded exponents.
+
+Fourteen rows carry a note. m956 is proved equivalent by a miter from
+reset (``dv/mutants/miter/m956.sv``), because the pair sum that it changes
+is read only once a span job has started, and that start loads it. m957,
+m965, m967, m970, m971 and m973 to m975 change the width of a zero padding
+or constant that the add, the product width or the slice width restores,
+and eqy proves them equivalent. m860 to m863 and m867 are open. Each
+changes the width of a constant in ``mrm_chk_alias`` that is extended or
+truncated back to the same value, so no test can tell it apart, and
+neither its miter nor the equiv and eqy methods finished in the time that
+its note gives.
+
+Three outcomes are recorded with the tests that were added for them. The
+width-test pair at lags 30 and 63 of ``chk_span_random`` kills m801, the
+class lags at exactly W and at -1 in ``fp_span`` kill m901, and the placed
+three-segment case of ``seq_unit``, in which the third segment alone lifts
+N to 128, kills m958, which survived the first run. m950 drops the last
+field from the flags of the coded exponents. On the loop that the
+reduction replaced, it read past the end of the exponent array, which
+simulation returns as zero, and it was neither killed nor proved. Its row
+carries no note, and its outcome on the new line is not recorded.
+
+``dv/mutants/last_run.tsv`` predates these rows and holds none of them,
+so the ``mutants`` test runs each of them that carries no note, together
+with every row of the units that the span check changed. To decide them
+yourself, run ``make mutants MUTANT_IDS="..."`` with the row ids.
+
+Some rows were removed. m814, m819 and m821 lost their lines when the
+residual spread's second copy of its held inputs and the width tests that
+U and LIMIT cannot fail were dropped, and m902 when TAIL and the slope
+moved to their own FIFO. m851 and m853, on generate loops of the dot
+product and the alias engine, left the table in the change that gave each
+one-hot select of the engine its own loop index, and m968 does not build.
+m099 left the table, because its line, the trailer's fixed metrics count,
+is gone. The rows of the checker, the first-path unit, the core frame, the
+sequencer, the DMA and the scheduler that the span check shifted moved
+with their text to their new lines.
 
 Gate-level simulation
 ---------------------
