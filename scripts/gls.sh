@@ -19,6 +19,14 @@ case $unit in
     args=""
     options=""
     ;;
+  mrm_ingress)
+    bench=dv/units/ingress/mrm_ingress_tb.sv
+    top=mrm_ingress_tb
+    args=""
+    # The netlist is the ADC front end at the default slice width, which is
+    # also the testbench's, so its parameter override has no pin to land on
+    options="-Wno-PINNOTFOUND"
+    ;;
   mrm_regs)
     bench=dv/units/regs/mrm_regs_tb.sv
     top=mrm_regs_tb
