@@ -11,7 +11,7 @@
 #   make synth     full-size synthesis and slow-corner timing of mrm_inline
 #   make pnr       OpenROAD flow on one top (PNR_PARAMS for reduced sizes)
 #   make pnr-units OpenROAD flow on each unit (UNITS=...) and the layout table
-#   make pnr-table table of the unit layouts already run
+#   make pnr-table table of the unit and hierarchical layouts already run
 #   make pnr-hier  OpenROAD flow on a unit's hard blocks and then the unit
 #                  with the blocks as macros (UNIT=..., PNR_PARAMS=...)
 #   make gls       unit testbench and reset from X on a routed unit (UNIT=...)
@@ -240,9 +240,21 @@ pnr-units:
 	test -z "$$failed" || { echo "pnr-units: FAIL,$$failed"; exit 1; }
 	@echo "pnr-units: PASS"
 
+# The table of the unit layouts, then one of each hierarchical layout
+PNR_HIER_UNITS ?= mrm_corr mrm_mf
+
 pnr-table:
 	@$(call need,$(PYTHON))
-	$(PYTHON) scripts/pnr_table.py --dir $(PNR_UNITS_DIR) $(UNITS)
+	@failed=""; \
+	$(PYTHON) scripts/pnr_table.py --dir $(PNR_UNITS_DIR) $(UNITS) || failed="$$failed units"; \
+	for unit in $(PNR_HIER_UNITS); do \
+	  blocks=$$(sed -n 's/^export BLOCKS *= *//p' syn/pnr/hier/$$unit/config.mk); \
+	  echo "pnr-table: $$unit with blocks $$blocks as macros, from $(PNR_HIER_DIR)/$$unit"; \
+	  $(PYTHON) scripts/pnr_table.py --dir $(PNR_HIER_DIR) --hier $$unit $$blocks || \
+	    failed="$$failed $$unit"; \
+	done; \
+	test -z "$$failed" || { echo "pnr-table: FAIL,$$failed"; exit 1; }
+	@echo "pnr-table: PASS"
 
 # A unit laid out with hard blocks has a config.mk in syn/pnr/hier/<unit>
 # that names its BLOCKS, and one in syn/pnr/hier/<unit>/<block> for each
@@ -281,7 +293,7 @@ pnr-hier:
 	test -n "$$blocks" || { echo "pnr-hier: FAIL, no BLOCKS in $$config/config.mk"; exit 1; }; \
 	block_cores=$$(( $(NUM_CORES) / $(PNR_BLOCK_JOBS) > 0 ? $(NUM_CORES) / $(PNR_BLOCK_JOBS) : 1 )); \
 	mkdir -p $$work; \
-	if [ "$$(cat $$work/params.txt 2>/dev/null)" != "$(PNR_PARAMS)" ]; then \
+	if [ ! -f $$work/params.txt ] || [ "$$(cat $$work/params.txt)" != "$(PNR_PARAMS)" ]; then \
 	  echo "$(RTL_COMMIT)" > $$work/rtl_commit.txt; \
 	  echo "$(PNR_PARAMS)" > $$work/params.txt; \
 	fi; \

@@ -130,6 +130,10 @@ def corner_slacks(path):
 def unit_row(base, unit, nickname=None, label=None):
     nickname = nickname or unit
     row = {"unit": label or unit}
+    # Show a design that has no work folder as not run, which is no pass
+    if not os.path.isdir(os.path.join(base, "logs", PLATFORM, nickname)):
+        row.update(commit="-", params="", memory=0.0, status="not run")
+        return row
     # A hierarchical layout records the commit of each design's own synthesis
     commit_path = os.path.join(base, f"{unit}.rtl_commit.txt")
     if not os.path.isfile(commit_path):

@@ -33,10 +33,16 @@ set_output_delay -min [expr {0.02 * $clock_period}] -clock clk -reference_pin $r
 # budgets follow the unit's flops: in mrm_corr the issue block's run is
 # driven straight from the run_q flop, and its ev_ready leaves the unit as
 # sch_c_ready, which the unit SDC gives 40% of the cycle outside.
+# The lane's shift is no feed-through, but it comes straight from the
+# matched filter's seq_desc port, so it gets that port's 40% and 2% for the
+# wire to the lane.
 set feed_through {
   mrm_corr_issue {
     input run 0.10
     output ev_ready 0.45
+  }
+  mrm_mf_lane {
+    input shift 0.42
   }
 }
 if {[dict exists $feed_through $::env(DESIGN_NAME)]} {

@@ -22,6 +22,20 @@ override export VERILOG_TOP_PARAMS =
 # default 1 um margin (PDN-0351)
 export CORE_MARGIN = 2
 
+# Leave routing room around the blocks. Over a block only M6 and M7 are
+# free, and at 35% with a 2 um halo the block pins and the unit's ports met
+# there and global routing overflowed on M6 (GRT-0116).
+export CORE_UTILIZATION = 20
+export MACRO_PLACE_HALO = 10 10
+
+export FASTROUTE_TCL = $(HIER_DIR)/unit_fastroute.tcl
+
+# Let global routing end with overflow and leave the decision to detailed
+# routing, whose DRC count the layout is judged by. The overflow is in the
+# open M6 and M7 over the blocks, which the detailed router can use.
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
+	-allow_congestion
+
 MACRO_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
 # Read each block's own model at each corner. The flow adds the blocks'
