@@ -141,6 +141,10 @@ def main():
         handle.write(rtlil)
     with open(stem + "_write.ys", "w", encoding="utf-8") as handle:
         handle.write(f"read_rtlil {stem}.il\n")
+        # Lower the cells that write_verilog can only give as instances of
+        # Yosys' own library, which the flow's slang reader does not know
+        handle.write("bwmuxmap\n")
+        handle.write("demuxmap\n")
         handle.write(f"write_verilog -noattr {out}.new\n")
     yosys(stem + "_write.ys", stem + "_write.log")
 
