@@ -1622,11 +1622,12 @@ ports with the same SDC on ideal clocks.
        +20.1 ps hold
    * - ``mrm_mf``
      - 81,233 after synthesis
-     - Not routed
-     - Not routed
-     - Not routed
-     - Not routed
-     - Stopped in synthesis, about 24 GB expected
+     - Not routed flat
+     - Not routed flat
+     - Not routed flat
+     - Not routed flat
+     - Stopped in synthesis, about 24 GB expected. Laid out with its four
+       lanes as hard blocks instead (section "Hierarchical layout")
    * - ``mrm_fp``
      - 116,287 after synthesis
      - Not run
@@ -1643,11 +1644,12 @@ ports with the same SDC on ideal clocks.
      - Not run, about 48 GB expected
    * - ``mrm_corr`` at LANES 8
      - 28,495 after synthesis
-     - Not run
-     - Not run
-     - Not run
-     - Not run
-     - Not run
+     - Not run flat
+     - Not run flat
+     - Not run flat
+     - Not run flat
+     - Laid out with three hard blocks instead (section "Hierarchical
+       layout")
 
 The ``mrm_ingress``, ``mrm_derot``, ``mrm_sched``, ``mrm_dma`` and
 ``mrm_seq`` runs are the latest, made on commit 3cec069 on 4 cores of a
@@ -1785,7 +1787,11 @@ blocks as black boxes and writes the unit's own logic to
 ``build/pnr-hier/<unit>/glue/<unit>.v``, with the unit's parameters applied
 and no parameters on the block instances. The unit's synthesis reads that
 file (``syn/pnr/hier/unit.mk``). The script stops the run if a block
-instance's parameters differ from those of its block's ``config.mk``.
+instance's parameters differ from those of its block's ``config.mk``. It also
+maps the bitwise multiplexers and demultiplexers of the unit's own logic
+to gates, because Yosys can write them only as instances of its internal
+cells, which the flow's slang reader rejects. ``mrm_mf_tables`` has such
+cells, and the first run of the ``mrm_mf`` unit stopped on them.
 
 The flow writes one timing model per corner (``<block>_WC.lib`` and
 ``<block>_BC.lib``), and the unit reads each at its own corner. Synthesis
@@ -1797,6 +1803,14 @@ routed on M2 to M5 only, because its abstract obstructs every layer that
 it uses, and a block with wires on M6 or M7 stops the unit's grid with
 PDN-0006. The unit's core margin is 2 um, to hold that grid's M5 and M6
 ring.
+
+Over a block only M6 and M7 are free, and that is where most of the
+unit's wires run, between block pins and from block pins to the unit's
+ports. The unit is therefore placed at 20% utilization with a 10 um halo
+around each block, global routing derates M6 and M7 by 5% instead of the
+platform's 25% (``syn/pnr/hier/unit_fastroute.tcl``), and global routing
+may end with overflow (``-allow_congestion``). The unit is then judged by
+the DRC count of detailed routing, as every other layout is.
 
 A block's ports are timed by ``syn/pnr/hier/block.sdc``. Its ports are
 referenced to the clock arrival at the block's first flop by name, as in the
@@ -1825,6 +1839,11 @@ set from the flops of the unit that drive and take them.
      - ``ev_ready`` (output)
      - 45%
      - Leaves the unit as ``sch_c_ready``, which the unit SDC gives 40%
+   * - ``mrm_mf_lane``
+     - ``shift`` (input)
+     - 42%
+     - Not a feed-through, but driven straight from the unit's ``seq_desc``
+       port, which the unit SDC gives 40%
 
 Block split
 ^^^^^^^^^^^
@@ -1911,6 +1930,24 @@ unit's grid script connects macros on M5 and M6 only, while the RAM macros
 have their power pins on M4, so a unit top that holds RAM macros of its
 own may need a grid script of its own. The same holds inside a block that
 holds RAM macros, such as ``mrm_corr_bank``. Neither was checked.
+
+.. list-table:: Blocks of ``mrm_mf`` (full size, no parameters)
+   :header-rows: 1
+
+   * - Block
+     - Instances
+     - Cells each after synthesis
+     - Contents
+   * - ``mrm_mf_lane``
+     - 4 (``lane_i0``, ``lane_q0``, ``lane_i1``, ``lane_q1``)
+     - 13,119
+     - Table lookups of the ten bit planes, their adder tree, rounding,
+       shift and clamp
+
+The matched filter's top keeps the tap tables with their shadow copies,
+the sample window and the valid, start and index delay line. Every lane
+reads the same active table words (``table_words``, 320 bits), so that
+bus runs from the top to all four blocks.
 
 Runs
 ^^^^
@@ -2025,16 +2062,18 @@ to ``mrm_corr_issue``:
      - 0
      - 33 min on 1 core, 3.2 GB
    * - ``mrm_corr_lanes``
-     - Not run
-     - Not run
-     - Not run
-     - Not run
-     - Not run
-     - Not run
-     - Not run
+     - a8da2bf
+     - 17,062
+     - 2,281, 37.4%
+     - +288.8, +83.5
+     - +672.5, +50.9
+     - 0
+     - 37 min on 4 cores, 7.6 GB
 
-The abstracts of both obstruct M1 to M5 only. ``mrm_corr_lanes`` was not
-run again, so the unit has not been run on the new abstracts.
+The abstracts of all three obstruct M1 to M5 only. The lanes block was
+run last, alone on 4 cores (``PNR_BLOCKS=mrm_corr_lanes NUM_CORES=4``),
+with the abstracts of the other two copied from their runs above. Its
+detailed routing took 27.5 of its 37 minutes and 7.6 GB.
 The first round's window and lanes were synthesized from commit 3cec069.
 Their RTL has changed since then only in the RAM wrappers, and a Yosys
 equivalence check (``equiv_make`` and ``equiv_induct`` with ``SYNTHESIS``
@@ -2051,3 +2090,98 @@ margin, so every hold check was met without it. The resizer inserted
 2,172 hold buffers and then stopped at its limit on added buffers
 (RSZ-0060), as in the earlier ``mrm_regs`` run. Floorplan to clock tree
 synthesis took 8 min and 0.5 GB.
+
+The unit was then run on the three M5 abstracts, on 4 cores:
+
+.. code-block:: sh
+
+   make pnr-hier UNIT=mrm_corr PNR_PARAMS="LANES 8 WMAX 32 SWIN 32 OPEN 16" \
+     NUM_CORES=4 PNR_UNIT_ONLY=1
+
+Its power grid now passed. At 35% utilization with a 2 um halo the die was
+196 um wide, clock tree synthesis met setup and added 12 hold buffers, and
+global routing stopped with an overflow of 3,228 (GRT-0116), 2,099 of it
+on M6. Nearly all of the overflowing cells lay over ``mrm_corr_lanes``,
+whose 1,114 pins sit on all four edges, where only M6 runs horizontally
+and M7 vertically. A second run at 20% utilization with a 10 um halo (die
+of 258 um) still had overflow after 17 of the 30 rip-up iterations and was
+stopped to save time. The platform's ``fastroute.tcl`` sets the routing
+layer derating at floorplan, so ``ROUTING_LAYER_ADJUSTMENT`` has no effect
+on ASAP7, and the unit now sources ``syn/pnr/hier/unit_fastroute.tcl``
+instead. A third run, and a restart of its global routing from clock tree
+synthesis, were stopped because they still had the platform's derating.
+
+The fourth run has the settings of ``syn/pnr/hier/unit.mk`` as committed.
+Clock tree synthesis added 2 hold buffers, and global routing ended with
+no overflow after 10 rip-up iterations. Timing repair after global routing
+added 230 buffers for slew and found no setup or hold violation. On the
+estimated parasitics of that step, at WC only, the worst setup slack was
++248.8 ps (from the port ``mf_idx[4]`` into ``u_window``) and the worst
+hold slack +49.4 ps (``task_row_s3`` to ``task_row_s4``). Detailed routing
+reached 10% of its first pass with no violation after 7 minutes and was
+then stopped at 11.8 GB resident, the limit that this machine allows a
+layout run beside the other work. The router's own last figure was
+6.6 GB, and ``make pnr-table`` reports 6.4 GB from the step logs. The
+unit is therefore not routed, and no slack at BC or after extraction has
+been reported. The die is 258 um wide and nearly all of it is block area.
+The unit's own logic is 67 cells after synthesis and 8,472 after global
+routing, most of them tap cells of the large die. A smaller die would need
+the blocks' pins to face the unit's logic, so that the wires need not
+cross the blocks, which means running the blocks again with pin
+constraints. This has not been tried.
+
+``mrm_mf`` is laid out with its four lanes as one block design at full
+size:
+
+.. code-block:: sh
+
+   make pnr-hier UNIT=mrm_mf NUM_CORES=4
+
+.. list-table:: Hierarchical layout of ``mrm_mf``
+   :header-rows: 1
+
+   * - Design
+     - RTL
+     - Cells
+     - Area (um2), utilization
+     - WC setup, hold (ps)
+     - BC setup, hold (ps)
+     - DRC errors
+     - Wall time, peak memory
+   * - ``mrm_mf_lane``
+     - 47f4566
+     - 13,590
+     - 1,700, 35.8%
+     - +293.0, +86.0
+     - +675.3, +42.9
+     - 0
+     - 30 min on 4 cores, 5.1 GB
+   * - ``mrm_mf`` with the four lanes as macros
+     - 47f4566
+     - 6,151 after synthesis, 19,825 after global routing
+     - Die of 325 um, 20%
+     - +300.2, +40.6 estimated after global routing
+     - Not reported
+     - Not routed
+     - Stopped in detailed routing, see below
+
+The lane's worst setup path runs from its ``window`` input through the
+table select to a ``lookup_s1`` flop, and its worst hold path is between
+two of its own adder stages. Its abstract is 71 um square with 512 pins on
+M4 and M5.
+
+The unit's first run stopped in synthesis, because its netlist held Yosys
+bitwise multiplexer cells (see ``unit_glue.py`` above). The second run
+placed the four lanes and passed its power grid. Clock tree synthesis met
+setup and added 615 hold buffers for 400 endpoints (the worst between
+the tap tables' shadow and active words). Global routing ended with no
+overflow after 5 rip-up iterations and added 16 more hold buffers. On the
+estimated parasitics of that step, at WC only, the worst setup slack was
++300.2 ps, from the port ``seq_desc[16]`` (the shift field) into
+``lane_q1``, and the worst hold slack +40.6 ps, from the window register
+``late_i[1]`` into ``lane_i1``. Detailed routing had started when the run
+was stopped for lack of time, at 10% of its first pass with no violation
+and 8.9 GB resident, and still growing. Most of the 19,825 cells after
+global routing are tap cells of the 325 um die, which the 20% utilization
+of ``syn/pnr/hier/unit.mk`` makes large. The matched filter has no RAM
+macro of its own, so the unit's grid script is enough for it.

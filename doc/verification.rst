@@ -3015,10 +3015,29 @@ start from X. Wider outputs are data and are only counted.
      - ``mrm_derot_tb`` passes: 27 frames, 1,472,280 samples, 0 errors
      - Passes, with every output known after reset
      - ``make gls UNIT=mrm_derot``
+   * - ``mrm_regs``
+     - ``mrm_regs_tb`` passes: 4,744 checks, 0 errors
+     - Passes, with every control output known after reset
+     - ``make gls UNIT=mrm_regs``
+   * - ``mrm_ingress``
+     - ``mrm_ingress_tb`` passes: 78 jobs, 142,028 samples compared, 231
+       checks, 0 errors, including the mid-frame reset and a strobe in the
+       first cycle after it
+     - Passes, with every control output known after reset (4 data
+       outputs unknown)
+     - ``make gls UNIT=mrm_ingress``
 
-Only ``mrm_derot`` is set up in ``scripts/gls.sh`` so far. The testbenches
-of ``mrm_regs``, ``mrm_sched``, ``mrm_corr`` and ``mrm_stsgen`` read
-internal signals of the RTL, so they cannot run on a netlist as they are.
+``scripts/gls.sh`` is set up for these three units. Each of their
+testbenches drives and checks the unit's ports only. The netlist of
+``mrm_ingress`` is the ADC front end at the default slice width, so only
+the ``ingress_unit`` configuration of the testbench applies to it. The
+testbenches of ``mrm_sched``, ``mrm_corr`` and ``mrm_stsgen`` read internal
+signals of the RTL, so they cannot run on a netlist as they are.
+
+The gate-level runs are not rows of ``dv/tests.txt``, although the one of
+``mrm_ingress`` takes about 35 s. They need the routed netlist, which is a
+build output of ``make pnr-units`` and is not committed, and the layout
+flow, which CI does not install. On a clean clone the row could only fail.
 
 Running
 -------

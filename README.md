@@ -11,7 +11,8 @@ over AXI4-Stream with the host modem's first-path candidate.
 
 This is version 1.0. The changes it brings are listed under
 [Changes in 1.0](#changes-in-10). The layout that a release also needs is
-done for seven units of eleven, as the known issues say.
+done for seven units of eleven and for the blocks of two more, as the
+known issues say.
 
 ```
  inline:  ADC ──> ingress ──┐                    ┌──> corr ──rows──> fp ──┐ first path
@@ -213,9 +214,8 @@ requirement's targets are given beside them.
 | DMA alone, one 52-bit CIR lane at its port | 11,779 cells, 1,690 um2 and 1,105 port bits (25,948 cells and 7,703 port bits with the whole row), worst setup slack +152.7 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_dma` |
 | Checker alone at full size, sample window in 16 macros, descriptor registered at the input | 159,488 cells (191,128 with flop banks), 31,476 um2, worst setup slack +433.6 ps before placement, on an unbuffered enable of the sample window (+164.8 ps from the descriptor port before it was registered) | 2.003 ns at the slow corner | `make synth DESIGN=mrm_chk` |
 | Full-size synthesis, verify, at commit 350082a | 318,928 cells, 52,669 um2 with 23 RAM macros, worst setup slack +315.8 ps before placement (data pins only), 1 h 39 min and 1.3 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f NUM_CORES=2` |
-| Unit layouts in the stock flow, WC and BC corners, port delays from the clock arrival at a unit flop (earlier runs: a virtual clock with a fixed 250 ps latency) | `mrm_regs` routed clean on the present SDC with the 40 ps hold margin (12,749 cells, 0 DRC errors, worst setup +352.0 ps at WC, worst hold +38.2 ps at BC, 166 hold buffers, 4.7 GB peak); `mrm_sched` (RTL of 3cec069, with the event buffer read-back) routed clean on the present SDC (13,569 cells, 0 DRC errors, worst setup +188.5 ps at WC and +297.4 ps at BC, worst hold +84.0 ps at WC and +38.2 ps at BC, 6.3 GB peak); `mrm_seq` (RTL of 3cec069) routed clean on the present SDC (38,898 cells, 0 DRC errors, worst setup +488.5 ps at WC and +819.6 ps at BC, worst hold +83.2 ps at WC and +36.9 ps at BC, 11.7 GB peak); `mrm_ingress`, `mrm_derot` and `mrm_dma` (RTL of 3cec069) routed clean on the present SDC (4,296, 7,863 and 13,798 cells, 0 DRC errors, worst setup +403.1, +326.2 and +78.2 ps at WC, worst hold +34.4, +39.9 and +37.5 ps at BC, at most 4.9 GB peak); `mrm_stsgen` routed clean on the present SDC (31,445 cells, 0 DRC errors, worst setup +212.2 ps at WC and +712.9 ps at BC, worst hold +85.6 ps at WC and +37.8 ps at BC, 10.2 GB peak); `mrm_mf` stopped in synthesis in an earlier round, and its run on the present SDC was stopped at its start to keep the machine's memory for the CI run; `mrm_fp`, `mrm_chk` and `mrm_corr` not run (known issues, architecture section "Layout") | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-table` |
-| Hierarchical layout of `mrm_corr` at the `corr_sweep` size (LANES 8, WMAX 32, SWIN 32, OPEN 16), with the lanes, the sample window and the task issue as hard blocks, WC and BC corners | First round, blocks routed up to M7: `mrm_corr_window` (6,713 cells, 0 DRC errors, worst setup +358.1 ps at WC, worst hold +45.2 ps at BC) and `mrm_corr_lanes` (17,056 cells, 0 DRC errors, +296.1 ps, +50.9 ps) routed clean, and `mrm_corr_issue` routed clean once the block SDC budgeted its feed-through ports (9,958 cells, 0 DRC errors, +177.8 ps setup at WC, +43.4 ps hold at BC, 22 min and 3.5 GB on 2 cores). The unit, read through `syn/pnr/hier/unit_glue.py`, passed synthesis and floorplan and stopped at its power grid, because the blocks' abstracts obstruct M6 and M7 (PDN-0006). Second round, blocks routed up to M5: `mrm_corr_window` routed clean (6,709 cells, 0 DRC errors, +412.1 ps at WC, +43.3 ps at BC, 22 min and 2.6 GB on 1 core), and so did `mrm_corr_issue` (9,956 cells, 0 DRC errors, +184.7 ps at WC, +43.4 ps at BC, 33 min and 3.2 GB on 1 core), while `mrm_corr_lanes` and the unit have not been run again. At full size three of the blocks are above 50,000 cells and the CIR bank alone stopped in clock tree synthesis at the resizer's buffer limit (architecture section "Hierarchical layout") | every block and the unit routed, no DRC error, no negative slack | `make pnr-hier UNIT=mrm_corr PNR_PARAMS="LANES 8 WMAX 32 SWIN 32 OPEN 16"` (`PNR_BLOCKS=...` for one block, `PNR_UNIT_ONLY=1` for the unit), `make pnr-hier UNIT=mrm_corr PNR_BLOCKS=mrm_corr_bank` |
-| Routed netlist against its unit testbench | `mrm_regs` (present SDC): 4,744 checks, 0 errors from random initial state, every output known after reset from X in Icarus; `mrm_derot` (earlier round): 27 frames, 1,472,280 samples, 0 errors from random initial state, every output known two cycles after reset from X in Icarus | pass | `make gls UNIT=mrm_regs`, `make gls UNIT=mrm_derot` |
+| Layouts in the stock flow, WC and BC corners, each unit alone or with hard blocks | 7 units routed clean: `mrm_ingress`, `mrm_derot`, `mrm_regs`, `mrm_sched`, `mrm_dma`, `mrm_seq`, `mrm_stsgen`. Every block routed clean: `mrm_mf_lane`, and `mrm_corr_lanes`, `mrm_corr_window` and `mrm_corr_issue` at the `corr_sweep` size. `mrm_corr` at that size with the three blocks as macros passed its power grid and global routing and was stopped for memory at 11.8 GB in detailed routing. `mrm_mf` with its four lane blocks as macros passed global routing with no negative slack on estimated parasitics and was stopped in detailed routing for lack of time. `mrm_fp`, `mrm_chk` and the full-size correlator not run (layout table below) | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-hier`, `make pnr-table` |
+| Routed netlist against its unit testbench, from random initial state in Verilator, and reset from X in Icarus | `mrm_ingress`: 78 jobs, 142,028 samples compared, 0 errors, every control output known after reset; `mrm_regs` (present SDC): 4,744 checks, 0 errors, every control output known after reset; `mrm_derot` (earlier round): 27 frames, 1,472,280 samples, 0 errors, every output known after reset | pass | `make gls UNIT=mrm_ingress`, `make gls UNIT=mrm_regs`, `make gls UNIT=mrm_derot` |
 
 The rate, timestamp and first-path figures, the host policy that produced
 them, what each check adds and where the targets are missed are in the
@@ -253,6 +253,32 @@ nets for the buffering in placement. In the inline build it runs from
 `running_q` to a read-forward register of sample window bank 0 through 7
 gates, and in the verify build from `task_valid_q` to `task_need_q`
 through 9 gates.
+
+The layouts run the stock flow on 4 cores, each unit alone from one
+configuration and SDC, or with its repeated or largest parts as hard blocks
+(architecture sections "Layout" and "Hierarchical layout"). `make pnr-table`
+prints this table from the work folders. Slacks are in ps, from the routed
+database with extracted parasitics. The RTL of every run below is that of
+the present tree, apart from names and comments, except where the
+architecture says otherwise.
+
+| Design | RTL | Cells | WC setup, hold | BC setup, hold | DRC errors | Peak memory | Result |
+|---|---|---|---|---|---|---|---|
+| `mrm_ingress` | 3cec069 | 4,296 | +403.1, +80.4 | +839.2, +34.4 | 0 | 2.5 GB | Pass |
+| `mrm_derot` | 3cec069 | 7,863 | +326.2, +81.1 | +795.1, +39.9 | 0 | 3.4 GB | Pass |
+| `mrm_regs` | 258d4e7 | 12,749 | +352.0, +83.7 | +786.8, +38.2 | 0 | 4.7 GB | Pass |
+| `mrm_sched` | 3cec069 | 13,569 | +188.5, +84.0 | +297.4, +38.2 | 0 | 6.3 GB | Pass |
+| `mrm_dma` | 3cec069 | 13,798 | +78.2, +81.2 | +256.7, +37.5 | 0 | 4.9 GB | Pass |
+| `mrm_seq` | 3cec069 | 38,898 | +488.5, +83.2 | +819.6, +36.9 | 0 | 11.7 GB | Pass |
+| `mrm_stsgen` | 750a6d0 | 31,445 | +212.2, +85.6 | +712.9, +37.8 | 0 | 10.2 GB | Pass |
+| `mrm_mf_lane`, block of `mrm_mf` (4 instances) | 47f4566 | 13,590 | +293.0, +86.0 | +675.3, +42.9 | 0 | 5.1 GB | Pass |
+| `mrm_mf`, the four lane blocks as macros | 47f4566 | 6,151 after synthesis, 19,825 after global routing | +300.2, +40.6 estimated after global routing | | not routed | 8.9 GB when stopped | Stopped in detailed routing for lack of time, at 10% of the first pass with no violation |
+| `mrm_corr_lanes` at LANES 8, block up to M5 | a8da2bf | 17,062 | +288.8, +83.5 | +672.5, +50.9 | 0 | 7.6 GB | Pass |
+| `mrm_corr_window` at LANES 8, block up to M5 | 7e71463 | 6,709 | +412.1, +89.4 | +729.3, +43.3 | 0 | 2.6 GB | Pass |
+| `mrm_corr_issue` at LANES 8, block up to M5 | a57615b | 9,956 | +184.7, +97.8 | +629.3, +43.4 | 0 | 3.2 GB | Pass |
+| `mrm_corr` at LANES 8, the three blocks as macros | 47f4566 | 67 after synthesis, 8,472 after global routing | +248.8, +49.4 estimated after global routing | | not routed | 11.8 GB | Stopped for memory in detailed routing, at 10% of the first pass with no violation |
+| `mrm_corr_bank` at full size, block alone | d834bc4 | 7,269 after synthesis | | | | 0.5 GB | Stopped in clock tree synthesis at the resizer's buffer limit |
+| `mrm_fp`, `mrm_chk`, `mrm_corr` at full size | | 116,287, 160,615 and 325,702 after synthesis | | | | | Not run |
 
 The proofs run at reduced size. Each proved property is also a concurrent
 assertion in a bound `mrm_` checker that runs in every simulation, except
@@ -397,16 +423,21 @@ wrappers 573.
   of commit 3cec069, before the RAM wrappers and the event buffer were
   tidied (no change in synthesis for the wrappers, 29 fewer cells in the
   event buffer).
-  `mrm_mf` stopped in synthesis in an earlier round and was not run on the
-  present SDC. `mrm_fp`, `mrm_chk` and the full-size correlator (325,702
-  cells) need more than the 24 GB of one machine flat. The hierarchical
-  flow (`make pnr-hier`) routed every correlator block at the `corr_sweep`
-  size, but the unit with the blocks as macros has not yet run past its
-  power grid (README results table, architecture section "Hierarchical
-  layout"). `make pnr` on a whole build has never run, and
-  the gate-level runs cover `mrm_regs` and `mrm_derot` only, because the
-  other unit testbenches read internal signals. The layout that a release
-  needs is therefore not met.
+  `mrm_mf` does not fit flat in this machine's memory and is laid out
+  with its four lanes as hard blocks. The lane block routes clean, and
+  the unit passed global routing and was stopped in detailed routing for
+  lack of time. `mrm_fp`, `mrm_chk` and the full-size correlator (325,702
+  cells) need more than the 24 GB of one machine flat. At the
+  `corr_sweep` size every correlator block routes clean on M2 to M5, and
+  the unit with the blocks as macros now passes its power grid and global
+  routing, but its detailed routing went past the 11 GB that a layout run
+  may take here and was stopped. Its wires cross the blocks on M6 and M7,
+  because each block's pins are placed on all four edges without regard
+  to the unit (architecture section "Hierarchical layout"). `make pnr` on
+  a whole build has never run. The gate-level runs cover `mrm_ingress`,
+  `mrm_regs` and `mrm_derot` only, because the other unit testbenches
+  read internal signals, and they are not in CI, which has no routed
+  netlist. The layout that a release needs is therefore not met.
 - The correlator's CIR banks at the sizes of its unit tests (4 and 8
   lanes) and of its proof (2 lanes) stay in flops, because each bank is
   below the RAM wrapper's limit there. Only `corr_full` and the top-level
