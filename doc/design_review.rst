@@ -276,9 +276,11 @@ Checker span review
 
 The redesign of the checks, which tests every lag from F to F + CHK_SPAN
 and predicts the incoherent energy of a legitimate path, was reviewed the
-same way. The redesign is a measured candidate in the model and is not yet
-in the specification or the RTL, so the rows below say what the model
-covers and what is not yet covered.
+same way, first as a candidate in the model. It is now the span check of
+the interface specification and of the RTL of both builds, and the
+top-level tests ``top_span_*`` and ``top_verify_span_*`` run its frames
+bit-exactly against the model. The rows below name the model tests that
+hold each case.
 
 .. list-table::
    :header-rows: 1

@@ -74,6 +74,14 @@ known-issues list says otherwise.
   correction (E_NOISE), block phase agreement, block energy dispersion and
   over-energy count against per-job thresholds. Its 16 sample-window banks
   sit in register-file macros.
+- Span check (SPAN_EN): the energy that no legitimate cause explains at
+  every lag from F - PRE_SPAN to F + CHK_SPAN, with an alias predictor
+  (inline) built from the CIR's class amplitudes, the polarity pair and
+  correlation sums of the checked pulses, the class tail past the alias
+  depth and the pulses' timing spread, a sidelobe-free first-path test, a
+  width test and a coherent-energy floor. It adds reason bits SPAN, PRE
+  and WEAK and up to 16 metrics beats. In the verify build the host gives
+  the alias, tail and timing terms through EXPL_k.
 - Job queue of four descriptors, one record per job in order, abort, CIR
   snapshot (inline) and metrics block with trailers, record ring with
   write index.
@@ -312,52 +320,55 @@ wrappers 573.
 
 ## Known issues
 
-- Detection misses the 99% target for both attacks: Cicada 86.65% and
-  causal early-detect/late-commit 72.75% (`make rates` at f6b715f, listed
-  in `dv/known_issues.txt`). On the present rate channel and counting, 500
-  frames of each kind give 84.40% and 70.60%, and the delayed-copy attack
-  (no target) 12.80%. The test `model_rates` checks only that these do not
-  get worse. False alarms (0.68%) meet the target
-  overall but not for frames of fewer than 256 checked pulses (1.21%). Two
-  attempts were made with today's checker design, a threshold search over
-  every test and a per-group policy. A weak guessed head leaves less energy
-  at the leading edge than the noise of the sums, and a commit-only attack
-  through the matched filter's far taps (4 of 147 detected) leaves no
-  incoherent energy at all.
-- A span check is modelled bit-exactly behind its own enable but is not in
-  the RTL or the interface specification. It tests the unexplained energy
-  at F - 10 to F + 4 with an alias predictor that removes the sequence's
-  correlation sidelobes and covers class paths past its depth, rejects a
-  first path made only of sidelobes or narrower than one path, and
-  confines the matched filter's taps to taps 6 to 9. On 500 frames of each
-  kind of seed set 12, with the union count, far paths and 60 ppb carrier
-  residuals, it gave 1 false alarm in 476 frames (0.21%), 99.20% Cicada and
-  88.00% early-detect/late-commit detection (`python3 -m dv.model.rates
-  --frames 500 --extra-frames 100 --seed 12 --span --reach`, thresholds
-  chosen on seed set 11, the width test scored on the saved frames). This
-  is the second attempt at the early-detect/late-commit target with the
-  span design. Its misses are frames whose attacked first path lies on the
-  true path after a late twin. Over frames whose first path is 3.3 samples
-  or more ahead of the true path it detects 99.40% and 99.26%. In the
-  verify build, with the host withholding a candidate that its own
-  sidelobe-free amplitude shows to be a sidelobe, a new run of the same
-  command gives 1 false alarm in 292 frames with a host candidate, 336 of
-  336 Cicada and 277 of 314 early-detect/late-commit frames (88.22%). The
-  user guide's span section specifies its fields, validation, reason bits,
-  metrics and widths, `model_span_review` and `model_span_narrow` cover
-  the fixes of design review rows S1 to S6 and Q1 to Q3, and
-  `model_verify_span` that of Q4. The targets have not been decided on
-  2,000 frames.
-- A review of the span check's specification (design review rows T1 to
-  T10) found that it gives false alarms on legitimate frames with a dense
-  tail of weak paths at spacing 4 (T2) and with a strong path 2 samples
-  after the first at 12 ppm and 4 x 4,096 pulses (T4), and that the host
-  policy writes an INVALID descriptor from a zero noise estimate (T6). The
-  test `model_span_cases` holds these cases and fails (listed in
-  `dv/known_issues.txt`). The text does not yet say how the span state is
-  cleared at a zeroize, abort or reset (T9). The same review saw the
-  shipped first-path search report F 70 to 130 samples late in 5 frames
-  with such a long tail.
+- With SPAN_EN clear, the checks at F alone miss the 99% detection target
+  for both attacks: Cicada 86.65% and causal early-detect/late-commit
+  72.75% (`make rates` at f6b715f). On the present rate channel and
+  counting, 500 frames of each kind give 84.40% and 70.60%, and the
+  delayed-copy attack (no target) 12.80%. The test `model_rates_no_span`
+  checks that these do not get worse. A weak guessed head leaves less
+  energy at the leading edge than the noise of the sums, and a commit-only
+  attack through the matched filter's far taps leaves no incoherent energy
+  at all, which is why the span check confines the taps.
+- The span check's early-detect/late-commit detection misses the 99%
+  target after two attempts with this design (the width test and six other
+  tests were tried, user guide section "Checking the span after the first
+  path"). SPAN_FIGURES Nearly every miss is a frame whose late twin is moved
+  back onto the true path, where the guessed head leaves a few noise
+  deviations at most and no test tells it from a weaker legitimate first
+  path. `make rates-full` (up to 16,384 pulses) has not been run on the
+  span check. On 500 legitimate frames up to 16,384 pulses it gave 4 false
+  alarms in 490 (0.82%, 95% interval 0.22% to 2.08%), 3 of them PRE at
+  +3.9 to +5.0 dB and N of 1,049 to 5,418 with a cause not yet found.
+- Design review row T2 is open: at spacing 4 a dense tail of weak paths 33
+  to 199 samples after the first gives SPAN and PRE false alarms at N = 64,
+  256 and 1,024, because the class lags past the alias depth that lie below
+  THR are left out of TAIL. No host field can cover a tail that the host
+  does not know. `model_span_cases` holds the cases and fails (listed in
+  `dv/known_issues.txt`). The fix of row T4, a share 2 v of the residual
+  spread in UEX_REL, was set from one frame and loosens the limit on long
+  jobs with high drift. The review also saw the shipped first-path search
+  report F 70 to 130 samples late in 5 frames with such a long tail.
+- The span check takes the verdict latency to 1,904 cycles at its largest
+  settings (D = 8, PRE_SPAN 10, CHK_SPAN 4, W = 1,024, base 960), 144 cycles
+  inside the 2,048-cycle limit, and the sweeps do not cover every
+  configuration. It nearly triples the checker (453,604 cells before
+  placement, the alias engine 150,318 of them), and the span unit's lag
+  datapath takes one item a cycle although results arrive every few
+  cycles, so its multipliers could be shared.
+- A lag whose ALIAS does not fit its 80 bits fails in the RTL as in the
+  model, but the RTL forms that lag's metrics beat from the 80 bits that
+  it carries, so the beat differs from the model's. The widths of the
+  specification keep ALIAS inside 80 bits, and the span unit tests leave
+  such beats out of the comparison.
+- The model's job runner (`dv/model/jobs.py`) and the verify model
+  validate a descriptor without the committed MF taps, so they never apply
+  the rule that SPAN_EN needs taps 0 to 5 and 10 to 15 at 0. The top-level
+  generators apply it themselves before they expect a record.
+- In the verify build a legitimate multipath frame fails the span check
+  unless the host puts its own alias, tail and timing terms into EXPL_k
+  (a far path gives SPAN and PRE, a +6 dB path 2 samples later at
+  N = 16,384 gives SPAN). The verify rates come from the rate script's own
+  host, which adds them.
 - PK_LOG2 = 4, the shipped setting that stops matched-filter precursors at
   long N from being reported, hides a first path more than about 12 dB
   below the strongest path (found in 58% of frames at 12 dB and none at
