@@ -991,15 +991,62 @@ exactly in floating point.
 Measured rates of the span check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make rates`` and ``make rates-full`` decide the targets for the shipped
-checker, and neither has finished on the present policy. ``make rates
-FULL_JOBS=2 EXTRA_FRAMES=500`` was started on two cores of a machine whose
-load average stood at 15 to 25. After 16 minutes it had drawn its 2,000
-legitimate frames (3 minutes) and was still on its first batch of Cicada
-frames. At the speed of the 500-frame run below it would have needed more
-than two hours more, so it was stopped, and ``make rates-full``, whose
-frames are about ten times longer, was not started. The figures below come from 500 frames of each target kind
-instead:
+``make rates`` decides the targets for the shipped checker up to 1,024
+pulses. It was run as ``make rates FULL_JOBS=4 EXTRA_FRAMES=500`` on the
+span check's policy, seed set 12, with 2,000 legitimate frames, 2,000
+counted frames of each target attack and 500 counted delayed-copy frames.
+Its frames took 5,556 s with four processes on a shared machine. The
+re-evaluation of every record from the saved checker values matches the
+model in every frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Population (seed set 12, ``make rates``)
+     - Inline build
+     - Verify build
+     - Target
+   * - Legitimate frames with a path
+     - 7 false alarms in 1,895 (0.37%, 0.15% to 0.76%)
+     - 3 in 1,209 (0.25%, 0.05% to 0.72%), all withheld by the host
+     - at most 1%
+   * - Cicada, 2,000 counted
+     - 1,986 detected (99.30%, 98.83% to 99.62%), 36,532 drawn
+     - 1,320 of 1,325 (99.62%, 99.12% to 99.88%)
+     - at least 99%
+   * - Early-detect/late-commit, 2,000 counted
+     - 1,741 detected (87.05%, 85.50% to 88.49%), 45,685 drawn
+     - 1,158 of 1,323 (87.53%, 85.63% to 89.26%)
+     - at least 99%
+   * - Delayed copies, 500 counted
+     - 64 detected (12.80%, 10.00% to 16.05%)
+     - not measured
+     - none
+
+The inline false alarms and Cicada detection meet their targets, and the
+early-detect/late-commit detection does not. The verify build counts the
+frames for which the host has a candidate in the checked lags. By counting
+condition the inline early-detect/late-commit detections are 146 of 391
+frames ahead of the twin only, 73 of 86 ahead of the true first path only
+and 1,522 of 1,523 ahead of both. Of the 259 misses, 245 are ahead of the
+twin only, 102 of them behind the true path (a late twin moved back). By
+variant the span check detects 850 of 862 frames with head and commit at
+one scale, 835 of 945 with the commit raised towards the ADC range and 56
+of 193 commit-only frames. By SNR the misses sit below -5 dB (215 of 444
+detected at -15 to -10 dB, 311 of 351 at -10 to -5 dB, every frame but 4
+above -5 dB). The delayed copies are detected in 43 of the 44 frames
+ahead of both references, and the other 456 move the twin as well. False
+alarms by N are 5 of 574 at 64 to 255 pulses and 2 of 1,321 at 256 to
+1,023, and by spacing 4, 3 and 0 of about 600 each at 4, 8 and 16 chips.
+With the sidelobes removed, the unexplained energy of legitimate frames at
+F to F + 4 has a mean within 0.1 and a standard deviation of 1.0 to 1.2
+noise deviations at every spacing, so the predictor leaves no bias. With
+the noise estimate 0.5 dB low the false alarms rise to 17 and at 1 dB low
+to 954 of 1,895.
+
+``make rates-full`` (up to 16,384 pulses, frames about ten times longer)
+has not been run on the span check. The figures below come from the
+earlier 500-frame run of the same policy:
 
 .. code-block:: sh
 

@@ -151,7 +151,7 @@ that measured it.
 | Unit and top-level tests of both builds, directed and random, with the latency, bit-exact, long-STS, heavy-load and full-rate measurements | every test of `dv/tests.txt` | `make test` alone | 136 passed, 0 failed, 1 known issue (`model_span_cases`), the whole run 22.0 min and 43.9 CPU-minutes, two-core CI run at 4f57bc1 |
 | Proofs | test `formal`, every task at its stated depth | `make formal` alone | 29 tasks of 14 proofs pass, 15.1 CPU-minutes, two-core CI run at 4f57bc1 |
 | Mutants | test `mutants` (`make mutants MUTANT_CI=1`): the 30 sign-off rows m001 to m032, and every row of a unit whose RTL differs from the record `dv/mutants/last_run.tsv` | `make mutants`: the whole table, which writes that record | CI: 30 of 431 rows, no unit differing from the record, 23 killed, 6 equivalent, 1 waived, 9.8 CPU-minutes, two-core CI run at 4f57bc1. Whole table: the results table below |
-| Check rates | test `model_rates`, a regression check of 500 legitimate frames and 500 frames of each target attack against the misses and false alarms of the committed model | `make rates` (2,000 frames, decides the targets), `make rates-full` (up to 16,384 pulses) | results table below |
+| Check rates | tests `model_rates` (the span check) and `model_rates_no_span` (the checks at F alone), regression checks of 500 legitimate frames and 500 frames of each target attack against the misses and false alarms of the committed model | `make rates` (2,000 frames, decides the targets), `make rates-full` (up to 16,384 pulses, not run on the span check) | results table below |
 | Timestamp accuracy | tests `model_ts_accuracy`, `model_ts_accuracy_seed8` and `model_ts_accuracy_seed9`, 2,000 frames each of up to 1,024 pulses | `make ts-full` (up to 16,384 pulses) | results table below |
 | First path against the true delay | | `make fp-error` | results table below |
 | Line, branch and functional coverage | | `make coverage` | results table below, at commit 350082a |
@@ -208,10 +208,10 @@ requirement's targets are given beside them.
 | Same on seed set 9 | 1,983 of 1,990 (99.65%), 10 with no path in either counted apart, misses 4 at N of 64 to 255 and 3 at 256 to 1,023 | 99% | test `model_ts_accuracy_seed9` |
 | Same as seed 7 at up to 16,384 pulses | 1,991 of 1,992 (99.95%), 8 with no path in either counted apart, the one miss at N of 64 to 255 | 99% | `make ts-full FULL_JOBS=3` |
 | First path against the true path delay, legitimate multipath frames, -10 to +5 dB, up to 16,384 pulses | bias +0.05 sample, spread 0.82 sample, 2.9% of frames beyond 1/2 sample and 2.3% beyond 1 sample (0.3% early, 2.0% late) | none stated | `make fp-error FULL_JOBS=3` (2,000 frames, seed 21) |
-| False alarms, legitimate multipath frames, -15 to +5 dB, across configurations | 13 of 1,902 frames with a path (0.68%), 98 with no path counted apart | at most 1% | `make rates` at f6b715f (2,000 frames, seed set 12, before the far paths, the carrier error and the union counting) |
-| Detection, Cicada frames that moved the first path 1 m or more ahead of the twin | 1,733 of 2,000 (86.65%), 37,195 drawn | at least 99% | `make rates` at f6b715f |
-| Detection, causal early-detect/late-commit frames that moved the first path 1 m or more ahead of the twin | 1,455 of 2,000 (72.75%), 47,683 drawn | at least 99% | `make rates` at f6b715f |
-| The same on the present rate channel (one frame in five with a path 65 to 100 samples late, a residual carrier error within 60 ppb), frames counted 1 m ahead of the twin or of the true first path, with 95% Clopper-Pearson intervals | false alarms 2 of 477 (0.42%, 0.05% to 1.51%), Cicada 422 of 500 (84.40%, 80.92% to 87.47%), early-detect/late-commit 353 of 500 (70.60%, 66.39% to 74.56%), delayed copies 64 of 500 (12.80%, no target) | as above, decided on 2,000 frames | `python3 -m dv.model.rates --frames 500 --seed 12 --jobs 3` |
+| False alarms with the span check, legitimate multipath frames, -15 to +5 dB, across configurations, one frame in five with a path 65 to 100 samples late and a residual carrier error within 60 ppb, 95% Clopper-Pearson intervals | inline 7 of 1,895 frames with a path (0.37%, 0.15% to 0.76%), 105 with no path counted apart; verify 3 of 1,209 (0.25%) | at most 1% | `make rates FULL_JOBS=4 EXTRA_FRAMES=500` (2,000 frames, seed set 12, up to 1,024 pulses) |
+| Detection with the span check, Cicada frames that moved the first path 1 m or more ahead of the twin or of the true first path | inline 1,986 of 2,000 (99.30%, 98.83% to 99.62%), 36,532 drawn; verify 1,320 of 1,325 (99.62%) | at least 99% | `make rates FULL_JOBS=4 EXTRA_FRAMES=500` |
+| Detection with the span check, causal early-detect/late-commit frames counted the same way | inline 1,741 of 2,000 (87.05%, 85.50% to 88.49%), 45,685 drawn; verify 1,158 of 1,323 (87.53%); delayed copies (no target) 64 of 500 (12.80%) | at least 99% | `make rates FULL_JOBS=4 EXTRA_FRAMES=500` |
+| The same with SPAN_EN clear, the checks at F alone with all 16 MF taps | false alarms 2 of 477 (0.42%), Cicada 422 of 500 (84.40%), early-detect/late-commit 353 of 500 (70.60%), delayed copies 64 of 500 (12.80%); at 2,000 frames before the far paths, the carrier error and the union counting 0.68%, 86.65% and 72.75% | as above | `python3 -m dv.model.rates --frames 500 --seed 12 --jobs 3 --no-span`, `make rates` at f6b715f |
 | Formal proofs | 14 proofs in 29 tasks, all pass (depths below), 15.1 CPU-minutes with two tasks at a time in the two-core CI run at 4f57bc1 | all pass | `make formal` |
 | Mutants (deliberate one-line faults, applied to copies) | the whole table of 431 rows at commit b5b885b, as `dv/mutants/last_run.tsv` records it: 400 killed, 29 proved equivalent, 2 waived, none open, survived, failed to build, timed out or not run, 102.4 CPU-minutes | every mutant killed or proved equivalent, at most two waived | `make mutants MUTANT_JOBS=4` (the whole table, outside CI, in a clean clone on a machine shared with other jobs) |
 | Line and branch coverage, every test of `dv/tests.txt` that simulates RTL (116 tests), at commit 350082a | 99.4% of lines (1,384 of 1,392) and 99.8% of branches (1,032 of 1,034), every unit at 98% or more, 9 points excluded with reasons, 1 line point uncovered (unreachable after reset, listed in the known issues), 10 of 10 checker cover properties hit | 90% per unit | `make coverage COVERAGE_JOBS=3 COVERAGE_TIMEOUT=12000` |
@@ -332,7 +332,12 @@ wrappers 573.
 - The span check's early-detect/late-commit detection misses the 99%
   target after two attempts with this design (the width test and six other
   tests were tried, user guide section "Checking the span after the first
-  path"). SPAN_FIGURES Nearly every miss is a frame whose late twin is moved
+  path"). `make rates` (2,000 frames of each kind, seed set 12, up to 1,024
+  pulses) gives 87.05% inline (95% interval 85.50% to 88.49%) and 87.53%
+  in the verify build, while the false alarms (0.37%) and Cicada detection
+  (99.30%) meet their targets. Of the 259 inline misses 245 are frames
+  counted ahead of the twin only, and commit-only frames are detected in
+  56 of 193. Nearly every miss is a frame whose late twin is moved
   back onto the true path, where the guessed head leaves a few noise
   deviations at most and no test tells it from a weaker legitimate first
   path. `make rates-full` (up to 16,384 pulses) has not been run on the
