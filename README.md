@@ -198,8 +198,9 @@ requirement's targets are given beside them.
 | Bit-exact frames against the model, inline | 40 of 40 random frames, 8,919 words | 40 frames | test `top_random40` |
 | Bit-exact frames against the model, verify | 40 of 40 random frames, 2,384 words | 40 frames | test `top_verify_random40` |
 | Bit-exact attacked frames, Cicada and the three early-detect/late-commit variants at spacings 4, 8 and 16, -10 to +20 dB, 64 to 4,096 pulses | 12 of 12 frames in each build (9,720 words inline, 1,644 verify), and 3 of 3 aliased spacing-4 multipath frames (1,438 words) | every kind and variant | tests `top_attack_variants`, `top_verify_attack_variants`, `top_alias_s4` |
-| Verdict latency, inline, worst of a sweep over spacing, segments, W, placement, checker base, snapshot and metrics with AXI backpressure | 1,356 cycles at spacing 16, W = 1,024, four segments, checker base 960 | at most 2,048 | tests `top_latency_sweep`, `top_latency_sweep_fp` (the same sweep with PK_LOG2 = 1 and SB_SPAN = 1,023, plus placements at both ends of the window) |
-| Verdict latency, verify, worst of a sweep | 204 cycles at spacing 4, W = 512, checker base 448, 16,384 pulses | at most 2,048 | test `top_verify_latency_sweep` |
+| Bit-exact span check frames against the model in both builds: every attack kind and variant, the late twin moved back (Q1), delayed copies (Q3), a host candidate on noise (Q4), heavy aliasing at spacing 4, a far path (S1), a 60 ppb carrier residual at spacings 4 and 8 (S2), a zero floor (S3), N = 64 with a strong ghost (S4), both ends of the tested lags, a narrow first path, zeroize and reset of each domain in mid-frame, and every validation rule | 12 of 12 tests pass | every case | tests `top_span_*`, `top_verify_span_*` |
+| Verdict latency, inline, worst of a sweep over spacing, segments, W, placement, checker base, snapshot and metrics with AXI backpressure, every job with the span check at its largest settings (D = 8, PRE_SPAN 10, CHK_SPAN 4) | 1,904 cycles at spacing 8, W = 1,024, 16,384 pulses, checker base 960 (1,356 before the span check) | at most 2,048 | tests `top_latency_sweep`, `top_latency_sweep_fp` (1,903 cycles, the same sweep with PK_LOG2 = 1 and SB_SPAN = 1,023, plus placements at both ends of the window) |
+| Verdict latency, verify, worst of a sweep with the span check on | 270 cycles (204 before the span check) | at most 2,048 | test `top_verify_latency_sweep` |
 | Longest STS, 16,384 pulses at +40 and -40 ppm, slip at a gap | 6 of 6 configurations bit-exact (spacing 4 at W = 512, 8 and 16 at W = 1,024) | all | tests `top_long_*` |
 | Heaviest legal load, one correlator task per cycle | no OVERRUN, correlator backlog 13 and 26 samples against bounds of 29 and 42 | no overrun | tests `top_heavy_s4_w512`, `top_heavy_s8_w1024` |
 | Verify stream at full rate, 16,384 pulses | 33,027 span beats at one beat every two cycles, none stalled | no dropped sample | test `top_verify_full_rate` |
@@ -217,10 +218,10 @@ requirement's targets are given beside them.
 | Line and branch coverage, every test of `dv/tests.txt` that simulates RTL (116 tests), at commit 350082a | 99.4% of lines (1,384 of 1,392) and 99.8% of branches (1,032 of 1,034), every unit at 98% or more, 9 points excluded with reasons, 1 line point uncovered (unreachable after reset, listed in the known issues), 10 of 10 checker cover properties hit | 90% per unit | `make coverage COVERAGE_JOBS=3 COVERAGE_TIMEOUT=12000` |
 | Functional coverage of the top-level testbenches (72 tests), at commit 350082a | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
 | Full-size synthesis, inline, at commit 350082a | 750,102 cells, 126,621 um2 with 186 RAM macros, worst setup slack +360.1 ps before placement (data pins only), 2 h 21 min and 3.5 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_inline DESIGN_LIST=rtl/inline.f NUM_CORES=2` |
-| First-path unit after its revision, synthesized alone | 116,103 cells, worst register-to-register slack +568.6 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_fp` with a file list of the unit |
+| First-path unit with its span pass, synthesized alone | about 124,000 cells as the sum of its unit rows (156,809 printed, which counts nested modules twice), 23,900 um2, worst setup slack +278.0 ps before placement; the span pass alone 33,703 cells and +437.9 ps | 2.003 ns at the slow corner | `make synth DESIGN=mrm_fp` with a file list of the unit |
 | Correlator alone at full size, CIR sums in eight RAM banks, the DMA's lane selected and registered inside | 325,702 cells (310,316 before the lane select, 547,020 with flop banks), 55,341 um2 with 152 register-file macros, worst setup slack +450.9 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_corr` |
 | DMA alone, one 52-bit CIR lane at its port | 11,779 cells, 1,690 um2 and 1,105 port bits (25,948 cells and 7,703 port bits with the whole row), worst setup slack +152.7 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_dma` |
-| Checker alone at full size, sample window in 16 macros, descriptor registered at the input | 159,488 cells (191,128 with flop banks), 31,476 um2, worst setup slack +433.6 ps before placement, on an unbuffered enable of the sample window (+164.8 ps from the descriptor port before it was registered) | 2.003 ns at the slow corner | `make synth DESIGN=mrm_chk` |
+| Checker alone at full size with the span check, sample window in 16 macros, descriptor registered at the input | 453,604 cells, 76,200 um2, worst setup slack +540.3 ps before placement; of these the alias engine 150,318 cells (21,703 um2, +744.1 ps alone), the span unit 85,233 and the polarity sums 25,644 (159,488 cells and 31,476 um2 before the span check) | 2.003 ns at the slow corner | `make synth DESIGN=mrm_chk`, `make synth DESIGN=mrm_chk_alias` |
 | Full-size synthesis, verify, at commit 350082a | 318,928 cells, 52,669 um2 with 23 RAM macros, worst setup slack +315.8 ps before placement (data pins only), 1 h 39 min and 1.3 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f NUM_CORES=2` |
 | Layouts in the stock flow, WC and BC corners, each unit alone or with hard blocks | 7 units routed clean: `mrm_ingress`, `mrm_derot`, `mrm_regs`, `mrm_sched`, `mrm_dma`, `mrm_seq`, `mrm_stsgen`. Every block routed clean: `mrm_mf_lane`, and `mrm_corr_lanes`, `mrm_corr_window` and `mrm_corr_issue` at the `corr_sweep` size. `mrm_corr` at that size with the three blocks as macros passed its power grid and global routing and was stopped for memory at 11.8 GB in detailed routing. `mrm_mf` with its four lane blocks as macros passed global routing with no negative slack on estimated parasitics and was stopped in detailed routing for lack of time. `mrm_fp`, `mrm_chk` and the full-size correlator not run (layout table below) | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-hier`, `make pnr-table` |
 | Routed netlist against its unit testbench, from random initial state in Verilator, and reset from X in Icarus | `mrm_ingress`: 78 jobs, 142,028 samples compared, 0 errors, every control output known after reset; `mrm_regs` (present SDC): 4,744 checks, 0 errors, every control output known after reset; `mrm_derot` (earlier round): 27 frames, 1,472,280 samples, 0 errors, every output known after reset | pass | `make gls UNIT=mrm_ingress`, `make gls UNIT=mrm_regs`, `make gls UNIT=mrm_derot` |
