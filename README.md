@@ -233,7 +233,9 @@ on seed set 12. Per-unit coverage and the excluded points are in the
 verification plan.
 
 Cells, area and worst setup slack of each unit from the two full-size
-`make synth` runs above (slack in ps at the slow corner, before placement):
+`make synth` runs above (slack in ps at the slow corner, before placement).
+These runs predate the span check, which adds to chk, fp, sched and seq
+(the unit rows above give chk and fp alone with it):
 
 | Unit | Inline cells | Inline area (um2) | Inline slack | Verify cells | Verify area (um2) | Verify slack |
 |---|---|---|---|---|---|---|
@@ -315,9 +317,10 @@ every gap.
 
 The sizes of the units, in lines of RTL without blank and comment lines,
 are: ingress 1,297 (both front ends), derot 515, mf 546, stsgen 1,076,
-sched 849, corr 1,028, fp 2,387 (and 27 in its include), chk 2,088, seq 916,
-regs 883, dma 831, the two tops with the shared core 1,627 and shared
-wrappers 573.
+sched 1,091, corr 1,030, fp 3,251 (and 36 in its include), chk 5,922 (and
+99 in the span and multiplier includes), seq 1,091, regs 883, dma 838, the
+two tops with the shared core 1,769 and shared wrappers 533 (and 135 in the
+RAM sizing include).
 
 ## Known issues
 
@@ -507,9 +510,14 @@ wrappers 573.
   test cases where a row survived, and mutant builds that compile without
   optimization through a shared object cache.
 - A top-level test stops at once when a measured verdict is overdue.
-- The span candidate's alias predictor now removes the sequence's
-  correlation sidelobes, and the candidate counts over-energy pulses at
-  every span lag (model only).
+- The span check in the interface specification and the RTL of both
+  builds: the polarity sums, the first-path unit's second pass over the
+  CIR for the class amplitudes and tails, a pipelined alias engine and
+  span unit on a shared carry-save multiplier, RECIP and JITTER formed in
+  the block, validation of the span fields, REASON bits 7 to 9 and up to
+  16 metrics beats, with unit tests against the model, bit-exact
+  top-level frames of every review case in both builds and `make rates`
+  figures.
 - Fixes from a read of every unit before tape-out. The first-path unit
   takes its row count from the lane count, splits each lag-energy square
   over two stages, requests rows from registers alone and clears its fit
