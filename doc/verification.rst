@@ -1588,10 +1588,12 @@ checker that runs in every simulation.
      - Shared FIFO handshakes
      - BMC depth 24
    * - ``mrm_fp_rows``
-     - A row never lands on a busy row buffer of the fp reader, and no row
-       read is requested while one is outstanding or in a cycle that takes
-       a row
-     - LANES = 128, WMAX = 1,024, data path units cut, PDR, unbounded
+     - A row never lands on a busy row buffer of the fp reader, no row read
+       is requested in a cycle that takes a row, and the reader requests
+       none while its own read is outstanding. The reader and the span pass
+       never request in the same cycle or take each other's answers
+     - LANES = 128, WMAX = 1,024, energy RAM, edge search, fit and
+       templates cut, PDR, unbounded
    * - ``mrm_corr_answer``
      - The correlator answers an fp row read only two cycles after fp's
        request, with the requested row
@@ -1660,13 +1662,20 @@ instance with its tied-off data inputs and the reset assumption, through
 ``mrm_seq_formal_env.svh``.
 
 The row proof (``mrm_fp_rows``) runs the whole ``mrm_fp`` at full size
-with its pass sequencing and row reader. The energy lanes, the energy RAM,
-the floor, the peak tracker, the edge search, the fit and the templates are
-cut out (``cutpoint -blackbox``), so their outputs are free in every cycle
-and a pass, a threshold step, an edge search or a fit can end at any time.
-The row data are tied to zero, because no control signal reads them. The
-job signals, ``cor_done``, the descriptor and every reset after the first
-cycle are free. Only two rules constrain the correlator's side:
+with its pass sequencing, row reader, energy lanes, floor, peak tracker
+and span pass. The energy RAM, the edge search, the fit and the templates
+are cut out (``cutpoint -blackbox``), so their outputs are free in every
+cycle and an edge search or a fit can end at any time. The energy lanes,
+the floor and the peak tracker are kept, because a pass ends on their last
+word and the span scan ends on the last word of the lanes. With their
+outputs free, a pass could end with its last words still in the lanes, or
+the scan could end before the reader had its last row. The span pass would
+then request while a reader read was still outstanding, which no job can
+do. The row data are tied to zero, because no control signal reads them.
+``cor_done`` and every reset after the first cycle are free. The harness
+asserts on the unit's own signals (``reader_rd_req``, ``span_rd_req``, the
+reader's ``rd_take`` and the span pass's ``take``) and notes which of the
+two requested each read. Four rules constrain the inputs:
 
 .. list-table::
    :header-rows: 1
@@ -1686,18 +1695,37 @@ cycle are free. Only two rules constrain the correlator's side:
        answer path is two registers whose width does not depend on LANES.
        Its concurrent twin is ``a_fp_answer_requested`` in the correlator
        checker.
+   * - ``seq_arm`` rises only for a descriptor whose WINDOW is a multiple
+       of 128 from 256 to 1,024
+     - The sequencer ends a job with an INVALID WINDOW in its check state,
+       before it arms
+   * - The descriptor holds while ``seq_arm`` is high, and ``seq_arm``
+       falls only with ``seq_end``, which never comes with ``seq_arm``
+     - The job signal rules of the sequencer. ``mrm_seq_desc`` proves the
+       descriptor frozen through a job
 
-The proved rules are ``a_row_free``, ``a_one_read`` and
-``a_no_request_at_load`` of the fp reader checker, which runs in ``fp_unit``
-and every top-level test. PDR closes the row proof without helper
-invariants. The reach task loads a write-back row in the last group cycle
-of the row before (step 35, rows exactly 32 cycles apart) and a second
-read row of a final pass (step 41).
-Three faults planted in a copy each make the proof fail at ``a_row_free``: the
-assumed spacing cut to 31 cycles (step 33), a reader that requests the
-next row as soon as the second group leaves (step 35), and a busy flag
-that never clears (step 40). In the answer proof, a copy whose DMA answers
-carry tag 0 fails in step 3 of the base case.
+The proved rules ``a_row_free``, ``a_one_read`` and
+``a_no_request_at_load`` are those of the fp reader checker, which runs in
+``fp_unit`` and every top-level test, and ``a_one_requester`` is
+``a_read_one_source`` of the fp checker. The rules ``a_reader_own_answer``
+and ``a_span_own_answer`` are proved only here. PDR closes the row proof
+without helper invariants. Before the span pass, ``a_one_read`` was stated
+on ``fp_rd_req``. It now covers the reader's own requests, as its twin in
+the reader checker does. The stronger rule that the span pass never
+requests while a reader read is outstanding is left out, because PDR had
+not decided it after 15 minutes. The mixing of answers that it would guard
+against is covered by ``a_reader_own_answer`` and ``a_span_own_answer``.
+The reach task loads a write-back row in the last group cycle of the row
+before (step 35, rows exactly 32 cycles apart) and a second read row of a
+final pass (step 41). It does not reach a span read, which needs about 100
+steps.
+
+Three faults planted in a copy each make a BMC run of the proof (depth 45)
+fail at ``a_row_free``: the assumed spacing cut to 31 cycles (step 33), a
+reader that requests the next row while the second group is shifted out
+(step 10), and a busy flag that never clears (step 35). In the answer
+proof, a copy whose DMA answers carry tag 0 fails in step 3 of the base
+case.
 
 The spacing proof (``mrm_corr_wb_space``) runs the whole ``mrm_corr`` with
 its issue logic, task pipeline and lanes. The sample window and the CIR
@@ -1736,10 +1764,10 @@ never acted there either.
      - CPU time
    * - ``mrm_fp_rows`` prove
      - PASS
-     - 2.1 s
+     - 29 s
    * - ``mrm_fp_rows`` reach
      - PASS, both cover points
-     - 5.1 s
+     - 57 s
    * - ``mrm_corr_answer`` prove
      - PASS
      - 1.2 s

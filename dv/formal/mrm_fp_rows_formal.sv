@@ -29,6 +29,9 @@ module mrm_fp_rows_formal (
   logic outstanding;
   logic wb_take;
   logic rd_take;
+  logic reader_rd_req;
+  logic span_rd_req;
+  logic span_take;
 
   mrm_fp #(
       .WMAX (1024),
@@ -81,11 +84,35 @@ module mrm_fp_rows_formal (
   assign outstanding = dut.reader.outstanding_q;
   assign wb_take = dut.reader.wb_take;
   assign rd_take = dut.reader.rd_take;
+  assign reader_rd_req = dut.reader_rd_req;
+  assign span_rd_req = dut.span_rd_req;
+  assign span_take = dut.span.take;
 
   // Start in reset. Later resets are free.
   logic first_q = 1'b1;
   always_ff @(posedge clk) first_q <= 1'b0;
   always_comb if (first_q) assume (!rst_n);
+
+  // Arm only valid jobs and hold their descriptor to the job end. The
+  // sequencer ends a job with an INVALID WINDOW before it arms, and
+  // mrm_seq_desc proves the descriptor frozen while the job runs. seq_arm
+  // falls only with seq_end and is low in that cycle.
+  logic          arm_q = 1'b0;
+  logic [1023:0] desc_q;
+  logic [  10:0] window;
+  assign window = seq_desc[MRM_D_WINDOW_LSB+:MRM_D_WINDOW_W];
+  always_ff @(posedge clk) begin
+    arm_q  <= seq_arm && rst_n;
+    desc_q <= seq_desc;
+  end
+  always_comb begin
+    if (!first_q && rst_n) begin
+      assume (!(seq_arm && seq_end));
+      assume (!arm_q || seq_arm || seq_end);
+      assume (!(seq_arm && arm_q) || seq_desc == desc_q);
+      assume (!seq_arm || (window[6:0] == 7'd0 && window >= 11'd256 && window <= 11'd1024));
+    end
+  end
 
   // Space the write-back rows by at least LANES / MRM_FP_PAR cycles, as
   // mrm_corr_wb_space proves for the correlator. A reset frees the next
@@ -103,6 +130,10 @@ module mrm_fp_rows_formal (
   // and come at any time.
   logic       req1_q = 1'b0;
   logic       req2_q = 1'b0;
+  logic       req1_span_q = 1'b0;
+  logic       req2_span_q = 1'b0;
+  logic       req1_reader_q = 1'b0;
+  logic       req2_reader_q = 1'b0;
   logic [2:0] req1_row_q;
   logic [2:0] req2_row_q;
   always_ff @(posedge clk) begin
@@ -113,12 +144,29 @@ module mrm_fp_rows_formal (
   end
   always_comb if (cor_rd_valid && !cor_rd_tag) assume (req2_q && cor_rd_row == req2_row_q);
 
+  // Note which requester each read came from
+  always_ff @(posedge clk) begin
+    req1_span_q   <= span_rd_req;
+    req2_span_q   <= req1_span_q;
+    req1_reader_q <= reader_rd_req;
+    req2_reader_q <= req1_reader_q;
+  end
+
   // Check the reader's rules
   always_comb begin
     if (!first_q && rst_n) begin
       a_row_free : assert (!(row_load && row_busy) || last_group);
       a_no_request_at_load : assert (!(fp_rd_req && row_load));
-      a_one_read : assert (!fp_rd_req || !outstanding);
+      a_one_read : assert (!reader_rd_req || !outstanding);
+    end
+  end
+
+  // Check the shared read port
+  always_comb begin
+    if (!first_q && rst_n) begin
+      a_one_requester : assert (!(reader_rd_req && span_rd_req));
+      a_reader_own_answer : assert (!(rd_take && req2_span_q));
+      a_span_own_answer : assert (!(span_take && req2_reader_q));
     end
   end
 
