@@ -311,7 +311,7 @@ every gap.
 | `mrm_sched_gapmul` | The gap step multiplier gives S * R + 2 * GAP * R of its operands whenever it is ready | gaps below 16 chips, k-induction depth 1, unbounded |
 | `mrm_seq_order` | Every job yields one record, in push order, within a bound | BMC depth 40 |
 | `mrm_fifo` | Shared FIFO handshakes | BMC depth 24 |
-| `mrm_fp_rows` | A row never lands on a busy row buffer of the fp reader, no row read is requested while one is outstanding or in a cycle that takes a row, with write-back rows assumed at least LANES / MRM_FP_PAR cycles apart | LANES = 128, WMAX = 1,024, data path units cut, PDR, unbounded |
+| `mrm_fp_rows` | A row never lands on a busy row buffer of the fp reader, the reader requests no row while one of its own is outstanding or in a cycle that takes a row, the reader and the span pass never request in the same cycle, and neither takes an answer to the other's read, with write-back rows assumed at least LANES / MRM_FP_PAR cycles apart and the sequencer's job rules assumed (only a valid WINDOW is armed, the descriptor holds through a job) | LANES = 128, WMAX = 1,024, energy RAM, edge search, fit and templates cut, PDR, unbounded |
 | `mrm_corr_answer` | The correlator answers an fp row read only two cycles after fp's request, with the requested row | LANES = 2, WMAX = 8, k-induction depth 5, unbounded |
 | `mrm_corr_wb_space` | Two write-back rows of the correlator are never closer than LANES / MRM_FP_PAR cycles, whatever the event stream | LANES = 16 with WMAX = 64 and LANES = 128 with WMAX = 256, sample window and CIR banks cut, PDR, unbounded |
 
@@ -474,6 +474,11 @@ RAM sizing include).
   in the valid cycle of a later read. Its valid flag and mask counter are
   not reset, so a four-state simulation of the RTL shows unknown data
   outside the valid cycle instead of the pattern.
+- The fp row proof (`mrm_fp_rows`) does not show that the span pass
+  requests no row while a read of the reader is outstanding. That rule did
+  not finish in 15 minutes of PDR, and the proof's cover task does not
+  reach a span read, which needs about 100 steps. The two rules that no
+  answer reaches the wrong requester are proved.
 - The write-back spacing proof (`mrm_corr_wb_space`) covers at most two
   rows at LANES = 128 and four rows at LANES = 16. With eight rows at
   LANES = 128 it had not finished after 15 minutes, and the full size runs
