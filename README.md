@@ -423,6 +423,15 @@ RAM sizing include).
   maximum is written only by the last valid word of its block, and the
   correlator's DMA lane register holds between DMA answers), because no
   port result of their tests differs.
+- Five mutant rows of the alias engine are open: m860 to m863 and m867
+  change only the width of a constant whose value stays the same (a zero
+  reset value or a shifted one that is extended to the same bits), so no
+  test can tell them apart, and their equivalence proofs (miter, eqy and
+  Yosys' equivalence passes) did not finish within 25 minutes each. Rows
+  that no longer build or elaborate were removed rather than counted:
+  m851 (a generate loop that never ends), m853 (an index past its array,
+  refused by slang) and m968, and m099, m814, m819, m821 and m902 went with
+  their lines.
 - The top-level attack tests show the detection misses above frame by
   frame. In `top_attack_variants` the checks pass five of twelve attacked
   frames (Cicada at 0 dB, the raised commit at -10 dB and all three
