@@ -157,8 +157,8 @@ that measured it.
 | Line, branch and functional coverage | | `make coverage` | results table below, at commit 350082a |
 | Synthesis, layout and gate-level simulation | | `make synth`, `make pnr`, `make pnr-units`, `make pnr-table`, `make pnr-hier`, `make gls` | results table below |
 
-The whole mutant table took 102.4 CPU-minutes in the run that the record
-holds (147.2 in the release CI run on eight cores), which two cores cannot
+The whole mutant table took 195.0 CPU-minutes in the run that the record
+holds, which two cores cannot
 give within the hour beside the other tests, so CI runs only part of it.
 `make mutants` decides every row and writes the record, which holds the commit it ran on, a
 fingerprint of each unit's RTL and the outcome of every row. The CI run
@@ -214,7 +214,7 @@ requirement's targets are given beside them.
 | Detection with the span check, causal early-detect/late-commit frames counted the same way | inline 1,741 of 2,000 (87.05%, 85.50% to 88.49%), 45,685 drawn; verify 1,158 of 1,323 (87.53%); delayed copies (no target) 64 of 500 (12.80%) | at least 99% | `make rates FULL_JOBS=4 EXTRA_FRAMES=500` |
 | The same with SPAN_EN clear, the checks at F alone with all 16 MF taps | false alarms 2 of 477 (0.42%), Cicada 422 of 500 (84.40%), early-detect/late-commit 353 of 500 (70.60%), delayed copies 64 of 500 (12.80%); at 2,000 frames before the far paths, the carrier error and the union counting 0.68%, 86.65% and 72.75% | as above | `python3 -m dv.model.rates --frames 500 --seed 12 --jobs 3 --no-span`, `make rates` at f6b715f |
 | Formal proofs | 14 proofs in 29 tasks, all pass (depths below), 15.1 CPU-minutes with two tasks at a time in the two-core CI run at 4f57bc1 | all pass | `make formal` |
-| Mutants (deliberate one-line faults, applied to copies) | the whole table of 431 rows at commit b5b885b, as `dv/mutants/last_run.tsv` records it: 400 killed, 29 proved equivalent, 2 waived, none open, survived, failed to build, timed out or not run, 102.4 CPU-minutes | every mutant killed or proved equivalent, at most two waived | `make mutants MUTANT_JOBS=4` (the whole table, outside CI, in a clean clone on a machine shared with other jobs) |
+| Mutants (deliberate one-line faults, applied to copies) | the whole table of 541 rows at commit 42e0f74, as `dv/mutants/last_run.tsv` records it: 496 killed, 36 proved equivalent, 5 open, 2 waived, 2 not proved (m304 and m307, whose miter proofs no longer close with the span pass in `mrm_fp`, now listed as open), none failed to build, timed out or not run, 195.0 CPU-minutes | every mutant killed or proved equivalent, at most two waived | `make mutants MUTANT_JOBS=6` (the whole table, outside CI, in a clean clone on a machine shared with other jobs) |
 | Line and branch coverage, every test of `dv/tests.txt` that simulates RTL (116 tests), at commit 350082a | 99.4% of lines (1,384 of 1,392) and 99.8% of branches (1,032 of 1,034), every unit at 98% or more, 9 points excluded with reasons, 1 line point uncovered (unreachable after reset, listed in the known issues), 10 of 10 checker cover properties hit | 90% per unit | `make coverage COVERAGE_JOBS=3 COVERAGE_TIMEOUT=12000` |
 | Functional coverage of the top-level testbenches (72 tests), at commit 350082a | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
 | Full-size synthesis, inline, at commit 350082a | 750,102 cells, 126,621 um2 with 186 RAM macros, worst setup slack +360.1 ps before placement (data pins only), 2 h 21 min and 3.5 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_inline DESIGN_LIST=rtl/inline.f NUM_CORES=2` |
@@ -399,10 +399,10 @@ RAM sizing include).
   No test can reach it after reset. Verilator's line and branch points
   leave out continuous assignments, and toggle and expression coverage are
   not collected.
-- CI runs 30 of the 431 mutant rows while the record matches the RTL. A
+- CI runs 30 of the 541 mutant rows while the record matches the RTL. A
   change to a unit adds every row of that unit, and a change to
   `rtl/include/mrm_defs.vh` adds the rows of every unit that includes it,
-  which is nearly the whole table (102.4 CPU-minutes in the recorded run).
+  which is nearly the whole table (195.0 CPU-minutes in the recorded run).
   On two cores such a run takes well over an hour, so a landing that
   changes the RTL should also commit a record written by `make mutants`.
   A unit's rows try only that unit's own RTL, so a change to `rtl/common`
@@ -423,7 +423,12 @@ RAM sizing include).
   maximum is written only by the last valid word of its block, and the
   correlator's DMA lane register holds between DMA answers), because no
   port result of their tests differs.
-- Five mutant rows of the alias engine are open: m860 to m863 and m867
+- Seven mutant rows are open. m304 and m307 (reset values of the first-path
+  unit's row count and next row, overwritten before any use) were proved
+  equivalent with a SymbiYosys miter before the span pass entered
+  `mrm_fp`, and that miter no longer closes its induction, with the span
+  pass whole or cut. Five rows of the alias engine are open: m860 to m863
+  and m867
   change only the width of a constant whose value stays the same (a zero
   reset value or a shifted one that is extended to the same bits), so no
   test can tell them apart, and their equivalence proofs (miter, eqy and
