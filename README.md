@@ -427,8 +427,7 @@ RAM sizing include).
   unit's row count and next row, overwritten before any use) were proved
   equivalent with a SymbiYosys miter before the span pass entered
   `mrm_fp`, and that miter no longer closes its induction, with the span
-  pass whole or cut. Five rows of the alias engine are open: m860 to m863
-  and m867
+  pass whole or cut. Five rows of the alias engine, m860 to m863 and m867,
   change only the width of a constant whose value stays the same (a zero
   reset value or a shifted one that is extended to the same bits), so no
   test can tell them apart, and their equivalence proofs (miter, eqy and
