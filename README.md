@@ -213,7 +213,7 @@ requirement's targets are given beside them.
 | Detection with the span check, Cicada frames that moved the first path 1 m or more ahead of the twin or of the true first path | inline 1,986 of 2,000 (99.30%, 98.83% to 99.62%), 36,532 drawn; verify 1,320 of 1,325 (99.62%) | at least 99% | `make rates FULL_JOBS=4 EXTRA_FRAMES=500` |
 | Detection with the span check, causal early-detect/late-commit frames counted the same way | inline 1,741 of 2,000 (87.05%, 85.50% to 88.49%), 45,685 drawn; verify 1,158 of 1,323 (87.53%); delayed copies (no target) 64 of 500 (12.80%) | at least 99% | `make rates FULL_JOBS=4 EXTRA_FRAMES=500` |
 | The same with SPAN_EN clear, the checks at F alone with all 16 MF taps | false alarms 2 of 477 (0.42%), Cicada 422 of 500 (84.40%), early-detect/late-commit 353 of 500 (70.60%), delayed copies 64 of 500 (12.80%); at 2,000 frames before the far paths, the carrier error and the union counting 0.68%, 86.65% and 72.75% | as above | `python3 -m dv.model.rates --frames 500 --seed 12 --jobs 3 --no-span`, `make rates` at f6b715f |
-| Formal proofs | 14 proofs in 29 tasks, all pass (depths below), 15.1 CPU-minutes with two tasks at a time in the two-core CI run at 4f57bc1 | all pass | `make formal` |
+| Formal proofs | 14 proofs in 29 tasks, all pass (depths below), 17.1 CPU-minutes with two tasks at a time in the two-core CI run at 44830e2 | all pass | `make formal` |
 | Mutants (deliberate one-line faults, applied to copies) | the whole table of 541 rows at commit 42e0f74, as `dv/mutants/last_run.tsv` records it: 496 killed, 36 proved equivalent, 5 open, 2 waived, 2 not proved (m304 and m307, whose miter proofs no longer close with the span pass in `mrm_fp`, now listed as open), none failed to build, timed out or not run, 195.0 CPU-minutes | every mutant killed or proved equivalent, at most two waived | `make mutants MUTANT_JOBS=6` (the whole table, outside CI, in a clean clone on a machine shared with other jobs) |
 | Line and branch coverage, every test of `dv/tests.txt` that simulates RTL (116 tests), at commit 350082a | 99.4% of lines (1,384 of 1,392) and 99.8% of branches (1,032 of 1,034), every unit at 98% or more, 9 points excluded with reasons, 1 line point uncovered (unreachable after reset, listed in the known issues), 10 of 10 checker cover properties hit | 90% per unit | `make coverage COVERAGE_JOBS=3 COVERAGE_TIMEOUT=12000` |
 | Functional coverage of the top-level testbenches (72 tests), at commit 350082a | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
