@@ -140,6 +140,8 @@
 #define MRM_D_SEED3       MRM_D_FIELD(12, 0, 32)
 #define MRM_D_EARLIEST_LO MRM_D_FIELD(13, 0, 32)
 #define MRM_D_EARLIEST_HI MRM_D_FIELD(14, 0, 16)
+#define MRM_D_NARROW_MIN  MRM_D_FIELD(14, 16, 12)
+#define MRM_D_NARROW_FRAC MRM_D_FIELD(14, 28, 4)
 #define MRM_D_THR_FACTOR  MRM_D_FIELD(15, 0, 8)
 #define MRM_D_SB_SPAN     MRM_D_FIELD(15, 8, 10)
 #define MRM_D_PK_LOG2     MRM_D_FIELD(15, 18, 4)
@@ -162,6 +164,22 @@
 #define MRM_D_MET_ADDR_LO MRM_D_FIELD(24, 0, 32)
 #define MRM_D_MET_ADDR_HI MRM_D_FIELD(25, 0, 32)
 #define MRM_D_E_NOISE     MRM_D_FIELD(26, 0, 32)
+#define MRM_D_EXPL_0      MRM_D_FIELD(27, 0, 16)
+#define MRM_D_EXPL_1      MRM_D_FIELD(27, 16, 16)
+#define MRM_D_EXPL_2      MRM_D_FIELD(28, 0, 16)
+#define MRM_D_EXPL_3      MRM_D_FIELD(28, 16, 16)
+#define MRM_D_EXPL_4      MRM_D_FIELD(29, 0, 16)
+#define MRM_D_EXPL_PRE    MRM_D_FIELD(29, 16, 16)
+#define MRM_D_SPAN_EN     MRM_D_FIELD(30, 0, 1)
+#define MRM_D_CHK_SPAN    MRM_D_FIELD(30, 1, 3)
+#define MRM_D_ALIAS_DEPTH MRM_D_FIELD(30, 4, 4)
+#define MRM_D_PRE_SPAN    MRM_D_FIELD(30, 8, 4)
+#define MRM_D_PRE_SCALE   MRM_D_FIELD(30, 12, 4)
+#define MRM_D_UEX_REL     MRM_D_FIELD(30, 16, 8)
+#define MRM_D_UEX_GAIN    MRM_D_FIELD(30, 24, 8)
+#define MRM_D_UEX_THR     MRM_D_FIELD(31, 0, 16)
+#define MRM_D_COH_MIN     MRM_D_FIELD(31, 16, 12)
+#define MRM_D_SLF_FRAC    MRM_D_FIELD(31, 28, 4)
 
 #define MRM_SPACING_4     0u
 #define MRM_SPACING_8     1u
@@ -195,6 +213,9 @@ static inline void mrm_desc_set(uint32_t desc[MRM_DESC_WORDS], uint32_t field, u
 #define MRM_RSN_OVER_ENERGY (1u << 4)
 #define MRM_RSN_OUTSIDE     (1u << 5)
 #define MRM_RSN_NO_PATH     (1u << 6)
+#define MRM_RSN_SPAN        (1u << 7)
+#define MRM_RSN_PRE         (1u << 8)
+#define MRM_RSN_WEAK        (1u << 9)
 
 /* Record, eight little-endian 64-bit beats in a 64-byte ring slot */
 #define MRM_RECORD_BYTES   64u
@@ -206,7 +227,7 @@ struct mrm_record {
 #define MRM_REC_SEQ(r)       ((uint16_t)((r)->beat[0]))
 #define MRM_REC_STATUS(r)    ((uint8_t)((r)->beat[0] >> 16))
 #define MRM_REC_PASS(r)      ((unsigned)(((r)->beat[0] >> 24) & 1u))
-#define MRM_REC_REASON(r)    ((unsigned)(((r)->beat[0] >> 32) & 0x7Fu))
+#define MRM_REC_REASON(r)    ((unsigned)(((r)->beat[0] >> 32) & 0x3FFu))
 #define MRM_REC_TAG(r)       ((uint16_t)((r)->beat[0] >> 48))
 #define MRM_REC_FRAME_TS(r)  ((r)->beat[1] & 0xFFFFFFFFFFFFull)
 #define MRM_REC_STROBES(r)   ((uint16_t)((r)->beat[1] >> 48))
