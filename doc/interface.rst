@@ -39,9 +39,10 @@ restarts the sample timestamp at zero. Every port refuses transfers
 through its own ready flop, which rises one cycle after reset ends: the
 ready outputs are low in cycle 0 and high from cycle 1, so a transfer
 offered in cycle 0 is accepted at the end of cycle 1 and sees the reset
-values. A write burst or a
-record that was in flight when ``rst_n`` was asserted is abandoned; the
-memory model must not expect its remaining beats. There is no other reset.
+values. ``rst_n`` also resets the far side of the register, stream and
+memory interfaces (the host port, the stream source and the memory or
+interconnect port), so every transfer in flight, including owed responses,
+is dropped on both sides. There is no other reset.
 
 Ports
 -----
@@ -268,8 +269,8 @@ for several cycles is one edge. Edges are handled as follows:
   job. Earlier is wrap-safe: timestamp t is earlier than e when
   (t - e) mod 2^48 is 2^47 or more. The job's FRAME_TS is that edge's
   timestamp. CNT_FRAMES counts the binding.
-* An edge while a job is bound and running is counted in CNT_IN_JOB and in
-  the record's STROBES field. It changes nothing else.
+* An edge from the binding until the job ends is counted in CNT_IN_JOB and
+  in the record's STROBES. It changes nothing else.
 * An edge while the head job waits for a free record ring slot is counted
   in CNT_MISSED and raises IRQ MISSED.
 * Every other edge (no job armed, or earlier than EARLIEST) is counted in
@@ -283,9 +284,10 @@ Jobs
 
 You describe each frame in a descriptor of 32 words, written to the DESC
 staging registers and pushed with DESC_PUSH. The queue holds four jobs. A
-job counts from its push until the DMA takes its record, so the running job
-and a job whose record waits for the DMA both count. A push while four jobs
-count gives SLVERR and pushes nothing. Each push takes the
+job counts from its push until the DMA takes its record, which it does no
+later than the cycle in which it first offers the record's write address.
+The running job and a job whose record waits for the DMA both count. A push
+while four jobs count gives SLVERR and pushes nothing. Each push takes the
 next 16-bit sequence number (0 after reset) and records the MF and fp
 table generations that were last committed, so a job always runs on the
 taps and templates that were committed before its push.
@@ -617,7 +619,8 @@ these holds:
 * The exponent of EXPL_0 to EXPL_4, EXPL_PRE or UEX_THR is above 21, or
   that of COH_MIN or NARROW_MIN is above 24.
 * NARROW_FRAC is not 0 while NARROW_MIN is 0.
-* In the inline build, ALIAS_DEPTH is above 8 or above N / 16 rounded down.
+* In the inline build, ALIAS_DEPTH is above 8 or above N / 16 rounded down,
+  with N the checked pulses.
 * In the inline build, THR_FACTOR is below 16. THR is then never below FLOOR,
   so every term of TAIL is positive.
 * In the verify build, ALIAS_DEPTH, SLF_FRAC or NARROW_FRAC is not 0, or
@@ -635,8 +638,8 @@ There are eight write-only key slots. You write the key to KEY_STAGE0 to
 KEY_STAGE3 (KEY_STAGE0 bits 31:24 is key byte 0, KEY_STAGE3 bits 7:0 is key
 byte 15) and commit it with KEY_CMD.COMMIT. The commit copies the staging
 words into the slot, marks the slot loaded, sets its high-water mark to
-zero and clears the staging words. Reads of KEY_STAGE return zero, and no
-register or memory write ever carries key or keystream bits.
+zero and clears the staging words. No register read or memory write ever
+carries key or keystream bits.
 
 A commit to the slot of the armed or running job gives SLVERR and changes
 nothing. A KEY_CMD write with more than one of COMMIT, ZEROIZE and
@@ -1348,7 +1351,7 @@ SAMPLE_GAP, NO_PATH and OK.
      - 63:32
      - T_q at F, sign-extended
 
-For NO_PATH, TS_Q6, FP_Q6 and the checker fields are zero; F, THR,
+For NO_PATH, TS_Q6, FP_Q6, N and the other checker fields are zero; F, THR,
 PEAK_LAG and RESID_Q6 are valid. The checker still accumulates every checked pulse, so
 the metrics block of a NO_PATH job holds the per-lag sums.
 
@@ -1512,8 +1515,11 @@ Registers
 
 All registers are 32 bits. An address outside the map, a write to a
 read-only register or a write with WSTRB other than 4'hF gives SLVERR and
-changes nothing. A read and a write accepted in the same cycle are ordered
-read first.
+changes nothing. Bits outside a register's fields are ignored on writes and
+read 0, and write-only registers (CTRL, DESC_PUSH, KEY_STAGE, KEY_CMD) read
+0. A read and a write accepted in the same cycle are ordered read first. A
+read accepted after a write and before that write's response may return the
+register before or after the write.
 
 .. list-table::
    :header-rows: 1
@@ -1538,13 +1544,14 @@ read first.
      - CTRL
      - WO
      - 0
-     - 0 ABORT (write 1); reads return 0
+     - 0 ABORT (write 1)
    * - 0x00C
      - STATUS
      - RO
      - 0
-     - 2:0 queued jobs, 3 ARMED, 4 RUNNING, 5 DMA_BUSY, 6 KEY_BUSY,
-       7 MF_PENDING, 8 FP_PENDING
+     - 2:0 jobs in the queue, as QUEUE; 3 ARMED, armed and not yet bound;
+       4 RUNNING, from the binding until the job ends; 5 DMA_BUSY,
+       6 KEY_BUSY, 7 MF_PENDING, 8 FP_PENDING
    * - 0x010
      - IRQ_STATUS
      - W1C
@@ -1606,7 +1613,8 @@ read first.
      - DESC0 to DESC31
      - RW
      - 0
-     - Descriptor staging; a push leaves it unchanged
+     - 31:0 descriptor word, reserved bits included; a push leaves it
+       unchanged
    * - 0x100, 0x104
      - RING_BASE_LO, RING_BASE_HI
      - RW
@@ -1657,12 +1665,13 @@ read first.
      - KEY_STAGE0 to KEY_STAGE3
      - WO
      - 0
-     - Key staging; reads return 0
+     - Key staging
    * - 0x310
      - KEY_CMD
      - WO
      - 0
-     - 2:0 SLOT, 8 COMMIT, 9 ZEROIZE, 10 ZEROIZE_ALL; one of 10:8 per write
+     - 2:0 SLOT, 8 COMMIT, 9 ZEROIZE, 10 ZEROIZE_ALL; one of 10:8 per write,
+       and a write with none of 10:8 does nothing
    * - 0x314
      - KEY_STATUS
      - RO
