@@ -432,7 +432,9 @@ module mrm_ingress_stream (
     sat_low = {1'b0, sat_flag[0]} + {1'b0, sat_flag[1]};
   end
 
-  assign sat_add = push_s2 ? sat_low : sat_high_s3;
+  // Add nothing from the seq_end cycle on, so the count that the sequencer
+  // copies in that cycle holds every pair that ing_sat_inc carried
+  assign sat_add = seq_end ? {SAT_INC_W{1'b0}} : (push_s2 ? sat_low : sat_high_s3);
   assign sat_sum = {1'b0, ing_sat_count} + {{(SAT_W - 1) {1'b0}}, sat_add};
 
   always @(posedge clk or negedge rst_n) begin
@@ -443,7 +445,7 @@ module mrm_ingress_stream (
       ing_sat_inc   <= {SAT_INC_W{1'b0}};
       ing_sat_count <= {SAT_W{1'b0}};
     end else begin
-      sat_high_s3 <= {1'b0, sat_flag[2]} + {1'b0, sat_flag[3]};
+      sat_high_s3 <= seq_end ? {SAT_INC_W{1'b0}} : {1'b0, sat_flag[2]} + {1'b0, sat_flag[3]};
       gap_s3      <= gap_s2 && !seq_end;
       ing_gap     <= gap_s3 && !seq_end;
       ing_sat_inc <= sat_add;

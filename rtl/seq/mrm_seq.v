@@ -251,8 +251,10 @@ module mrm_seq #(
   wire                               admit_go;
   wire                               bind_take;
   wire                               results_in;
-  reg                                end_now;
+  reg                                end_found;
   reg     [        MRM_STATUS_W-1:0] end_status;
+  wire                               end_disarm;
+  wire                               end_now;
   wire    [        MRM_STATUS_W-1:0] final_status;
   wire                               record_done;
   wire    [           MRM_REC_W-1:0] record;
@@ -388,63 +390,83 @@ module mrm_seq #(
 
   // Pick the most severe end
   always @(*) begin
-    end_now    = 1'b0;
+    end_found  = 1'b0;
     end_status = MRM_ST_OK;
     case (state_q)
       ST_CHECK: begin
         if (marked) begin
-          end_now    = 1'b1;
+          end_found  = 1'b1;
           end_status = MRM_ST_ABORTED;
         end else if (validate_done && validate_invalid) begin
-          end_now    = 1'b1;
+          end_found  = 1'b1;
           end_status = MRM_ST_INVALID;
         end
       end
       ST_ADMIT, ST_RESERVE: begin
         if (marked) begin
-          end_now    = 1'b1;
+          end_found  = 1'b1;
           end_status = MRM_ST_ABORTED;
         end
       end
       ST_KEY: begin
         if (sts_key_ack) begin
           if (marked) begin
-            end_now    = 1'b1;
+            end_found  = 1'b1;
             end_status = MRM_ST_ABORTED;
           end else if (!sts_key_ok) begin
-            end_now    = 1'b1;
+            end_found  = 1'b1;
             end_status = MRM_ST_KEY;
           end
         end
       end
-      ST_ARMED, ST_RUN: begin
-        if (marked) begin
-          end_now    = 1'b1;
+      ST_ARMED: begin
+        if (!arm_q) begin
+          // Disarmed in the cycle before, with the status already chosen
+          end_found  = 1'b1;
+          end_status = status_q;
+        end else if (marked) begin
+          end_found  = 1'b1;
           end_status = MRM_ST_ABORTED;
         end else if (sts_zeroize_job) begin
-          end_now    = 1'b1;
+          end_found  = 1'b1;
           end_status = MRM_ST_ZEROIZED;
         end else if (cor_overrun || chk_overrun) begin
-          end_now    = 1'b1;
+          end_found  = 1'b1;
           end_status = MRM_ST_OVERRUN;
-        end else if (state_q == ST_RUN) begin
-          if (ing_gap) begin
-            end_now    = 1'b1;
-            end_status = MRM_ST_SAMPLE_GAP;
-          end else if (results_in) begin
-            // NO_PATH also waits for the checker, whose sums go to the metrics block
-            end_now    = 1'b1;
-            end_status = ((VERIFY == 0) && fp_no_path) ? MRM_ST_NO_PATH : MRM_ST_OK;
-          end
         end else if ((VERIFY != 0) && ing_gap) begin
           // The stream ingress reports a capture that starts past EARLIEST before binding
-          end_now    = 1'b1;
+          end_found  = 1'b1;
           end_status = MRM_ST_SAMPLE_GAP;
+        end
+      end
+      ST_RUN: begin
+        if (marked) begin
+          end_found  = 1'b1;
+          end_status = MRM_ST_ABORTED;
+        end else if (sts_zeroize_job) begin
+          end_found  = 1'b1;
+          end_status = MRM_ST_ZEROIZED;
+        end else if (cor_overrun || chk_overrun) begin
+          end_found  = 1'b1;
+          end_status = MRM_ST_OVERRUN;
+        end else if (ing_gap) begin
+          end_found  = 1'b1;
+          end_status = MRM_ST_SAMPLE_GAP;
+        end else if (results_in) begin
+          // NO_PATH also waits for the checker, whose sums go to the metrics block
+          end_found  = 1'b1;
+          end_status = ((VERIFY == 0) && fp_no_path) ? MRM_ST_NO_PATH : MRM_ST_OK;
         end
       end
       default: ;
     endcase
   end
+
+  // Drop seq_arm one cycle before ending an unbound job. The ingress binds
+  // on seq_arm and reports ing_bind a cycle later, so a binding made in the
+  // cycle of the end request still lands in ST_ARMED and the job ends bound.
+  assign end_disarm = (state_q == ST_ARMED) && arm_q && end_found && !bind_take;
+  assign end_now = end_found && !end_disarm;
 
   // Step the head job
   always @(posedge clk or negedge rst_n) begin
@@ -467,6 +489,12 @@ module mrm_seq #(
         arm_q          <= 1'b0;
         end_q          <= 1'b1;
         record_start_q <= 1'b1;
+        if (bind_take) begin
+          bound_q <= 1'b1;
+        end
+      end else if (end_disarm) begin
+        status_q <= end_status;
+        arm_q    <= 1'b0;
       end else begin
         case (state_q)
           ST_IDLE: begin
@@ -551,11 +579,14 @@ module mrm_seq #(
         if (ing_edge && !end_now && (strobes_q != {MRM_STROBES_W{1'b1}})) begin
           strobes_q <= strobes_q + 1'b1;
         end
-        if (end_now) begin
-          sat_count_q <= ing_sat_count;
-        end
-      end else if (bind_take && !end_now) begin
+      end else if (bind_take) begin
         frame_ts_q <= ing_frame_ts;
+      end
+
+      // Copy the count in the seq_end cycle, when the ingress has stopped
+      // adding to it and to ing_sat_inc
+      if (end_q && bound_q) begin
+        sat_count_q <= ing_sat_count;
       end
     end
   end
@@ -608,10 +639,10 @@ module mrm_seq #(
       cnt_missed_q  <= 1'b0;
       irq_verdict_q <= 1'b0;
     end else begin
-      cnt_frames_q <= bind_take && !end_now;
+      cnt_frames_q <= bind_take;
       cnt_in_job_q <= ing_edge && !bind_take && (state_q == ST_RUN) && !end_now;
       cnt_missed_q <= ing_edge && !bind_take && (state_q == ST_ADMIT) && !dma_ring_free;
-      cnt_ignored_q <= ing_edge && !(bind_take && !end_now) && !((state_q == ST_RUN) && !end_now) &&
+      cnt_ignored_q <= ing_edge && !bind_take && !((state_q == ST_RUN) && !end_now) &&
           !((state_q == ST_ADMIT) && !dma_ring_free);
       irq_verdict_q <= pop;
     end
@@ -622,7 +653,8 @@ module mrm_seq #(
   assign seq_next_seq = next_seq_q;
   assign seq_armed = arm_q && !bound_q;
   assign seq_running = arm_q && bound_q;
-  assign seq_slot_busy = (state_q == ST_RESERVE) || (state_q == ST_KEY) || arm_q;
+  assign seq_slot_busy = (state_q == ST_RESERVE) || (state_q == ST_KEY) || (state_q == ST_ARMED) ||
+      arm_q;
   assign seq_slot = job_desc_q[MRM_D_SLOT_LSB+:MRM_D_SLOT_W];
   assign seq_cnt_frames = cnt_frames_q;
   assign seq_cnt_ignored = cnt_ignored_q;
