@@ -11,6 +11,7 @@ bind mrm_ingress mrm_ingress_checker #(
     .ing_bind     (ing_bind),
     .ing_gap      (ing_gap),
     .ing_span_done(ing_span_done),
+    .ing_sat_count(ing_sat_count),
     .ing_sat_inc  (ing_sat_inc),
     .ing_valid    (ing_valid),
     .ing_sof      (ing_sof),

@@ -11,6 +11,7 @@ module mrm_ingress_checker #(
     input logic        ing_bind,
     input logic        ing_gap,
     input logic        ing_span_done,
+    input logic [15:0] ing_sat_count,
     input logic [ 1:0] ing_sat_inc,
     input logic        ing_valid,
     input logic        ing_sof,
@@ -34,6 +35,7 @@ module mrm_ingress_checker #(
   logic        gap_q;
   logic        started_q;
   logic [19:0] last_idx_q;
+  logic        sat_quiet_q;
 
   // Track the job as seen at the ports
   always_ff @(posedge clk or negedge rst_n) begin
@@ -42,7 +44,10 @@ module mrm_ingress_checker #(
       gap_q      <= 1'b0;
       started_q  <= 1'b0;
       last_idx_q <= '0;
+      sat_quiet_q <= 1'b1;
     end else begin
+      if (seq_end) sat_quiet_q <= 1'b1;
+      else if (ing_bind) sat_quiet_q <= 1'b0;
       if (seq_end) begin
         bound_q   <= 1'b0;
         gap_q     <= 1'b0;
@@ -82,6 +87,18 @@ module mrm_ingress_checker #(
   a_sat_inc_range :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ing_sat_inc <= 2'd2)
   else $error("mrm_ingress %m: more than two saturated samples in a pair");
+
+  // Saturation counts stop together. Nothing is added in the seq_end cycle,
+  // in which the sequencer copies ing_sat_count, nor after it until the next
+  // binding, so SAT_CNT and CNT_SAT hold the same samples.
+  a_sat_quiet_after_end :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sat_quiet_q |-> ing_sat_inc == 2'd0)
+  else $error("mrm_ingress %m: %0d saturated samples counted after the job end", ing_sat_inc);
+
+  a_sat_count_held_after_end :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      sat_quiet_q && !ing_bind |-> $stable(ing_sat_count))
+  else $error("mrm_ingress %m: saturation count moved after the job end");
 
   // Sample bus
   a_sof_with_valid :

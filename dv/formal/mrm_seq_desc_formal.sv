@@ -81,6 +81,9 @@ module mrm_seq_desc_formal (
       a_keyed_frozen : assert (!keyed || seq_key_req || frozen_q);
       a_key_state : assert (!seq_key_req || dut.state_q == dut.ST_KEY);
       a_state_legal : assert (dut.state_q <= dut.ST_HANDOFF);
+      a_bind_taken : assert (!ing_bind || dut.state_q == dut.ST_ARMED);
+      a_unbound_end_disarmed : assert (!dut.end_now || dut.state_q != dut.ST_ARMED || ing_bind ||
+          !seq_arm);
     end
   end
 

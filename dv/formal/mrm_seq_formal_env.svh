@@ -106,6 +106,25 @@
       .dma_ring_free    (dma_ring_free)
   );
 
+  // The ingress binds while seq_arm is high, once per job, and reports the
+  // binding in the next cycle
+  logic arm_past_q;
+  logic ingress_bound_q;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arm_past_q      <= 1'b0;
+      ingress_bound_q <= 1'b0;
+    end else begin
+      arm_past_q <= seq_arm;
+      if (seq_end) ingress_bound_q <= 1'b0;
+      else if (ing_bind) ingress_bound_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) assume (!ing_bind || (arm_past_q && !ingress_bound_q));
+  end
+
   // Start in reset, then stay out of it
   logic first_q = 1'b1;
   always_ff @(posedge clk) first_q <= 1'b0;

@@ -143,6 +143,8 @@ module mrm_seq_order_formal (
       assert ({5'd0, seq_queue_count} == pushed_count_q - handed_count_q);
       assert (seq_next_seq == {8'd0, pushed_count_q});
       assert (!seq_end || !seq_arm);
+      assert (!ing_bind || dut.state_q == dut.ST_ARMED);
+      assert (!dut.end_now || dut.state_q != dut.ST_ARMED || ing_bind || !seq_arm);
       assert (head_age_q < HeadBound);
     end
   end
