@@ -129,10 +129,26 @@ module mrm_sched_checker #(
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) (inflight & ~queue_ready) == 2'b00 || seq_end)
   else $error("mrm_sched %m: fetched event found its queue full");
 
-  // Nothing is produced between jobs
+  // Nothing is produced between jobs. An armed job that ends unbound drops
+  // seq_arm one cycle before seq_end, and that cycle still belongs to it.
+  logic arm_past_q;
+  logic ending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) arm_past_q <= 1'b0;
+    else arm_past_q <= seq_arm;
+  end
+
+  assign ending = arm_past_q && !seq_arm && !seq_end;
+
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !seq_arm |-> !wr_en && !sts_blk_ready)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      !seq_arm && !ending |-> !wr_en && !sts_blk_ready)
   else $error("mrm_sched %m: activity without an armed job");
+
+  a_ending_once :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ending |=> seq_end)
+  else $error("mrm_sched %m: seq_arm fell with no job end in the next cycle");
 
   // No polarity stays in the pipeline after a job end or reset
   logic cleared_q;
