@@ -121,6 +121,10 @@ module mrm_chk_checker #(
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) chk_done |-> running_q && seq_arm)
   else $error("mrm_chk %m: done outside a job");
 
+  a_overrun_in_job :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) chk_overrun |-> running_q && seq_arm)
+  else $error("mrm_chk %m: overrun outside a job");
+
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !$isunknown(
       {sch_k_ready, chk_done, chk_overrun, chk_met_valid}

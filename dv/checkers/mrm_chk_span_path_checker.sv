@@ -3,8 +3,10 @@
 module mrm_chk_span_path_checker (
     input logic clk,
     input logic rst_n,
+    input logic flush,
     input logic result_valid,
     input logic queue_ready,
+    input logic alias_valid,
     input logic alias_start,
     input logic started_q,
     input logic fp_span_valid,
@@ -18,10 +20,17 @@ module mrm_chk_span_path_checker (
     if (!rst_n) reset_seen <= 1'b1;
   end
 
-  // The queue holds a whole job's results, so it never refuses one
+  // The queue holds a whole job's results, so it never refuses one of a
+  // running job. A job start or end flushes it and refuses the push.
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) result_valid |-> queue_ready)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) result_valid && !flush |-> queue_ready)
   else $error("mrm_chk_span_path %m: alias result with the queue full");
+
+  // A result offered in the flush cycle is dropped, and none reaches the next job
+  a_flush_drops :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      flush |-> !(result_valid && queue_ready) ##1 (!result_valid && !alias_valid))
+  else $error("mrm_chk_span_path %m: alias result kept across a job start or end");
 
   a_start_once :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) alias_start |-> !started_q)

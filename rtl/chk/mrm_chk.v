@@ -136,7 +136,7 @@ module mrm_chk #(
 
   // Results
   output wire chk_done;
-  output reg chk_overrun;
+  output wire chk_overrun;
   output wire [MRM_CHK_REASON_W-1:0] chk_reason;
   output wire [MRM_LAG_W-1:0] chk_base;
   output wire [MRM_CHECKED_W-1:0] chk_n;
@@ -435,20 +435,26 @@ module mrm_chk #(
   end
 
   // Halt on window overrun
+  reg overrun_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      halted_q    <= 1'b0;
-      chk_overrun <= 1'b0;
+      halted_q  <= 1'b0;
+      overrun_q <= 1'b0;
     end else if (job_start) begin
-      halted_q    <= 1'b0;
-      chk_overrun <= 1'b0;
+      halted_q  <= 1'b0;
+      overrun_q <= 1'b0;
     end else begin
-      chk_overrun <= task_overrun;
+      overrun_q <= task_overrun && !seq_end;
       if (task_overrun) begin
         halted_q <= 1'b1;
       end
     end
   end
+
+  // Report nothing in the job-end cycle. The sequencer has ended the job
+  // there, and running_q falls only one cycle later.
+  assign chk_overrun = overrun_q && !seq_end;
 
   // Read the sample window
   wire                      lane_valid;
@@ -726,8 +732,9 @@ module mrm_chk #(
 
   assign eval_lag   = span_busy ? span_lag_rd : eval_lag_rd;
 
-  // Report OUTSIDE alone when the span runs past the last lag
-  assign chk_done   = running_q && ((eval_done && !span_run) || span_done);
+  // Drop the done in the job-end cycle, as the overrun. Report OUTSIDE alone
+  // when the span runs past the last lag.
+  assign chk_done   = running_q && !seq_end && ((eval_done && !span_run) || span_done);
   assign chk_reason = span_outside ? (1 << MRM_RSN_OUTSIDE) : eval_reason;
   assign chk_e_fp   = span_outside ? {MRM_ENERGY_W{1'b0}} : eval_e_fp;
   assign chk_early  = span_outside ? {MRM_ENERGY_W{1'b0}} : eval_early;

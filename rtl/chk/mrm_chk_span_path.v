@@ -119,14 +119,19 @@ module mrm_chk_span_path #(
   wire                         span_en;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [  MRM_D_SPACING_W-1:0] spacing;
+  wire [MRM_ALIAS_DEPTH_W-1:0] depth_field;
   wire [MRM_ALIAS_DEPTH_W-1:0] alias_depth;
   wire [ MRM_D_FP_SHIFT_W-1:0] fp_shift;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign span_en     = desc[MRM_D_SPAN_EN_LSB];
   assign spacing     = desc[MRM_D_SPACING_LSB+:MRM_D_SPACING_W];
-  assign alias_depth = desc[MRM_D_ALIAS_DEPTH_LSB+:MRM_D_ALIAS_DEPTH_W];
+  assign depth_field = desc[MRM_D_ALIAS_DEPTH_LSB+:MRM_D_ALIAS_DEPTH_W];
   assign fp_shift    = desc[MRM_D_FP_SHIFT_LSB+:MRM_D_FP_SHIFT_W];
+
+  // Zero the depth with SPAN_EN clear. The polarity sums run on every job,
+  // and an ignored field must not reach them.
+  assign alias_depth = span_en ? depth_field : {MRM_ALIAS_DEPTH_W{1'b0}};
 
   // Alias results
   /* verilator lint_off UNUSEDSIGNAL */

@@ -233,7 +233,8 @@ module mrm_core_frame #(
   generate
     if (VERIFY) begin : g_span_hold
       // With a low base the verify checker finishes early, and SAT_CNT and a
-      // late gap must still cover the span.
+      // late gap must still cover the span. A held done is dropped in the
+      // job-end cycle, as the checker drops its own.
       reg chk_done_held_q;
 
       always @(posedge clk or negedge rst_n) begin
@@ -246,7 +247,7 @@ module mrm_core_frame #(
         end
       end
 
-      assign chk_done_span = (chk_done || chk_done_held_q) && ing_span_done;
+      assign chk_done_span = (chk_done || chk_done_held_q) && ing_span_done && !seq_end;
     end else begin : g_no_hold
       assign chk_done_span = chk_done;
     end
