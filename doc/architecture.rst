@@ -1288,7 +1288,9 @@ drops those of lags before B. The path lets the stream into the engine as
 soon as the engine has started, and a 16-entry queue (``mrm_fifo``) holds
 the results until the unit takes them, so the engine runs beside the
 evaluation. One job gives at most 15 results, so the queue never refuses
-one (asserted by ``mrm_chk_span_path_checker``).
+one while the job runs (asserted by ``mrm_chk_span_path_checker``). A
+result offered in the cycle of a job start or end meets the queue's flush
+and is dropped.
 
 The lag datapath takes one item per cycle and gives its fail bit and
 margin 30 cycles later. Every product runs on the shared pipelined

@@ -805,6 +805,20 @@ to their boundaries from the model's metrics of that job.
      - Inline jobs whose tested lags pass lag 63 (F at 60 to 63 from the
        base with CHK_SPAN 4 down to 1), a NO_PATH job and a job whose F
        lies outside the checked lags
+   * - ``chk_end_at_done``, ``chk_verify_end_at_done``
+     - Jobs ended by ``seq_end`` in the cycle in which the done is due,
+       with SPAN_EN clear and with the span check on, each followed by a
+       normal job
+   * - ``chk_end_at_overrun``
+     - Jobs ended in the cycle of the overrun and in the cycle of the task
+       that overruns, each followed by a normal job
+   * - ``chk_end_at_alias``
+     - Inline span jobs at ALIAS_DEPTH 2 and 0, with span beats streamed
+       into the alias engine, ended in the cycle of its first result, each
+       followed by a normal job
+   * - ``chk_span_off_depth``
+     - SPAN_EN clear with ALIAS_DEPTH 9, 15 and between, and the other span
+       fields anywhere in their widths
 
 Every job that completes is checked for one ``chk_done`` pulse and for its
 ten record fields against the model, once at ``chk_done`` and again after
@@ -816,11 +830,13 @@ A test that compares no field fails.
 
 The span fields of every job are packed by the model's own field table,
 and the testbench reads the span beats after the 128 metrics beats with
-the same random gaps. Only the two ``chk_span_`` jobs tests turn the span
-check on, with ALIAS_DEPTH = 0. Every job of ``chk_span_outside_jobs`` is
-built to meet the OUTSIDE rule or to have no path, so below the top level
-the alias engine and the polarity sums run inside the checker in no test,
-and only their own unit tests and the top-level tests run them.
+the same random gaps. Every inline span job that completes is built to
+meet the OUTSIDE rule or to have no path. The jobs of ``chk_end_at_alias``
+stream span beats into the alias engine but end before any span result,
+so below the top level no alias result is compared inside the checker,
+and only the engine's own unit tests and the top-level tests compare
+them. The testbench binds the checkers of the span path, the polarity
+sums, the alias engine and the span unit as well as the checker's own.
 
 For a NO_PATH job, ``chk_n`` is compared with the number of checked
 pulses, ``chk_base`` with the base and the other fields with zero, because
@@ -1101,8 +1117,9 @@ test that builds their unit and in every top-level test.
      - U and LIMIT always fit their 84 bits (``a_u_fits``,
        ``a_limit_fits``)
    * - ``mrm_chk_span_path_checker``
-     - The alias result queue never full when a result arrives, the alias
-       engine started once a job, and no span beat taken before it starts
+     - No alias result of a running job refused by the queue, none kept
+       across a job start or end, the alias engine started once a job, and
+       no span beat taken before it starts
    * - ``mrm_chk_alias_checker``
      - The count length of N, the polarity sums within N, no ready
        without a job, FIRST and LAST on the right beats, valid held until

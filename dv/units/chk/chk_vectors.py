@@ -336,13 +336,19 @@ def build_job(cfg, rng):
     base = sums["base"]
     check_zero_blocks(cfg, sums, first)
 
-    # Set noise and thresholds from the model's metrics, then take its final result
+    # Set noise and thresholds from the model's metrics, then take its final result.
+    # A job that is ended before its done has no result to compare.
     no_path = cfg["fp_no_path"]
-    result = model_result(cfg, sums, first, no_path)
-    choose_noise(cfg, rng, result, sums, first)
-    result = model_result(cfg, sums, first, no_path)
-    choose_thresholds(cfg, rng, result, sums)
-    result = model_result(cfg, sums, first, no_path)
+    if cfg.get("no_result"):
+        result = dict(base=base, n=sums["n"], reason=0, e_fp=0, early=0, agree=0, disp=0,
+                      cnt=0, t_i=0, t_q=0, span_reason=0, span_beats=[], early_exact=0,
+                      lhs=0, signal=0, excess=0)
+    else:
+        result = model_result(cfg, sums, first, no_path)
+        choose_noise(cfg, rng, result, sums, first)
+        result = model_result(cfg, sums, first, no_path)
+        choose_thresholds(cfg, rng, result, sums)
+        result = model_result(cfg, sums, first, no_path)
 
     # Timing of fp strobes, in cycles after the frame's first pair
     seg1_last = pulses[cfg["seg_len"][0] - 1][0]
@@ -361,6 +367,18 @@ def build_job(cfg, rng):
         # End the job while lag groups issue, once the delay line has passed the first pulse
         start = 641 + (first_checked + base + 64) // 2
         cfg["abort_at"] = (1 << 31) | (start + rng.randint(0, 200))
+    if cfg.get("end_at") == "done":
+        # End the job in the first cycle in which the checker's done is due
+        cfg["abort_at"] = 1 << 30
+    elif cfg.get("end_at") == "alias":
+        # End the job in the first cycle in which the alias engine offers a result
+        cfg["abort_at"] = 1 << 29
+    elif cfg.get("end_at") == "overrun":
+        # End the job in the first cycle in which the overrun is due
+        cfg["abort_at"] = 1 << 28
+    elif cfg.get("end_at") == "overrun_task":
+        # End the job in the cycle of the task that overruns the window
+        cfg["abort_at"] = 1 << 27
     if cfg["expect_overrun"]:
         # Hold events until the first checked pulse's samples have left the window
         delay = 641 if cfg["delay"] else 0
@@ -379,9 +397,16 @@ def write_jobs(path, jobs):
             res = job["result"]
             fp_lag = job["first_lag"] if cfg["delay"] else 0
             place_p = cfg["place_p"] or 0
+            # Bit 1 of the second word streams span beats, 2 D + 1 beats (bits 11:8)
+            # for each of the lags in bits 23:16
+            span = cfg.get("span") or {}
+            stream = 0
+            if cfg.get("stream_span"):
+                lags = span["PRE_SPAN"] + span["CHK_SPAN"] + 1
+                stream = 2 | (2 * span["ALIAS_DEPTH"] + 1) << 8 | lags << 16
             head = [
                 0xFFFFFFFF if cfg["abort_at"] is None else cfg["abort_at"],
-                cfg["expect_overrun"], cfg["hold_events"], 20 + len(job["events"]) % 37,
+                cfg["expect_overrun"] | stream, cfg["hold_events"], 20 + len(job["events"]) % 37,
                 job["place_cycle"], cfg["place_found"], place_p, job["done_cycle"],
                 cfg["fp_no_path"], fp_lag, job["last_sample"], int(cfg.get("by_reset", False))
             ]
@@ -545,6 +570,89 @@ def scenario(name, seed):
         cfg = base_config(rng, 8, [90], 512)
         place_register(cfg, rng)
         jobs.append(cfg)
+    elif name == "end_at_done":
+        # A job end in the cycle in which the checker finishes, with SPAN_EN clear and
+        # with the span past lag 63 at ALIAS_DEPTH 0, each followed by a whole job
+        for span in (None, "outside"):
+            cfg = base_config(rng, 16, [96], 256)
+            if span is None:
+                place_register(cfg, rng)
+            else:
+                place_register(cfg, rng, 62)
+                span_fields(rng, cfg, False, 3)
+            cfg["end_at"] = "done"
+            jobs.append(cfg)
+            cfg = base_config(rng, 16, [96], 256)
+            place_register(cfg, rng)
+            jobs.append(cfg)
+    elif name == "end_at_overrun":
+        # A job end in the cycle of the overrun and in the cycle before it, each followed
+        # by a whole job
+        for end in ("overrun", "overrun_task"):
+            cfg = base_config(rng, 8, [100], 512)
+            place_register(cfg, rng)
+            cfg["hold_events"] = 900
+            cfg["expect_overrun"] = 1
+            cfg["end_at"] = end
+            jobs.append(cfg)
+            cfg = base_config(rng, 8, [64], 512)
+            place_register(cfg, rng)
+            jobs.append(cfg)
+    elif name == "verify_end_at_done":
+        # The same in the verify build, where the span check runs at the candidate
+        delay = 0
+        for span in (False, True):
+            for end in (True, False):
+                cfg = base_config(rng, 16, [96], 256)
+                place_register(cfg, rng)
+                cfg["fp_lag"] = None
+                cfg["paths"] = signal_paths(rng, cfg["place_lag"])
+                if span:
+                    span_fields(rng, cfg, True, 0)
+                if end:
+                    cfg["end_at"] = "done"
+                jobs.append(cfg)
+    elif name == "end_at_alias":
+        # A job end in the cycle in which the alias engine offers a result, at depths
+        # 2 and 0, each followed by a whole job
+        for depth in (2, 0):
+            cfg = base_config(rng, 16, [64], 256)
+            cfg["pre_offset"] = max(cfg["pre_offset"], 4)
+            cfg["early_span"] = min(cfg["early_span"], cfg["pre_offset"])
+            place_register(cfg, rng, rng.randint(cfg["pre_offset"], 60))
+            span_fields(rng, cfg, False)
+            if depth:
+                # Span words 30 and 31 of a job that met the flush cycle at D = 2
+                cfg["span"].update({key: value for key, value in fd.unpack_desc(
+                    [0] * 30 + [0x76949327, 0x02450349]).items()
+                    if key in SPAN_FIELDS and key not in ("NARROW_MIN", "NARROW_FRAC")})
+            cfg["span"]["ALIAS_DEPTH"] = depth
+            cfg["stream_span"] = True
+            cfg["no_result"] = True
+            cfg["end_at"] = "alias"
+            jobs.append(cfg)
+            cfg = base_config(rng, 16, [64], 256)
+            place_register(cfg, rng)
+            jobs.append(cfg)
+    elif name == "span_off_depth":
+        # SPAN_EN clear with ALIAS_DEPTH 9 to 15 and the other span fields anywhere in
+        # their widths, which the record and metrics must ignore
+        for depth in (9, 15, rng.randint(10, 14)):
+            cfg = base_config(rng, rng.choice([8, 16]), [rng.randint(64, 200)], 512)
+            place_register(cfg, rng)
+            span = {name: 0 for name in SPAN_FIELDS}
+            span.update(CHK_SPAN=rng.randint(0, 7), PRE_SPAN=rng.randint(0, 15),
+                        PRE_SCALE=rng.randint(0, 15), UEX_REL=rng.randrange(256),
+                        UEX_GAIN=rng.randrange(256), UEX_THR=rng.randrange(1 << 16),
+                        COH_MIN=rng.randrange(1 << 12), SLF_FRAC=rng.randrange(16),
+                        NARROW_MIN=rng.randrange(1 << 12), NARROW_FRAC=rng.randrange(16))
+            for field in ("EXPL_0", "EXPL_1", "EXPL_2", "EXPL_3", "EXPL_4", "EXPL_PRE"):
+                span[field] = rng.randrange(1 << 16)
+            span.update(SPAN_EN=0, ALIAS_DEPTH=depth)
+            cfg["span"] = span
+            if not fd.validate_span(fd.unpack_desc(descriptor(cfg))):
+                raise SystemExit("the model rejects a descriptor with SPAN_EN clear")
+            jobs.append(cfg)
     elif name == "reset":
         for mode in ("samples", None, "eval", None):
             cfg = base_config(rng, 8, [rng.randint(64, 150)], 512)
@@ -684,6 +792,10 @@ def main():
     print("wrote %d jobs of %s, seed %d, expected values from dv/model" % (len(jobs), name, seed))
     for k, job in enumerate(jobs):
         res = job["result"]
+        if job["cfg"].get("no_result"):
+            print("job %d: N=%d base=%d, ended before its done, so no result is expected" %
+                  (k, res["n"], res["base"]))
+            continue
         print("job %d: model expects N=%d base=%d reason=%02x agree=%d disp=%d cnt=%d E=%d "
               "E_NOISE=%d signal=%d early=%d excess=%d span reason=%d span beats=%d" %
               (k, res["n"], res["base"], res["reason"], res["agree"], res["disp"], res["cnt"],

@@ -24,8 +24,11 @@ def sources():
     files += file_list("rtl/chk/mrm_chk.f")
     files += ["dv/checkers/mrm_chk_checker.sv", "dv/checkers/mrm_chk_bind.sv",
               "dv/checkers/mrm_fifo_checker.sv", "dv/checkers/mrm_ram_checker.sv",
-              "dv/checkers/mrm_ram_tiles_checker.sv", "dv/checkers/mrm_binds.sv",
-              "dv/units/chk/tb_chk.sv"]
+              "dv/checkers/mrm_ram_tiles_checker.sv", "dv/checkers/mrm_binds.sv"]
+    # Bind the span path's checkers too, so its job-start and job-end rules run here
+    for unit in ("span_path", "pairs", "alias", "span", "span_lag"):
+        files += ["dv/checkers/mrm_chk_%s_checker.sv" % unit, "dv/checkers/mrm_chk_%s_bind.sv" % unit]
+    files += ["dv/units/chk/tb_chk.sv"]
     return files
 
 
@@ -63,7 +66,7 @@ def compile_testbench(delay_en, obj, files):
 def main():
     test = sys.argv[1]
     seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
-    delay_en = 0 if test in ("verify", "span_verify") else 1
+    delay_en = 0 if test in ("verify", "span_verify", "verify_end_at_done") else 1
     run_dir = BUILD / ("%s_%d" % (test, seed))
     run_dir.mkdir(parents=True, exist_ok=True)
     vectors = run_dir / "vectors.txt"

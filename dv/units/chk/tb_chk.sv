@@ -49,6 +49,13 @@ module tb_chk;
   logic [  35:0] fp_thr_full;
   logic          fp_span_valid;
   logic          fp_span_ready;
+  logic          fp_span_first;
+  logic          fp_span_last;
+  logic          fp_span_end;
+  logic [  17:0] fp_span_x_i;
+  logic [  17:0] fp_span_x_q;
+  logic [  41:0] fp_span_tail;
+  logic [  37:0] fp_span_slope;
   logic [   2:0] chk_span_reason;
   logic [   4:0] chk_span_beats;
   logic          dma_met_req;
@@ -86,14 +93,14 @@ module tb_chk;
       .fp_thr_full    (fp_thr_full),
       .fp_span_valid  (fp_span_valid),
       .fp_span_ready  (fp_span_ready),
-      .fp_span_first  (1'b0),
-      .fp_span_last   (1'b0),
-      .fp_span_end    (1'b0),
-      .fp_span_inside (1'b0),
-      .fp_span_x_i    (18'd0),
-      .fp_span_x_q    (18'd0),
-      .fp_span_tail   (42'd0),
-      .fp_span_slope  (38'd0),
+      .fp_span_first  (fp_span_first),
+      .fp_span_last   (fp_span_last),
+      .fp_span_end    (fp_span_end),
+      .fp_span_inside (1'b1),
+      .fp_span_x_i    (fp_span_x_i),
+      .fp_span_x_q    (fp_span_x_q),
+      .fp_span_tail   (fp_span_tail),
+      .fp_span_slope  (fp_span_slope),
       .chk_done       (chk_done),
       .chk_overrun    (chk_overrun),
       .chk_reason     (chk_reason),
@@ -139,10 +146,12 @@ module tb_chk;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Count accepted events
+  // Count accepted events and span beats
   int events_taken;
+  int span_taken;
   always @(posedge clk) begin
     if (sch_k_valid && sch_k_ready) events_taken <= events_taken + 1;
+    if (fp_span_valid && fp_span_ready) span_taken <= span_taken + 1;
   end
 
   // Check metrics answers against their requests
@@ -241,10 +250,19 @@ module tb_chk;
   // Drive one job, cycle by cycle on the falling edge
   task automatic run_job(int job);
     int unsigned abort_at = head[0];
-    // Bit 31 delays the end to the first cycle that issues a lag group other than the last
+    // Bit 31 delays the end to the first cycle that issues a lag group other than the last,
+    // bit 30 to the first cycle of a done, bit 29 to the first alias result, bit 28 to the
+    // overrun and bit 27 to the task that overruns
     bit abort_mid_group = abort_at != 32'hFFFF_FFFF && abort_at[31];
-    int unsigned abort_cycle = abort_at & 32'h7FFF_FFFF;
+    bit abort_at_done = abort_at != 32'hFFFF_FFFF && abort_at[30];
+    bit abort_at_alias = abort_at != 32'hFFFF_FFFF && abort_at[29];
+    bit abort_at_overrun = abort_at != 32'hFFFF_FFFF && abort_at[28];
+    bit abort_at_task = abort_at != 32'hFFFF_FFFF && abort_at[27];
+    int unsigned abort_cycle = abort_at & 32'h07FF_FFFF;
     bit expect_overrun = head[1][0];
+    bit stream_span = head[1][1];
+    int span_lag_beats = int'(head[1][11:8]);
+    int span_beats = span_lag_beats * int'(head[1][23:16]);
     int hold = head[2];
     int sof_delay = head[3];
     int place_at = head[4];
@@ -263,6 +281,7 @@ module tb_chk;
 
     for (int k = 0; k < 32; k++) seq_desc[32*k+:32] = desc_words[k];
     events_taken   = 0;
+    span_taken     = 0;
     max_lead       = 0;
     job_fields     = 0;
     job_beats      = 0;
@@ -320,16 +339,35 @@ module tb_chk;
       fp_lag         = 11'(head[9]);
       if (fp_done) fp_done_cycle = cycle + 1;
 
-      // End of the job
+      // Span beats once the alias engine runs, each held until taken
+      fp_span_valid = stream_span && dut.span_path.started && span_taken < span_beats;
+      if (stream_span) begin
+        fp_span_first = span_taken % span_lag_beats == 0;
+        fp_span_last  = span_taken % span_lag_beats == span_lag_beats - 1;
+        fp_span_end   = span_taken >= span_beats - span_lag_beats && fp_span_last;
+        fp_span_x_i   = 18'(span_taken * 97 % 4001) - 18'd2000;
+        fp_span_x_q   = 18'(span_taken * 61 % 3001) - 18'd1500;
+        fp_span_tail  = 42'(span_taken * 1013);
+        fp_span_slope = 38'(span_taken * 211);
+      end
+
+      // End of the job. The done, the overrun and the alias result are sampled before
+      // seq_end rises.
       seq_end = 1'b0;
       if (abort_at != 32'hFFFF_FFFF && cycle >= sof_cycle + int'(abort_cycle) &&
-          (!abort_mid_group || (dut.task_issue && dut.task_group_q != 2'd3))) begin
+          (!abort_mid_group || (dut.task_issue && dut.task_group_q != 2'd3)) &&
+          (!abort_at_done || chk_done) && (!abort_at_alias || dut.span_path.result_valid) &&
+          (!abort_at_overrun || chk_overrun) && (!abort_at_task || dut.task_overrun)) begin
         if (by_reset) rst_n = 1'b0;
         else seq_end = 1'b1;
         seq_arm = 1'b0;
         ended   = 1'b1;
         $display("job %0d: job ended at cycle %0d after the first pair, evaluation started %b",
                  job, cycle - sof_cycle, dut.eval_started_q);
+        if (abort_at_done) $display("job %0d: ended in the cycle in which its done was due", job);
+        if (abort_at_alias) $display("job %0d: ended in the cycle of an alias result", job);
+        if (abort_at_overrun) $display("job %0d: ended in the cycle of the overrun", job);
+        if (abort_at_task) $display("job %0d: ended in the cycle of the overrunning task", job);
       end else if (expect_overrun && overrun_pulses > 0) begin
         seq_end = 1'b1;
         seq_arm = 1'b0;
@@ -350,6 +388,7 @@ module tb_chk;
     mf_valid       = 1'b0;
     fp_done        = 1'b0;
     fp_place_valid = 1'b0;
+    fp_span_valid  = 1'b0;
 
     if (abort_at != 32'hFFFF_FFFF) begin
       // Nothing may finish after the job is ended
@@ -459,6 +498,13 @@ module tb_chk;
     sch_jit_s2 = '0;
     fp_thr_full = '0;
     fp_span_valid = 1'b0;
+    fp_span_first = 1'b0;
+    fp_span_last = 1'b0;
+    fp_span_end = 1'b0;
+    fp_span_x_i = '0;
+    fp_span_x_q = '0;
+    fp_span_tail = '0;
+    fp_span_slope = '0;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors= given");
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
