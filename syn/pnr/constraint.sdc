@@ -4,6 +4,12 @@ set clock_period 2003
 set clock_port [get_ports clk]
 create_clock -name clk -period $clock_period $clock_port
 
+# Leave room for the skew between two units' clock trees and the wire
+# between them. A path that crosses a boundary is timed in both units, so
+# it gets this margin twice.
+set_clock_uncertainty -setup 60 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
 # The flops that drive and take a unit's ports sit in the neighbouring
 # units, on the same clock tree as the unit's own. Port delays are therefore
 # referenced to the clock arrival at one of the unit's own flops (the first
@@ -19,10 +25,16 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 }
 set reference [get_pins [lindex [lsort $register_clocks] 0]]
 
-# Budget a share of the cycle to the logic outside the block
+# Split the cycle at every boundary. The driving unit keeps its output
+# logic within half a cycle and the taking unit its input logic within the
+# other half, so a path through both fits one period.
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
-set_input_delay -max [expr {0.40 * $clock_period}] -clock clk -reference_pin $reference $inputs
-set_input_delay -min [expr {0.05 * $clock_period}] -clock clk -reference_pin $reference $inputs
-set_output_delay -max [expr {0.40 * $clock_period}] -clock clk -reference_pin $reference $outputs
-set_output_delay -min [expr {0.02 * $clock_period}] -clock clk -reference_pin $reference $outputs
+set_input_delay -max [expr {0.50 * $clock_period}] -clock clk -reference_pin $reference $inputs
+set_output_delay -max [expr {0.50 * $clock_period}] -clock clk -reference_pin $reference $outputs
+
+# Hold every output until the edge, which is the earliest change that
+# every input assumes. A port driven straight from a flop is then repaired
+# in the driving unit when its clock-to-output time is too short.
+set_input_delay -min 0 -clock clk -reference_pin $reference $inputs
+set_output_delay -min 0 -clock clk -reference_pin $reference $outputs

@@ -4,6 +4,11 @@ set clock_period 2003
 set clock_port [get_ports clk]
 create_clock -name clk -period $clock_period $clock_port
 
+# Leave room for the skew between the block's tree and the unit's, as the
+# unit SDC does
+set_clock_uncertainty -setup 60 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
 # Reference the ports to the clock arrival at the block's first flop by
 # name, as the unit SDC does. The timing model of the block then gives its
 # port arcs from the clock pin, and the unit's layout times them against
@@ -23,9 +28,12 @@ set reference [get_pins [lindex [lsort $register_clocks] 0]]
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
 set_input_delay -max [expr {0.50 * $clock_period}] -clock clk -reference_pin $reference $inputs
-set_input_delay -min [expr {0.05 * $clock_period}] -clock clk -reference_pin $reference $inputs
 set_output_delay -max [expr {0.50 * $clock_period}] -clock clk -reference_pin $reference $outputs
-set_output_delay -min [expr {0.02 * $clock_period}] -clock clk -reference_pin $reference $outputs
+
+# Hold every output until the edge, the earliest change that every input
+# assumes, as the unit SDC does
+set_input_delay -min 0 -clock clk -reference_pin $reference $inputs
+set_output_delay -min 0 -clock clk -reference_pin $reference $outputs
 
 # Give feed-through ports their own budgets. A port that reaches an output
 # port through the block's logic alone shares one cycle with the unit on
