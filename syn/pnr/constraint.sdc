@@ -6,9 +6,11 @@ create_clock -name clk -period $clock_period $clock_port
 
 # Leave room for the skew between two units' clock trees and the wire
 # between them. A path that crosses a boundary is timed in both units, so
-# it gets this margin twice.
-set_clock_uncertainty -setup 60 [get_clocks clk]
-set_clock_uncertainty -hold 20 [get_clocks clk]
+# it gets this margin twice. The margin goes into the port delays below,
+# because clock uncertainty would also take it from every path inside the
+# unit, whose skew the propagated clock already gives.
+set boundary_setup 60
+set boundary_hold 20
 
 # The flops that drive and take a unit's ports sit in the neighbouring
 # units, on the same clock tree as the unit's own. Port delays are therefore
@@ -30,11 +32,13 @@ set reference [get_pins [lindex [lsort $register_clocks] 0]]
 # other half, so a path through both fits one period.
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
-set_input_delay -max [expr {0.50 * $clock_period}] -clock clk -reference_pin $reference $inputs
-set_output_delay -max [expr {0.50 * $clock_period}] -clock clk -reference_pin $reference $outputs
+set port_max [expr {0.50 * $clock_period + $boundary_setup}]
+set_input_delay -max $port_max -clock clk -reference_pin $reference $inputs
+set_output_delay -max $port_max -clock clk -reference_pin $reference $outputs
 
 # Hold every output until the edge, which is the earliest change that
-# every input assumes. A port driven straight from a flop is then repaired
-# in the driving unit when its clock-to-output time is too short.
-set_input_delay -min 0 -clock clk -reference_pin $reference $inputs
-set_output_delay -min 0 -clock clk -reference_pin $reference $outputs
+# every input assumes, each with its margin. A port driven straight from a
+# flop is then repaired in the driving unit when its clock-to-output time
+# is too short.
+set_input_delay -min [expr {-$boundary_hold}] -clock clk -reference_pin $reference $inputs
+set_output_delay -min [expr {-$boundary_hold}] -clock clk -reference_pin $reference $outputs
