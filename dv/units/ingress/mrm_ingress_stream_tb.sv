@@ -107,6 +107,8 @@ module mrm_ingress_stream_tb #(
   int      gaps_seen;
   int      edges_seen;
   int      sat_at_gap;
+  int      sat_inc_total;
+  int      sat_at_end;
   longint  frame_ts_seen;
   int      stalls_in_span;
   int      beats_taken;
@@ -159,6 +161,12 @@ module mrm_ingress_stream_tb #(
         sat_at_gap = int'(ing_sat_count);
       end
       if (ing_edge) edges_seen++;
+
+      // CNT_SAT takes every ing_sat_inc, and the sequencer copies SAT_CNT in
+      // the seq_end cycle
+      if (ing_bind) sat_inc_total = int'(ing_sat_inc);
+      else sat_inc_total += int'(ing_sat_inc);
+      if (seq_end) sat_at_end = int'(ing_sat_count);
       if (ing_span_done) span_done_seen = 1'b1;
       if (ing_valid) begin
         got_idx.push_back(int'(ing_idx));
@@ -525,6 +533,55 @@ module mrm_ingress_stream_tb #(
     if (mismatches > 0) fail($sformatf("%s: %0d sample mismatches", name, mismatches));
   endtask
 
+  // End a bound job of clipped samples at a given cycle after its binding,
+  // either with seq_arm falling in the seq_end cycle (a bound job) or one
+  // cycle before it (an end request that met the binding). SAT_CNT and
+  // CNT_SAT must count the same samples.
+  task automatic sat_at_job_end(input int offset, input bit disarm_first);
+    string name;
+    longint e;
+    int waited;
+    name = $sformatf("sat_end_%0d%s", offset, disarm_first ? "_disarm" : "");
+    reset_dut(3);
+    beats.delete();
+    e = 64'h0000_0000_A000 + longint'(offset);
+    add_capture(e - 2, 80, 0);
+    for (int n = 1; n < beats.size(); n++) begin
+      for (int k = 0; k < BeatSamples; k++) beats[n].sample[k] = (k % 2 == 0) ? 16'h7F80 : 16'h807F;
+    end
+    set_job(e, 0, 4);
+    @(negedge clk);
+    seq_arm = 1'b1;
+    sch_span_valid = 1'b1;
+    sch_span_end = 20'd4000;
+    binds_seen = 0;
+    sat_inc_total = 0;
+    sat_at_end = -1;
+    next_beat = 0;
+    drive_until = beats.size();
+    fork
+      drive();
+    join_none
+    waited = 0;
+    while (binds_seen == 0 && waited < 400) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (offset) @(posedge clk);
+    if (disarm_first) begin
+      @(negedge clk);
+      seq_arm = 1'b0;
+    end
+    end_job();
+    repeat (12) @(posedge clk);
+    disable fork;
+    check(binds_seen == 1, $sformatf("%s: %0d binds, expected 1", name, binds_seen));
+    check(sat_at_end > 0, $sformatf("%s: no saturated sample counted before the end", name));
+    check(sat_at_end == sat_inc_total,
+          $sformatf("%s: SAT_CNT %0d copied at seq_end, CNT_SAT rose by %0d", name, sat_at_end,
+                    sat_inc_total));
+  endtask
+
   // Scenarios
   initial begin
     longint e;
@@ -721,6 +778,12 @@ module mrm_ingress_stream_tb #(
       beats.push_back(b);
     end
     run_job("sat_limit", e, 67999, 0, 4, 1, 0);
+
+    // A job end at every phase of the two-cycle beat cadence
+    for (int offset = 0; offset < 8; offset++) begin
+      sat_at_job_end(offset, 1'b0);
+      sat_at_job_end(offset, 1'b1);
+    end
 
     $display("checks %0d, errors %0d", checks, errors);
     if (errors == 0) $display("TEST PASSED");

@@ -98,6 +98,7 @@ module mrm_ingress_tb #(
   longint frame_ts_seen;
   int     gaps_seen;
   int     sat_inc_sum;
+  int     sat_at_end;
 
   int     last_planned;
   int     pairs_at_done;
@@ -132,6 +133,7 @@ module mrm_ingress_tb #(
       end
       if (ing_gap) gaps_seen++;
       sat_inc_sum += int'(ing_sat_inc);
+      if (seq_end) sat_at_end = int'(ing_sat_count);
       if (ing_valid) begin
         pair_t p;
         p.sof = ing_sof;
@@ -296,6 +298,7 @@ module mrm_ingress_tb #(
     binds_seen  = 0;
     gaps_seen   = 0;
     sat_inc_sum = 0;
+    sat_at_end = -1;
     got.delete();
     pairs_at_done = -1;
     span_given = 0;
@@ -326,6 +329,15 @@ module mrm_ingress_tb #(
     seq_end <= 1'b0;
     sch_span_valid <= 1'b0;
     repeat (12) step();
+
+    // SAT_CNT, copied by the sequencer in the seq_end cycle, and CNT_SAT,
+    // which takes every ing_sat_inc, count the same samples
+    if (expect_bind >= 0) begin
+      if (sat_at_end != sat_inc_sum)
+        fail($sformatf("%s: SAT_CNT %0d copied at seq_end, CNT_SAT rose by %0d", kind, sat_at_end,
+                       sat_inc_sum));
+      checks++;
+    end
 
     // Expected pairs
     if (expect_bind >= 0) begin
@@ -545,6 +557,11 @@ module mrm_ingress_tb #(
         run_job("carry", next, 1, 0, $urandom_range(100, 800), -1, 0, 0);
         void'(targets.pop_front());
       end
+    end
+
+    // Jobs ended at each of four cycles while their pairs flow
+    for (int offset = 0; offset < 4; offset++) begin
+      run_job($sformatf("ended early at %0d", 151 + offset), -1, 1, 0, 800, -1, 0, 151 + offset);
     end
 
     reset_mid_job();

@@ -29,6 +29,12 @@ module mrm_seq_tb;
     SC_ABORT_AT_END,
     SC_ABORT_OFFERED,
     SC_ABORT_LATE,
+    SC_ABORT_AT_BIND,
+    SC_ABORT_BEFORE_BIND,
+    SC_ZEROIZE_AT_BIND,
+    SC_ZEROIZE_BEFORE_BIND,
+    SC_ABORT_SAT,
+    SC_ZEROIZE_SAT,
     SC_COUNT
   } scenario_t;
 
@@ -251,9 +257,15 @@ module mrm_seq_tb;
   bit            main_abort;
   bit            dp_strobe;
   bit            dp_abort;
+  logic   [15:0] sat_fixed;
+  logic   [15:0] sat_stub;
+  bit            sat_live;
+  bit            sat_restart;
+  bit            sat_adding;
 
   assign strobe_req = main_strobe || dp_strobe;
   assign reg_abort  = main_abort || dp_abort;
+  assign ing_sat_count = sat_live ? sat_stub : sat_fixed;
 
   function automatic logic [31:0] random32();
     rng ^= rng << 13;
@@ -447,7 +459,9 @@ module mrm_seq_tb;
         SC_NO_PATH: status = (VERIFY != 0) ? StOk : StNoPath;
         SC_GAP: status = StSampleGap;
         SC_COR_OVERRUN, SC_CHK_OVERRUN: status = StOverrun;
-        SC_ZEROIZE_ARMED, SC_ZEROIZE_RUN: status = StZeroized;
+        SC_ZEROIZE_ARMED, SC_ZEROIZE_RUN, SC_ZEROIZE_AT_BIND, SC_ZEROIZE_BEFORE_BIND,
+        SC_ZEROIZE_SAT:
+        status = StZeroized;
         default: status = StOk;
       endcase
     end
@@ -612,6 +626,20 @@ module mrm_seq_tb;
     end
   end
 
+  // Saturation count stub: it counts a saturated pair every cycle from its
+  // restart and adds nothing from the seq_end cycle on, as the ingress does,
+  // so its final value is what CNT_SAT received for the job
+  always @(posedge clk) begin
+    if (sat_restart) begin
+      sat_stub   <= '0;
+      sat_adding <= 1'b1;
+    end else if (seq_end) begin
+      sat_adding <= 1'b0;
+    end else if (sat_adding) begin
+      sat_stub <= sat_stub + 16'd2;
+    end
+  end
+
   // Timestamps near slice carries half of the time
   function automatic logic [47:0] corner_ts();
     logic [47:0] ts = {16'(random32()), random32()};
@@ -643,7 +671,7 @@ module mrm_seq_tb;
   end
 
   task automatic clear_pulses();
-    {fp_done, chk_done, ing_gap, cor_overrun, chk_overrun, zeroize_job} = '0;
+    {fp_done, chk_done, ing_gap, cor_overrun, chk_overrun, zeroize_job, sat_restart} = '0;
     dp_strobe = 1'b0;
     dp_abort = 1'b0;
   endtask
@@ -678,6 +706,40 @@ module mrm_seq_tb;
         if (!seq_arm) break;
       end
       if (!seq_arm) continue;
+
+      // An end request in the cycle in which the binding arrives, or one cycle
+      // before it while the binding is already made. Either way the job
+      // binds and ends as a bound job.
+      if (job.scenario inside {SC_ABORT_AT_BIND, SC_ABORT_BEFORE_BIND, SC_ZEROIZE_AT_BIND,
+                               SC_ZEROIZE_BEFORE_BIND}) begin
+        bit ahead;
+        bit by_zeroize;
+        ahead = job.scenario inside {SC_ABORT_BEFORE_BIND, SC_ZEROIZE_BEFORE_BIND};
+        by_zeroize = job.scenario inside {SC_ZEROIZE_AT_BIND, SC_ZEROIZE_BEFORE_BIND};
+        dp_strobe = 1'b1;
+        exp_frames++;
+        if (ahead) begin
+          if (by_zeroize) zeroize_job = 1'b1;
+          else dp_abort = 1'b1;
+        end
+        dp_tick();
+        checks++;
+        if (!ing_bind) fail($sformatf("job %0d: the ingress stub did not bind", job.index));
+        job.bound = 1'b1;
+        job.frame_ts = ing_frame_ts;
+        job.sat = 16'(random32());
+        sat_live = 1'b0;
+        sat_fixed = job.sat;
+        if (!ahead) begin
+          if (by_zeroize) zeroize_job = 1'b1;
+          else dp_abort = 1'b1;
+        end
+        dp_tick();
+        while (seq_arm) dp_tick();
+        repeat (random_range(0, 6)) dp_tick();
+        continue;
+      end
+
       if (job.scenario == SC_ZEROIZE_ARMED || job.scenario == SC_ABORT_ARMED) begin
         if (job.scenario == SC_ZEROIZE_ARMED) zeroize_job = 1'b1;
         else dp_abort = 1'b1;
@@ -711,7 +773,13 @@ module mrm_seq_tb;
       job.cnt = 16'(random32());
       job.t_i = 26'(random32());
       job.t_q = 26'(random32());
-      ing_sat_count = job.sat;
+      if (job.scenario inside {SC_ABORT_SAT, SC_ZEROIZE_SAT}) begin
+        sat_live = 1'b1;
+        sat_restart = 1'b1;
+      end else begin
+        sat_live  = 1'b0;
+        sat_fixed = job.sat;
+      end
       fp_q10 = job.fp_q10;
       fp_peak_lag = job.peak;
       fp_floor = job.floor_value;
@@ -755,8 +823,8 @@ module mrm_seq_tb;
             SC_GAP: ing_gap = 1'b1;
             SC_COR_OVERRUN: cor_overrun = 1'b1;
             SC_CHK_OVERRUN: chk_overrun = 1'b1;
-            SC_ZEROIZE_RUN: zeroize_job = 1'b1;
-            SC_ABORT_RUN: dp_abort = 1'b1;
+            SC_ZEROIZE_RUN, SC_ZEROIZE_SAT: zeroize_job = 1'b1;
+            SC_ABORT_RUN, SC_ABORT_SAT: dp_abort = 1'b1;
             default: ;
           endcase
         end
@@ -774,6 +842,10 @@ module mrm_seq_tb;
           fail($sformatf("job %0d never ended", job.index));
           break;
         end
+      end
+      if (sat_live) begin
+        dp_tick();
+        job.sat = sat_stub;
       end
       if (job.scenario == SC_ABORT_LATE) begin
         repeat (job.late_delay) dp_tick();
@@ -914,6 +986,20 @@ module mrm_seq_tb;
       wait_drained();
     end
     ready_percent = 70;
+  endtask
+
+  // End requests that meet the binding, and SAT_CNT of jobs whose saturated
+  // pairs run up to the abort or zeroize
+  task automatic test_bind_races();
+    $display("test: abort and zeroize at the binding, and the saturation count at the end");
+    for (int s = SC_ABORT_AT_BIND; s <= SC_ZEROIZE_SAT; s++) begin
+      for (int k = 0; k < 3; k++) begin
+        // An abort also ends every queued job, so each pair drains first
+        push_job(new_job(scenario_t'(s)));
+        push_job(new_job(SC_OK));
+        wait_drained();
+      end
+    end
   endtask
 
   // A job counts from its push until the DMA takes its record
@@ -1123,7 +1209,9 @@ module mrm_seq_tb;
     mf_taps = taps;
     mf_gen_committed = mf_gen_committed + 1'b1;
     mf_building = 1'b1;
-    build_hold = random_range(1, 20);
+    // The hold counts down at this same falling edge, so a hold of 1 would
+    // clear BUILDING before the design ever saw it
+    build_hold = random_range(2, 20);
     tick();
     while (mf_building) tick();
   endtask
@@ -1226,7 +1314,9 @@ module mrm_seq_tb;
     main_strobe = 1'b0;
     main_abort = 1'b0;
     fp_no_path = 1'b0;
-    ing_sat_count = '0;
+    sat_fixed = '0;
+    sat_live = 1'b0;
+    sat_restart = 1'b0;
     {fp_q10, fp_peak_lag, fp_floor, fp_thr} = '0;
     {chk_reason, chk_n, chk_e_fp, chk_early, chk_agree, chk_disp, chk_cnt, chk_t_i, chk_t_q} = '0;
     {chk_span_reason, chk_span_beats} = '0;
@@ -1249,6 +1339,7 @@ module mrm_seq_tb;
     test_key();
     test_abort();
     test_abort_sweep();
+    test_bind_races();
     test_queue_count();
     test_strobes_and_ring();
     test_generations();
