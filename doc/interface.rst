@@ -332,6 +332,12 @@ next job never sees this job's polarities. The scheduler clears its
 pipeline and scrubs the event buffer RAM after every job end as described
 in `Zeroization`_, and it runs the same scrub from cycle 0 after a reset.
 
+An abort or a zeroize that reaches an armed job whose binding edge (in the
+verify build, the beat that holds EARLIEST) the ingress has already taken
+does not undo the binding. The job ends as a bound job: its record carries
+FRAME_TS, STROBES and SAT_CNT, CNT_FRAMES counts the binding, and the MF
+and fp sets swap if the job needs a newer generation.
+
 Descriptor
 ----------
 
@@ -1494,7 +1500,8 @@ stay at zero in this build, and IRQ MISSED is never raised.
 
 Abort, zeroize of the running job's slot, key errors and DMA errors behave
 as in the inline build. An abort or zeroize of an armed job that has not
-bound ends it without binding.
+bound ends it without binding, unless the ingress has already taken the
+beat that holds EARLIEST (see `Job end`_).
 
 Results
 ~~~~~~~
