@@ -218,7 +218,8 @@ The sequencer drives the job signals that every datapath unit uses.
    * - ``seq_arm``
      - 1
      - Level, high from arm to job end, and low for at least one cycle
-       between jobs; units start a job on its rising edge
+       between jobs; units start a job on its rising edge. An armed job
+       that ends unbound drops it one cycle before ``seq_end``
    * - ``seq_bound``
      - 1
      - Level, high from the binding to job end
@@ -318,7 +319,8 @@ mrm_ingress
      - out
      - 16
      - Saturated samples of the current job's span, saturating; cleared at
-       ``ing_bind`` and held until the next bind
+       ``ing_bind``, and nothing is added from the ``seq_end`` cycle until
+       the next bind
    * - ``ing_sat_inc``
      - out
      - 2
@@ -1853,7 +1855,15 @@ rounded once. It walks six steps per record, each with one add of at most
      - Pack the record
 
 ``seq_end`` pulses at every job end, also for INVALID and KEY records and
-for jobs aborted before arming, and ``seq_arm`` is low in that cycle. A job
+for jobs aborted before arming, and ``seq_arm`` is low in that cycle.
+Every ``ing_bind`` is a binding, because the tables swap on it. The
+ingress binds while ``seq_arm`` is high and reports it one cycle later, so
+an end request for an armed job without ``ing_bind`` in that cycle only
+drops ``seq_arm``, and the job ends in the next cycle. An ``ing_bind`` that
+arrives then, or with the end request, is taken, and the job ends as a
+bound job with FRAME_TS, CNT_FRAMES and SAT_CNT. SAT_CNT is copied from
+``ing_sat_count`` in the ``seq_end`` cycle, from which on the ingress adds
+nothing to it or to ``ing_sat_inc``. A job
 counts in ``seq_queue_count`` from its push until the DMA takes its record
 (``seq_rec_valid`` and ``dma_rec_ready`` both high). A formed record can wait
 for the DMA through a whole snapshot and metrics write-out, and its job
