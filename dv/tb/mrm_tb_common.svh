@@ -37,6 +37,12 @@
     end
   end
 
+  // Values that the program keeps to check later: registers, record fields,
+  // the cycle of the last descriptor push and of timed writes
+  longint values[string];
+  int value_checks = 0;
+  int value_misses = 0;
+
   // Jobs seen by the register program, for functional coverage
   JobDesc desc_stage;
   JobDesc pushed[int];
@@ -63,6 +69,7 @@
     if (int'(addr) >= int'(A_DESC0) && word < DESC_WORDS) begin
       for (int k = 0; k < 4; k++) if (strobe[k]) desc_stage[word][8*k+:8] = data[8*k+:8];
     end else if (addr == A_DESC_PUSH) begin
+      values["push"] = host.accepted;
       foreach (desc_stage[k]) pushed[next_seq][k] = desc_stage[k];
       next_seq = (next_seq + 1) % 65536;
     end else if (addr == A_RING_BASE_LO) begin
@@ -155,6 +162,68 @@
                            line));
   endfunction
 
+  // A kept value ($name) or a number, decimal or with a 0x prefix
+  function automatic longint term(string text, int lines);
+    string name, digits;
+    longint sign;
+    if (text.len() > 1 && text[0] == "$") begin
+      name = text.substr(1, text.len() - 1);
+      if (!values.exists(name)) begin
+        Log::error($sformatf("line %0d: no value kept as %s", lines, name));
+        return 0;
+      end
+      return values[name];
+    end
+    sign = 1;
+    digits = text;
+    if (digits.len() > 1 && digits[0] == "-") begin
+      sign = -1;
+      digits = digits.substr(1, digits.len() - 1);
+    end
+    if (digits.len() > 2 && digits.substr(0, 1) == "0x")
+      return sign * longint'(digits.substr(2, digits.len() - 1).atohex());
+    return sign * longint'(digits.atoi());
+  endfunction
+
+  // Condition of a command: - always, $name when that value is not zero,
+  // !$name when it is zero
+  function automatic bit holds(string text, int lines);
+    if (text == "-") return 1;
+    if (text.len() > 1 && text[0] == "!") return term(text.substr(1, text.len() - 1), lines) == 0;
+    return term(text, lines) != 0;
+  endfunction
+
+  // Bits lsb to lsb + width - 1 of a word
+  function automatic longint field(bit [63:0] word, int lsb, int width);
+    bit [63:0] mask;
+    mask = (width >= 64) ? '1 : (64'd1 << width) - 1;
+    return longint'((word >> lsb) & mask);
+  endfunction
+
+  // Check a kept value against another term plus an offset
+  function automatic void check_value(string left, string op, string right, string add,
+                                      int lines);
+    longint observed, bound;
+    bit pass;
+    observed = term(left, lines);
+    bound = term(right, lines) + term(add, lines);
+    if (op == "eq") pass = observed == bound;
+    else if (op == "le") pass = observed <= bound;
+    else if (op == "ge") pass = observed >= bound;
+    else begin
+      Log::error($sformatf("line %0d: unknown relation %s", lines, op));
+      return;
+    end
+    value_checks++;
+    if (pass) begin
+      $display("[%0d] %s = %0d, %s %s + %s = %0d", tb.cycle, left, observed, op, right, add, bound);
+    end else begin
+      value_misses++;
+      Log::error($sformatf("line %0d: %s observed %0d, expected %s %s + %s = %0d", lines, left,
+                           observed, op, right, add, bound));
+    end
+  endfunction
+
   // Run a program command that both builds share; known is 0 for any other
   task automatic run_common(string line, int lines, output bit known);
     int n;
@@ -236,10 +305,57 @@
         apply_reset(int'(d));
       end
       "C": begin
+        string when;
         n = $sscanf(line, "C %s", name);
         need_fields(n, 1, lines, line);
-        board.check(name);
-        cover_records(name);
+        if ($sscanf(line, "C %s %s", name, when) != 2) when = "-";
+        if (holds(when, lines)) begin
+          board.check(name);
+          cover_records(name);
+        end else begin
+          $display("[%0d] %s not compared, because %s does not hold", tb.cycle, name, when);
+        end
+      end
+      "A": begin
+        string kept, reference;
+        longint start;
+        bit [31:0] want;
+        n = $sscanf(line, "A %s %s %d %h %h %d", kept, reference, d, a, b, want);
+        need_fields(n, 6, lines, line);
+        start = term(reference, lines);
+        host.write_at(start + d, a[11:0], b, resp);
+        if (resp != want[1:0])
+          Log::error($sformatf("line %0d: write %h resp %0d, expected %0d", lines, a, resp, want));
+        note_write(a[11:0], b, 4'hF, resp);
+        values[kept] = host.accepted;
+        $display("[%0d] write %03h = %h taken in cycle %0d, %0d cycles from %s", tb.cycle, a, b,
+                 host.accepted, host.accepted - start, reference);
+      end
+      "V": begin
+        n = $sscanf(line, "V %s %h %d %d", name, a, b, c);
+        need_fields(n, 4, lines, line);
+        host.read(a[11:0], data, resp);
+        if (resp != 2'b00) Log::error($sformatf("line %0d: read %h gave resp %0d", lines, a, resp));
+        values[name] = field(64'(data), int'(b), int'(c));
+        $display("[%0d] %s = %0d, from register %03h", tb.cycle, name, values[name], a);
+      end
+      "M": begin
+        bit [63:0] addr;
+        n = $sscanf(line, "M %s %h %d %d", name, addr, b, c);
+        need_fields(n, 4, lines, line);
+        if (!memory.mem.exists(addr)) begin
+          Log::error($sformatf("line %0d: %h never written", lines, addr));
+          values[name] = 0;
+        end else begin
+          values[name] = field(memory.mem[addr], int'(b), int'(c));
+        end
+        $display("[%0d] %s = %0d, from memory %h", tb.cycle, name, values[name], addr);
+      end
+      "Q": begin
+        string left, op, right, add, when;
+        n = $sscanf(line, "Q %s %s %s %s %s", left, op, right, add, when);
+        need_fields(n, 5, lines, line);
+        if (n == 5 && holds(when, lines)) check_value(left, op, right, add, lines);
       end
       default: known = 0;
     endcase

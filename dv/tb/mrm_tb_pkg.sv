@@ -156,8 +156,12 @@ package mrm_tb_pkg;
   class LiteHost;
     virtual mrm_tb_if vif;
 
+    // Cycle in which the last write had both its address and data taken
+    longint accepted;
+
     function new(virtual mrm_tb_if vif);
       this.vif = vif;
+      accepted = -1;
     endfunction
 
     function void idle();
@@ -176,20 +180,44 @@ package mrm_tb_pkg;
 
     // Address and data may be offered in either order
     task write(bit [11:0] addr, bit [31:0] data, bit [3:0] strobe, output bit [1:0] resp);
-      bit aw_done, w_done;
       int skew;
       skew = $urandom_range(0, 3);
-      aw_done = 0;
-      w_done = 0;
       vif.s_axil_awaddr = addr;
       vif.s_axil_wdata = data;
       vif.s_axil_wstrb = strobe;
       vif.s_axil_awvalid = (skew != 1);
       vif.s_axil_wvalid = (skew != 2);
+      finish_write(resp);
+    endtask
+
+    // Offer address and data together from the falling edge that starts
+    // cycle target, so that a ready port takes the write in that cycle
+    task write_at(longint target, bit [11:0] addr, bit [31:0] data, output bit [1:0] resp);
+      while (vif.cycle < target) @(negedge vif.clk);
+      if (vif.cycle != target)
+        Log::error($sformatf("write of %h due in cycle %0d offered in cycle %0d", addr, target,
+                             vif.cycle));
+      vif.s_axil_awaddr  = addr;
+      vif.s_axil_wdata   = data;
+      vif.s_axil_wstrb   = 4'hF;
+      vif.s_axil_awvalid = 1'b1;
+      vif.s_axil_wvalid  = 1'b1;
+      finish_write(resp);
+      if (accepted != target)
+        Log::error($sformatf("write of %h due in cycle %0d taken in cycle %0d", addr, target,
+                             accepted));
+    endtask
+
+    // Wait for both handshakes, then take the response
+    task finish_write(output bit [1:0] resp);
+      bit aw_done, w_done;
+      aw_done = 0;
+      w_done  = 0;
       while (!(aw_done && w_done)) begin
         @(posedge vif.clk);
         if (vif.s_axil_awvalid && vif.s_axil_awready) aw_done = 1;
         if (vif.s_axil_wvalid && vif.s_axil_wready) w_done = 1;
+        if (aw_done && w_done) accepted = vif.cycle;
         @(negedge vif.clk);
         vif.s_axil_awvalid = !aw_done;
         vif.s_axil_wvalid  = !w_done;

@@ -233,7 +233,11 @@ module mrm_tb_top;
         line, fd
     ) != 0) begin
       lines++;
-      if (line.len() < 1 || line[0] == "#" || line[0] == "\n") continue;
+      if (line.len() < 1 || line[0] == "#" || line[0] == "\n") begin
+        if (line.len() > 2 && line[0] == "#")
+          $write("[%0d] %s", tb.cycle, line.substr(2, line.len() - 1));
+        continue;
+      end
       op = line.substr(0, 0);
       case (op)
         "F": begin
@@ -243,6 +247,7 @@ module mrm_tb_top;
           while (adc.active) @(negedge clk);
           if (mode == "R") d = tb.cycle + d;
           adc.schedule(name, d);
+          values["edge"] = d;
         end
         "L": begin
           int frame;
@@ -292,6 +297,8 @@ module mrm_tb_top;
     if (latency_armed != 0) Log::error($sformatf("frame %0d ended with no verdict", latency_frame));
     if (latency_worst >= 0)
       $display("worst verdict latency %0d cycles over %0d frames", latency_worst, latency_count);
+    if (value_checks > 0)
+      $display("%0d value checks, %0d failed", value_checks, value_misses);
     $display("%0d words compared, %0d mismatched, %0d errors", board.compared, board.mismatched,
              Log::errors);
     if (Log::errors == 0 && board.compared > 0) $display("TEST PASSED");

@@ -5,6 +5,7 @@ package mrm_tbv_pkg;
 
   localparam int FLAG_NO_STALL = 1;
   localparam int FLAG_SPAN_END = 2;
+  localparam int FLAG_BIND = 4;
 
   // AXI4-Stream source replaying beat files, one beat a line:
   // idle cycles before the beat, TUSER, TLAST, flags, TDATA
@@ -33,6 +34,10 @@ package mrm_tbv_pkg;
     int low_cycles;
     longint last_accept;
 
+    // Cycle from which the next beat flagged as holding EARLIEST is offered,
+    // or -1 until that beat is loaded
+    longint bind_offer;
+
     function new(virtual mrm_tb_if vif, virtual mrm_tbv_stream_if sif, string dir);
       this.vif = vif;
       this.sif = sif;
@@ -45,6 +50,7 @@ package mrm_tbv_pkg;
       span_end_seen = 0;
       low_cycles = 0;
       last_accept = -2;
+      bind_offer = -1;
     endfunction
 
     function void enqueue(string name);
@@ -63,6 +69,7 @@ package mrm_tbv_pkg;
       have = 0;
       low_cycles = 0;
       last_accept = -2;
+      bind_offer = -1;
     endfunction
 
     function void load();
@@ -89,6 +96,7 @@ package mrm_tbv_pkg;
           user = user_value[0];
           last = last_value[0];
           have = 1;
+          if ((flags & FLAG_BIND) != 0) bind_offer = vif.cycle + longint'(wait_cycles);
         end else begin
           // Stop the file at a line that does not parse, and fail the test
           if (line.len() != 0) Log::error($sformatf("stream line does not parse: %s", line));
@@ -114,6 +122,8 @@ package mrm_tbv_pkg;
         last_accept = vif.cycle;
         accepted++;
         if ((flags & FLAG_NO_STALL) != 0) span_beats++;
+        if ((flags & FLAG_BIND) != 0)
+          $display("[%0d] beat holding EARLIEST accepted", vif.cycle);
         if ((flags & FLAG_SPAN_END) != 0) begin
           span_end_cycle = vif.cycle;
           span_end_seen  = 1;

@@ -288,6 +288,20 @@ module mrm_tbv_top;
             end
           end
         end
+        "J": begin
+          longint start;
+          n = $sscanf(line, "J %s %d", name, d);
+          need_fields(n, 2, lines, line);
+          start = tb.cycle;
+          while (stream.bind_offer < 0 && tb.cycle - start <= d) @(negedge clk);
+          if (stream.bind_offer < 0) begin
+            Log::error($sformatf("line %0d: no beat holding EARLIEST loaded", lines));
+          end else begin
+            values[name] = stream.bind_offer;
+            stream.bind_offer = -1;
+            $display("[%0d] beat holding EARLIEST offered from cycle %0d", tb.cycle, values[name]);
+          end
+        end
         "U": begin
           n = $sscanf(line, "U %d", d);
           need_fields(n, 1, lines, line);
@@ -333,6 +347,8 @@ module mrm_tbv_top;
       $display("worst verdict latency %0d cycles over %0d jobs", latency_worst, latency_count);
     if (stream.span_beats > 0)
       $display("%0d span beats at full rate, %0d stalled", stream.span_beats, stream.stalls);
+    if (value_checks > 0)
+      $display("%0d value checks, %0d failed", value_checks, value_misses);
     $display("%0d beats accepted, %0d words compared, %0d mismatched, %0d errors", stream.accepted,
              board.compared, board.mismatched, Log::errors);
     if (Log::errors == 0 && board.compared > 0) $display("TEST PASSED");
