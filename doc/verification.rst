@@ -73,10 +73,18 @@ following reading:
 * When OUTSIDE is set, every checker field of the record is zero except N.
 * A NO_PATH record keeps RESID_Q6, SAT_CNT, FRAME_TS and STROBES, and its N
   is zero.
-* How far SAT_CNT counts in a job that ends early is not fixed. The inline
-  tests therefore end such jobs on frames with no saturated sample and
-  compare the whole record, and the verify tests leave SAT_CNT of an
-  ABORTED or ZEROIZED record uncompared.
+* How far SAT_CNT counts in a job that ends early is not fixed, because
+  the specification gives no latency from an abort or zeroize write to
+  the job end. The tests compare SAT_CNT of such a record with the rise of
+  CNT_SAT over the job, which counts the same samples, and where they know
+  the cycle of the write they hold it between the saturated samples that
+  reached the port 64 cycles before the write and 64 cycles after it.
+  Other inline tests end such jobs on frames with no saturated sample and
+  compare the whole record.
+* Whether an abort within a few cycles of the binding ends the job bound or
+  unbound is not fixed either. The tests read the outcome from the record
+  (FRAME_TS present or not) and check that CNT_FRAMES, CNT_IGNORED and the
+  table generations follow it.
 
 Channel and attack generator
 ----------------------------
@@ -212,7 +220,8 @@ samples handshakes on the rising edge.
      - Replays one ADC file a frame, two samples a cycle, from a given cycle
    * - ``LiteHost``
      - AXI4-Lite reads and writes, with address and data offered in random
-       order and random ready delays on B and R
+       order and random ready delays on B and R, and writes timed to a
+       cycle with address and data offered together
    * - ``MemSlave``
      - AXI4 memory with random AWREADY and WREADY, delayed B responses with
        a random BID, SLVERR or DECERR on an address range and OKAY or EXOKAY
@@ -276,8 +285,20 @@ A scenario is a program of one command a line:
    * - ``X cycles``
      - Assert ``rst_n`` for that many cycles; the next command starts in
        the first cycle after reset ends
-   * - ``C file``
-     - Compare memory with expected words
+   * - ``C file [when]``
+     - Compare memory with expected words, only when the condition holds
+       if one is given
+   * - ``V name addr lsb width``
+     - Read a register and keep a field of it as a named value
+   * - ``M name addr lsb width``
+     - Keep a field of a written memory word as a named value
+   * - ``Q left op right add when``
+     - Check that the value ``left`` is ``eq``, ``le`` or ``ge`` to
+       ``right`` plus ``add``, when the condition holds
+   * - ``A name ref offset addr data resp``
+     - AXI4-Lite write with address and data offered together in cycle
+       ``ref`` plus ``offset``, which fails unless the port takes it in
+       that cycle; the cycle is kept as ``name``
    * - ``N addr``
      - Drop the recorded write response at an address, so that a later
        ``T`` waits for a new write there
@@ -285,6 +306,14 @@ A scenario is a program of one command a line:
      - Check that ``irq`` is at that level
    * - ``Z``
      - End. A program that has no ``Z`` line fails.
+
+A term of ``Q`` and ``A`` is a number (decimal, or hexadecimal after
+``0x``) or a named value written ``$name``, and a condition is ``-``
+(always), ``$name`` (the value is not zero) or ``!$name`` (it is zero).
+The testbench keeps the cycle in which the last DESC_PUSH write was taken
+as ``push`` and, in the inline build, the cycle of the frame-start edge of
+the last ``F`` command as ``edge``. Every ``Q`` prints the values it
+compares, and the run ends with the count of checks and failures.
 
 Every job of a scenario measures its verdict latency. ``run_top.py``
 prints each frame's latency with its configuration (spacing, W, segments,
@@ -396,6 +425,22 @@ run like any other test.
    * - ``top_abort_armed``
      - Abort with one job armed and one queued, then a new job
      - ABORTED records in order, next job bit-exact
+   * - ``top_abort_sat``
+     - 48 bound jobs with a saturated sample every 3 to 6 samples, ended
+       alternately by CTRL.ABORT and by a zeroize of their slot 140 to 989
+       cycles after the frame-start edge (every phase of four cycles, 184
+       to 1,033 cycles after the push), each followed by a job on the same
+       slot
+     - ABORTED and ZEROIZED records with FRAME_TS, SAT_CNT equal to the
+       rise of CNT_SAT and within the samples sent, next jobs bit-exact
+   * - ``top_abort_bind``
+     - New MF taps and fit templates committed before each of 13 jobs, and
+       CTRL.ABORT taken from 4 cycles before to 8 cycles after the job's
+       frame-start edge, then a job that needs the same generations
+     - The record bound or not, and CNT_FRAMES, CNT_IGNORED, MF_COMMIT,
+       FP_COMMIT and STATUS pending bits agreeing with it, before and
+       after the next job arms; the next job swaps the sets and is
+       bit-exact
    * - ``top_sample_gap``
      - ``adc_valid`` low in mid-span, then a new job
      - SAMPLE_GAP record, next job bit-exact
@@ -1309,7 +1354,9 @@ sees do not depend on when it was armed, so the model needs no cycle timing.
 The stream driver (``StreamDriver``) replays beat files with a given number
 of idle cycles before each beat. A beat flagged as inside the span must be
 accepted in the first cycle it is offered, and the beat with the span's
-last sample starts the verdict latency measurement.
+last sample starts the verdict latency measurement. The driver also tells
+the program the cycle from which a beat flagged as holding EARLIEST is
+offered, so that a write can be timed from it.
 
 The verify scenarios add these commands to the program:
 
@@ -1327,6 +1374,9 @@ The verify scenarios add these commands to the program:
    * - ``L limit``
      - Measure the verdict latency from the next beat that carries the
        span's last sample (a limit above 2,048 fails)
+   * - ``J name timeout``
+     - Wait until the driver loads the next beat flagged as holding
+       EARLIEST, and keep the cycle from which it is offered as ``name``
    * - ``N addr beats``
      - Check that nothing was written at those addresses
    * - ``G addr value timeout``
@@ -1382,12 +1432,25 @@ the test when the port takes beats in two cycles in a row.
      - Four jobs queued, four captures back to back
      - Records in order
    * - ``top_verify_abort``
-     - Abort of an armed and a queued job, then of a bound job
-     - ABORTED records, next job bit-exact
+     - Abort of an armed and a queued job, then of a bound job on a capture
+       with saturated samples
+     - ABORTED records, SAT_CNT against the rise of CNT_SAT, next job
+       bit-exact
    * - ``top_verify_zeroize_mid_frame``
-     - Zeroize of another slot, of the running job's slot, of an armed job's
-       slot
-     - ZEROIZED records, next job bit-exact
+     - Zeroize of another slot, of the running job's slot on a capture
+       with saturated samples, of an armed job's slot
+     - ZEROIZED records, SAT_CNT against the rise of CNT_SAT, next job
+       bit-exact
+   * - ``top_verify_abort_sat``
+     - As ``top_abort_sat``, at full rate, with the job ends 140 to 989
+       cycles after the beat that holds EARLIEST (165 to 1,014 cycles after
+       the push)
+     - As ``top_abort_sat``, and no stall of the span before the write
+   * - ``top_verify_abort_bind``
+     - As ``top_abort_bind``, with CTRL.ABORT taken from 4 cycles before to
+       8 cycles after the cycle in which the beat that holds EARLIEST is
+       offered, after 12 idle cycles
+     - As ``top_abort_bind``, with CNT_IGNORED at zero
    * - ``top_verify_host_candidate``
      - A legitimate frame with the host's candidate, two frames of noise only
        (E_FLOOR above E, and E_NOISE above E) and an all-zero frame
@@ -1422,9 +1485,10 @@ the test when the port takes beats in two cycles in a row.
        rule of the span fields once, then jobs at the legal limits
      - INVALID records, then the jobs at the limits bit-exact
    * - ``top_verify_span_zeroize``
-     - Zeroize of another slot, then of the running span job's slot, then
-       a clean job
-     - ZEROIZED record (SAT_CNT not compared), next job bit-exact
+     - Zeroize of another slot, then of the running span job's slot on a
+       capture with saturated samples, then a clean job
+     - ZEROIZED record (SAT_CNT against the rise of CNT_SAT), next job
+       bit-exact
    * - ``top_verify_span_reset``
      - Reset in mid-capture and 20 cycles after the last beat of the span,
        while the checker finishes, each followed by accesses in the first
@@ -1730,7 +1794,8 @@ points that the rest of the list missed:
      - ``mrm_ingress_stream``, a data beat of an open capture after its job
        has ended
      - Aborts of a bound verify job at four cycle offsets in a full-rate
-       capture, then a normal job
+       capture with saturated samples, SAT_CNT against the rise of
+       CNT_SAT, then a normal job
    * - ``seq_unit`` (new case)
      - ``mrm_seq``, an abort while the key check is in flight
      - Abort one cycle after the key request, checked against the unit

@@ -357,8 +357,9 @@ def _span_zeroize(sc):
     sc.set_gaps("random")
     desc = verify_host(verify_job(1, [2048], place_lag=107, TAG=0x7A00, EARLIEST=0xD0000),
                        sc.taps)
+    sc.keep("sat_before", fd.A_CNT_SAT)
     job = armed_job(sc, desc)
-    x_i, x_q, _ = sc.frame(job.desc, 8, 0, snr_db=5.0)
+    x_i, x_q, _ = sc.frame(job.desc, 8, 0, sat=800, snr_db=5.0)
     sc.add(verify.capture(0xD0000 - 8, x_i, x_q))
     sc.model.index = len(sc.beats)
     sc.flush()
@@ -374,8 +375,7 @@ def _span_zeroize(sc):
     sc.poll(fd.A_KEY_STATUS, 0x100FF, 0)
     job.record = {"SEQ": job.seq, "STATUS": fd.ST_ZEROIZED, "TAG": job.desc["TAG"],
                   "FRAME_TS": 0xD0000}
-    # SAT_CNT depends on how far the stream got before the zeroize, so it is not compared
-    sc.expect_record(job, masks={6: 0xFFFF << 48 ^ vectors.MASK64})
+    sc.expect_cut_record(job)
     sc.write(fd.A_IRQ_STATUS, 0x1F)
     sc.load_key(0)
     clean_job(sc, dict(desc, TAG=0x7A01, SEG_LEN0=512, FP_SHIFT=auto_fp_shift(512),

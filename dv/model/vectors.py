@@ -118,6 +118,25 @@ class Scenario:
     def irq_level(self, level):
         self.lines.append("I %d" % level)
 
+    def keep(self, name, addr, lsb=0, width=32):
+        """Read a register field into a value named for later checks."""
+        self.lines.append("V %s %03x %d %d" % (name, addr, lsb, width))
+
+    def keep_word(self, name, addr, lsb=0, width=64):
+        """Take a field of a memory word into a named value."""
+        self.lines.append("M %s %x %d %d" % (name, addr, lsb, width))
+
+    def check(self, left, op, right, add=0, when="-"):
+        """Check a named value (eq, le or ge) against a value or number plus add, only
+        when the condition holds: "-", "$name" (not zero) or "!$name" (zero)."""
+        self.lines.append("Q %s %s %s %s %s" % (left, op, right, add, when))
+
+    def timed_write(self, name, reference, offset, addr, data, resp=0):
+        """Write with address and data offered together in the cycle reference + offset,
+        keeping the cycle in which it was taken as name."""
+        self.lines.append("A %s %s %d %03x %08x %d" % (name, reference, offset, addr,
+                                                     data & 0xFFFFFFFF, resp))
+
     # Block setup
     def setup(self, key_slots=(0,)):
         self.note("identity and ring")
@@ -196,8 +215,9 @@ class Scenario:
         self.frames += 1
         return index
 
-    def expect(self, words, frame=-1):
-        """Expected memory words as (addr, data, mask, kind)."""
+    def expect(self, words, frame=-1, when=None):
+        """Expected memory words as (addr, data, mask, kind), compared only when the
+        condition holds if one is given."""
         self.irq_pending = True
         path = os.path.join(self.outdir, "exp_%d.txt" % self.expect_count)
         self.expect_count += 1
@@ -205,7 +225,10 @@ class Scenario:
             for addr, data, mask, kind in words:
                 out.write("%x %016x %016x %d %d\n" % (addr, data & MASK64, mask & MASK64, kind,
                                                     frame))
-        self.lines.append("C %s" % os.path.basename(path))
+        if when is None:
+            self.lines.append("C %s" % os.path.basename(path))
+        else:
+            self.lines.append("C %s %s" % (os.path.basename(path), when))
 
     def record_words(self, job, slot, frame_bound=True):
         beats = fd.pack_record(job.record)
@@ -901,6 +924,85 @@ def _latency_sweep(sc):
                 sc.wait_write(job.desc[addr] + 8 * len(data))
                 words += sc.block_words(job.desc[addr], data, job.seq)
         sc.expect(words, index)
+
+
+# Cycles on each side of an abort or zeroize write within which the job may
+# end. The specification gives no latency for the end, so a saturated sample
+# that reaches the port in this band may count for the job or not.
+END_SLACK = 64
+
+# Jobs of the job-end tests, and offsets of the aborts at the binding
+SAT_JOBS = 48
+BIND_OFFSETS = range(-4, 9)
+
+
+def clip_samples(rng, x_i, x_q, first, last, least=3, most=6):
+    """Saturate I or Q of one sample every least to most samples from first to last, in
+    place, and return which samples saturate."""
+    index = first + int(rng.integers(0, most))
+    while index <= last:
+        part = x_i if rng.random() < 0.5 else x_q
+        part[index] = int(rng.choice([-128, 127]))
+        index += int(rng.integers(least, most + 1))
+    return (x_i == -128) | (x_i == 127) | (x_q == -128) | (x_q == 127)
+
+
+def sat_bounds(saturated, arrival, end):
+    """Least and largest SAT_CNT of a job ended by a write taken in cycle end, from the
+    saturated samples of its span and the cycle in which each reaches the port."""
+    least = int(np.count_nonzero(saturated & (arrival < end - END_SLACK)))
+    most = int(np.count_nonzero(saturated & (arrival <= end + END_SLACK)))
+    return least, most
+
+
+def table_set(rng, taps, tpl0):
+    """MF taps and fit templates of a new generation, each set unlike the one given."""
+    shipped = channel.mf_taps()
+    while True:
+        new_taps = [int(np.clip(t + rng.integers(-4, 5), -128, 127)) for t in shipped]
+        if new_taps != list(taps):
+            break
+    while True:
+        side = int(rng.integers(-1, 21))
+        slope = int(rng.integers(-10, 11))
+        new_tpl0 = [0, 0, 0, -62 + side, 124 - 2 * side, -62 + side, 0, 0]
+        new_tpl1 = [0, 0, 0, -31 - slope, 0, 31 + slope, 0, 0]
+        if new_tpl0 != list(tpl0):
+            break
+    return new_taps, new_tpl0, new_tpl1
+
+
+def end_offset(k):
+    """Cycle of the k-th job end after the frame-start edge, stepping through every
+    phase of four cycles from 140 to 989."""
+    return 140 + 18 * k + k % 4
+
+
+def commit_tables(sc, taps, tpl0, tpl1):
+    """Write and commit MF taps and fit templates, and wait for both builds."""
+    for k, tap in enumerate(taps):
+        sc.write(fd.A_MF_TAP0 + 4 * k, tap & 0xFF)
+    sc.write(fd.A_MF_COMMIT, 1)
+    for k in range(8):
+        sc.write(fd.A_FP_TPL0 + 4 * k, tpl0[k] & 0xFF)
+        sc.write(fd.A_FP_TPL1 + 4 * k, tpl1[k] & 0xFF)
+    sc.write(fd.A_FP_COMMIT, 1)
+    sc.poll(fd.A_MF_COMMIT, 1 << 9, 0, 2000)
+    sc.poll(fd.A_FP_COMMIT, 1 << 9, 0, 2000)
+
+
+def table_checks(sc, old, new):
+    """Both sets swapped and nothing pending when the job bound ($bound), or both sets
+    still waiting for a job when it did not."""
+    swapped = "0x%03x" % (new | new << 4)
+    waiting = "0x%03x" % (old | new << 4 | 1 << 8)
+    for name, addr in (("mf_commit", fd.A_MF_COMMIT), ("fp_commit", fd.A_FP_COMMIT)):
+        sc.keep(name, addr, 0, 10)
+        sc.check("$" + name, "eq", swapped, 0, "$bound")
+        sc.check("$" + name, "eq", waiting, 0, "!$bound")
+    sc.keep("pending", fd.A_STATUS, 7, 2)
+    sc.check("$pending", "eq", 0, 0, "$bound")
+    sc.check("$pending", "eq", 3, 0, "!$bound")
 
 
 def quiet_frame(sc, desc, **kwargs):

@@ -12,6 +12,7 @@ SAMPLES_PER_BEAT = 4
 # Beat flags for the testbench
 FLAG_NO_STALL = 1
 FLAG_SPAN_END = 2
+FLAG_BIND = 4
 
 
 def earlier(t, e):

@@ -83,6 +83,11 @@ class VerifyScenario(vectors.Scenario):
         """Read until a counter register reaches value, since records can outrun the polls."""
         self.lines.append("G %03x %08x %d" % (addr, value, timeout))
 
+    def wait_bind(self, name, timeout=vectors.POLL_TIMEOUT):
+        """Wait until the driver loads the next beat flagged as holding EARLIEST, and
+        keep the cycle from which it is offered as name."""
+        self.lines.append("J %s %d" % (name, timeout))
+
     def latency_next(self, limit=vectors.LATENCY_LIMIT):
         self.lines.append("L %d" % limit)
 
@@ -158,7 +163,8 @@ class VerifyScenario(vectors.Scenario):
             beat.flags |= verify.FLAG_NO_STALL
 
     def expect_record(self, job, masks=None):
-        """Wait for the job's record and compare it, with its metrics block."""
+        """Wait for the job's record and compare it, with its metrics block; returns the
+        record's address."""
         slot = self.records % RING_SIZE
         self.records += 1
         self.wait_count(fd.A_CNT_RECORDS, self.records)
@@ -174,6 +180,16 @@ class VerifyScenario(vectors.Scenario):
             self.untouched.append((job.desc["SNAP_ADDR"], SNAP_CHECK_BEATS))
         if job.desc["MET_EN"] and job.record["STATUS"] != fd.ST_OK:
             self.untouched.append((job.desc["MET_ADDR"], 129))
+        return RING_BASE + 64 * slot
+
+    def expect_cut_record(self, job):
+        """Record of a bound job cut short by an abort or a zeroize. How far the stream
+        got decides its SAT_CNT, so the field is compared with the rise of CNT_SAT from
+        the value kept as sat_before ahead of the job's push."""
+        addr = self.expect_record(job, masks={6: 0xFFFF << 48 ^ MASK64})
+        self.keep_word("sat_cnt", addr + 48, 48, 16)
+        self.keep("sat_after", fd.A_CNT_SAT)
+        self.check("$sat_after", "eq", "$sat_before", "$sat_cnt")
 
     def frame(self, desc, pre=0, tail=0, sat=0, **kwargs):
         """Channel samples from n = -pre to the span's end plus tail, with
@@ -758,8 +774,9 @@ def _abort(sc):
 
     sc.note("abort of a bound job in mid-capture")
     sc.set_gaps("random")
+    sc.keep("sat_before", fd.A_CNT_SAT)
     running = sc.push_job(dict(desc, TAG=0x0A03, SEED=0x100, EARLIEST=0xB0000))
-    x_i, x_q, _ = sc.frame(running.desc, 8, 0, snr_db=5.0)
+    x_i, x_q, _ = sc.frame(running.desc, 8, 0, sat=400, snr_db=5.0)
     sc.add(verify.capture(0xB0000 - 8, x_i, x_q))
     sc.model.index = len(sc.beats)
     sc.flush()
@@ -768,8 +785,7 @@ def _abort(sc):
     sc.write(fd.A_CTRL, 1)
     running.record = {"SEQ": running.seq, "STATUS": fd.ST_ABORTED, "TAG": running.desc["TAG"],
                       "FRAME_TS": 0xB0000}
-    # SAT_CNT depends on how far the stream got before the abort, so it is not compared
-    sc.expect_record(running, masks={6: 0xFFFF << 48 ^ MASK64})
+    sc.expect_cut_record(running)
     sc.read(fd.A_CNT_FRAMES, 1)
 
     sc.note("the rest of the aborted capture is dropped and the next job runs")
@@ -787,8 +803,9 @@ def _zeroize(sc):
     sc.set_gaps("random")
     desc = verify_desc(WINDOW=512, SEG_LEN0=2048, FP_SHIFT=auto_fp_shift(2048),
                        EARLIEST=0xD0000, TAG=0x0F01)
+    sc.keep("sat_before", fd.A_CNT_SAT)
     job = sc.push_job(desc)
-    x_i, x_q, _ = sc.frame(job.desc, 8, 0, snr_db=5.0)
+    x_i, x_q, _ = sc.frame(job.desc, 8, 0, sat=800, snr_db=5.0)
     sc.add(verify.capture(0xD0000 - 8, x_i, x_q))
     sc.model.index = len(sc.beats)
     sc.flush()
@@ -804,8 +821,7 @@ def _zeroize(sc):
     sc.poll(fd.A_KEY_STATUS, 0x100FF, 0)
     job.record = {"SEQ": job.seq, "STATUS": fd.ST_ZEROIZED, "TAG": job.desc["TAG"],
                   "FRAME_TS": 0xD0000}
-    # SAT_CNT depends on how far the stream got before the zeroize, so it is not compared
-    sc.expect_record(job, masks={6: 0xFFFF << 48 ^ MASK64})
+    sc.expect_cut_record(job)
     sc.write(fd.A_IRQ_STATUS, 0x1F)
     sc.load_key(0)
     sc.simple_job(dict(desc, TAG=0x0F02, SEG_LEN0=512, FP_SHIFT=auto_fp_shift(512),

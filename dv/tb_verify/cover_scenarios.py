@@ -2,7 +2,7 @@
 
 from dv.model import channel, verify
 from dv.model import fields as fd
-from dv.model.verify_vectors import MASK64, MET_BASE, scenario, verify_desc
+from dv.model.verify_vectors import MET_BASE, scenario, verify_desc
 
 # Drift and the gap after segment 1, in chips, for the drift and gap cross
 DRIFT_GAPS = ((-20.0, 0), (0.0, 0), (0.0, 100), (0.0, 600), (25.0, 0), (40.0, 0))
@@ -52,8 +52,9 @@ def _abort_sweep(sc):
         sc.note("abort %d cycles after the job runs" % (1000 + k))
         desc = verify_desc(WINDOW=256, SEG_LEN0=1024, FP_SHIFT=4, EARLIEST=0x200000 + 0x10000 * k,
                            TAG=0x7300 + k, SEED=0x1000 * (k + 1))
+        sc.keep("sat_before", fd.A_CNT_SAT)
         job = sc.push_job(desc)
-        x_i, x_q, _ = sc.frame(job.desc, 8, 0, snr_db=5.0)
+        x_i, x_q, _ = sc.frame(job.desc, 8, 0, sat=200, snr_db=5.0)
         sc.add(verify.capture(desc["EARLIEST"] - 8, x_i, x_q))
         sc.model.index = len(sc.beats)
         sc.flush()
@@ -62,8 +63,7 @@ def _abort_sweep(sc):
         sc.write(fd.A_CTRL, 1)
         job.record = {"SEQ": job.seq, "STATUS": fd.ST_ABORTED, "TAG": desc["TAG"],
                       "FRAME_TS": desc["EARLIEST"]}
-        # SAT_CNT depends on how far the stream got before the abort, so it is not compared
-        sc.expect_record(job, masks={6: 0xFFFF << 48 ^ MASK64})
+        sc.expect_cut_record(job)
         sc.write(fd.A_IRQ_STATUS, 0x1F)
 
     sc.note("the next job runs on a fresh capture")

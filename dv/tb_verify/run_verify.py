@@ -14,6 +14,7 @@ sys.path.insert(0, ROOT)
 from dv.model import span_verify_vectors  # noqa: E402,F401
 from dv.model import verify_vectors  # noqa: E402
 from dv.tb_verify import cover_scenarios  # noqa: E402,F401
+from dv.tb_verify import job_end_scenarios  # noqa: E402,F401
 
 SIM_NAME = "verify_top"
 TOP = "mrm_tbv_top"
