@@ -118,6 +118,15 @@ class Scenario:
     def irq_level(self, level):
         self.lines.append("I %d" % level)
 
+    def mark_irq(self, timeout=POLL_TIMEOUT):
+        """Wait for irq to rise and keep that cycle, counted from the last push."""
+        self.lines.append("M %d" % timeout)
+
+    def write_at(self, ref, offset, addr, data, resp=0):
+        """Write taken in the cycle offset after the last push (ref P) or after the
+        cycle of the kept irq rise, counted from the last push (ref M)."""
+        self.lines.append("Y %s %d %03x %08x %d" % (ref, offset, addr, data & 0xFFFFFFFF, resp))
+
     # Block setup
     def setup(self, key_slots=(0,)):
         self.note("identity and ring")
@@ -196,8 +205,8 @@ class Scenario:
         self.frames += 1
         return index
 
-    def expect(self, words, frame=-1):
-        """Expected memory words as (addr, data, mask, kind)."""
+    def expect_file(self, words, frame=-1):
+        """Write expected memory words as (addr, data, mask, kind) to a file of their own."""
         self.irq_pending = True
         path = os.path.join(self.outdir, "exp_%d.txt" % self.expect_count)
         self.expect_count += 1
@@ -205,7 +214,20 @@ class Scenario:
             for addr, data, mask, kind in words:
                 out.write("%x %016x %016x %d %d\n" % (addr, data & MASK64, mask & MASK64, kind,
                                                     frame))
-        self.lines.append("C %s" % os.path.basename(path))
+        return os.path.basename(path)
+
+    def expect(self, words, frame=-1):
+        """Expected memory words as (addr, data, mask, kind)."""
+        self.lines.append("C %s" % self.expect_file(words, frame))
+
+    def expect_either(self, first, second, frame=-1, lead=None):
+        """Two sets of expected words, of which memory must match one whole. With lead,
+        only the second may match when the last timed write came lead cycles or more
+        ahead of the irq rise that mark_irq kept."""
+        line = "O %s %s" % (self.expect_file(first, frame), self.expect_file(second, frame))
+        if lead is not None:
+            line += " %d" % lead
+        self.lines.append(line)
 
     def record_words(self, job, slot, frame_bound=True):
         beats = fd.pack_record(job.record)

@@ -45,11 +45,18 @@
   longint unsigned ring_base = 0;
   int ring_size = RING_SIZE_RESET;
 
+  // Cycle of the last push, the cycle after it at which irq last rose, and
+  // the cycle in which the last timed write was taken
+  longint push_cycle = -1;
+  longint irq_mark = -1;
+  longint timed_cycle = -1;
+
   function automatic void forget_jobs();
     foreach (desc_stage[k]) desc_stage[k] = 32'd0;
     pushed.delete();
     covered.delete();
     next_seq  = 0;
+    push_cycle = -1;
     ring_base = 0;
     ring_size = RING_SIZE_RESET;
   endfunction
@@ -63,6 +70,7 @@
     if (int'(addr) >= int'(A_DESC0) && word < DESC_WORDS) begin
       for (int k = 0; k < 4; k++) if (strobe[k]) desc_stage[word][8*k+:8] = data[8*k+:8];
     end else if (addr == A_DESC_PUSH) begin
+      push_cycle = host.accepted_cycle;
       foreach (desc_stage[k]) pushed[next_seq][k] = desc_stage[k];
       next_seq = (next_seq + 1) % 65536;
     end else if (addr == A_RING_BASE_LO) begin
@@ -158,7 +166,7 @@
   // Run a program command that both builds share; known is 0 for any other
   task automatic run_common(string line, int lines, output bit known);
     int n;
-    string name;
+    string name, other;
     bit [31:0] a, b, c;
     longint d;
     bit [31:0] data;
@@ -238,8 +246,58 @@
       "C": begin
         n = $sscanf(line, "C %s", name);
         need_fields(n, 1, lines, line);
-        board.check(name);
+        void'(board.check(name));
         cover_records(name);
+      end
+      "O": begin
+        longint lead;
+        n = $sscanf(line, "O %s %s %d", name, other, d);
+        need_fields(n, 2, lines, line);
+
+        // Take the second outcome alone when the last timed write came that
+        // many cycles or more ahead of the irq rise kept by M
+        lead = push_cycle + irq_mark - timed_cycle;
+        if (n == 3 && (irq_mark < 0 || timed_cycle < 0))
+          Log::error($sformatf("line %0d: no timed write or irq rise to compare", lines));
+        if (n == 3 && lead >= d) begin
+          $display("[%0d] timed write %0d cycles ahead of the irq rise, so only %s may match",
+                   tb.cycle, lead, other);
+          void'(board.check(other));
+        end else begin
+          board.check_either(name, other);
+        end
+        cover_records(name);
+      end
+      "M": begin
+        longint start;
+        n = $sscanf(line, "M %d", d);
+        need_fields(n, 1, lines, line);
+        if (tb.irq) Log::error($sformatf("line %0d: irq already high", lines));
+        start = tb.cycle;
+        while (!tb.irq && tb.cycle - start <= d) @(negedge clk);
+        if (!tb.irq) begin
+          Log::error($sformatf("line %0d: irq stayed low for %0d cycles", lines, d));
+        end else begin
+          irq_mark = tb.cycle - push_cycle;
+          $display("[%0d] irq high %0d cycles after the push", tb.cycle, irq_mark);
+        end
+      end
+      "Y": begin
+        longint at;
+        n = $sscanf(line, "Y %s %d %h %h %d", name, d, a, b, c);
+        need_fields(n, 5, lines, line);
+        at = push_cycle + d;
+        if (name == "M") at += irq_mark;
+        else if (name != "P") Log::error($sformatf("line %0d: no time reference %s", lines, name));
+        if (push_cycle < 0 || (name == "M" && irq_mark < 0))
+          Log::error($sformatf("line %0d: time reference %s not yet measured", lines, name));
+        host.write_at(at, a[11:0], b, resp);
+        timed_cycle = host.accepted_cycle;
+        $display("[%0d] write of %h to %h taken in cycle %0d, %0d cycles after the push", tb.cycle,
+                 b, a[11:0], host.accepted_cycle, host.accepted_cycle - push_cycle);
+        if (resp != c[1:0])
+          Log::error($sformatf("line %0d: write %h resp %0d, expected %0d", lines, a, resp, c));
+        note_write(a[11:0], b, 4'hF, resp);
       end
       default: known = 0;
     endcase

@@ -156,8 +156,12 @@ package mrm_tb_pkg;
   class LiteHost;
     virtual mrm_tb_if vif;
 
+    // Cycle in which the last write had both its address and its data taken
+    longint accepted_cycle;
+
     function new(virtual mrm_tb_if vif);
       this.vif = vif;
+      accepted_cycle = -1;
     endfunction
 
     function void idle();
@@ -190,10 +194,47 @@ package mrm_tb_pkg;
         @(posedge vif.clk);
         if (vif.s_axil_awvalid && vif.s_axil_awready) aw_done = 1;
         if (vif.s_axil_wvalid && vif.s_axil_wready) w_done = 1;
+        if (aw_done && w_done) accepted_cycle = vif.cycle;
         @(negedge vif.clk);
         vif.s_axil_awvalid = !aw_done;
         vif.s_axil_wvalid  = !w_done;
       end
+      finish_write(resp);
+    endtask
+
+    // Write whose address and data are both taken in cycle at. The two are
+    // offered together at the falling edge of that cycle, so a ready low in
+    // it fails the test instead of moving the write.
+    task write_at(longint at, bit [11:0] addr, bit [31:0] data, output bit [1:0] resp);
+      bit aw_done, w_done;
+      if (vif.cycle > at)
+        Log::error($sformatf("write to %h due in cycle %0d, already cycle %0d", addr, at,
+                             vif.cycle));
+      while (vif.cycle < at) @(negedge vif.clk);
+      aw_done = 0;
+      w_done = 0;
+      vif.s_axil_awaddr = addr;
+      vif.s_axil_wdata = data;
+      vif.s_axil_wstrb = 4'hF;
+      vif.s_axil_awvalid = 1'b1;
+      vif.s_axil_wvalid = 1'b1;
+      while (!(aw_done && w_done)) begin
+        @(posedge vif.clk);
+        if (vif.s_axil_awvalid && vif.s_axil_awready) aw_done = 1;
+        if (vif.s_axil_wvalid && vif.s_axil_wready) w_done = 1;
+        if (aw_done && w_done) accepted_cycle = vif.cycle;
+        @(negedge vif.clk);
+        vif.s_axil_awvalid = !aw_done;
+        vif.s_axil_wvalid  = !w_done;
+      end
+      if (accepted_cycle != at)
+        Log::error($sformatf("write to %h taken in cycle %0d, not in cycle %0d", addr,
+                             accepted_cycle, at));
+      finish_write(resp);
+    endtask
+
+    // Response phase of a write, with a random BREADY delay
+    task finish_write(output bit [1:0] resp);
       vif.s_axil_bready = ($urandom_range(0, 3) != 0);
       forever begin
         @(posedge vif.clk);
@@ -407,7 +448,10 @@ package mrm_tb_pkg;
       this.dir = dir;
     endfunction
 
-    function void check(string name);
+    // Compare memory with one expected file and return its mismatches. A
+    // quiet compare only counts them, and leaves the statistics, the list of
+    // named words and the error log alone.
+    function int check(string name, bit quiet = 0);
       int fd, n, kind, frame, count, lines;
       longint unsigned addr;
       bit [63:0] data, mask, expected, frame_ts;
@@ -419,7 +463,7 @@ package mrm_tb_pkg;
       fd    = $fopen({dir, "/", name}, "r");
       if (fd == 0) begin
         Log::error($sformatf("cannot open %s", name));
-        return;
+        return -1;
       end
       while (next_line(
           fd, line
@@ -428,42 +472,66 @@ package mrm_tb_pkg;
         n = $sscanf(line, "%h %h %h %d %d", addr, data, mask, kind, frame);
         if (n != 5) begin
           Log::error($sformatf("%s: line %0d does not parse: %s", name, lines, line));
+          bad++;
           continue;
         end
-        seen[addr] = memory.writes.exists(addr) ? memory.writes[addr] : 0;
+        if (!quiet) seen[addr] = memory.writes.exists(addr) ? memory.writes[addr] : 0;
 
         // Count a word under a zero mask apart, because it compares nothing
         if (mask == 0) begin
-          masked++;
+          if (!quiet) masked++;
           continue;
         end
         expected = data;
         if (kind != 0) begin
           if (frame < 0 || frame >= adc.frame_cycle.size()) begin
             Log::error($sformatf("%s names frame %0d, which never started", name, frame));
+            bad++;
             break;
           end
           frame_ts = (64'(adc.frame_cycle[frame]) * 2) & 64'hFFFF_FFFF_FFFF;
           if (kind == 1) expected = data | frame_ts;
           else expected = data + (frame_ts << 6);
         end
-        compared++;
         count++;
         if (!memory.mem.exists(addr)) begin
           bad++;
-          Log::error($sformatf("%s: %h never written, expected %h", name, addr, expected));
+          if (!quiet)
+            Log::error($sformatf("%s: %h never written, expected %h", name, addr, expected));
         end else if (((memory.mem[addr] ^ expected) & mask) != 0) begin
           bad++;
-          Log::error(
-              $sformatf(
-              "%s: %h expected %h observed %h", name, addr, expected & mask, memory.mem[addr] & mask
-              ));
+          if (!quiet)
+            Log::error(
+                $sformatf(
+                "%s: %h expected %h observed %h",
+                name,
+                addr,
+                expected & mask,
+                memory.mem[addr] & mask
+                ));
         end
       end
       $fclose(fd);
-      if (count == 0) Log::error($sformatf("%s compares no word", name));
+      if (count == 0) begin
+        Log::error($sformatf("%s compares no word", name));
+        bad++;
+      end
+      if (quiet) return bad;
+      compared += count;
       mismatched += bad;
       $display("[%0d] %s: %0d words compared, %0d mismatches", adc.vif.cycle, name, count, bad);
+      return bad;
+    endfunction
+
+    // Compare memory with the first of two expected files that it matches
+    // whole, for an outcome that the specification leaves open. When neither
+    // matches, the first is compared and its mismatches fail the test.
+    function void check_either(string first, string second);
+      string chosen;
+      chosen = first;
+      if (check(first, 1) != 0 && check(second, 1) == 0) chosen = second;
+      $display("[%0d] memory taken as the outcome of %s", adc.vif.cycle, chosen);
+      void'(check(chosen));
     endfunction
 
     // Forget the compared words at a reset, as the memory model forgets its words

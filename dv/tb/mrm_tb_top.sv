@@ -242,6 +242,7 @@ module mrm_tb_top;
           need_fields(n, 3, lines, line);
           while (adc.active) @(negedge clk);
           if (mode == "R") d = tb.cycle + d;
+          else if (mode == "P") d = push_cycle + d;
           adc.schedule(name, d);
         end
         "L": begin
