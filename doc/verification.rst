@@ -36,10 +36,11 @@ The model lives in ``dv/model`` and needs Python 3.11 with NumPy and the
      - Pulse shape, multipath, clock offset, noise, ADC, attacks
    * - ``floatref``
      - Floating-point twin of the same algorithm for the timestamp study
-   * - ``vectors``, ``span_vectors``
+   * - ``vectors``, ``span_vectors``, ``job_end_vectors``
      - Test scenarios, each written as a register program, ADC replay
        files and expected memory words (``span_vectors`` holds those of
-       the span check)
+       the span check, and ``job_end_vectors`` the job ends timed to the
+       cycle in both builds)
    * - ``selftest``
      - Checks of the model against independent computations
    * - ``rates``, ``ts_accuracy``
@@ -77,6 +78,14 @@ following reading:
   tests therefore end such jobs on frames with no saturated sample and
   compare the whole record, and the verify tests leave SAT_CNT of an
   ABORTED or ZEROIZED record uncompared.
+* An abort or a zeroize that meets the end of a job is decided by the cycle
+  in which the record is handed to the DMA, which the ports show only as
+  the VERDICT interrupt up to three cycles later. A zeroize takes effect
+  within 16 cycles of its handshake, and the model takes the same bound for
+  an abort. An end taken 20 or more cycles before the VERDICT interrupt
+  that the job raises without it must give the ABORTED or ZEROIZED record.
+  A later end may give that record or the job's full result, and the tests
+  accept whichever of the two memory matches whole.
 
 Channel and attack generator
 ----------------------------
@@ -263,8 +272,9 @@ A scenario is a program of one command a line:
      - Read until the masked value matches. A read that is not OKAY fails.
    * - ``D cycles``
      - Wait
-   * - ``F A|R cycle file``
-     - Replay an ADC file from an absolute cycle or from a delay
+   * - ``F A|R|P cycle file``
+     - Replay an ADC file from an absolute cycle, from a delay or from a
+       delay after the last push
    * - ``L frame sample limit``
      - Measure the verdict latency of a frame (the limit must be 2,048)
    * - ``B aw w bdelay lo hi``
@@ -283,6 +293,19 @@ A scenario is a program of one command a line:
        ``T`` waits for a new write there
    * - ``I level``
      - Check that ``irq`` is at that level
+   * - ``M timeout``
+     - Wait for ``irq`` to rise and keep its cycle, counted from the last
+       push. ``irq`` high when the command starts fails the test.
+   * - ``Y P|M offset addr data resp``
+     - AXI4-Lite write whose address and data are both taken in the cycle
+       offset after the last push (``P``), or offset after the cycle that
+       ``M`` kept, counted from the last push (``M``). A write taken in
+       any other cycle fails the test.
+   * - ``O file file [lead]``
+     - Compare memory with the first expected file that it matches whole,
+       or report the mismatches of the first. With lead, only the second
+       file may match when the last ``Y`` write came lead cycles or more
+       before the cycle that ``M`` kept.
    * - ``Z``
      - End. A program that has no ``Z`` line fails.
 
@@ -402,6 +425,16 @@ run like any other test.
    * - ``top_zeroize_mid_frame``
      - Zeroize of another slot, then of the running job's slot
      - ZEROIZED record, KEY_STATUS, next job on a new key bit-exact
+   * - ``top_abort_chk_done``, ``top_zeroize_chk_done``
+     - W = 256, 96 pulses at spacing 8, with the span check on at
+       ALIAS_DEPTH 0 and off. The job is run to its end once to keep the
+       cycle of its VERDICT interrupt, then replayed on the same frame and
+       key with CTRL.ABORT in each cycle from 16 to 1 before that cycle, or
+       KEY_CMD.ZEROIZE of its slot from 28 to 1 before it, then a job on
+       another frame
+     - Each record ABORTED or ZEROIZED, or the full result with its
+       metrics block as the model gives it when the end came too late,
+       following jobs bit-exact, no assertion fired
    * - ``top_edges_and_errors``
      - Tap, template and commit writes while a commit waits, register
        errors (read-only, unmapped, WSTRB, RING_RD), counter range at
@@ -655,6 +688,21 @@ compared with the model.
      - Zeroize of another slot, then of the running span job's slot in
        mid-frame, then a clean job
      - KEY_STATUS, the ZEROIZED record, next job bit-exact
+   * - ``top_span_abort_alias``, ``top_span_zeroize_alias``
+     - A span job of 64 pulses at spacing 8, W = 256, with descriptor
+       words 30 and 31 of 0x76949327 and 0x02450349 (ALIAS_DEPTH 2), ended
+       by CTRL.ABORT or by KEY_CMD.ZEROIZE of its slot in each cycle from
+       1,670 to 1,700 after its push, while the alias engine gives its
+       results, then the same job at ALIAS_DEPTH 0 ended in each cycle
+       from 140 to 90 before its VERDICT interrupt, each group followed by
+       a clean job. The frame-start edge comes 48 cycles after the push
+     - Records and the next jobs as in ``top_abort_chk_done``, no
+       assertion fired
+   * - ``top_span_off_depth``
+     - Seven jobs with SPAN_EN clear and ALIAS_DEPTH 9 to 15, the other
+       span fields at the host policy, 64, 256 and 1,024 pulses
+     - Records and metrics bit-exact, and equal in the model to those with
+       every span field cleared
    * - ``top_span_reset``
      - Reset in mid-frame and 1,300 cycles after the last pulse, while the
        first path and the checker finish, each followed by register reads
@@ -1425,6 +1473,14 @@ the test when the port takes beats in two cycles in a row.
      - Zeroize of another slot, then of the running span job's slot, then
        a clean job
      - ZEROIZED record (SAT_CNT not compared), next job bit-exact
+   * - ``top_verify_abort_chk_done``, ``top_verify_zeroize_chk_done``
+     - ``top_abort_chk_done`` and ``top_zeroize_chk_done`` in the verify
+       build, with the capture queued before each push at one beat every
+       two cycles
+     - As inline, with SAT_CNT compared on a span with no saturated sample
+   * - ``top_verify_span_off_depth``
+     - Seven jobs with SPAN_EN clear and ALIAS_DEPTH 9 to 15
+     - As inline
    * - ``top_verify_span_reset``
      - Reset in mid-capture and 20 cycles after the last beat of the span,
        while the checker finishes, each followed by accesses in the first

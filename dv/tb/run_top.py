@@ -13,6 +13,7 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, ROOT)
 
+from dv.model import job_end_vectors  # noqa: E402,F401
 from dv.model import span_vectors  # noqa: E402,F401
 from dv.model import vectors  # noqa: E402
 from dv.tb import cover_scenarios  # noqa: E402,F401
