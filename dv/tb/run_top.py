@@ -26,6 +26,8 @@ FILE_LIST = os.path.join("rtl", "inline.f")
 COVERAGE = os.environ.get("COVERAGE") in ("1", "functional")
 FUNCTIONAL = os.environ.get("COVERAGE") == "functional"
 LATENCY_LINE = re.compile(r"verdict latency (\d+) cycles from the last pulse of frame (\d+)")
+VERDICT_LINES = ("TEST PASSED", "TEST FAILED")
+ASSERTION_MARK = "Assertion failed"
 
 
 def build_testbench(binary):
@@ -102,6 +104,8 @@ def main():
     print("running %s" % " ".join(command), flush=True)
     start = time.time()
     latencies = {}
+    verdict = False
+    stopped = False
     with subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                           text=True) as sim:
         for line in sim.stdout:
@@ -109,8 +113,15 @@ def main():
             match = LATENCY_LINE.search(line)
             if match:
                 latencies[int(match.group(2))] = int(match.group(1))
+            verdict |= line.strip() in VERDICT_LINES
+            stopped |= ASSERTION_MARK in line
     print("simulation took %.0f s" % (time.time() - start))
     summarize(outdir, latencies)
+
+    # Give a run that a failed assertion stopped its verdict, since the
+    # testbench never reaches its own
+    if stopped and not verdict:
+        return fail("the simulation stopped at a failed assertion")
     return sim.returncode
 
 

@@ -17,6 +17,8 @@ from dv.model import verify_vectors  # noqa: E402
 from dv.tb_verify import cover_scenarios  # noqa: E402,F401
 
 SIM_NAME = "verify_top"
+VERDICT_LINES = ("TEST PASSED", "TEST FAILED")
+ASSERTION_MARK = "Assertion failed"
 TOP = "mrm_tbv_top"
 FILE_LIST = os.path.join("rtl", "verify.f")
 
@@ -88,7 +90,20 @@ def main():
     if coverage:
         command.append("+verilator+coverage+file+" + os.path.join(outdir, "coverage.dat"))
     print("running %s" % " ".join(command), flush=True)
-    return subprocess.call(command)
+    verdict = False
+    stopped = False
+    with subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                          text=True) as sim:
+        for line in sim.stdout:
+            print(line, end="", flush=True)
+            verdict |= line.strip() in VERDICT_LINES
+            stopped |= ASSERTION_MARK in line
+
+    # Give a run that a failed assertion stopped its verdict, since the
+    # testbench never reaches its own
+    if stopped and not verdict:
+        return fail("the simulation stopped at a failed assertion")
+    return sim.returncode
 
 
 if __name__ == "__main__":
