@@ -322,7 +322,8 @@ runs from random initial state (``+verilator+rand+reset+2``). A test whose
 design is missing, whose build fails or whose run times out fails.
 
 A test listed in ``dv/known_issues.txt`` is reported as a known issue only
-when it ends by itself with its own TEST FAILED line. If a listed test times
+when it ends by itself with its own TEST FAILED line. ``run_top.py`` and
+``run_verify.py`` end a run that a failed assertion stops with TEST FAILED. If a listed test times
 out, is killed by a signal, cannot start or prints no verdict, it fails the
 run like any other test.
 
@@ -435,6 +436,11 @@ run like any other test.
      - Each record ABORTED or ZEROIZED, or the full result with its
        metrics block as the model gives it when the end came too late,
        following jobs bit-exact, no assertion fired
+   * - ``top_abort_chk_eval``, ``top_zeroize_chk_eval``
+     - The jobs of ``top_abort_chk_done`` ended in each cycle from 400
+       before the VERDICT interrupt up to the first cycle of that test,
+       over the checker's evaluation at F and the span check
+     - As ``top_abort_chk_done``
    * - ``top_edges_and_errors``
      - Tap, template and commit writes while a commit waits, register
        errors (read-only, unmapped, WSTRB, RING_RD), counter range at
@@ -1495,6 +1501,10 @@ the test when the port takes beats in two cycles in a row.
        build, with the capture queued before each push at one beat every
        two cycles
      - As inline, with SAT_CNT compared on a span with no saturated sample
+   * - ``top_verify_abort_chk_eval``, ``top_verify_zeroize_chk_eval``
+     - ``top_abort_chk_eval`` and ``top_zeroize_chk_eval`` in the verify
+       build
+     - As inline
    * - ``top_verify_span_off_depth``
      - Seven jobs with SPAN_EN clear and ALIAS_DEPTH 9 to 15
      - As inline

@@ -145,15 +145,24 @@ def inline_next(sc, desc, key, text):
     sc.run_job(desc, {"snr_db": 5.0, "path_lag": 100.0})
 
 
-def inline_chk_done(sc, kind):
+def sweep_offsets(kind, sweep):
+    """Cycles of the end from the VERDICT interrupt: around the checker's done, or
+    over its evaluation up to the done sweep."""
+    if sweep == "eval":
+        return range(-400, -16) if kind == "abort" else range(-400, -28)
+    return range(-16, 0) if kind == "abort" else range(-28, 0)
+
+
+def inline_chk_done(sc, kind, sweep="done"):
     span_vectors.confine_taps(sc)
     sc.setup()
     key = sc.block.keys.keys[0]
     jobs = 0
-    offsets = range(-16, 0) if kind == "abort" else range(-28, 0)
+    offsets = sweep_offsets(kind, sweep)
     for group, span in enumerate((1, 0)):
         text = "span check on at depth 0" if span else "span check off"
-        desc = chk_done_desc(sc, span, SEED=0x3C000 + 0x1000 * group, TAG=0x7800 + 0x40 * group)
+        desc = chk_done_desc(sc, span, SEED=0x3C000 + 0x1000 * group,
+                             TAG=0x7800 + 0x200 * group)
         frame = quiet_frame(sc, desc, snr_db=5.0, path_lag=100.0)
         inline_reference(sc, text, dict(desc, MET_ADDR=MET_BASE + 0x1000 * jobs), frame)
         jobs += 1
@@ -163,7 +172,7 @@ def inline_chk_done(sc, kind):
                                         MET_ADDR=MET_BASE + 0x1000 * jobs),
                          frame, "M", offset, key)
             jobs += 1
-        inline_next(sc, dict(desc, TAG=desc["TAG"] + 0x3F, SEED=desc["SEED"] + 0x100,
+        inline_next(sc, dict(desc, TAG=desc["TAG"] + 0x1FF, SEED=desc["SEED"] + 0x100,
                              MET_ADDR=MET_BASE + 0x1000 * jobs), key,
                     "%s: next job on another frame" % text)
         jobs += 1
@@ -181,6 +190,20 @@ def _zeroize_chk_done(sc):
     """KEY_CMD.ZEROIZE of the job's slot in each cycle from 28 before the VERDICT
     interrupt, with the span check on at depth 0 and off."""
     inline_chk_done(sc, "zeroize")
+
+
+@scenario("abort_chk_eval")
+def _abort_chk_eval(sc):
+    """CTRL.ABORT in each cycle from 400 to 17 before the VERDICT interrupt, over the
+    checker's evaluation, with the span check on at depth 0 and off."""
+    inline_chk_done(sc, "abort", "eval")
+
+
+@scenario("zeroize_chk_eval")
+def _zeroize_chk_eval(sc):
+    """KEY_CMD.ZEROIZE of the job's slot in each cycle from 400 to 29 before the
+    VERDICT interrupt, with the span check on at depth 0 and off."""
+    inline_chk_done(sc, "zeroize", "eval")
 
 
 def alias_desc(sc, change, **fields):
@@ -208,7 +231,7 @@ def span_alias(sc, kind):
     )
     for group, (text, change, ref, offsets) in enumerate(cases):
         desc = alias_desc(sc, change, SEED=0x3D000 + 0x1000 * group,
-                          TAG=0x7900 + 0x40 * group)
+                          TAG=0x7900 + 0x80 * group)
         frame = quiet_frame(sc, desc, snr_db=5.0, path_lag=100.0)
         inline_reference(sc, text, dict(desc, MET_ADDR=MET_BASE + 0x1000 * jobs), frame)
         jobs += 1
@@ -219,7 +242,7 @@ def span_alias(sc, kind):
                                         MET_ADDR=MET_BASE + 0x1000 * jobs),
                          frame, ref, offset, key)
             jobs += 1
-        inline_next(sc, dict(desc, TAG=desc["TAG"] + 0x3F, SEED=desc["SEED"] + 0x100,
+        inline_next(sc, dict(desc, TAG=desc["TAG"] + 0x7F, SEED=desc["SEED"] + 0x100,
                              MET_ADDR=MET_BASE + 0x1000 * jobs), key,
                     "%s: next job on another frame" % text)
         jobs += 1
@@ -319,16 +342,16 @@ def verify_ended(sc, kind, desc, x_i, x_q, ref, offset, key):
     release_ring(sc)
 
 
-def verify_chk_done(sc, kind):
+def verify_chk_done(sc, kind, sweep="done"):
     span_vectors.confine_taps(sc)
     sc.setup()
     sc.set_gaps("full")
     key = sc.block.keys.keys[0]
-    offsets = range(-16, 0) if kind == "abort" else range(-28, 0)
+    offsets = sweep_offsets(kind, sweep)
     for group, span in enumerate((1, 0)):
         text = "span check on" if span else "span check off"
         desc = chk_done_desc(sc, span, verify_build=True, SEED=0x3C000 + 0x1000 * group,
-                             TAG=0x7800 + 0x40 * group, EARLIEST=0x500000 + 0x100000 * group)
+                             TAG=0x7800 + 0x200 * group, EARLIEST=0x500000 + 0x100000 * group)
         if not fd.validate(desc, True, sc.taps):
             raise ValueError("%s: the descriptor is refused" % text)
         x_i, x_q, _ = sc.frame(desc, PRE, TAIL, snr_db=5.0, path_lag=100.0)
@@ -346,7 +369,7 @@ def verify_chk_done(sc, kind):
         sc.note("%s: next job on another frame" % text)
         commit_key(sc, key)
         sc.write(fd.A_IRQ_STATUS, 0x1F)
-        sc.simple_job(dict(desc, TAG=desc["TAG"] + 0x3F, SEED=desc["SEED"] + 0x100,
+        sc.simple_job(dict(desc, TAG=desc["TAG"] + 0x1FF, SEED=desc["SEED"] + 0x100,
                            EARLIEST=desc["EARLIEST"] + 0x80000),
                       {"snr_db": 5.0, "path_lag": 100.0})
 
@@ -363,6 +386,20 @@ def _verify_zeroize_chk_done(sc):
     """KEY_CMD.ZEROIZE of the job's slot in each cycle from 28 before the VERDICT
     interrupt, with the span check on and off."""
     verify_chk_done(sc, "zeroize")
+
+
+@verify_vectors.scenario("abort_chk_eval")
+def _verify_abort_chk_eval(sc):
+    """CTRL.ABORT in each cycle from 400 to 17 before the VERDICT interrupt, over the
+    checker's evaluation, with the span check on and off."""
+    verify_chk_done(sc, "abort", "eval")
+
+
+@verify_vectors.scenario("zeroize_chk_eval")
+def _verify_zeroize_chk_eval(sc):
+    """KEY_CMD.ZEROIZE of the job's slot in each cycle from 400 to 29 before the
+    VERDICT interrupt, with the span check on and off."""
+    verify_chk_done(sc, "zeroize", "eval")
 
 
 @verify_vectors.scenario("span_off_depth")
