@@ -137,6 +137,15 @@ class Scenario:
         self.lines.append("A %s %s %d %03x %08x %d" % (name, reference, offset, addr,
                                                      data & 0xFFFFFFFF, resp))
 
+    def mark_irq(self, timeout=POLL_TIMEOUT):
+        """Wait for irq to rise and keep that cycle, counted from the last push."""
+        self.lines.append("H %d" % timeout)
+
+    def write_at(self, ref, offset, addr, data, resp=0):
+        """Write taken in the cycle offset after the last push (ref P) or after the
+        cycle of the kept irq rise, counted from the last push (ref H)."""
+        self.lines.append("Y %s %d %03x %08x %d" % (ref, offset, addr, data & 0xFFFFFFFF, resp))
+
     # Block setup
     def setup(self, key_slots=(0,)):
         self.note("identity and ring")
@@ -215,9 +224,8 @@ class Scenario:
         self.frames += 1
         return index
 
-    def expect(self, words, frame=-1, when=None):
-        """Expected memory words as (addr, data, mask, kind), compared only when the
-        condition holds if one is given."""
+    def expect_file(self, words, frame=-1):
+        """Write expected memory words as (addr, data, mask, kind) to a file of their own."""
         self.irq_pending = True
         path = os.path.join(self.outdir, "exp_%d.txt" % self.expect_count)
         self.expect_count += 1
@@ -225,10 +233,25 @@ class Scenario:
             for addr, data, mask, kind in words:
                 out.write("%x %016x %016x %d %d\n" % (addr, data & MASK64, mask & MASK64, kind,
                                                     frame))
+        return os.path.basename(path)
+
+    def expect(self, words, frame=-1, when=None):
+        """Expected memory words as (addr, data, mask, kind), compared only when the
+        condition holds if one is given."""
+        name = self.expect_file(words, frame)
         if when is None:
-            self.lines.append("C %s" % os.path.basename(path))
+            self.lines.append("C %s" % name)
         else:
-            self.lines.append("C %s %s" % (os.path.basename(path), when))
+            self.lines.append("C %s %s" % (name, when))
+
+    def expect_either(self, first, second, frame=-1, lead=None):
+        """Two sets of expected words, of which memory must match one whole. With lead,
+        only the second may match when the last timed write came lead cycles or more
+        ahead of the irq rise that mark_irq kept."""
+        line = "O %s %s" % (self.expect_file(first, frame), self.expect_file(second, frame))
+        if lead is not None:
+            line += " %d" % lead
+        self.lines.append(line)
 
     def record_words(self, job, slot, frame_bound=True):
         beats = fd.pack_record(job.record)
