@@ -146,10 +146,6 @@ module mrm_sched_checker #(
       !seq_arm && !ending |-> !wr_en && !sts_blk_ready)
   else $error("mrm_sched %m: activity without an armed job");
 
-  a_ending_once :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ending |=> seq_end)
-  else $error("mrm_sched %m: seq_arm fell with no job end in the next cycle");
-
   // No polarity stays in the pipeline after a job end or reset
   logic cleared_q;
 

@@ -573,7 +573,10 @@ module mrm_chk #(
   wire                 path_known;
 
   assign path_known = (DELAY_EN == 0) || fp_seen_q;
-  assign eval_start = running_q && !halted_q && !eval_started_q && tasks_done_q && path_known;
+  // Start no evaluation in the job-end cycle, in which the evaluator takes
+  // the end and running_q has not yet fallen
+  assign eval_start = running_q && !seq_end && !halted_q && !eval_started_q && tasks_done_q &&
+      path_known;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
