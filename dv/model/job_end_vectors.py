@@ -309,7 +309,10 @@ def check_ignored(sc, desc, bare, kwargs):
 # Verify build
 
 def verify_start(sc, desc, x_i, x_q):
-    """Queue a capture of the frame, push the job and run the stream model over it."""
+    """Queue a capture of the frame, push the job and run the stream model over it.
+    The capture of the job before must have drained, or the late start of this one
+    could move its binding past the end request."""
+    sc.stream_drain()
     sc.write(fd.A_IRQ_STATUS, 0x1F)
     sc.add(verify.capture(desc["EARLIEST"] - PRE, x_i, x_q))
     sc.flush()
