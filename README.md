@@ -618,5 +618,20 @@ RAM sizing include).
   tail, a limit that grows with coherent energy, validation rules and
   stated widths, and the verify build's host checks its own candidate for
   sidelobes.
+- Job ends and bindings decided once. An abort or zeroize that meets a
+  binding in flight ends the job as a bound job, the sequencer drops
+  `seq_arm` a cycle before it ends an armed job unbound, and the MF and fp
+  sets swap only for a job that bound. SAT_CNT and CNT_SAT count the same
+  samples of a job that is ended early, and the checker starts no
+  evaluation and reports no done or overrun in the job-end cycle. An
+  ALIAS_DEPTH above 8 with SPAN_EN clear is ignored. Top-level sweeps of
+  these ends in both builds (`top_abort_sat`, `top_abort_bind`,
+  `top_abort_chk_done`, `top_abort_chk_eval`, `top_span_abort_alias`,
+  `top_span_off_depth` and their zeroize and verify twins) and unit cases
+  in the sequencer, ingress and checker testbenches.
+- Port budgets of the unit layouts that compose across a boundary: half a
+  cycle on each side plus 60 ps for the skew and wire between two units'
+  trees, and for hold every output kept 20 ps past the edge while every
+  input may change 20 ps before it.
 - Hierarchical layout support (`make pnr-hier`) with block configurations
   for the correlator and the first-path unit.
