@@ -1529,9 +1529,9 @@ The figures come from ``make synth DESIGN=mrm_chk_mul
 DESIGN_LIST=rtl/chk/mrm_chk_mul.f SYNTH_DIR=build/synth_mul37
 VERILOG_TOP_PARAMS="A_W 37 B_W 16 SIGNED_A 1 SIGNED_B 1"`` and the same with
 ``A_W 72`` and ``SIGNED_B 0``. In both the worst path ends at the output
-port, with 40% of the cycle budgeted outside the unit. The last column is
-the worst endpoint inside ``mrm_chk_add`` from the synth target's
-per-unit report.
+port, with 40% of the cycle budgeted outside the unit by the earlier SDC.
+The last column is the worst endpoint inside ``mrm_chk_add`` from the synth
+target's per-unit report.
 
 mrm_chk_alias
 ~~~~~~~~~~~~~
@@ -1738,12 +1738,12 @@ The figures come from ``make synth DESIGN=mrm_chk_alias
 DESIGN_LIST=rtl/chk/mrm_chk_alias.f SYNTH_DIR=build/synth_alias3
 NUM_CORES=2``, whose Yosys step took 11 minutes. The worst path runs from
 the ``in_first`` port to an amplitude buffer, with 40% of the cycle
-budgeted outside the unit. Inside the passes the worst endpoint has
-891.9 ps of slack in the sidelobe pass and 963.3 ps in the form pass. The
-two 17-term dot products take 28,283 cells each, and 41,908 cells are the
-engine's own buffers, holds, windows and selects. The engine is about
-two thirds of the area of the rest of the checker, so it is the first
-place to look for area.
+budgeted outside the unit by the earlier SDC. Inside the passes the worst
+endpoint has 891.9 ps of slack in the sidelobe pass and 963.3 ps in the
+form pass. The two 17-term dot products take 28,283 cells each, and 41,908
+cells are the engine's own buffers, holds, windows and selects. The engine
+is about two thirds of the area of the rest of the checker, so it is the
+first place to look for area.
 
 mrm_seq
 ~~~~~~~
@@ -1968,9 +1968,9 @@ Physical design
 The block is built with the stock OpenROAD flow for ASAP7 from one
 configuration (``syn/pnr/config.mk``) and one SDC
 (``syn/pnr/constraint.sdc``). The SDC has one clock of 2,003 ps on ``clk``
-and budgets 40% of the cycle to the logic outside the block on every input
-and output for setup, with 5% (inputs) and 2% (outputs) as the minimum
-delays for hold. Timing is signed off at the slow corner (WC, SS
+and budgets half of the cycle and 60 ps to the logic outside the block on
+every input and output for setup, with a minimum delay of -20 ps on every
+port for hold. Timing is signed off at the slow corner (WC, SS
 libraries) and the fast corner (BC, FF libraries), for setup and hold at
 both. The RAM wrappers keep arrays of up to 4,096 bits in flops and tile
 larger ones from the platform's fakeram7 and fakeregfile macros. An
@@ -2123,15 +2123,15 @@ SYNTH_DIR=build/synth_chk``, compares as follows:
      - 433.6
 
 Synthesized alone before the descriptor register, the checker's worst path
-ran from the port ``seq_desc[611]`` (a COH_THR bit), which the SDC gives
-40% of the period, into the coherence scale register in the evaluation
+ran from the port ``seq_desc[611]`` (a COH_THR bit), which the earlier SDC
+gave 40% of the period, into the coherence scale register in the evaluation
 (+164.8 ps). The run of the whole inline build, where the port is an
 internal net, gave 555.4 ps there. With the descriptor registered, every
-path from ``seq_desc`` ends at ``desc_q`` with +1,185.4 ps or more, and
-the COH_THR path starts at ``desc_q[611]`` with +832.8 ps. The register
-keeps 179 flops, one per bit of the fields that the checker uses. The
-move of the sample window to macros had taken the window's own worst
-slack from 920.4 ps to 1,031.3 ps.
+path from ``seq_desc`` ends at ``desc_q`` with +1,185.4 ps or more, and the
+COH_THR path starts at ``desc_q[611]`` with +832.8 ps. The register keeps
+179 flops, one per bit of the fields that the checker uses. The move of the
+sample window to macros had taken the window's own worst slack from 920.4
+ps to 1,031.3 ps.
 
 The worst path of that run (+433.6 ps) goes from ``running_q`` through
 the sample window's read enable to its forward registers. In this mapping
@@ -2241,14 +2241,14 @@ flops. Only ``corr_full`` and the top-level tests run the macro form.
      - 152
      - 450.9
 
-Both runs time the unit alone, so the SDC's 40% input and output budgets
-apply to the unit's ports. In both, the worst path is the same path of the
-task issue logic, from ``mf_valid``, whose RTL did not change. The lanes
-with their banks go from +516.3 ps to +906.6 ps and the sample window from
-+683.8 ps to +699.8 ps. In the banks, the path from a macro read through
-the add to the write stage has +995.3 ps, and the read enable, which one
-gate drives to 25 loads at the wrapper's port, has +906.6 ps. The area
-includes the macros without halos.
+Both runs time the unit alone, so the earlier SDC's 40% input and output
+budgets apply to the unit's ports. In both, the worst path is the same path
+of the task issue logic, from ``mf_valid``, whose RTL did not change. The
+lanes with their banks go from +516.3 ps to +906.6 ps and the sample window
+from +683.8 ps to +699.8 ps. In the banks, the path from a macro read
+through the add to the write stage has +995.3 ps, and the read enable,
+which one gate drives to 25 loads at the wrapper's port, has +906.6 ps. The
+area includes the macros without halos.
 
 The DMA's 128-to-1 lane select and its register add 15,386 cells and
 67 flops to the correlator, while the DMA loses 14,169 cells. The path
@@ -2382,11 +2382,21 @@ The SDC times every port from the clock arrival at one of the unit's own
 flops, the first by name (``-reference_pin``), because the flops that drive
 and take a unit's ports sit in the neighbouring units on the same clock
 tree. That arrival is zero while the clock is ideal and follows the built
-tree at each corner once it is propagated. Inputs have a maximum delay of
-40% of the period and a minimum of 5%, and outputs 40% and 2%. Hold is
-repaired before detailed routing with a margin of 40 ps
-(``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``). ``make synth`` times the
-ports with the same SDC on ideal clocks.
+tree at each corner once it is propagated.
+
+Every input and output has a maximum delay of half the period, so the
+output logic of one unit and the input logic of the next share one cycle.
+For hold, a unit holds each output until the clock edge, which is the
+earliest change that each input assumes, so a port driven straight from a
+flop is repaired in the unit that drives it. Each port delay also carries a
+margin for the skew between two units' trees and the wire between them,
+60 ps for setup and 20 ps for hold, so the maximum delay is 1,061.5 ps and
+the minimum -20 ps. A path that crosses a boundary gets the margin in both
+units. The margin is not a clock uncertainty, because that would also
+apply to every path inside the unit, whose skew the propagated clock
+already gives. Hold is repaired before detailed routing with a margin of
+40 ps (``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``). ``make synth``
+times the ports with the same SDC on ideal clocks.
 
 .. list-table:: Unit layouts (``make pnr-units``, ``make pnr-table``) of the latest run of each unit
    :header-rows: 1
@@ -2398,68 +2408,63 @@ ports with the same SDC on ideal clocks.
      - BC setup, hold (ps)
      - DRC errors
      - Result
-   * - ``mrm_ingress`` (RTL of 3cec069, port delays from a unit flop, margin 40 ps)
+   * - ``mrm_ingress`` (RTL of 3cec069, earlier SDC)
      - 4,296
      - 582, 41.1%
      - +403.1, +80.4
      - +839.2, +34.4
      - 0
-     - Pass, peak memory 2.5 GB, power 0.80 and 1.27 mW. The run before
-       (bfe625c, the earlier SDC) passed with 5,482 cells
-   * - ``mrm_sched`` (RTL of 3cec069, port delays from a unit flop, margin 40 ps)
-     - 13,569
-     - 2,237, 37.4%
-     - +188.5, +84.0
-     - +297.4, +38.2
+     - Pass on the earlier SDC, peak memory 2.5 GB, power 0.80 and 1.27 mW.
+       Not yet laid out on the present SDC
+   * - ``mrm_derot`` (RTL of 94bc699)
+     - 8,550
+     - 1,062, 39.1%
+     - +19.8, +87.2
+     - +510.8, +36.4
      - 0
-     - Pass, peak memory 6.3 GB, power 8.59 and 10.40 mW, about 1 h 20 min
-       on 4 cores. The run before (350082a, the earlier SDC) passed with
-       +162.5 ps setup at WC and +9.8 ps hold at BC
-   * - ``mrm_derot`` (RTL of 3cec069, port delays from a unit flop, margin 40 ps)
-     - 7,863
-     - 1,012, 37.2%
-     - +326.2, +81.1
-     - +795.1, +39.9
-     - 0
-     - Pass, peak memory 3.4 GB, power 7.07 and 11.80 mW. The run before
-       (350082a, the earlier SDC) passed with 8,464 cells
-   * - ``mrm_dma`` (RTL of 3cec069, port delays from a unit flop, margin 40 ps)
-     - 13,798
-     - 1,797, 39.7%
-     - +78.2, +81.2
-     - +256.7, +37.5
-     - 0
-     - Pass, peak memory 4.9 GB, power 2.92 and 4.69 mW. The run before
-       (350082a, the earlier SDC) passed with 15,219 cells and +30.2 ps
-       setup at WC
-   * - ``mrm_regs`` (RTL of 82f08d4, port delays from a unit flop, margin 40 ps)
+     - Pass, peak memory 3.4 GB, power 7.11 and 11.90 mW, 23 min on
+       3 cores. 974 hold buffers in clock tree synthesis. The worst setup
+       path runs from the port ``seq_desc[239]`` into ``high0_s2``
+   * - ``mrm_regs`` (RTL of 82f08d4, earlier SDC)
      - 12,749
      - 1,496, 41.2%
      - +352.0, +83.7
      - +786.8, +38.2
      - 0
-     - Pass, peak memory 4.7 GB, power 2.12 and 3.36 mW, 65 min on
-       4 cores. 166 hold buffers, all between flops. The worst port paths
-       have +96.5 ps hold (``reg_desc`` at BC) and +352.0 ps setup (from
-       ``seq_queue_count`` at WC)
-   * - ``mrm_seq`` (RTL of 3cec069, port delays from a unit flop, margin 40 ps)
-     - 38,898
-     - 4,886, 40.4%
-     - +488.5, +83.2
-     - +819.6, +36.9
+     - Pass on the earlier SDC, peak memory 4.7 GB, power 2.12 and 3.36 mW.
+       Not yet laid out on the present SDC
+   * - ``mrm_sched`` (RTL of 3cec069, earlier SDC)
+     - 13,569
+     - 2,237, 37.4%
+     - +188.5, +84.0
+     - +297.4, +38.2
      - 0
-     - Pass, peak memory 11.7 GB, power 14.40 and 23.00 mW, about 1 h on
-       4 cores
-   * - ``mrm_stsgen`` (RTL of 82f08d4, port delays from a unit flop, margin 40 ps)
+     - Pass on the earlier SDC, peak memory 6.3 GB, power 8.59 and
+       10.40 mW. Not yet laid out on the present SDC
+   * - ``mrm_dma`` (RTL of 3cec069, earlier SDC)
+     - 13,798
+     - 1,797, 39.7%
+     - +78.2, +81.2
+     - +256.7, +37.5
+     - 0
+     - Pass on the earlier SDC, peak memory 4.9 GB, power 2.92 and 4.69 mW.
+       Not yet laid out on the present SDC
+   * - ``mrm_stsgen`` (RTL of 82f08d4, earlier SDC)
      - 31,445
      - 3,872, 36.9%
      - +212.2, +85.6
      - +712.9, +37.8
      - 0
-     - Pass, peak memory 10.2 GB, power 3.56 and 5.64 mW, about 1 h 45 min
-       on 4 cores. 388 hold buffers in clock tree synthesis. An earlier
-       round (786ab24) reached global routing with +271.0 ps setup and
-       +20.1 ps hold
+     - Pass on the earlier SDC, peak memory 10.2 GB, power 3.56 and
+       5.64 mW. Not yet laid out on the present SDC
+   * - ``mrm_seq`` (RTL of 3cec069, earlier SDC)
+     - 38,898
+     - 4,886, 40.4%
+     - +488.5, +83.2
+     - +819.6, +36.9
+     - 0
+     - Pass on the earlier SDC, peak memory 11.7 GB, power 14.40 and
+       23.00 mW, about 1 h on 4 cores. Not yet laid out on the present SDC
    * - ``mrm_mf``
      - 81,233 after synthesis
      - Not routed flat
@@ -2491,69 +2496,31 @@ ports with the same SDC on ideal clocks.
      - Laid out with three hard blocks instead (section "Hierarchical
        layout")
 
-The ``mrm_ingress``, ``mrm_derot``, ``mrm_sched``, ``mrm_dma`` and
-``mrm_seq`` runs are the latest, made on commit 3cec069 on 4 cores of a
-machine at a load of 10 to 40. Since then the
-event buffer of ``mrm_sched`` takes its row depth and collision flag from
-the RAM wrapper (29 fewer cells in synthesis) and the RAM wrappers have one
-simulation poison instance, which synthesis does not see. The ``mrm_regs``
-and ``mrm_stsgen`` runs were made on commits 258d4e7 and 750a6d0, whose RTL
-is that of 82f08d4 (for ``mrm_regs`` also that of 350082a), on 4 cores of a
-machine at a load of about 30. The other runs at commit 350082a are the
-round before. The RTL of
-``mrm_ingress``, ``mrm_regs``, ``mrm_seq`` and ``mrm_stsgen`` is the same at
-commits 786ab24 and bfe625c apart from names and comments, and
-``mrm_derot`` changed in comments only. The DMA and the scheduler's FIFO
-changed at bfe625c, and ``mrm_derot``, ``mrm_dma`` and ``mrm_sched`` are
-the same at bfe625c and 350082a. After bfe625c the register slave moved
-its command pulses, interrupts and counters into submodules and the
-sequencer's constants were rewritten, both with no change at their ports,
-so the earlier ``mrm_seq`` run is of that older text. The cell counts of
-routed units include tap cells, clock buffers and the buffers that timing
-repair added. Power is the flow's estimate at its default switching
-activity, not from a simulation. The expected memory of a unit that was not run follows from
-the 60,000 cells per 18 GB above. The runs of this round shared the
-machine with other builds at a load of 20 to 40, so their run times are
-long for their size.
+The ``mrm_derot`` run is on the present SDC and the RTL of commit 94bc699,
+made on 3 cores beside another layout on a machine shared with other
+builds at a load of 10 to 45. The other rows are on the earlier SDC, made
+on 4 cores. That SDC gave every unit port a maximum delay of 40% of the
+period and minimum delays of 5% (inputs) and 2% (outputs), with no margin
+for the skew between trees, so those results do not show that the units
+meet the present SDC. The cell counts of routed units include tap cells,
+clock buffers and the buffers that timing repair added. Power is the
+flow's estimate at its default switching activity, not from a simulation.
+The expected memory of a unit that was not run follows from the 60,000
+cells per 18 GB above.
 
-Until commit 258d4e7 the ports were timed against a virtual clock,
-``io_clk``, with a fixed source latency of 250 ps for the neighbours' tree.
-Every routed unit in the table now uses the present SDC. OpenSTA has no
-per-corner clock latency, so the 250 ps also applied at BC, where a unit's
-own tree is much shorter, and hold repair had to delay every output to it.
-The routed
-wires took 24 to 31 ps of slack from these buffer chains, which is why the
-margin went from 20 ps to 40 ps (with 20 ps, ``mrm_derot``, ``mrm_dma`` and
-``mrm_sched`` missed hold at BC by 3.6, 8.3 and 6.0 ps on outputs). The
-earlier SDC was also optimistic for output setup and input hold by the
-difference between 250 ps and the unit's tree, so the four results on it
-did not show that those units meet the present SDC. All four have since
-been laid out again on the present SDC.
+The ports are not timed against a virtual clock, because OpenSTA has no
+per-corner clock latency. A latency for the neighbours' tree that fits WC
+(250 ps) is about twice a unit's own tree at BC (about 120 ps), and hold
+repair then delays every output by the difference, which stopped the
+clock tree synthesis of ``mrm_regs`` at the resizer's buffer limit.
 
-This latency was the whole of the hold problem of ``mrm_regs``. With the
-40 ps margin its earlier run found 1,394 failing endpoints in clock tree
-synthesis and stopped at the resizer's buffer limit (RSZ-0060) after 2,516
-hold buffers, and with 20 ps it needed 2,004. After clock tree synthesis on
-its placed netlist (commit 82f08d4, estimated parasitics) the unit's tree
-took 173 to 204 ps at WC and 107 to 131 ps at BC. Below the 40 ps margin at
-BC were 1,232 output ports, 1,024 of them ``reg_desc`` (worst -37.0 ps on
-``reg_key_stage_wdata``), and 214 paths between flops (worst +39.2 ps). No
-input was below the margin, and WC had no endpoint below it. The worst
-output's flop is clocked at 115 ps and its data reaches the port at 173 ps,
-where it had to arrive after 210 ps (250 ps less the 40 ps minimum output
-delay), or 250 ps with the margin. The port budgets and the RTL were
-therefore not the cause. With the ports referenced to a unit flop, the same
-placed netlist has no port endpoint below the margin at either corner and
-the same 214 flop paths, and clock tree synthesis in the layout of the
-table inserted 166 hold buffers.
-
-Both ``mrm_seq`` and ``mrm_stsgen`` now route clean on the present SDC.
-Detailed routing took most of each run and about 10 to 12 GB, so one such
-unit runs at a time beside the other work on this machine. The first-path
-unit, the checker and the full-size correlator (325,702 cells) cannot be
-routed flat in the 24 GB of one machine. The
-correlator's unit tests use 4, 8 and 128 lanes only, so LANES 8, WMAX 32,
-SWIN 32 and OPEN 16 is the largest tested size below full size.
+Detailed routing takes most of the runs of ``mrm_seq`` and ``mrm_stsgen``
+and about 10 to 12 GB, so one such unit runs at a time beside the other
+work on this machine. The first-path unit, the checker and the full-size
+correlator (325,702 cells) cannot be routed flat in the 24 GB of one
+machine. The correlator's unit tests use 4, 8 and 128 lanes only, so
+LANES 8, WMAX 32, SWIN 32 and OPEN 16 is the largest tested size below
+full size.
 
 Run the layouts and print the table as follows:
 
@@ -2653,12 +2620,14 @@ may end with overflow (``-allow_congestion``). The unit is then judged by
 the DRC count of detailed routing, as every other layout is.
 
 A block's ports are timed by ``syn/pnr/hier/block.sdc``. Its ports are
-referenced to the clock arrival at the block's first flop by name, as in the
-unit SDC. A block port can meet a unit port through a few gates of the
-unit, so the block keeps half of the cycle for the logic outside it on
-every input and output, against 40% for a unit. The minimum delays are 5%
-on inputs and 2% on outputs. The unit itself is timed by the unit SDC, with
-the blocks' models in place of their logic.
+referenced to the clock arrival at the block's first flop by name, as in
+the unit SDC. Like a unit, a block keeps half of the cycle and 60 ps for
+the logic outside it on every input and output, with minimum delays of -20
+ps. The unit itself is timed by the unit SDC, with the blocks' models in
+place of their logic. The blocks in the tables below were laid out on the
+earlier SDCs, which gave a unit 40% of the cycle and a block half of it
+(the feed-through ports 45% and 42%), minimum delays of 5% on inputs and 2%
+on outputs, and no margin for the skew between trees.
 
 A path from a block input to a block output with no flop between would get
 no time at all from these budgets, so such ports have budgets of their own,
@@ -2669,7 +2638,7 @@ set from the flops of the unit that drive and take them.
 
    * - Block
      - Port
-     - Maximum delay outside
+     - Maximum delay outside, before the 60 ps margin
      - Reason
    * - ``mrm_corr_issue``
      - ``run`` (input)
@@ -2677,13 +2646,13 @@ set from the flops of the unit that drive and take them.
      - Driven straight from the unit's ``run_q`` flop
    * - ``mrm_corr_issue``
      - ``ev_ready`` (output)
-     - 45%
-     - Leaves the unit as ``sch_c_ready``, which the unit SDC gives 40%
+     - 55%
+     - Leaves the unit as ``sch_c_ready``, which the unit SDC gives 50%
    * - ``mrm_mf_lane``
      - ``shift`` (input)
-     - 42%
+     - 52%
      - Not a feed-through, but driven straight from the unit's ``seq_desc``
-       port, which the unit SDC gives 40%
+       port, which the unit SDC gives 50%
 
 Block split
 ^^^^^^^^^^^

@@ -11,8 +11,7 @@ over AXI4-Stream with the host modem's first-path candidate.
 
 This is version 1.0. The changes it brings are listed under
 [Changes in 1.0](#changes-in-10). The layout that a release also needs is
-done for seven units of eleven and for the blocks of two more, as the
-known issues say.
+not complete on the present SDC, as the known issues say.
 
 ```
  inline:  ADC ──> ingress ──┐                    ┌──> corr ──rows──> fp ──┐ first path
@@ -223,8 +222,8 @@ requirement's targets are given beside them.
 | DMA alone, one 52-bit CIR lane at its port | 11,779 cells, 1,690 um2 and 1,105 port bits (25,948 cells and 7,703 port bits with the whole row), worst setup slack +152.7 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_dma` |
 | Checker alone at full size with the span check, sample window in 16 macros, descriptor registered at the input | 453,604 cells, 76,200 um2, worst setup slack +540.3 ps before placement; of these the alias engine 150,318 cells (21,703 um2, +744.1 ps alone), the span unit 85,233 and the polarity sums 25,644 (159,488 cells and 31,476 um2 before the span check) | 2.003 ns at the slow corner | `make synth DESIGN=mrm_chk`, `make synth DESIGN=mrm_chk_alias` |
 | Full-size synthesis, verify, at commit 350082a | 318,928 cells, 52,669 um2 with 23 RAM macros, worst setup slack +315.8 ps before placement (data pins only), 1 h 39 min and 1.3 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f NUM_CORES=2` |
-| Layouts in the stock flow, WC and BC corners, each unit alone or with hard blocks | 7 units routed clean: `mrm_ingress`, `mrm_derot`, `mrm_regs`, `mrm_sched`, `mrm_dma`, `mrm_seq`, `mrm_stsgen`. Every block routed clean: `mrm_mf_lane`, and `mrm_corr_lanes`, `mrm_corr_window` and `mrm_corr_issue` at the `corr_sweep` size. `mrm_corr` at that size with the three blocks as macros passed its power grid and global routing and was stopped for memory at 11.8 GB in detailed routing. `mrm_mf` with its four lane blocks as macros passed global routing with no negative slack on estimated parasitics and was stopped in detailed routing for lack of time. `mrm_fp`, `mrm_chk` and the full-size correlator not run (layout table below) | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-hier`, `make pnr-table` |
-| Routed netlist against its unit testbench, from random initial state in Verilator, and reset from X in Icarus | `mrm_ingress`: 78 jobs, 142,028 samples compared, 0 errors, every control output known after reset; `mrm_regs` (present SDC): 4,744 checks, 0 errors, every control output known after reset; `mrm_derot` (earlier round): 27 frames, 1,472,280 samples, 0 errors, every output known after reset | pass | `make gls UNIT=mrm_ingress`, `make gls UNIT=mrm_regs`, `make gls UNIT=mrm_derot` |
+| Layouts in the stock flow, WC and BC corners, each unit alone or with hard blocks | On the present SDC: `mrm_derot` routed clean. On the earlier SDC: `mrm_ingress`, `mrm_regs`, `mrm_sched`, `mrm_dma`, `mrm_seq` and `mrm_stsgen` routed clean, every block routed clean (`mrm_mf_lane`, and `mrm_corr_lanes`, `mrm_corr_window` and `mrm_corr_issue` at the `corr_sweep` size), `mrm_corr` at that size with the three blocks as macros stopped for memory at 11.8 GB in detailed routing, and `mrm_mf` with its four lane blocks as macros stopped in detailed routing for lack of time. `mrm_fp`, `mrm_chk` and the full-size correlator not run (layout table below) | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-hier`, `make pnr-table` |
+| Routed netlist against its unit testbench, from random initial state in Verilator, and reset from X in Icarus | `mrm_derot` (present SDC): 27 frames, 1,472,280 samples, 0 errors, every output known after reset; `mrm_ingress` (earlier SDC): 78 jobs, 142,028 samples compared, 0 errors, every control output known after reset; `mrm_regs` (earlier SDC): 4,744 checks, 0 errors, every control output known after reset | pass | `make gls UNIT=mrm_derot`, `make gls UNIT=mrm_ingress`, `make gls UNIT=mrm_regs` |
 
 The rate, timestamp and first-path figures, the host policy that produced
 them, what each check adds and where the targets are missed are in the
@@ -265,30 +264,33 @@ nets for the buffering in placement. In the inline build it runs from
 gates, and in the verify build from `task_valid_q` to `task_need_q`
 through 9 gates.
 
-The layouts run the stock flow on 4 cores, each unit alone from one
-configuration and SDC, or with its repeated or largest parts as hard blocks
-(architecture sections "Layout" and "Hierarchical layout"). `make pnr-table`
-prints this table from the work folders. Slacks are in ps, from the routed
-database with extracted parasitics. The RTL of every run below is that of
-the present tree, apart from names and comments, except where the
-architecture says otherwise.
+The layouts run the stock flow, each unit alone from one configuration and
+SDC, or with its repeated or largest parts as hard blocks (architecture
+sections "Layout" and "Hierarchical layout"). The SDC gives every port half
+of the cycle outside the unit for setup and holds every output until the
+clock edge, each with a margin for the skew between two units' trees.
+`make pnr-table` prints this table from the work folders. Slacks are in ps,
+from the routed database with extracted parasitics. The rows marked as on
+the earlier SDC were laid out with 40% of the cycle outside a unit (half
+for a block), minimum port delays of 5% and 2% and no margin between
+trees, and do not show that the design meets the present SDC.
 
 | Design | RTL | Cells | WC setup, hold | BC setup, hold | DRC errors | Peak memory | Result |
 |---|---|---|---|---|---|---|---|
-| `mrm_ingress` | 3cec069 | 4,296 | +403.1, +80.4 | +839.2, +34.4 | 0 | 2.5 GB | Pass |
-| `mrm_derot` | 3cec069 | 7,863 | +326.2, +81.1 | +795.1, +39.9 | 0 | 3.4 GB | Pass |
-| `mrm_regs` | 258d4e7 | 12,749 | +352.0, +83.7 | +786.8, +38.2 | 0 | 4.7 GB | Pass |
-| `mrm_sched` | 3cec069 | 13,569 | +188.5, +84.0 | +297.4, +38.2 | 0 | 6.3 GB | Pass |
-| `mrm_dma` | 3cec069 | 13,798 | +78.2, +81.2 | +256.7, +37.5 | 0 | 4.9 GB | Pass |
-| `mrm_seq` | 3cec069 | 38,898 | +488.5, +83.2 | +819.6, +36.9 | 0 | 11.7 GB | Pass |
-| `mrm_stsgen` | 750a6d0 | 31,445 | +212.2, +85.6 | +712.9, +37.8 | 0 | 10.2 GB | Pass |
-| `mrm_mf_lane`, block of `mrm_mf` (4 instances) | 47f4566 | 13,590 | +293.0, +86.0 | +675.3, +42.9 | 0 | 5.1 GB | Pass |
-| `mrm_mf`, the four lane blocks as macros | 47f4566 | 6,151 after synthesis, 19,825 after global routing | +300.2, +40.6 estimated after global routing | | not routed | 8.9 GB when stopped | Stopped in detailed routing for lack of time, at 10% of the first pass with no violation |
-| `mrm_corr_lanes` at LANES 8, block up to M5 | a8da2bf | 17,062 | +288.8, +83.5 | +672.5, +50.9 | 0 | 7.6 GB | Pass |
-| `mrm_corr_window` at LANES 8, block up to M5 | 7e71463 | 6,709 | +412.1, +89.4 | +729.3, +43.3 | 0 | 2.6 GB | Pass |
-| `mrm_corr_issue` at LANES 8, block up to M5 | a57615b | 9,956 | +184.7, +97.8 | +629.3, +43.4 | 0 | 3.2 GB | Pass |
-| `mrm_corr` at LANES 8, the three blocks as macros | 47f4566 | 67 after synthesis, 8,472 after global routing | +248.8, +49.4 estimated after global routing | | not routed | 11.8 GB | Stopped for memory in detailed routing, at 10% of the first pass with no violation |
-| `mrm_corr_bank` at full size, block alone | d834bc4 | 7,269 after synthesis | | | | 0.5 GB | Stopped in clock tree synthesis at the resizer's buffer limit |
+| `mrm_ingress` | 3cec069 | 4,296 | +403.1, +80.4 | +839.2, +34.4 | 0 | 2.5 GB | Pass on the earlier SDC |
+| `mrm_derot` | 94bc699 | 8,550 | +19.8, +87.2 | +510.8, +36.4 | 0 | 3.4 GB | Pass |
+| `mrm_regs` | 258d4e7 | 12,749 | +352.0, +83.7 | +786.8, +38.2 | 0 | 4.7 GB | Pass on the earlier SDC |
+| `mrm_sched` | 3cec069 | 13,569 | +188.5, +84.0 | +297.4, +38.2 | 0 | 6.3 GB | Pass on the earlier SDC |
+| `mrm_dma` | 3cec069 | 13,798 | +78.2, +81.2 | +256.7, +37.5 | 0 | 4.9 GB | Pass on the earlier SDC |
+| `mrm_seq` | 3cec069 | 38,898 | +488.5, +83.2 | +819.6, +36.9 | 0 | 11.7 GB | Pass on the earlier SDC |
+| `mrm_stsgen` | 750a6d0 | 31,445 | +212.2, +85.6 | +712.9, +37.8 | 0 | 10.2 GB | Pass on the earlier SDC |
+| `mrm_mf_lane`, block of `mrm_mf` (4 instances) | 47f4566 | 13,590 | +293.0, +86.0 | +675.3, +42.9 | 0 | 5.1 GB | Pass on the earlier SDC |
+| `mrm_mf`, the four lane blocks as macros | 47f4566 | 6,151 after synthesis, 19,825 after global routing | +300.2, +40.6 estimated after global routing | | not routed | 8.9 GB when stopped | Stopped in detailed routing for lack of time, at 10% of the first pass with no violation, on the earlier SDC |
+| `mrm_corr_lanes` at LANES 8, block up to M5 | a8da2bf | 17,062 | +288.8, +83.5 | +672.5, +50.9 | 0 | 7.6 GB | Pass on the earlier SDC |
+| `mrm_corr_window` at LANES 8, block up to M5 | 7e71463 | 6,709 | +412.1, +89.4 | +729.3, +43.3 | 0 | 2.6 GB | Pass on the earlier SDC |
+| `mrm_corr_issue` at LANES 8, block up to M5 | a57615b | 9,956 | +184.7, +97.8 | +629.3, +43.4 | 0 | 3.2 GB | Pass on the earlier SDC |
+| `mrm_corr` at LANES 8, the three blocks as macros | 47f4566 | 67 after synthesis, 8,472 after global routing | +248.8, +49.4 estimated after global routing | | not routed | 11.8 GB | Stopped for memory in detailed routing, at 10% of the first pass with no violation, on the earlier SDC |
+| `mrm_corr_bank` at full size, block alone | d834bc4 | 7,269 after synthesis | | | | 0.5 GB | Stopped in clock tree synthesis at the resizer's buffer limit, on the earlier SDC |
 | `mrm_fp`, `mrm_chk`, `mrm_corr` at full size | | 116,287, 160,615 and 325,702 after synthesis | | | | | Not run |
 
 The proofs run at reduced size. Each proved property is also a concurrent
@@ -445,17 +447,12 @@ RAM sizing include).
 - `make rates-full` has not been run on the current model (its last run,
   before the first-path revision and the causal attack model, gave 0.51%
   false alarms and 89.0% Cicada detection on 200 frames of each kind).
-- Layout meets the release criteria for seven units of eleven on the
-  present SDC: `mrm_ingress`, `mrm_derot`, `mrm_regs`, `mrm_sched`,
-  `mrm_dma`, `mrm_seq` and `mrm_stsgen` route with no DRC error and no
-  negative slack at either corner. The port delays start at the clock
-  arrival at one of the unit's own flops. The earlier virtual clock kept a
-  fixed 250 ps latency at BC, where a unit's tree is about 120 ps, which
-  was the whole cause of the hold-buffer overflow of `mrm_regs`. The runs
-  of the five units other than `mrm_regs` and `mrm_stsgen` are of the RTL
-  of commit 3cec069, before the RAM wrappers and the event buffer were
-  tidied (no change in synthesis for the wrappers, 29 fewer cells in the
-  event buffer).
+- On the present SDC only `mrm_derot` has been laid out, and it routes
+  with no DRC error and no negative slack at either corner. `mrm_ingress`,
+  `mrm_regs`, `mrm_sched`, `mrm_dma`, `mrm_seq` and `mrm_stsgen` routed
+  clean on the earlier SDC, which budgeted 40% of the cycle outside a unit
+  and minimum port delays of 5% and 2% with no margin between trees, so
+  those runs do not show that a path between two units fits.
   `mrm_mf` does not fit flat in this machine's memory and is laid out
   with its four lanes as hard blocks. The lane block routes clean, and
   the unit passed global routing and was stopped in detailed routing for
@@ -466,7 +463,8 @@ RAM sizing include).
   routing, but its detailed routing went past the 11 GB that a layout run
   may take here and was stopped. Its wires cross the blocks on M6 and M7,
   because each block's pins are placed on all four edges without regard
-  to the unit (architecture section "Hierarchical layout"). `make pnr` on
+  to the unit (architecture section "Hierarchical layout"). The blocks and
+  the hierarchical units were laid out on the earlier SDC. `make pnr` on
   a whole build has never run. The gate-level runs cover `mrm_ingress`,
   `mrm_regs` and `mrm_derot` only, because the other unit testbenches
   read internal signals, and they are not in CI, which has no routed
