@@ -2425,14 +2425,15 @@ times the ports with the same SDC on ideal clocks.
      - Pass, peak memory 3.4 GB, power 7.11 and 11.90 mW, 23 min on
        3 cores. 974 hold buffers in clock tree synthesis. The worst setup
        path runs from the port ``seq_desc[239]`` into ``high0_s2``
-   * - ``mrm_regs`` (RTL of 82f08d4, earlier SDC)
-     - 12,749
-     - 1,496, 41.2%
-     - +352.0, +83.7
-     - +786.8, +38.2
+   * - ``mrm_regs`` (RTL of 94bc699)
+     - 13,216
+     - 1,530, 42.2%
+     - +157.9, +83.5
+     - +561.1, +37.9
      - 0
-     - Pass on the earlier SDC, peak memory 4.7 GB, power 2.12 and 3.36 mW.
-       Not yet laid out on the present SDC
+     - Pass, peak memory 4.8 GB, power 2.14 and 3.39 mW, 1 h 27 min on
+       3 cores. 644 hold buffers in clock tree synthesis. The worst setup
+       path runs from the port ``seq_queue_count[2]`` into ``reg_desc``
    * - ``mrm_sched`` (RTL of 3cec069, earlier SDC)
      - 13,569
      - 2,237, 37.4%
@@ -2496,17 +2497,19 @@ times the ports with the same SDC on ideal clocks.
      - Laid out with three hard blocks instead (section "Hierarchical
        layout")
 
-The ``mrm_derot`` run is on the present SDC and the RTL of commit 94bc699,
-made on 3 cores beside another layout on a machine shared with other
-builds at a load of 10 to 45. The other rows are on the earlier SDC, made
-on 4 cores. That SDC gave every unit port a maximum delay of 40% of the
-period and minimum delays of 5% (inputs) and 2% (outputs), with no margin
-for the skew between trees, so those results do not show that the units
-meet the present SDC. The cell counts of routed units include tap cells,
-clock buffers and the buffers that timing repair added. Power is the
-flow's estimate at its default switching activity, not from a simulation.
-The expected memory of a unit that was not run follows from the 60,000
-cells per 18 GB above.
+The ``mrm_derot`` and ``mrm_regs`` runs are on the present SDC and the RTL
+of commit 94bc699, made on 3 cores beside another layout on a machine
+shared with other builds at a load of 10 to 45. The run of ``mrm_stsgen``
+on the present SDC was killed in detailed routing at 12.2 GB, with 7,740
+violations after the first pass, while the machine had about 1.5 GB free.
+The other rows are on the earlier SDC, made on 4 cores. That SDC gave every
+unit port a maximum delay of 40% of the period and minimum delays of 5%
+(inputs) and 2% (outputs), with no margin for the skew between trees, so
+those results do not show that the units meet the present SDC. The cell
+counts of routed units include tap cells, clock buffers and the buffers
+that timing repair added. Power is the flow's estimate at its default
+switching activity, not from a simulation. The expected memory of a unit
+that was not run follows from the 60,000 cells per 18 GB above.
 
 The ports are not timed against a virtual clock, because OpenSTA has no
 per-corner clock latency. A latency for the neighbours' tree that fits WC

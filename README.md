@@ -222,7 +222,7 @@ requirement's targets are given beside them.
 | DMA alone, one 52-bit CIR lane at its port | 11,779 cells, 1,690 um2 and 1,105 port bits (25,948 cells and 7,703 port bits with the whole row), worst setup slack +152.7 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_dma` |
 | Checker alone at full size with the span check, sample window in 16 macros, descriptor registered at the input | 453,604 cells, 76,200 um2, worst setup slack +540.3 ps before placement; of these the alias engine 150,318 cells (21,703 um2, +744.1 ps alone), the span unit 85,233 and the polarity sums 25,644 (159,488 cells and 31,476 um2 before the span check) | 2.003 ns at the slow corner | `make synth DESIGN=mrm_chk`, `make synth DESIGN=mrm_chk_alias` |
 | Full-size synthesis, verify, at commit 350082a | 318,928 cells, 52,669 um2 with 23 RAM macros, worst setup slack +315.8 ps before placement (data pins only), 1 h 39 min and 1.3 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f NUM_CORES=2` |
-| Layouts in the stock flow, WC and BC corners, each unit alone or with hard blocks | On the present SDC: `mrm_derot` routed clean. On the earlier SDC: `mrm_ingress`, `mrm_regs`, `mrm_sched`, `mrm_dma`, `mrm_seq` and `mrm_stsgen` routed clean, every block routed clean (`mrm_mf_lane`, and `mrm_corr_lanes`, `mrm_corr_window` and `mrm_corr_issue` at the `corr_sweep` size), `mrm_corr` at that size with the three blocks as macros stopped for memory at 11.8 GB in detailed routing, and `mrm_mf` with its four lane blocks as macros stopped in detailed routing for lack of time. `mrm_fp`, `mrm_chk` and the full-size correlator not run (layout table below) | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-hier`, `make pnr-table` |
+| Layouts in the stock flow, WC and BC corners, each unit alone or with hard blocks | On the present SDC: `mrm_derot` and `mrm_regs` routed clean, `mrm_stsgen` killed in detailed routing at 12.2 GB. On the earlier SDC: `mrm_ingress`, `mrm_sched`, `mrm_dma`, `mrm_seq` and `mrm_stsgen` routed clean, every block routed clean (`mrm_mf_lane`, and `mrm_corr_lanes`, `mrm_corr_window` and `mrm_corr_issue` at the `corr_sweep` size), `mrm_corr` at that size with the three blocks as macros stopped for memory at 11.8 GB in detailed routing, and `mrm_mf` with its four lane blocks as macros stopped in detailed routing for lack of time. `mrm_fp`, `mrm_chk` and the full-size correlator not run (layout table below) | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-hier`, `make pnr-table` |
 | Routed netlist against its unit testbench, from random initial state in Verilator, and reset from X in Icarus | `mrm_derot` (present SDC): 27 frames, 1,472,280 samples, 0 errors, every output known after reset; `mrm_ingress` (earlier SDC): 78 jobs, 142,028 samples compared, 0 errors, every control output known after reset; `mrm_regs` (earlier SDC): 4,744 checks, 0 errors, every control output known after reset | pass | `make gls UNIT=mrm_derot`, `make gls UNIT=mrm_ingress`, `make gls UNIT=mrm_regs` |
 
 The rate, timestamp and first-path figures, the host policy that produced
@@ -279,7 +279,7 @@ trees, and do not show that the design meets the present SDC.
 |---|---|---|---|---|---|---|---|
 | `mrm_ingress` | 3cec069 | 4,296 | +403.1, +80.4 | +839.2, +34.4 | 0 | 2.5 GB | Pass on the earlier SDC |
 | `mrm_derot` | 94bc699 | 8,550 | +19.8, +87.2 | +510.8, +36.4 | 0 | 3.4 GB | Pass |
-| `mrm_regs` | 258d4e7 | 12,749 | +352.0, +83.7 | +786.8, +38.2 | 0 | 4.7 GB | Pass on the earlier SDC |
+| `mrm_regs` | 94bc699 | 13,216 | +157.9, +83.5 | +561.1, +37.9 | 0 | 4.8 GB | Pass |
 | `mrm_sched` | 3cec069 | 13,569 | +188.5, +84.0 | +297.4, +38.2 | 0 | 6.3 GB | Pass on the earlier SDC |
 | `mrm_dma` | 3cec069 | 13,798 | +78.2, +81.2 | +256.7, +37.5 | 0 | 4.9 GB | Pass on the earlier SDC |
 | `mrm_seq` | 3cec069 | 38,898 | +488.5, +83.2 | +819.6, +36.9 | 0 | 11.7 GB | Pass on the earlier SDC |
@@ -447,12 +447,15 @@ RAM sizing include).
 - `make rates-full` has not been run on the current model (its last run,
   before the first-path revision and the causal attack model, gave 0.51%
   false alarms and 89.0% Cicada detection on 200 frames of each kind).
-- On the present SDC only `mrm_derot` has been laid out, and it routes
-  with no DRC error and no negative slack at either corner. `mrm_ingress`,
-  `mrm_regs`, `mrm_sched`, `mrm_dma`, `mrm_seq` and `mrm_stsgen` routed
-  clean on the earlier SDC, which budgeted 40% of the cycle outside a unit
-  and minimum port delays of 5% and 2% with no margin between trees, so
-  those runs do not show that a path between two units fits.
+- On the present SDC only `mrm_derot` and `mrm_regs` have been laid out,
+  and they route with no DRC error and no negative slack at either corner.
+  The run of `mrm_stsgen` on it was killed in detailed routing at 12.2 GB,
+  with 7,740 violations after the first pass, on a machine short of
+  memory. `mrm_ingress`, `mrm_sched`, `mrm_dma`, `mrm_seq` and
+  `mrm_stsgen` routed clean on the earlier SDC, which budgeted 40% of the
+  cycle outside a unit and minimum port delays of 5% and 2% with no margin
+  between trees, so those runs do not show that a path between two units
+  fits.
   `mrm_mf` does not fit flat in this machine's memory and is laid out
   with its four lanes as hard blocks. The lane block routes clean, and
   the unit passed global routing and was stopped in detailed routing for
