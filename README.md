@@ -223,7 +223,7 @@ requirement's targets are given beside them.
 | Checker alone at full size with the span check, sample window in 16 macros, descriptor registered at the input | 453,604 cells, 76,200 um2, worst setup slack +540.3 ps before placement; of these the alias engine 150,318 cells (21,703 um2, +744.1 ps alone), the span unit 85,233 and the polarity sums 25,644 (159,488 cells and 31,476 um2 before the span check) | 2.003 ns at the slow corner | `make synth DESIGN=mrm_chk`, `make synth DESIGN=mrm_chk_alias` |
 | Full-size synthesis, verify, at commit 350082a | 318,928 cells, 52,669 um2 with 23 RAM macros, worst setup slack +315.8 ps before placement (data pins only), 1 h 39 min and 1.3 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f NUM_CORES=2` |
 | Layouts in the stock flow, WC and BC corners, each unit alone or with hard blocks | On the present SDC: `mrm_derot` and `mrm_regs` routed clean, `mrm_stsgen` killed in detailed routing at 12.2 GB. On the earlier SDC: `mrm_ingress`, `mrm_sched`, `mrm_dma`, `mrm_seq` and `mrm_stsgen` routed clean, every block routed clean (`mrm_mf_lane`, and `mrm_corr_lanes`, `mrm_corr_window` and `mrm_corr_issue` at the `corr_sweep` size), `mrm_corr` at that size with the three blocks as macros stopped for memory at 11.8 GB in detailed routing, and `mrm_mf` with its four lane blocks as macros stopped in detailed routing for lack of time. `mrm_fp`, `mrm_chk` and the full-size correlator not run (layout table below) | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-hier`, `make pnr-table` |
-| Routed netlist against its unit testbench, from random initial state in Verilator, and reset from X in Icarus | `mrm_derot` (present SDC): 27 frames, 1,472,280 samples, 0 errors, every output known after reset; `mrm_ingress` (earlier SDC): 78 jobs, 142,028 samples compared, 0 errors, every control output known after reset; `mrm_regs` (earlier SDC): 4,744 checks, 0 errors, every control output known after reset | pass | `make gls UNIT=mrm_derot`, `make gls UNIT=mrm_ingress`, `make gls UNIT=mrm_regs` |
+| Routed netlist against its unit testbench, from random initial state in Verilator, and reset from X in Icarus | `mrm_derot` (present SDC): 27 frames, 1,472,280 samples, 0 errors, every output known after reset; `mrm_regs` (present SDC): 4,744 checks, 0 errors, every output known after reset; `mrm_ingress` (earlier SDC): 78 jobs, 142,028 samples compared, 0 errors, every control output known after reset | pass | `make gls UNIT=mrm_derot`, `make gls UNIT=mrm_ingress`, `make gls UNIT=mrm_regs` |
 
 The rate, timestamp and first-path figures, the host policy that produced
 them, what each check adds and where the targets are missed are in the
