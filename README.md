@@ -156,8 +156,8 @@ that measured it.
 | Line, branch and functional coverage | | `make coverage` | results table below, at commit 350082a |
 | Synthesis, layout and gate-level simulation | | `make synth`, `make pnr`, `make pnr-units`, `make pnr-table`, `make pnr-hier`, `make gls` | results table below |
 
-The whole mutant table took 195.0 CPU-minutes in the run that the record
-holds, which two cores cannot
+The whole mutant table took 375.7 CPU-minutes in the run that the record
+holds, on a machine loaded with layouts and other tests, which two cores cannot
 give within the hour beside the other tests, so CI runs only part of it.
 `make mutants` decides every row and writes the record, which holds the commit it ran on, a
 fingerprint of each unit's RTL and the outcome of every row. The CI run
@@ -213,7 +213,7 @@ requirement's targets are given beside them.
 | Detection with the span check, causal early-detect/late-commit frames counted the same way | inline 1,741 of 2,000 (87.05%, 85.50% to 88.49%), 45,685 drawn; verify 1,158 of 1,323 (87.53%); delayed copies (no target) 64 of 500 (12.80%) | at least 99% | `make rates FULL_JOBS=4 EXTRA_FRAMES=500` |
 | The same with SPAN_EN clear, the checks at F alone with all 16 MF taps | false alarms 2 of 477 (0.42%), Cicada 422 of 500 (84.40%), early-detect/late-commit 353 of 500 (70.60%), delayed copies 64 of 500 (12.80%); at 2,000 frames before the far paths, the carrier error and the union counting 0.68%, 86.65% and 72.75% | as above | `python3 -m dv.model.rates --frames 500 --seed 12 --jobs 3 --no-span`, `make rates` at f6b715f |
 | Formal proofs | 14 proofs in 29 tasks, all pass (depths below), 17.1 CPU-minutes with two tasks at a time in the two-core CI run at 44830e2 | all pass | `make formal` |
-| Mutants (deliberate one-line faults, applied to copies) | the whole table of 541 rows at commit 42e0f74, as `dv/mutants/last_run.tsv` records it: 496 killed, 36 proved equivalent, 5 open, 2 waived, 2 not proved (m304 and m307, whose miter proofs no longer close with the span pass in `mrm_fp`, now listed as open), none failed to build, timed out or not run, 195.0 CPU-minutes | every mutant killed or proved equivalent, at most two waived | `make mutants MUTANT_JOBS=6` (the whole table, outside CI, in a clean clone on a machine shared with other jobs) |
+| Mutants (deliberate one-line faults, applied to copies) | the whole table of 541 rows at commit 30307dd, as `dv/mutants/last_run.tsv` records it: 496 killed, 36 proved equivalent, 7 open (m304, m307, m860 to m863 and m867, known issues below), 2 waived, none survived, failed to build, timed out or not run, 375.7 CPU-minutes on a machine loaded with layouts and other tests | every mutant killed or proved equivalent, at most two waived | `make mutants MUTANT_JOBS=5 TEST_TIMEOUT=1800` (the whole table, outside CI, in a separate work tree on a machine shared with other jobs) |
 | Line and branch coverage, every test of `dv/tests.txt` that simulates RTL (116 tests), at commit 350082a | 99.4% of lines (1,384 of 1,392) and 99.8% of branches (1,032 of 1,034), every unit at 98% or more, 9 points excluded with reasons, 1 line point uncovered (unreachable after reset, listed in the known issues), 10 of 10 checker cover properties hit | 90% per unit | `make coverage COVERAGE_JOBS=3 COVERAGE_TIMEOUT=12000` |
 | Functional coverage of the top-level testbenches (72 tests), at commit 350082a | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
 | Full-size synthesis, inline, at commit 350082a | 750,102 cells, 126,621 um2 with 186 RAM macros, worst setup slack +360.1 ps before placement (data pins only), 2 h 21 min and 3.5 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_inline DESIGN_LIST=rtl/inline.f NUM_CORES=2` |
@@ -222,7 +222,7 @@ requirement's targets are given beside them.
 | DMA alone, one 52-bit CIR lane at its port | 11,779 cells, 1,690 um2 and 1,105 port bits (25,948 cells and 7,703 port bits with the whole row), worst setup slack +152.7 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_dma` |
 | Checker alone at full size with the span check, sample window in 16 macros, descriptor registered at the input | 453,604 cells, 76,200 um2, worst setup slack +540.3 ps before placement; of these the alias engine 150,318 cells (21,703 um2, +744.1 ps alone), the span unit 85,233 and the polarity sums 25,644 (159,488 cells and 31,476 um2 before the span check) | 2.003 ns at the slow corner | `make synth DESIGN=mrm_chk`, `make synth DESIGN=mrm_chk_alias` |
 | Full-size synthesis, verify, at commit 350082a | 318,928 cells, 52,669 um2 with 23 RAM macros, worst setup slack +315.8 ps before placement (data pins only), 1 h 39 min and 1.3 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f NUM_CORES=2` |
-| Layouts in the stock flow, WC and BC corners, each unit alone or with hard blocks | On the present SDC: `mrm_derot` and `mrm_regs` routed clean, `mrm_stsgen` killed in detailed routing at 12.2 GB. On the earlier SDC: `mrm_ingress`, `mrm_sched`, `mrm_dma`, `mrm_seq` and `mrm_stsgen` routed clean, every block routed clean (`mrm_mf_lane`, and `mrm_corr_lanes`, `mrm_corr_window` and `mrm_corr_issue` at the `corr_sweep` size), `mrm_corr` at that size with the three blocks as macros stopped for memory at 11.8 GB in detailed routing, and `mrm_mf` with its four lane blocks as macros stopped in detailed routing for lack of time. `mrm_fp`, `mrm_chk` and the full-size correlator not run (layout table below) | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-hier`, `make pnr-table` |
+| Layouts in the stock flow, WC and BC corners, each unit alone or with hard blocks | On the present SDC: `mrm_ingress`, `mrm_derot` and `mrm_regs` routed clean, `mrm_stsgen` killed in detailed routing at 12.2 GB. On the earlier SDC: `mrm_sched`, `mrm_dma`, `mrm_seq` and `mrm_stsgen` routed clean, every block routed clean (`mrm_mf_lane`, and `mrm_corr_lanes`, `mrm_corr_window` and `mrm_corr_issue` at the `corr_sweep` size), `mrm_corr` at that size with the three blocks as macros stopped for memory at 11.8 GB in detailed routing, and `mrm_mf` with its four lane blocks as macros stopped in detailed routing for lack of time. `mrm_fp`, `mrm_chk` and the full-size correlator not run (layout table below) | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-hier`, `make pnr-table` |
 | Routed netlist against its unit testbench, from random initial state in Verilator, and reset from X in Icarus | `mrm_derot` (present SDC): 27 frames, 1,472,280 samples, 0 errors, every output known after reset; `mrm_regs` (present SDC): 4,744 checks, 0 errors, every output known after reset; `mrm_ingress` (earlier SDC): 78 jobs, 142,028 samples compared, 0 errors, every control output known after reset | pass | `make gls UNIT=mrm_derot`, `make gls UNIT=mrm_ingress`, `make gls UNIT=mrm_regs` |
 
 The rate, timestamp and first-path figures, the host policy that produced
@@ -277,7 +277,7 @@ trees, and do not show that the design meets the present SDC.
 
 | Design | RTL | Cells | WC setup, hold | BC setup, hold | DRC errors | Peak memory | Result |
 |---|---|---|---|---|---|---|---|
-| `mrm_ingress` | 3cec069 | 4,296 | +403.1, +80.4 | +839.2, +34.4 | 0 | 2.5 GB | Pass on the earlier SDC |
+| `mrm_ingress` | 79396f8 | 4,616 | +173.5, +76.5 | +596.3, +35.5 | 0 | 2.0 GB | Pass |
 | `mrm_derot` | 94bc699 | 8,550 | +19.8, +87.2 | +510.8, +36.4 | 0 | 3.4 GB | Pass |
 | `mrm_regs` | 94bc699 | 13,216 | +157.9, +83.5 | +561.1, +37.9 | 0 | 4.8 GB | Pass |
 | `mrm_sched` | 3cec069 | 13,569 | +188.5, +84.0 | +297.4, +38.2 | 0 | 6.3 GB | Pass on the earlier SDC |
@@ -404,7 +404,8 @@ RAM sizing include).
 - CI runs 30 of the 541 mutant rows while the record matches the RTL. A
   change to a unit adds every row of that unit, and a change to
   `rtl/include/mrm_defs.vh` adds the rows of every unit that includes it,
-  which is nearly the whole table (195.0 CPU-minutes in the recorded run).
+  which is nearly the whole table (375.7 CPU-minutes in the recorded run,
+  on a loaded machine).
   On two cores such a run takes well over an hour, so a landing that
   changes the RTL should also commit a record written by `make mutants`.
   A unit's rows try only that unit's own RTL, so a change to `rtl/common`
@@ -447,12 +448,12 @@ RAM sizing include).
 - `make rates-full` has not been run on the current model (its last run,
   before the first-path revision and the causal attack model, gave 0.51%
   false alarms and 89.0% Cicada detection on 200 frames of each kind).
-- On the present SDC only `mrm_derot` and `mrm_regs` have been laid out,
-  and they route with no DRC error and no negative slack at either corner.
+- On the present SDC only `mrm_ingress`, `mrm_derot` and `mrm_regs` have
+  been laid out, and they route with no DRC error and no negative slack at either corner.
   The run of `mrm_stsgen` on it was killed in detailed routing at 12.2 GB,
   with 7,740 violations after the first pass, on a machine short of
-  memory. `mrm_ingress`, `mrm_sched`, `mrm_dma`, `mrm_seq` and
-  `mrm_stsgen` routed clean on the earlier SDC, which budgeted 40% of the
+  memory. `mrm_sched`, `mrm_dma`, `mrm_seq` and `mrm_stsgen` routed clean
+  on the earlier SDC, which budgeted 40% of the
   cycle outside a unit and minimum port delays of 5% and 2% with no margin
   between trees, so those runs do not show that a path between two units
   fits.
