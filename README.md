@@ -146,10 +146,10 @@ that measured it.
 
 | Check | In CI (`make ci`) | Only outside CI | Last figure |
 |---|---|---|---|
-| Lint and elaboration of both builds | tests `lint` and `elab` | `make lint` and `make elab` alone | pass, two-core CI run at 44830e2 |
-| Unit and top-level tests of both builds, directed and random, with the latency, bit-exact, long-STS, heavy-load and full-rate measurements | every test of `dv/tests.txt` | `make test` alone | 190 passed, 0 failed, 1 known issue (`model_span_cases`), the whole run 33.0 min and 65.7 CPU-minutes, two-core CI run at 44830e2 |
-| Proofs | test `formal`, every task at its stated depth | `make formal` alone | 29 tasks of 14 proofs pass, 17.1 CPU-minutes, two-core CI run at 44830e2 |
-| Mutants | test `mutants` (`make mutants MUTANT_CI=1`): the 30 sign-off rows m001 to m032, and every row of a unit whose RTL differs from the record `dv/mutants/last_run.tsv` | `make mutants`: the whole table, which writes that record | CI: 32 of 541 rows (the sign-off rows and m304 and m307, edited since the record), no unit differing from the record, 23 killed, 6 equivalent, 2 open, 1 waived, 13.1 CPU-minutes, two-core CI run at 44830e2. Whole table: the results table below |
+| Lint and elaboration of both builds | tests `lint` and `elab` | `make lint` and `make elab` alone | pass, two-core CI run at 791263d |
+| Unit and top-level tests of both builds, directed and random, with the latency, bit-exact, long-STS, heavy-load and full-rate measurements | every test of `dv/tests.txt` | `make test` alone | 211 passed, 0 failed, 1 known issue (`model_span_cases`), the whole run 35.5 min and 70.7 CPU-minutes, two-core CI run at 791263d |
+| Proofs | test `formal`, every task at its stated depth | `make formal` alone | 29 tasks of 14 proofs pass, 16.4 CPU-minutes, two-core CI run at 791263d |
+| Mutants | test `mutants` (`make mutants MUTANT_CI=1`): the 30 sign-off rows m001 to m032, and every row of a unit whose RTL differs from the record `dv/mutants/last_run.tsv` | `make mutants`: the whole table, which writes that record | CI: the 30 sign-off rows of 541, no unit differing from the record, 23 killed, 6 equivalent, 1 waived, 11.1 CPU-minutes, two-core CI run at 791263d. Whole table: the results table below |
 | Check rates | tests `model_rates` (the span check) and `model_rates_no_span` (the checks at F alone), regression checks of 500 legitimate frames and 500 frames of each target attack against the misses and false alarms of the committed model | `make rates` (2,000 frames, decides the targets), `make rates-full` (up to 16,384 pulses, not run on the span check) | results table below |
 | Timestamp accuracy | tests `model_ts_accuracy`, `model_ts_accuracy_seed8` and `model_ts_accuracy_seed9`, 2,000 frames each of up to 1,024 pulses | `make ts-full` (up to 16,384 pulses) | results table below |
 | First path against the true delay | | `make fp-error` | results table below |
@@ -193,7 +193,7 @@ requirement's targets are given beside them.
 
 | Measure | Result | Target | Measured by |
 |---|---|---|---|
-| Checks in CI (lint and elab of both builds, the unit and top-level tests, the sign-off mutants, the proofs and the model's measurements in their CI form) | 190 passed, 0 failed, 1 known issue (`model_span_cases`), 33.0 min and 65.7 CPU-minutes on two cores (the mutants 13.1, the proofs 17.1), 316 MB in `build/` at the end, at commit 44830e2 | all pass within 60 minutes on two cores | `.ci/run` on a clean clone with an empty HOME under `taskset -c 0,1` |
+| Checks in CI (lint and elab of both builds, the unit and top-level tests, the sign-off mutants, the proofs and the model's measurements in their CI form) | 211 passed, 0 failed, 1 known issue (`model_span_cases`), 35.5 min and 70.7 CPU-minutes on two cores (the mutants 11.1, the proofs 16.4), 428 MB in `build/` at the end, at commit 791263d | all pass within 60 minutes on two cores | `.ci/run` on a clean clone with an empty HOME under `taskset -c 0,1` |
 | Bit-exact frames against the model, inline | 40 of 40 random frames, 8,919 words | 40 frames | test `top_random40` |
 | Bit-exact frames against the model, verify | 40 of 40 random frames, 2,384 words | 40 frames | test `top_verify_random40` |
 | Bit-exact attacked frames, Cicada and the three early-detect/late-commit variants at spacings 4, 8 and 16, -10 to +20 dB, 64 to 4,096 pulses | 12 of 12 frames in each build (9,720 words inline, 1,644 verify), and 3 of 3 aliased spacing-4 multipath frames (1,438 words) | every kind and variant | tests `top_attack_variants`, `top_verify_attack_variants`, `top_alias_s4` |
@@ -212,7 +212,7 @@ requirement's targets are given beside them.
 | Detection with the span check, Cicada frames that moved the first path 1 m or more ahead of the twin or of the true first path | inline 1,986 of 2,000 (99.30%, 98.83% to 99.62%), 36,532 drawn; verify 1,320 of 1,325 (99.62%) | at least 99% | `make rates FULL_JOBS=4 EXTRA_FRAMES=500` |
 | Detection with the span check, causal early-detect/late-commit frames counted the same way | inline 1,741 of 2,000 (87.05%, 85.50% to 88.49%), 45,685 drawn; verify 1,158 of 1,323 (87.53%); delayed copies (no target) 64 of 500 (12.80%) | at least 99% | `make rates FULL_JOBS=4 EXTRA_FRAMES=500` |
 | The same with SPAN_EN clear, the checks at F alone with all 16 MF taps | false alarms 2 of 477 (0.42%), Cicada 422 of 500 (84.40%), early-detect/late-commit 353 of 500 (70.60%), delayed copies 64 of 500 (12.80%); at 2,000 frames before the far paths, the carrier error and the union counting 0.68%, 86.65% and 72.75% | as above | `python3 -m dv.model.rates --frames 500 --seed 12 --jobs 3 --no-span`, `make rates` at f6b715f |
-| Formal proofs | 14 proofs in 29 tasks, all pass (depths below), 17.1 CPU-minutes with two tasks at a time in the two-core CI run at 44830e2 | all pass | `make formal` |
+| Formal proofs | 14 proofs in 29 tasks, all pass (depths below), 16.4 CPU-minutes with two tasks at a time in the two-core CI run at 791263d | all pass | `make formal` |
 | Mutants (deliberate one-line faults, applied to copies) | the whole table of 541 rows at commit 30307dd, as `dv/mutants/last_run.tsv` records it: 496 killed, 36 proved equivalent, 7 open (m304, m307, m860 to m863 and m867, known issues below), 2 waived, none survived, failed to build, timed out or not run, 375.7 CPU-minutes on a machine loaded with layouts and other tests | every mutant killed or proved equivalent, at most two waived | `make mutants MUTANT_JOBS=5 TEST_TIMEOUT=1800` (the whole table, outside CI, in a separate work tree on a machine shared with other jobs) |
 | Line and branch coverage, every test of `dv/tests.txt` that simulates RTL (116 tests), at commit 350082a | 99.4% of lines (1,384 of 1,392) and 99.8% of branches (1,032 of 1,034), every unit at 98% or more, 9 points excluded with reasons, 1 line point uncovered (unreachable after reset, listed in the known issues), 10 of 10 checker cover properties hit | 90% per unit | `make coverage COVERAGE_JOBS=3 COVERAGE_TIMEOUT=12000` |
 | Functional coverage of the top-level testbenches (72 tests), at commit 350082a | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
@@ -222,7 +222,7 @@ requirement's targets are given beside them.
 | DMA alone, one 52-bit CIR lane at its port | 11,779 cells, 1,690 um2 and 1,105 port bits (25,948 cells and 7,703 port bits with the whole row), worst setup slack +152.7 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_dma` |
 | Checker alone at full size with the span check, sample window in 16 macros, descriptor registered at the input | 453,604 cells, 76,200 um2, worst setup slack +540.3 ps before placement; of these the alias engine 150,318 cells (21,703 um2, +744.1 ps alone), the span unit 85,233 and the polarity sums 25,644 (159,488 cells and 31,476 um2 before the span check) | 2.003 ns at the slow corner | `make synth DESIGN=mrm_chk`, `make synth DESIGN=mrm_chk_alias` |
 | Full-size synthesis, verify, at commit 350082a | 318,928 cells, 52,669 um2 with 23 RAM macros, worst setup slack +315.8 ps before placement (data pins only), 1 h 39 min and 1.3 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f NUM_CORES=2` |
-| Layouts in the stock flow, WC and BC corners, each unit alone or with hard blocks | On the present SDC: `mrm_ingress`, `mrm_derot` and `mrm_regs` routed clean, `mrm_stsgen` killed in detailed routing at 12.2 GB. On the earlier SDC: `mrm_sched`, `mrm_dma`, `mrm_seq` and `mrm_stsgen` routed clean, every block routed clean (`mrm_mf_lane`, and `mrm_corr_lanes`, `mrm_corr_window` and `mrm_corr_issue` at the `corr_sweep` size), `mrm_corr` at that size with the three blocks as macros stopped for memory at 11.8 GB in detailed routing, and `mrm_mf` with its four lane blocks as macros stopped in detailed routing for lack of time. `mrm_fp`, `mrm_chk` and the full-size correlator not run (layout table below) | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-hier`, `make pnr-table` |
+| Layouts in the stock flow, WC and BC corners, each unit alone or with hard blocks | On the present SDC: `mrm_ingress`, `mrm_derot`, `mrm_regs` and `mrm_seq` routed clean, `mrm_dma` fails setup on a feed-through port and stopped in clock tree synthesis, `mrm_stsgen` killed in detailed routing at 12.2 GB. On the earlier SDC: `mrm_sched`, `mrm_dma` and `mrm_stsgen` routed clean, every block routed clean (`mrm_mf_lane`, and `mrm_corr_lanes`, `mrm_corr_window` and `mrm_corr_issue` at the `corr_sweep` size), `mrm_corr` at that size with the three blocks as macros stopped for memory at 11.8 GB in detailed routing, and `mrm_mf` with its four lane blocks as macros stopped in detailed routing for lack of time. `mrm_fp`, `mrm_chk` and the full-size correlator not run (layout table below) | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-hier`, `make pnr-table` |
 | Routed netlist against its unit testbench, from random initial state in Verilator, and reset from X in Icarus | `mrm_derot` (present SDC): 27 frames, 1,472,280 samples, 0 errors, every output known after reset; `mrm_regs` (present SDC): 4,744 checks, 0 errors, every output known after reset; `mrm_ingress` (earlier SDC): 78 jobs, 142,028 samples compared, 0 errors, every control output known after reset | pass | `make gls UNIT=mrm_derot`, `make gls UNIT=mrm_ingress`, `make gls UNIT=mrm_regs` |
 
 The rate, timestamp and first-path figures, the host policy that produced
@@ -281,8 +281,8 @@ trees, and do not show that the design meets the present SDC.
 | `mrm_derot` | 94bc699 | 8,550 | +19.8, +87.2 | +510.8, +36.4 | 0 | 3.4 GB | Pass |
 | `mrm_regs` | 94bc699 | 13,216 | +157.9, +83.5 | +561.1, +37.9 | 0 | 4.8 GB | Pass |
 | `mrm_sched` | 3cec069 | 13,569 | +188.5, +84.0 | +297.4, +38.2 | 0 | 6.3 GB | Pass on the earlier SDC |
-| `mrm_dma` | 3cec069 | 13,798 | +78.2, +81.2 | +256.7, +37.5 | 0 | 4.9 GB | Pass on the earlier SDC |
-| `mrm_seq` | 3cec069 | 38,898 | +488.5, +83.2 | +819.6, +36.9 | 0 | 11.7 GB | Pass on the earlier SDC |
+| `mrm_dma` | 30307dd | 13,542 after placement | -433.4 setup estimated in clock tree synthesis | | not routed | 0.6 GB | Stopped in clock tree synthesis at the resizer's buffer limit (2,758 hold buffers); routed clean on the earlier SDC (3cec069, +78.2, +81.2 and +256.7, +37.5) |
+| `mrm_seq` | 30307dd | 43,406 | +173.0, +43.0 | +544.4, +5.6 | 0 | 11.4 GB | Pass, with a hold repair margin of 10 ps |
 | `mrm_stsgen` | 750a6d0 | 31,445 | +212.2, +85.6 | +712.9, +37.8 | 0 | 10.2 GB | Pass on the earlier SDC |
 | `mrm_mf_lane`, block of `mrm_mf` (4 instances) | 47f4566 | 13,590 | +293.0, +86.0 | +675.3, +42.9 | 0 | 5.1 GB | Pass on the earlier SDC |
 | `mrm_mf`, the four lane blocks as macros | 47f4566 | 6,151 after synthesis, 19,825 after global routing | +300.2, +40.6 estimated after global routing | | not routed | 8.9 GB when stopped | Stopped in detailed routing for lack of time, at 10% of the first pass with no violation, on the earlier SDC |
@@ -448,11 +448,23 @@ RAM sizing include).
 - `make rates-full` has not been run on the current model (its last run,
   before the first-path revision and the causal attack model, gave 0.51%
   false alarms and 89.0% Cicada detection on 200 frames of each kind).
-- On the present SDC only `mrm_ingress`, `mrm_derot` and `mrm_regs` have
-  been laid out, and they route with no DRC error and no negative slack at either corner.
-  The run of `mrm_stsgen` on it was killed in detailed routing at 12.2 GB,
-  with 7,740 violations after the first pass, on a machine short of
-  memory. `mrm_sched`, `mrm_dma`, `mrm_seq` and `mrm_stsgen` routed clean
+- On the present SDC `mrm_ingress`, `mrm_derot`, `mrm_regs` and `mrm_seq`
+  route with no DRC error and no negative slack at either corner.
+  `mrm_seq` takes about 5,000 input bits straight into flops (the
+  descriptor queue and the record), and with the flow's 40 ps hold repair
+  margin its clock tree synthesis stopped at the resizer's buffer limit
+  (7,934 hold buffers), so it is laid out with
+  `make pnr-units UNITS=mrm_seq HOLD_SLACK_MARGIN=10` (3,704 hold buffers,
+  BC hold +5.6 ps after routing). `mrm_dma` misses. Its `dma_ring_free`
+  output is formed from the `reg_ring_rd` input through logic alone, a
+  path between `mrm_regs` and `mrm_seq` that the half-cycle budgets leave
+  no time for (-433.4 ps in clock tree synthesis), and its hold repair stopped at
+  the resizer's buffer limit (2,758 buffers, mostly on record flops fed
+  from the `mrm_seq` ports). The fix is a register on `dma_ring_free`,
+  which is not made yet. The run of `mrm_stsgen` was killed in detailed
+  routing at 12.2 GB, with 7,740 violations after the first pass, on a
+  machine short of memory, and `mrm_sched` has not been laid out on the
+  present SDC. `mrm_sched`, `mrm_dma` and `mrm_stsgen` routed clean
   on the earlier SDC, which budgeted 40% of the
   cycle outside a unit and minimum port delays of 5% and 2% with no margin
   between trees, so those runs do not show that a path between two units
