@@ -2420,14 +2420,13 @@ times the ports with the same SDC on ideal clocks.
      - BC setup, hold (ps)
      - DRC errors
      - Result
-   * - ``mrm_ingress`` (RTL of 3cec069, earlier SDC)
-     - 4,296
-     - 582, 41.1%
-     - +403.1, +80.4
-     - +839.2, +34.4
+   * - ``mrm_ingress`` (RTL of 79396f8)
+     - 4,616
+     - 605, 42.8%
+     - +173.5, +76.5
+     - +596.3, +35.5
      - 0
-     - Pass on the earlier SDC, peak memory 2.5 GB, power 0.80 and 1.27 mW.
-       Not yet laid out on the present SDC
+     - Pass, peak memory 2.0 GB, power 0.80 and 1.28 mW, on 2 cores
    * - ``mrm_derot`` (RTL of 94bc699)
      - 8,550
      - 1,062, 39.1%
@@ -2454,14 +2453,17 @@ times the ports with the same SDC on ideal clocks.
      - 0
      - Pass on the earlier SDC, peak memory 6.3 GB, power 8.59 and
        10.40 mW. Not yet laid out on the present SDC
-   * - ``mrm_dma`` (RTL of 3cec069, earlier SDC)
-     - 13,798
-     - 1,797, 39.7%
-     - +78.2, +81.2
-     - +256.7, +37.5
-     - 0
-     - Pass on the earlier SDC, peak memory 4.9 GB, power 2.92 and 4.69 mW.
-       Not yet laid out on the present SDC
+   * - ``mrm_dma`` (RTL of 30307dd)
+     - 13,542 after placement
+     - 1,726, 38.1%
+     - -433.4 setup in clock tree synthesis
+     - Not routed
+     - Not routed
+     - Stopped in clock tree synthesis at the resizer's buffer limit
+       (2,758 hold buffers). The failing setup path runs from the port
+       ``reg_ring_rd[11]`` through logic alone to the port
+       ``dma_ring_free``. On the earlier SDC (RTL of 3cec069) it routed
+       clean with +78.2, +81.2 and +256.7, +37.5
    * - ``mrm_stsgen`` (RTL of 82f08d4, earlier SDC)
      - 31,445
      - 3,872, 36.9%
@@ -2470,14 +2472,17 @@ times the ports with the same SDC on ideal clocks.
      - 0
      - Pass on the earlier SDC, peak memory 10.2 GB, power 3.56 and
        5.64 mW. Not yet laid out on the present SDC
-   * - ``mrm_seq`` (RTL of 3cec069, earlier SDC)
-     - 38,898
-     - 4,886, 40.4%
-     - +488.5, +83.2
-     - +819.6, +36.9
+   * - ``mrm_seq`` (RTL of 30307dd)
+     - 43,406
+     - 5,257, 42.6%
+     - +173.0, +43.0
+     - +544.4, +5.6
      - 0
-     - Pass on the earlier SDC, peak memory 11.7 GB, power 14.40 and
-       23.00 mW, about 1 h on 4 cores. Not yet laid out on the present SDC
+     - Pass with ``HOLD_SLACK_MARGIN=10``, peak memory 11.4 GB, power
+       15.10 and 24.20 mW, on 2 cores. 3,704 hold buffers in clock tree
+       synthesis. With the 40 ps margin the run stopped there at the
+       resizer's buffer limit (7,934 buffers), because about 5,000 input
+       bits go straight into the descriptor queue and the record
    * - ``mrm_mf``
      - 81,233 after synthesis
      - Not routed flat
@@ -2509,9 +2514,12 @@ times the ports with the same SDC on ideal clocks.
      - Laid out with three hard blocks instead (section "Hierarchical
        layout")
 
-The ``mrm_derot`` and ``mrm_regs`` runs are on the present SDC and the RTL
-of commit 94bc699, made on 3 cores beside another layout on a machine
-shared with other builds at a load of 10 to 45. The run of ``mrm_stsgen``
+The ``mrm_ingress``, ``mrm_derot``, ``mrm_regs``, ``mrm_seq`` and
+``mrm_dma`` runs are on the present SDC, made on 2 or 3 cores beside other
+layouts on a machine shared with other builds at a load of 10 to 45. The
+RTL of the ``mrm_derot`` and ``mrm_regs`` runs (94bc699) and of the
+``mrm_ingress`` run (79396f8) is that of the present tree for those
+units. The run of ``mrm_stsgen``
 on the present SDC was killed in detailed routing at 12.2 GB, with 7,740
 violations after the first pass, while the machine had about 1.5 GB free.
 The other rows are on the earlier SDC, made on 4 cores. That SDC gave every
