@@ -2384,9 +2384,9 @@ minute and a later change of the RTL can break it. A mutant whose
 simulation hangs is stopped at three times the unchanged run of its test,
 and never before ten minutes.
 
-CI does not run the whole table, which took 102.4 CPU-minutes in the run
-that the record below holds and 147.2 in the release CI run, more than two
-cores can give within an hour beside the other tests.
+CI does not run the whole table, which took 375.7 CPU-minutes in the run
+that the record below holds (on a machine loaded with layouts and other
+tests), more than two cores can give within an hour beside the other tests.
 
 ``make mutants`` without row ids decides every row and then writes
 ``dv/mutants/last_run.tsv``, a generated file that is committed after the
