@@ -86,7 +86,11 @@ PNR_UNITS := mrm_ingress mrm_derot mrm_regs mrm_sched mrm_dma mrm_seq mrm_stsgen
 	mrm_fp mrm_chk mrm_corr
 UNITS ?= $(PNR_UNITS)
 PNR_PARAMS_mrm_corr ?= LANES 8 WMAX 32 SWIN 32 OPEN 16
-# PNR_UTIL_<unit> sets another core utilization for one unit (35% otherwise)
+# PNR_UTIL_<unit> sets another core utilization for one unit (35% otherwise).
+# PNR_HOLD_MARGIN_<unit> sets another hold repair margin in ps (40 otherwise).
+# The sequencer takes about 5,000 input bits straight into flops, and with
+# 40 ps the hold buffers on them pass the resizer's buffer limit in CTS.
+PNR_HOLD_MARGIN_mrm_seq ?= 10
 PNR_UNITS_DIR ?= build/pnr
 RTL_COMMIT ?= $(shell git rev-parse --short HEAD 2>/dev/null)$(shell \
 	test -z "$$(git status --porcelain rtl 2>/dev/null)" || echo +changes)
@@ -217,6 +221,8 @@ pnr-units:
 	  params=$$(echo "$$params" | tr ';' '\n' | sed -n "s/^ *$$unit=//p"); \
 	  util='$(foreach unit,$(UNITS),$(unit)=$(PNR_UTIL_$(unit));)'; \
 	  util=$$(echo "$$util" | tr ';' '\n' | sed -n "s/^ *$$unit=//p"); \
+	  hold='$(foreach unit,$(UNITS),$(unit)=$(PNR_HOLD_MARGIN_$(unit));)'; \
+	  hold=$$(echo "$$hold" | tr ';' '\n' | sed -n "s/^ *$$unit=//p"); \
 	  mkdir -p $$work; \
 	  echo "$(RTL_COMMIT)" > $$work/rtl_commit.txt; \
 	  echo "$$params" > $$work/params.txt; \
@@ -224,7 +230,7 @@ pnr-units:
 	  flow="$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$$work DESIGN_NAME=$$unit \
 	    DESIGN_LIST=$(CURDIR)/rtl/inline.f NUM_CORES=$(NUM_CORES) \
-	    $${util:+CORE_UTILIZATION=$$util}"; \
+	    $${util:+CORE_UTILIZATION=$$util} $${hold:+HOLD_SLACK_MARGIN=$$hold}"; \
 	  $$flow VERILOG_TOP_PARAMS="$$params" RULES_JSON=$(CURDIR)/syn/pnr/rules.json \
 	    metadata > $$work/flow.log 2>&1 \
 	    || { echo "pnr-units: $$unit stopped or failed a rule, see $$work/flow.log"; \
