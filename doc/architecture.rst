@@ -1880,7 +1880,10 @@ in the cycle the new size appears), drives ``m_axi_*`` and ``dma_ring_wr``,
 reads the CIR through ``dma_rd_*`` and ``cor_lane_*`` and the metrics
 through ``dma_met_*``, and reports ``dma_irq_rec_written``, ``dma_irq_block_done``, ``dma_irq_err``
 with ``dma_err_seq`` and ``dma_err_kind``, ``dma_busy``,
-``dma_src_busy`` and ``dma_ring_free``.
+``dma_src_busy`` and ``dma_ring_free``. The free flag is registered, so in
+each cycle it reflects the DMA's ring state of that cycle against
+``reg_ring_rd`` of the cycle before, and it is low in the first cycle after
+reset.
 
 Snapshot beat l is read as lane l mod 128 of row l / 128, one request a
 cycle. A CIR beat enters the beat FIFO five cycles after the fetch issues

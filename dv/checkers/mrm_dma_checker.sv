@@ -24,7 +24,10 @@ module mrm_dma_checker (
     input logic        dma_rec_ready,
     input logic [15:0] dma_ring_wr,
     input logic [15:0] reg_ring_size,
+    input logic [15:0] reg_ring_rd,
     input logic        reg_ring_clear,
+    input logic        dma_ring_free,
+    input logic        dma_irq_rec_written,
     input logic        beat_push,
     input logic        beat_room,
     input logic        dma_rd_req,
@@ -48,11 +51,17 @@ module mrm_dma_checker (
     if (!reset_seen) $error("%m: reset never seen at a clock edge, so nothing was checked");
   end
 
-  int unsigned bursts_open;
-  int unsigned beats_owed;
-  int unsigned awaiting_response;
-  int unsigned lanes_owed;
-  int unsigned met_owed;
+  int unsigned        bursts_open;
+  int unsigned        beats_owed;
+  int unsigned        awaiting_response;
+  int unsigned        lanes_owed;
+  int unsigned        met_owed;
+  int unsigned        records_unwritten;
+  logic               out_of_reset;
+  logic        [15:0] ring_rd_prev;
+  logic        [15:0] ring_size_prev;
+  logic        [16:0] ring_used;
+  logic               free_expected;
 
   // Track bursts, data beats and responses
   always_ff @(posedge clk or negedge rst_n) begin
@@ -62,6 +71,10 @@ module mrm_dma_checker (
       awaiting_response <= 0;
       lanes_owed        <= 0;
       met_owed          <= 0;
+      records_unwritten <= 0;
+      out_of_reset      <= 1'b0;
+      ring_rd_prev      <= '0;
+      ring_size_prev    <= '0;
     end else begin
       bursts_open <= bursts_open + (m_axi_awvalid && m_axi_awready) -
           (m_axi_wvalid && m_axi_wready && m_axi_wlast);
@@ -71,8 +84,18 @@ module mrm_dma_checker (
           (m_axi_bvalid && m_axi_bready);
       lanes_owed <= lanes_owed + dma_rd_req - cor_lane_valid;
       met_owed <= met_owed + dma_met_req - chk_met_valid;
+      records_unwritten <= records_unwritten + (seq_rec_valid && dma_rec_ready) -
+          dma_irq_rec_written;
+      out_of_reset <= 1'b1;
+      ring_rd_prev <= reg_ring_rd;
+      ring_size_prev <= reg_ring_size;
     end
   end
+
+  // Count the used slots against the RING_RD of the cycle before
+  assign ring_used = (dma_ring_wr >= ring_rd_prev) ? 17'(dma_ring_wr - ring_rd_prev) :
+      17'(dma_ring_wr) + 17'(ring_size_prev) - 17'(ring_rd_prev);
+  assign free_expected = ring_used + 17'(records_unwritten) + 17'd1 < 17'(ring_size_prev);
 
   // Hold address and data while stalled
   mrm_dma_aw_stable :
@@ -126,6 +149,16 @@ module mrm_dma_checker (
   mrm_dma_ring_range :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       !reg_ring_clear |-> dma_ring_wr < reg_ring_size);
+
+  // Free flag from this cycle's ring state and the RING_RD of the cycle
+  // before, low in the first cycle after reset like the record port
+  mrm_dma_ring_free_reset :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      !out_of_reset |-> !dma_ring_free);
+
+  mrm_dma_ring_free :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      out_of_reset |-> dma_ring_free == free_expected);
 
   mrm_dma_no_accept_in_reset :
   assert property (@(posedge clk) reset_seen && !rst_n |-> !dma_rec_ready);

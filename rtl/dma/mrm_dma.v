@@ -85,7 +85,7 @@ module mrm_dma #(
   input wire [MRM_RING_IDX_W-1:0] reg_ring_rd;
   input wire reg_ring_clear;
   output reg [MRM_RING_IDX_W-1:0] dma_ring_wr;
-  output wire dma_ring_free;
+  output reg dma_ring_free;
 
   // Sources
   output wire dma_rd_req;
@@ -180,6 +180,11 @@ module mrm_dma #(
   reg                       rec_unwritten_q;
   reg  [MRM_RING_IDX_W-1:0] ring_next_q;
   reg  [MRM_RING_IDX_W-1:0] ring_next2_q;
+  wire                      record_take;
+  wire                      ring_advance;
+  wire                      rec_unwritten_d;
+  wire [MRM_RING_IDX_W-1:0] ring_next_d;
+  wire [MRM_RING_IDX_W-1:0] ring_next2_d;
   reg                       dma_src_busy_c;
   wire                      fetch_busy;
   wire                      fetch_active;
@@ -233,12 +238,32 @@ module mrm_dma #(
   end
   assign dma_src_busy = dma_src_busy_c;
 
-  // A record waiting to be written needs a second free slot for the next job
   assign ring_full = (ring_next_q == reg_ring_rd);
-  assign ring_one_left = (ring_next2_q == reg_ring_rd);
-  assign dma_ring_free = !ring_full && !(rec_unwritten_q && ring_one_left);
   assign ring_after = (ring_next2_q + 1'b1 == reg_ring_size) ? {MRM_RING_IDX_W{1'b0}} :
       ring_next2_q + 1'b1;
+
+  // Ring state after this edge
+  assign record_take = seq_rec_valid && dma_rec_ready;
+  assign ring_advance = (state_q == ST_RECORD) && blk_done;
+  assign rec_unwritten_d = record_take || (rec_unwritten_q && !ring_advance);
+  assign ring_next_d = reg_ring_clear ? RING_ONE : ring_advance ? ring_next2_q : ring_next_q;
+  assign ring_next2_d = reg_ring_clear ?
+      ((reg_ring_size == RING_TWO) ? {MRM_RING_IDX_W{1'b0}} : RING_TWO) :
+      ring_advance ? ring_after : ring_next2_q;
+
+  // A record waiting to be written needs a second free slot for the next job
+  assign ring_one_left = (ring_next2_d == reg_ring_rd);
+
+  // Register the free flag from the ring state after this edge. It follows
+  // the DMA's own ring changes at once and a host RING_RD write one cycle
+  // late, so the lag can only hold an admission back by a cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_ring_free <= 1'b0;
+    end else begin
+      dma_ring_free <= (ring_next_d != reg_ring_rd) && !(rec_unwritten_d && ring_one_left);
+    end
+  end
 
   // Add the span beats to the metrics block
   assign met_total = MET_BEATS + {{(BEATS_W - MRM_MET_SPAN_BEATS_W) {1'b0}}, seq_rec_met_beats};
@@ -398,7 +423,7 @@ module mrm_dma #(
       dma_ring_wr  <= {MRM_RING_IDX_W{1'b0}};
       ring_next_q  <= RING_ONE;
       ring_next2_q <= (reg_ring_size == RING_TWO) ? {MRM_RING_IDX_W{1'b0}} : RING_TWO;
-    end else if ((state_q == ST_RECORD) && blk_done) begin
+    end else if (ring_advance) begin
       dma_ring_wr  <= ring_next_q;
       ring_next_q  <= ring_next2_q;
       ring_next2_q <= ring_after;

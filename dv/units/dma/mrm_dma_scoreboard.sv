@@ -64,7 +64,6 @@ module mrm_dma_scoreboard #(
   localparam int IRQ_PULSE_LIMIT = IRQ_STATUS_LIMIT - IRQ_REGISTER_STAGES;
   localparam int IDLE_SETTLE = 4;
   localparam int SRC_IDLE_SETTLE = 8;
-  localparam int FREE_SETTLE = 2;
   localparam int FAIL_LINES_PER_KIND = 5;
   localparam longint HANG_CYCLES = 40000;
 
@@ -82,58 +81,60 @@ module mrm_dma_scoreboard #(
     longint      cycle;
   } err_event_t;
 
-  dma_job                     jobs                       [       $];
-  int                         pending                    [       $];
-  int                         advance_queue              [       $];
-  burst_t                     w_queue                    [       $];
-  burst_t                     b_queue                    [       $];
-  err_event_t                 err_queue                  [       $];
-  longint                     block_done_queue           [       $];
-  longint                     rec_done_queue             [       $];
-  longint                     rec_pulse_queue            [       $];
-  longint                     rec_advance_queue          [       $];
-  int                         irq_latency_min = 1000;
-  int                         irq_latency_max = -1;
-  int                         irq_latency_checks = 0;
-  int                         lane_requests              [       $];
-  int                         lanes_requested = 0;
-  int                         lanes_seen = 0;
-  int                         met_requests               [       $];
-  int                         errors = 0;
-  logic       [         15:0] sb_slot = '0;
-  logic       [         15:0] sb_wr_prev = '0;
-  bit                         sb_in_reset = 1'b1;
-  longint                     clear_cycle = -10;
-  int                         rec_written_balance = 0;
-  int                         balance_age = 0;
-  int                         idle_run = 0;
-  int                         src_idle_run = 0;
-  int                         src_hold_run = 0;
-  int                         src_hold_max = 0;
-  bit                         reset_flagged = 1'b0;
-  int                         src_uid = -1;
-  logic   [MET_BEATS_MAX-1:0] met_seen;
-  bit                         free_expected_prev = 1'b0;
-  int                         free_stable = 0;
-  longint                     last_progress = 0;
+  dma_job                         jobs                       [       $];
+  int                             pending                    [       $];
+  int                             advance_queue              [       $];
+  burst_t                         w_queue                    [       $];
+  burst_t                         b_queue                    [       $];
+  err_event_t                     err_queue                  [       $];
+  longint                         block_done_queue           [       $];
+  longint                         rec_done_queue             [       $];
+  longint                         rec_pulse_queue            [       $];
+  longint                         rec_advance_queue          [       $];
+  int                             irq_latency_min = 1000;
+  int                             irq_latency_max = -1;
+  int                             irq_latency_checks = 0;
+  int                             lane_requests              [       $];
+  int                             lanes_requested = 0;
+  int                             lanes_seen = 0;
+  int                             met_requests               [       $];
+  int                             errors = 0;
+  logic       [             15:0] sb_slot = '0;
+  logic       [             15:0] sb_wr_prev = '0;
+  bit                             sb_in_reset = 1'b1;
+  longint                         clear_cycle = -10;
+  int                             rec_written_balance = 0;
+  int                             balance_age = 0;
+  int                             idle_run = 0;
+  int                             src_idle_run = 0;
+  int                             src_hold_run = 0;
+  int                             src_hold_max = 0;
+  bit                             reset_flagged = 1'b0;
+  int                             src_uid = -1;
+  logic       [MET_BEATS_MAX-1:0] met_seen;
+  logic       [             15:0] ring_rd_prev = '0;
+  logic       [             15:0] ring_size_prev = 16'd2;
+  longint                         last_progress = 0;
 
   // Coverage of what the run exercised
-  int                         cov_jobs_done = 0;
-  int                         cov_abandoned = 0;
-  int                         cov_snapshots = 0;
-  int                         cov_metrics = 0;
-  int                         cov_metrics_span = 0;
-  int                         cov_metrics_longest = 0;
-  int                         cov_split_4k = 0;
-  int                         cov_err_seg                [SEGMENTS];
-  int                         cov_adv_after_err = 0;
-  int                         cov_ring_full_wait = 0;
-  int                         cov_first_cycle_accept = 0;
-  bit                         sb_first_cycle = 1'b0;
-  int                         cov_record_overtake = 0;
-  int                         cov_free_low = 0;
-  int                         cov_src_checks = 0;
-  int                         cov_block_done = 0;
+  int                             cov_jobs_done = 0;
+  int                             cov_abandoned = 0;
+  int                             cov_snapshots = 0;
+  int                             cov_metrics = 0;
+  int                             cov_metrics_span = 0;
+  int                             cov_metrics_longest = 0;
+  int                             cov_split_4k = 0;
+  int                             cov_err_seg                [SEGMENTS];
+  int                             cov_adv_after_err = 0;
+  int                             cov_ring_full_wait = 0;
+  int                             cov_first_cycle_accept = 0;
+  bit                             sb_first_cycle = 1'b0;
+  int                             cov_record_overtake = 0;
+  int                             cov_free_low = 0;
+  int                             cov_free_taken_low = 0;
+  int                             cov_free_rd_lag = 0;
+  int                             cov_src_checks = 0;
+  int                             cov_block_done = 0;
 
   initial for (int seg = 0; seg < SEGMENTS; seg++) cov_err_seg[seg] = 0;
 
@@ -184,11 +185,12 @@ module mrm_dma_scoreboard #(
     return 1'b1;
   endfunction
 
-  // Return the ring occupancy that dma_ring_free must reflect
-  function automatic bit expected_free();
+  // Return whether a slot is free beyond the records taken, for the ring
+  // state of this cycle against a given RING_RD and the size of that ring
+  function automatic bit expected_free(logic [15:0] ring_rd, logic [15:0] ring_size, int taken);
     int used;
-    used = (int'(dma_ring_wr) - int'(reg_ring_rd) + int'(reg_ring_size)) % int'(reg_ring_size);
-    return (used + advance_queue.size()) < int'(reg_ring_size) - 1;
+    used = (int'(dma_ring_wr) - int'(ring_rd) + int'(ring_size)) % int'(ring_size);
+    return (used + taken) < int'(ring_size) - 1;
   endfunction
 
   task automatic abandon_all();
@@ -209,7 +211,6 @@ module mrm_dma_scoreboard #(
     sb_wr_prev = '0;
     rec_written_balance = 0;
     balance_age = 0;
-    free_stable = 0;
   endtask
 
   // Find the segment whose next beat sits at this address
@@ -319,6 +320,8 @@ module mrm_dma_scoreboard #(
       end
       if (!sb_in_reset) abandon_all();
       sb_in_reset = 1'b1;
+      ring_rd_prev = reg_ring_rd;
+      ring_size_prev = reg_ring_size;
       sb_first_cycle = 1'b0;
     end else begin
       first_cycle = sb_in_reset;
@@ -448,23 +451,31 @@ module mrm_dma_scoreboard #(
         sb_slot = '0;
       end
 
-      // Ring free flag, compared once its inputs have settled
-      free_now = expected_free();
-      free_stable = (free_now == free_expected_prev) ? free_stable + 1 : 0;
-      free_expected_prev = free_now;
-      if (free_stable >= FREE_SETTLE && clear_cycle < cycle - 2) begin
+      // Check the free flag of this cycle's ring state against the RING_RD
+      // and RING_SIZE of the cycle before, and low after reset
+      if (first_cycle) begin
+        if (dma_ring_free) fail("dma_ring_free high in the first cycle after reset");
+      end else begin
+        free_now = expected_free(ring_rd_prev, ring_size_prev, advance_queue.size());
         if (dma_ring_free != free_now)
           fail($sformatf(
-               "dma_ring_free %0d, expected %0d (WR %0d RD %0d size %0d, %0d taken)",
+               "dma_ring_free %0d, expected %0d (WR %0d, RD %0d a cycle before, size %0d, %0d taken)",
                dma_ring_free,
                free_now,
                dma_ring_wr,
-               reg_ring_rd,
-               reg_ring_size,
+               ring_rd_prev,
+               ring_size_prev,
                advance_queue.size()
                ));
         if (!free_now) cov_free_low++;
+        if (!free_now && expected_free(ring_rd_prev, ring_size_prev, 0)) cov_free_taken_low++;
+        if (!reg_ring_clear && free_now != expected_free(
+                reg_ring_rd, ring_size_prev, advance_queue.size()
+            ))
+          cov_free_rd_lag++;
       end
+      ring_rd_prev   = reg_ring_rd;
+      ring_size_prev = reg_ring_size;
 
       // Ring-full wait of the next record
       foreach (pending[position]) begin
@@ -664,8 +675,11 @@ module mrm_dma_scoreboard #(
         if (src_uid < 0 || !jobs[src_uid].met)
           fail($sformatf("metrics beat %0d read with no metrics block to write", dma_met_idx));
         else if (int'(dma_met_idx) >= jobs[src_uid].met_beats)
-          fail($sformatf("metrics beat %0d read past the block's %0d beats", dma_met_idx,
-                         jobs[src_uid].met_beats));
+          fail($sformatf(
+               "metrics beat %0d read past the block's %0d beats",
+               dma_met_idx,
+               jobs[src_uid].met_beats
+               ));
         met_requests.push_back(int'(dma_met_idx));
       end
       if (chk_met_valid && met_requests.size() != 0) met_seen[met_requests.pop_front()] = 1'b1;
@@ -707,6 +721,8 @@ module mrm_dma_scoreboard #(
     require_cover("RING_WR advance after record error", cov_adv_after_err);
     require_cover("ring-full wait cycles", cov_ring_full_wait);
     require_cover("dma_ring_free low", cov_free_low);
+    require_cover("dma_ring_free low for a record taken", cov_free_taken_low);
+    require_cover("dma_ring_free a cycle behind RING_RD", cov_free_rd_lag);
     require_cover("records taken abandoned by reset", cov_abandoned);
     require_cover("offered in first cycle after reset, accepted in second", cov_first_cycle_accept);
     require_cover("cycles reading CIR or metrics", cov_src_checks);

@@ -455,13 +455,14 @@ RAM sizing include).
   margin its clock tree synthesis stopped at the resizer's buffer limit
   (7,934 hold buffers), so it is laid out with
   `make pnr-units UNITS=mrm_seq HOLD_SLACK_MARGIN=10` (3,704 hold buffers,
-  BC hold +5.6 ps after routing). `mrm_dma` misses. Its `dma_ring_free`
-  output is formed from the `reg_ring_rd` input through logic alone, a
-  path between `mrm_regs` and `mrm_seq` that the half-cycle budgets leave
-  no time for (-433.4 ps in clock tree synthesis), and its hold repair stopped at
-  the resizer's buffer limit (2,758 buffers, mostly on record flops fed
-  from the `mrm_seq` ports). The fix is a register on `dma_ring_free`,
-  which is not made yet. The run of `mrm_stsgen` was killed in detailed
+  BC hold +5.6 ps after routing). `mrm_dma` (RTL of 30307dd) missed. Its
+  `dma_ring_free` output was formed from the `reg_ring_rd` input through
+  logic alone, a path between `mrm_regs` and `mrm_seq` that the half-cycle
+  budgets leave no time for (-433.4 ps in clock tree synthesis), and its
+  hold repair stopped at the resizer's buffer limit (2,758 buffers, mostly
+  on the record flops, which take 653 input bits straight from the
+  `mrm_seq` ports). `dma_ring_free` now comes from a flop, and `mrm_dma`
+  has not been laid out again since. The run of `mrm_stsgen` was killed in detailed
   routing at 12.2 GB, with 7,740 violations after the first pass, on a
   machine short of memory, and `mrm_sched` has not been laid out on the
   present SDC. `mrm_sched`, `mrm_dma` and `mrm_stsgen` routed clean
