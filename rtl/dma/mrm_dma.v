@@ -254,14 +254,27 @@ module mrm_dma #(
   // A record waiting to be written needs a second free slot for the next job
   assign ring_one_left = (ring_next2_d == reg_ring_rd);
 
-  // Register the free flag from the ring state after this edge. It follows
+  // Advance the ring after the record's response, error or not. The free
+  // flag is registered from the ring state after this edge, so it follows
   // the DMA's own ring changes at once and a host RING_RD write one cycle
-  // late, so the lag can only hold an admission back by a cycle.
+  // late, which can only hold an admission back by a cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dma_ring_free <= 1'b0;
+      dma_ring_wr     <= {MRM_RING_IDX_W{1'b0}};
+      ring_next_q     <= RING_ONE;
+      ring_next2_q    <= {MRM_RING_IDX_W{1'b0}};
+      rec_unwritten_q <= 1'b0;
+      dma_ring_free   <= 1'b0;
     end else begin
-      dma_ring_free <= (ring_next_d != reg_ring_rd) && !(rec_unwritten_d && ring_one_left);
+      if (reg_ring_clear) begin
+        dma_ring_wr <= {MRM_RING_IDX_W{1'b0}};
+      end else if (ring_advance) begin
+        dma_ring_wr <= ring_next_q;
+      end
+      ring_next_q     <= ring_next_d;
+      ring_next2_q    <= ring_next2_d;
+      rec_unwritten_q <= rec_unwritten_d;
+      dma_ring_free   <= (ring_next_d != reg_ring_rd) && !(rec_unwritten_d && ring_one_left);
     end
   end
 
@@ -281,36 +294,34 @@ module mrm_dma #(
   // Take a record and walk its blocks
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q         <= ST_IDLE;
-      record_q        <= {MRM_REC_W{1'b0}};
-      snap_q          <= 1'b0;
-      met_q           <= 1'b0;
-      met_beats_q     <= MET_BEATS;
-      window_q        <= {MRM_D_WINDOW_W{1'b0}};
-      snap_addr_q     <= {ADDR_W{1'b0}};
-      met_addr_q      <= {ADDR_W{1'b0}};
-      rec_unwritten_q <= 1'b0;
-      slot_low_q      <= {(SLICE_W + 1) {1'b0}};
-      slot_mid_q      <= {(SLICE_W + 1) {1'b0}};
-      blk_start       <= 1'b0;
-      blk_continue    <= 1'b0;
-      blk_src         <= SRC_RECORD;
-      blk_beats       <= {BEATS_W{1'b0}};
-      blk_addr        <= {ADDR_W{1'b0}};
+      state_q      <= ST_IDLE;
+      record_q     <= {MRM_REC_W{1'b0}};
+      snap_q       <= 1'b0;
+      met_q        <= 1'b0;
+      met_beats_q  <= MET_BEATS;
+      window_q     <= {MRM_D_WINDOW_W{1'b0}};
+      snap_addr_q  <= {ADDR_W{1'b0}};
+      met_addr_q   <= {ADDR_W{1'b0}};
+      slot_low_q   <= {(SLICE_W + 1) {1'b0}};
+      slot_mid_q   <= {(SLICE_W + 1) {1'b0}};
+      blk_start    <= 1'b0;
+      blk_continue <= 1'b0;
+      blk_src      <= SRC_RECORD;
+      blk_beats    <= {BEATS_W{1'b0}};
+      blk_addr     <= {ADDR_W{1'b0}};
     end else begin
       blk_start <= 1'b0;
       case (state_q)
         ST_IDLE: begin
           if (seq_rec_valid && dma_rec_ready) begin
-            record_q        <= seq_rec_data;
-            snap_q          <= seq_rec_snap;
-            met_q           <= seq_rec_met;
-            met_beats_q     <= met_total;
-            window_q        <= seq_rec_window;
-            snap_addr_q     <= seq_rec_snap_addr;
-            met_addr_q      <= seq_rec_met_addr;
-            rec_unwritten_q <= 1'b1;
-            state_q         <= ST_RING_WAIT;
+            record_q    <= seq_rec_data;
+            snap_q      <= seq_rec_snap;
+            met_q       <= seq_rec_met;
+            met_beats_q <= met_total;
+            window_q    <= seq_rec_window;
+            snap_addr_q <= seq_rec_snap_addr;
+            met_addr_q  <= seq_rec_met_addr;
+            state_q     <= ST_RING_WAIT;
           end
         end
 
@@ -346,7 +357,6 @@ module mrm_dma #(
 
         ST_RECORD: begin
           if (blk_done) begin
-            rec_unwritten_q <= 1'b0;
             if (snap_q) begin
               blk_start    <= 1'b1;
               blk_continue <= 1'b0;
@@ -412,24 +422,6 @@ module mrm_dma #(
       endcase
     end
   end
-
-  // Advance the ring after the record's response, error or not
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dma_ring_wr  <= {MRM_RING_IDX_W{1'b0}};
-      ring_next_q  <= RING_ONE;
-      ring_next2_q <= {MRM_RING_IDX_W{1'b0}};
-    end else if (reg_ring_clear) begin
-      dma_ring_wr  <= {MRM_RING_IDX_W{1'b0}};
-      ring_next_q  <= RING_ONE;
-      ring_next2_q <= (reg_ring_size == RING_TWO) ? {MRM_RING_IDX_W{1'b0}} : RING_TWO;
-    end else if (ring_advance) begin
-      dma_ring_wr  <= ring_next_q;
-      ring_next_q  <= ring_next2_q;
-      ring_next2_q <= ring_after;
-    end
-  end
-
 
   // Raise interrupts and report errors
   assign err_kind = (state_q == ST_RECORD) ? KIND_RECORD :
