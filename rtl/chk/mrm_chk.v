@@ -207,8 +207,13 @@ module mrm_chk #(
   // Track the job
   reg  running_q;
   wire job_start;
+  wire live;
 
   assign job_start = !running_q && seq_arm && !seq_end;
+
+  // Gate every start and result with live. running_q falls a cycle after
+  // seq_end, and nothing of the ended job may start or leave in that cycle.
+  assign live = running_q && !seq_end;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -445,16 +450,14 @@ module mrm_chk #(
       halted_q  <= 1'b0;
       overrun_q <= 1'b0;
     end else begin
-      overrun_q <= task_overrun && !seq_end;
+      overrun_q <= task_overrun && live;
       if (task_overrun) begin
         halted_q <= 1'b1;
       end
     end
   end
 
-  // Report nothing in the job-end cycle. The sequencer has ended the job
-  // there, and running_q falls only one cycle later.
-  assign chk_overrun = overrun_q && !seq_end;
+  assign chk_overrun = overrun_q && live;
 
   // Read the sample window
   wire                      lane_valid;
@@ -573,10 +576,7 @@ module mrm_chk #(
   wire                 path_known;
 
   assign path_known = (DELAY_EN == 0) || fp_seen_q;
-  // Start no evaluation in the job-end cycle, in which the evaluator takes
-  // the end and running_q has not yet fallen
-  assign eval_start = running_q && !seq_end && !halted_q && !eval_started_q && tasks_done_q &&
-      path_known;
+  assign eval_start = live && !halted_q && !eval_started_q && tasks_done_q && path_known;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -735,9 +735,8 @@ module mrm_chk #(
 
   assign eval_lag   = span_busy ? span_lag_rd : eval_lag_rd;
 
-  // Drop the done in the job-end cycle, as the overrun. Report OUTSIDE alone
-  // when the span runs past the last lag.
-  assign chk_done   = running_q && !seq_end && ((eval_done && !span_run) || span_done);
+  // Report OUTSIDE alone when the span runs past the last lag
+  assign chk_done   = live && ((eval_done && !span_run) || span_done);
   assign chk_reason = span_outside ? (1 << MRM_RSN_OUTSIDE) : eval_reason;
   assign chk_e_fp   = span_outside ? {MRM_ENERGY_W{1'b0}} : eval_e_fp;
   assign chk_early  = span_outside ? {MRM_ENERGY_W{1'b0}} : eval_early;
