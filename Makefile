@@ -88,9 +88,11 @@ UNITS ?= $(PNR_UNITS)
 PNR_PARAMS_mrm_corr ?= LANES 8 WMAX 32 SWIN 32 OPEN 16
 # PNR_UTIL_<unit> sets another core utilization for one unit (35% otherwise).
 # PNR_HOLD_MARGIN_<unit> sets another hold repair margin in ps (40 otherwise).
-# The sequencer takes about 5,000 input bits straight into flops, and with
-# 40 ps the hold buffers on them pass the resizer's buffer limit in CTS.
+# The sequencer (about 5,000) and the DMA (about 650) take input bits
+# straight into flops, and with 40 ps the hold buffers on them pass the
+# resizer's buffer limit in CTS.
 PNR_HOLD_MARGIN_mrm_seq ?= 10
+PNR_HOLD_MARGIN_mrm_dma ?= 10
 PNR_UNITS_DIR ?= build/pnr
 RTL_COMMIT ?= $(shell git rev-parse --short HEAD 2>/dev/null)$(shell \
 	test -z "$$(git status --porcelain rtl 2>/dev/null)" || echo +changes)
