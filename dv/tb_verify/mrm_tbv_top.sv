@@ -61,6 +61,7 @@ module mrm_tbv_top;
 
   AdcDriver unused_adc;
   StreamDriver stream;
+  RecordRingMonitor ring_monitor;
   int latency_armed = 0;
   int latency_limit;
   longint latency_worst = -1;
@@ -76,6 +77,7 @@ module mrm_tbv_top;
     total_cycles <= total_cycles + 1;
     if (memory != null) memory.sample();
     if (stream != null) stream.sample();
+    if (ring_monitor != null) ring_monitor.sample();
     if (!tb.run && tb.rst_n === 1'b0 && !reset_seen) reset_seen = 1'b1;
     else if (!tb.run && tb.rst_n !== 1'bx) begin
       if (tb.s_axil_awready || tb.s_axil_wready || tb.s_axil_arready || tb.s_axil_bvalid ||
@@ -215,6 +217,7 @@ module mrm_tbv_top;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 4000000;
     unused_adc = new(tb, dir);
     stream = new(tb, st, dir);
+    ring_monitor = new(tb, st);
     host = new(tb);
     memory = new(tb);
     board = new(memory, unused_adc, dir);
@@ -326,6 +329,36 @@ module mrm_tbv_top;
           if (memory.mem.exists(addr + 8 * k))
             Log::error($sformatf("line %0d: %h written, expected untouched", lines, addr + 8 * k));
         end
+        "F": begin
+          string kind, first, second, third;
+          bit [63:0] addr;
+          n = $sscanf(line, "F %s %s", name, kind);
+          need_fields(n, 2, lines, line);
+
+          // Keep a cycle: now, the last address handshake or write response
+          // at a memory address, or the sum of two terms less a third
+          if (kind == "now") begin
+            values[name] = tb.cycle;
+          end else if (kind == "aw" || kind == "b") begin
+            n = $sscanf(line, "F %s %s %h", name, kind, addr);
+            need_fields(n, 3, lines, line);
+            if (kind == "aw" && ring_monitor.last_aw.exists(addr))
+              values[name] = ring_monitor.last_aw[addr];
+            else if (kind == "b" && ring_monitor.last_b.exists(addr))
+              values[name] = ring_monitor.last_b[addr];
+            else begin
+              Log::error($sformatf("line %0d: no %s handshake at %h", lines, kind, addr));
+              values[name] = 0;
+            end
+          end else if (kind == "sum") begin
+            n = $sscanf(line, "F %s %s %s %s %s", name, kind, first, second, third);
+            need_fields(n, 5, lines, line);
+            values[name] = term(first, lines) + term(second, lines) - term(third, lines);
+          end else begin
+            Log::error($sformatf("line %0d: unknown kind %s", lines, kind));
+          end
+          $display("[%0d] %s = %0d", tb.cycle, name, values[name]);
+        end
         "Z": begin
           ended = 1;
           break;
@@ -345,6 +378,12 @@ module mrm_tbv_top;
     if (latency_armed != 0) Log::error("a verdict latency measurement never completed");
     if (latency_worst >= 0)
       $display("worst verdict latency %0d cycles over %0d jobs", latency_worst, latency_count);
+    if (ring_monitor.blocked_cycles > 0)
+      $display(
+          "%0d records, %0d cycles with the ring full for the next record",
+          ring_monitor.records,
+          ring_monitor.blocked_cycles
+      );
     if (stream.span_beats > 0)
       $display("%0d span beats at full rate, %0d stalled", stream.span_beats, stream.stalls);
     if (value_checks > 0)
