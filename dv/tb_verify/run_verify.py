@@ -12,6 +12,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 sys.path.insert(0, ROOT)
 
 from dv.model import job_end_vectors  # noqa: E402,F401
+from dv.model import ring_verify_vectors  # noqa: E402,F401
 from dv.model import span_verify_vectors  # noqa: E402,F401
 from dv.model import verify_vectors  # noqa: E402
 from dv.tb_verify import cover_scenarios  # noqa: E402,F401
