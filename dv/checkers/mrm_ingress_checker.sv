@@ -88,9 +88,26 @@ module mrm_ingress_checker #(
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ing_sat_inc <= 2'd2)
   else $error("mrm_ingress %m: more than two saturated samples in a pair");
 
-  // Saturation counts stop together. Nothing is added in the seq_end cycle,
-  // in which the sequencer copies ing_sat_count, nor after it until the next
-  // binding, so SAT_CNT and CNT_SAT hold the same samples.
+  // Saturation counts move together. ing_sat_count holds every ing_sat_inc
+  // from the binding on, including that of the current cycle, so the copy
+  // that the sequencer takes in the seq_end cycle matches the rise of
+  // CNT_SAT. Nothing is added after the seq_end cycle until the next binding.
+  logic [15:0] sat_count_q;
+  logic [16:0] sat_sum;
+  always_ff @(posedge clk) sat_count_q <= ing_sat_count;
+  assign sat_sum = {1'b0, sat_count_q} + {15'd0, ing_sat_inc};
+
+  a_sat_count_at_bind :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      ing_bind |-> ing_sat_count == {14'd0, ing_sat_inc})
+  else $error("mrm_ingress %m: saturation count %0d at the binding", ing_sat_count);
+
+  a_sat_count_follows_inc :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      !sat_quiet_q && !ing_bind |-> ing_sat_count == (sat_sum[16] ? 16'hFFFF : sat_sum[15:0]))
+  else $error("mrm_ingress %m: saturation count %0d after %0d and %0d more", ing_sat_count,
+              sat_count_q, ing_sat_inc);
+
   a_sat_quiet_after_end :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sat_quiet_q |-> ing_sat_inc == 2'd0)
   else $error("mrm_ingress %m: %0d saturated samples counted after the job end", ing_sat_inc);
