@@ -12,6 +12,7 @@ bind mrm_seq mrm_seq_checker seq_checker (
     .seq_end        (seq_end),
     .ing_bind       (ing_bind),
     .state_q        (state_q),
+    .state_armed    (state_q == ST_ARMED),
     .end_now        (end_now),
     .seq_key_req    (seq_key_req),
     .sts_key_ack    (sts_key_ack),

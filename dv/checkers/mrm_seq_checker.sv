@@ -12,6 +12,7 @@ module mrm_seq_checker (
     input logic         seq_end,
     input logic         ing_bind,
     input logic [  3:0] state_q,
+    input logic         state_armed,
     input logic         end_now,
     input logic         seq_key_req,
     input logic         sts_key_ack,
@@ -111,15 +112,13 @@ module mrm_seq_checker (
   // One binding decision. The ingress binds while seq_arm is high and
   // reports it a cycle later, so every ing_bind must find the job still in
   // ST_ARMED, and an armed job that ends unbound must already be disarmed.
-  localparam logic [3:0] StArmed = 4'd5;
-
   a_bind_taken :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ing_bind |-> state_q == StArmed)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ing_bind |-> state_armed)
   else $error("mrm_seq: ing_bind in state %0d, not taken", state_q);
 
   a_unbound_end_disarmed :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
-      end_now && state_q == StArmed && !ing_bind |-> !seq_arm)
+      end_now && state_armed && !ing_bind |-> !seq_arm)
   else $error("mrm_seq: unbound armed job ended with seq_arm high");
 
   // Span fields of the record: REASON bits 9:7 and the span beats only with
