@@ -396,6 +396,11 @@ module mrm_ingress_tb #(
       checks++;
     end
     if (end_after > 0) begin
+      // Every pair up to the cycle of the end request is out before seq_end, 8 cycles on
+      if (got.size() < end_after)
+        fail($sformatf("%s: %0d pairs before the end, expected %0d or more", kind, got.size(),
+                       end_after));
+      checks++;
       if (got.size() > want.size()) fail($sformatf("%s: more pairs than the span", kind));
       while (want.size() > got.size()) void'(want.pop_back());
       expect_gap = 0;
