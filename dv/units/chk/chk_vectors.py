@@ -383,7 +383,7 @@ def build_job(cfg, rng):
         # Hold events until the first checked pulse's samples have left the window
         delay = 641 if cfg["delay"] else 0
         cfg["hold_events"] = delay + (first_checked + base + 64) // 2 + 200
-    return dict(cfg=cfg, events=events, y_i=y_i, y_q=y_q, result=result,
+    return dict(cfg=cfg, events=events, y_i=y_i, y_q=y_q, result=result, sums=sums,
                 beats=metrics_beats(sums["acc"]), place_cycle=place_cycle,
                 done_cycle=done_cycle, last_sample=last_checked + base + 63,
                 first_lag=first)
@@ -469,6 +469,27 @@ def span_fields(rng, cfg, verify, chk_span=None):
         span["EXPL_%d" % k] = expl()
     span["EXPL_PRE"] = expl()
     cfg["span"] = span
+
+
+def check_span_off(cfg):
+    """Stop unless the descriptor keeps the span fields and ALIAS_DEPTH above 8 with
+    SPAN_EN clear, and would be refused with SPAN_EN set, so that the checker has
+    fields to ignore."""
+    desc = fd.unpack_desc(descriptor(cfg))
+    kept = {name: desc[name] for name in SPAN_FIELDS}
+    if kept != cfg["span"] or desc["ALIAS_DEPTH"] <= fd.ALIAS_DEPTH_MAX:
+        raise SystemExit("the descriptor does not keep the span fields")
+    if fd.validate_span(dict(desc, SPAN_EN=1)):
+        raise SystemExit("the span fields would pass validation with SPAN_EN set")
+
+
+def check_span_ignored(job):
+    """Stop unless the model gives the job the same result with every span field
+    cleared."""
+    cfg = dict(job["cfg"], span={name: 0 for name in SPAN_FIELDS})
+    bare = model_result(cfg, job["sums"], job["first_lag"], cfg["fp_no_path"])
+    if bare != job["result"]:
+        raise SystemExit("the span fields change the model result with SPAN_EN clear")
 
 
 def scenario(name, seed):
@@ -650,8 +671,7 @@ def scenario(name, seed):
                 span[field] = rng.randrange(1 << 16)
             span.update(SPAN_EN=0, ALIAS_DEPTH=depth)
             cfg["span"] = span
-            if not fd.validate_span(fd.unpack_desc(descriptor(cfg))):
-                raise SystemExit("the model rejects a descriptor with SPAN_EN clear")
+            check_span_off(cfg)
             jobs.append(cfg)
     elif name == "reset":
         for mode in ("samples", None, "eval", None):
@@ -782,7 +802,11 @@ def scenario(name, seed):
         raise SystemExit("unknown test " + name)
     for cfg in jobs:
         cfg["delay"] = delay
-    return [build_job(cfg, rng) for cfg in jobs]
+    built = [build_job(cfg, rng) for cfg in jobs]
+    if name == "span_off_depth":
+        for job in built:
+            check_span_ignored(job)
+    return built
 
 
 def main():
