@@ -5,8 +5,7 @@ import numpy as np
 from . import fields as fd
 from . import span_vectors, verify, verify_vectors
 from .jobs import Job
-from .vectors import (KIND_EXACT, MASK64, MET_BASE, RING_BASE, RING_SIZE, auto_fp_shift,
-                      default_desc, quiet_frame, scenario)
+from .vectors import MET_BASE, auto_fp_shift, default_desc, quiet_frame, scenario, write_end
 
 # Frame-start edge of an inline job, in cycles after its push
 FRAME_DELAY = 48
@@ -17,14 +16,9 @@ STATUS_BUSY = 0x3F
 # A zeroize takes effect within 16 cycles of its handshake and VERDICT is set
 # by the third cycle after the record's hand-over, so a zeroize taken 20 cycles
 # or more ahead of the VERDICT interrupt that the job would raise must end it.
-# The model reads the same bound into an abort.
+# The specification gives no such bound for an abort, and the tests hold an
+# abort to the same one.
 END_LEAD = 20
-
-# Ends of a job, as the register write and the status of the record
-ENDS = {
-    "abort": (fd.A_CTRL, 1, fd.ST_ABORTED),
-    "zeroize": (fd.A_KEY_CMD, 1 << 9, fd.ST_ZEROIZED),
-}
 
 # Span words of the alias engine case
 ALIAS_WORDS = {30: 0x76949327, 31: 0x02450349}
@@ -34,28 +28,13 @@ PRE = 6
 TAIL = 10
 
 
-def commit_key(sc, key, slot=0):
-    """Commit a known key, which clears the slot's high-water mark, so a job can
-    reuse SEED and replay a frame with the same polarities."""
-    for k in range(4):
-        sc.write(fd.A_KEY_STAGE0 + 4 * k, int.from_bytes(key[4 * k:4 * k + 4], "big"))
-    sc.write(fd.A_KEY_CMD, (1 << 8) | slot)
-    sc.poll(fd.A_KEY_STATUS, 1 << 16, 0)
-    sc.block.keys.commit(slot, key)
-
-
-def release_ring(sc):
-    """Move RING_RD up to RING_WR, so a long sweep never fills the record ring."""
-    sc.write(fd.A_RING_RD, (sc.records - sc.ring_start) % sc.ring_size)
-
-
 def end_job(sc, kind, ref, offset):
-    """Write the end command in a cycle set from the push or from the kept irq rise."""
-    addr, data, _ = ENDS[kind]
-    sc.write_at(ref, offset, addr, data)
+    """Write the end command of the job on slot 0 in a cycle set from the push or from
+    the kept irq rise, and return the status of its record."""
+    status = write_end(sc, kind, 0, lambda addr, data: sc.write_at(ref, offset, addr, data))
     if kind == "zeroize":
-        sc.block.keys.zeroize(0)
         sc.poll(fd.A_KEY_STATUS, 0x100FF, 0)
+    return status
 
 
 def ended_record(job, status, frame_ts):
@@ -125,23 +104,23 @@ def inline_reference(sc, text, desc, frame):
 def inline_ended(sc, kind, desc, frame, ref, offset, key):
     """Replay the reference job, end it in the given cycle and accept the record the
     end gives, or the full result when the end came too late."""
-    commit_key(sc, key)
+    sc.load_key(0, key)
     job, index = inline_start(sc, desc, frame)
-    end_job(sc, kind, ref, offset)
+    status = end_job(sc, kind, ref, offset)
     slot = sc.next_slot()
     sc.poll(fd.A_CNT_RECORDS, 0xFFFFFFFF, sc.records)
     full = sc.record_words(job, slot)
     full += sc.block_words(desc["MET_ADDR"], job.metrics, job.seq)
-    cut = sc.record_words(ended_record(job, ENDS[kind][2], 0), slot)
+    cut = sc.record_words(ended_record(job, status, 0), slot)
     sc.poll(fd.A_STATUS, STATUS_BUSY, 0)
     sc.expect_either(full, cut, index, END_LEAD)
-    release_ring(sc)
+    sc.release_ring()
 
 
 def inline_next(sc, desc, key, text):
     """A job on a fresh frame after the ended ones, bit-exact."""
     sc.note(text)
-    commit_key(sc, key)
+    sc.load_key(0, key)
     sc.run_job(desc, {"snr_db": 5.0, "path_lag": 100.0})
 
 
@@ -325,24 +304,17 @@ def verify_start(sc, desc, x_i, x_q):
     return job
 
 
-def record_words(slot, job):
-    return [(RING_BASE + 64 * slot + 8 * k, beat, MASK64, KIND_EXACT)
-            for k, beat in enumerate(fd.pack_record(job.record))]
-
-
 def verify_ended(sc, kind, desc, x_i, x_q, ref, offset, key):
-    commit_key(sc, key)
+    sc.load_key(0, key)
     job = verify_start(sc, desc, x_i, x_q)
-    end_job(sc, kind, ref, offset)
-    slot = sc.records % RING_SIZE
-    sc.records += 1
-    sc.wait_count(fd.A_CNT_RECORDS, sc.records)
-    full = record_words(slot, job)
+    status = end_job(sc, kind, ref, offset)
+    slot = sc.next_record()
+    full = sc.ring_words(job.record, slot)
     full += sc.block_words(job.desc["MET_ADDR"], job.metrics, job.seq)
-    cut = record_words(slot, ended_record(job, ENDS[kind][2], desc["EARLIEST"]))
+    cut = sc.ring_words(ended_record(job, status, desc["EARLIEST"]).record, slot)
     sc.poll(fd.A_STATUS, STATUS_BUSY, 0)
     sc.expect_either(full, cut, lead=END_LEAD)
-    release_ring(sc)
+    sc.release_ring()
 
 
 def verify_chk_done(sc, kind, sweep="done"):
@@ -370,7 +342,7 @@ def verify_chk_done(sc, kind, sweep="done"):
                          key)
 
         sc.note("%s: next job on another frame" % text)
-        commit_key(sc, key)
+        sc.load_key(0, key)
         sc.write(fd.A_IRQ_STATUS, 0x1F)
         sc.simple_job(dict(desc, TAG=desc["TAG"] + 0x1FF, SEED=desc["SEED"] + 0x100,
                            EARLIEST=desc["EARLIEST"] + 0x80000),

@@ -48,12 +48,7 @@ def use_taps(sc, taps):
 def reload_key(sc, slot=0):
     """Commit the slot's own key again, which clears its high-water mark, so a job can
     reuse SEED and replay a frame with the same polarities."""
-    key = sc.block.keys.keys[slot]
-    for k in range(4):
-        sc.write(fd.A_KEY_STAGE0 + 4 * k, int.from_bytes(key[4 * k:4 * k + 4], "big"))
-    sc.write(fd.A_KEY_CMD, (1 << 8) | slot)
-    sc.poll(fd.A_KEY_STATUS, 1 << 16, 0)
-    sc.block.keys.commit(slot, key)
+    sc.load_key(slot, sc.block.keys.keys[slot])
 
 
 def reason_text(record):

@@ -166,8 +166,12 @@ class Scenario:
         for slot in key_slots:
             self.load_key(slot)
 
-    def load_key(self, slot):
-        key = bytes(self.rng.integers(0, 256, 16, dtype=np.uint8))
+    def load_key(self, slot, key=None):
+        """Commit a key, drawn at random unless given. A commit clears the slot's
+        high-water mark, so a job can reuse SEED under a known key and replay a frame
+        with the same polarities."""
+        if key is None:
+            key = bytes(self.rng.integers(0, 256, 16, dtype=np.uint8))
         self.note("key slot %d" % slot)
         for k in range(4):
             self.write(fd.A_KEY_STAGE0 + 4 * k, int.from_bytes(key[4 * k:4 * k + 4], "big"))
@@ -363,6 +367,10 @@ class Scenario:
             job.record = {"SEQ": job.seq, "STATUS": fd.ST_INVALID, "TAG": job.desc["TAG"]}
             return False
         return self.block.start(job)
+
+    def release_ring(self):
+        """Move RING_RD up to RING_WR, so a long run never fills the record ring."""
+        self.write(fd.A_RING_RD, (self.records - self.ring_start) % self.ring_size)
 
     def next_slot(self):
         """Ring slot of the next record; counts the record for CNT_RECORDS."""
@@ -957,6 +965,26 @@ END_SLACK = 64
 # Jobs of the job-end tests, and offsets of the aborts at the binding
 SAT_JOBS = 48
 BIND_OFFSETS = range(-4, 9)
+
+
+def end_command(kind, slot=0):
+    """Register address and data that end the job on a slot (CTRL.ABORT, or
+    KEY_CMD.ZEROIZE of the slot), and the status of its record."""
+    if kind == "abort":
+        return fd.A_CTRL, 1, fd.ST_ABORTED
+    if kind == "zeroize":
+        return fd.A_KEY_CMD, 1 << 9 | slot, fd.ST_ZEROIZED
+    raise ValueError("no job end %s" % kind)
+
+
+def write_end(sc, kind, slot, timed_write):
+    """End the job with timed_write(addr, data) of its end command, clear the slot in
+    the model after a zeroize, and return the status of the ended job's record."""
+    addr, data, status = end_command(kind, slot)
+    timed_write(addr, data)
+    if kind == "zeroize":
+        sc.block.keys.zeroize(slot)
+    return status
 
 
 def clip_samples(rng, x_i, x_q, first, last, least=3, most=6):

@@ -162,16 +162,27 @@ class VerifyScenario(vectors.Scenario):
         for beat in self.beats[first:last + 1]:
             beat.flags |= verify.FLAG_NO_STALL
 
-    def expect_record(self, job, masks=None):
-        """Wait for the job's record and compare it, with its metrics block; returns the
-        record's address."""
+    def next_record(self):
+        """Wait for the next record to be written and return its ring slot."""
         slot = self.records % RING_SIZE
         self.records += 1
         self.wait_count(fd.A_CNT_RECORDS, self.records)
+        return slot
+
+    def ring_words(self, record, slot, masks=None):
+        """Expected words of a record in a ring slot, all exact, since FRAME_TS is
+        EARLIEST in this build; masks holds the mask of a beat by its index."""
         words = []
-        for k, beat in enumerate(fd.pack_record(job.record)):
+        for k, beat in enumerate(fd.pack_record(record)):
             mask = MASK64 if masks is None else masks.get(k, MASK64)
             words.append((RING_BASE + 64 * slot + 8 * k, beat, mask, vectors.KIND_EXACT))
+        return words
+
+    def expect_record(self, job, masks=None):
+        """Wait for the job's record and compare it, with its metrics block; returns the
+        record's address."""
+        slot = self.next_record()
+        words = self.ring_words(job.record, slot, masks)
         if job.record["STATUS"] == fd.ST_OK and job.desc["MET_EN"]:
             self.wait_write(job.desc["MET_ADDR"] + 8 * len(job.metrics))
             words += self.block_words(job.desc["MET_ADDR"], job.metrics, job.seq)

@@ -5,7 +5,7 @@ import numpy as np
 from dv.model import fields as fd
 from dv.model.vectors import (BIND_OFFSETS, MASK64, RING_BASE, SAT_JOBS, auto_fp_shift,
                               clip_samples, commit_tables, default_desc, end_offset, quiet_frame,
-                              sat_bounds, scenario, table_checks, table_set)
+                              sat_bounds, scenario, table_checks, table_set, write_end)
 
 SAT_FIELD = 0xFFFF << 48
 
@@ -42,13 +42,8 @@ def _abort_sat(sc):
         index = sc.start_frame(x_i, x_q, "R", 16)
 
         # End the job at its offset from the edge
-        if zeroize:
-            sc.timed_write("end", "$edge", offset, fd.A_KEY_CMD, (1 << 9) | slot)
-            sc.block.keys.zeroize(slot)
-            status = fd.ST_ZEROIZED
-        else:
-            sc.timed_write("end", "$edge", offset, fd.A_CTRL, 1)
-            status = fd.ST_ABORTED
+        status = write_end(sc, "zeroize" if zeroize else "abort", slot,
+                           lambda addr, data: sc.timed_write("end", "$edge", offset, addr, data))
         sc.check("$end", "ge", "$push", 150)
         sc.check("$end", "le", "$push", 1050)
 
@@ -73,7 +68,7 @@ def _abort_sat(sc):
             sc.load_key(slot)
         sc.run_job(dict(after, SLOT=slot, TAG=0x5200 + k, SEED=seed), {"snr_db": 5.0})
         seed += 0x10
-        sc.write(fd.A_RING_RD, sc.records % sc.ring_size)
+        sc.release_ring()
     sc.read(fd.A_CNT_FRAMES, 2 * SAT_JOBS)
 
 
@@ -114,7 +109,8 @@ def _abort_bind(sc):
         frame = quiet_frame(sc, job.desc, snr_db=5.0)
         sc.poll(fd.A_STATUS, fd.STATUS_ARMED, fd.STATUS_ARMED)
         index = sc.start_frame(frame.x_i[:400], frame.x_q[:400], "R", 16)
-        sc.timed_write("end", "$edge", offset, fd.A_CTRL, 1)
+        write_end(sc, "abort", 0,
+                  lambda addr, data: sc.timed_write("end", "$edge", offset, addr, data))
 
         # Take the decision from the record: FRAME_TS when bound, only SEQ, STATUS and TAG
         # when not

@@ -4,9 +4,8 @@ import numpy as np
 
 from dv.model import channel, verify
 from dv.model import fields as fd
-from dv.model.vectors import (BIND_OFFSETS, MASK64, RING_BASE, RING_SIZE, SAT_JOBS,
-                              clip_samples, commit_tables, end_offset, sat_bounds, table_checks,
-                              table_set)
+from dv.model.vectors import (BIND_OFFSETS, RING_BASE, SAT_JOBS, clip_samples, commit_tables,
+                              end_offset, sat_bounds, table_checks, table_set, write_end)
 from dv.model.verify_vectors import auto_fp_shift, scenario, verify_desc
 
 # Idle cycles ahead of the beat that holds EARLIEST, so that a write can be timed
@@ -74,13 +73,8 @@ def _abort_sat(sc):
         sc.wait_bind("bind")
 
         # End the job at its offset from the beat
-        if zeroize:
-            sc.timed_write("end", "$bind", offset, fd.A_KEY_CMD, (1 << 9) | slot)
-            sc.block.keys.zeroize(slot)
-            status = fd.ST_ZEROIZED
-        else:
-            sc.timed_write("end", "$bind", offset, fd.A_CTRL, 1)
-            status = fd.ST_ABORTED
+        status = write_end(sc, "zeroize" if zeroize else "abort", slot,
+                           lambda addr, data: sc.timed_write("end", "$bind", offset, addr, data))
         sc.check("$end", "ge", "$push", 150)
         sc.check("$end", "le", "$push", 1050)
 
@@ -100,7 +94,7 @@ def _abort_sat(sc):
                            EARLIEST=earliest + 0x8000))
         seed += 0x10
         earliest += 0x10000
-        sc.write(fd.A_RING_RD, sc.records % RING_SIZE)
+        sc.release_ring()
     sc.read(fd.A_CNT_FRAMES, 2 * SAT_JOBS)
 
 
@@ -151,21 +145,18 @@ def _abort_bind(sc):
         x_q[pre:] = np.clip(x_q[pre:], -127, 126)
         add_bound_capture(sc, job, x_i, x_q, pre, bind, lead=BIND_LEAD)
         sc.wait_bind("bind")
-        sc.timed_write("end", "$bind", offset, fd.A_CTRL, 1)
+        write_end(sc, "abort", 0,
+                  lambda addr, data: sc.timed_write("end", "$bind", offset, addr, data))
 
         # Take the decision from the record: FRAME_TS when bound, only SEQ, STATUS and TAG
         # when not
-        slot = sc.records % RING_SIZE
-        sc.records += 1
-        sc.wait_count(fd.A_CNT_RECORDS, sc.records)
-        addr = RING_BASE + 64 * slot
-        sc.keep_word("bound", addr + 8, 0, 48)
+        slot = sc.next_record()
+        sc.keep_word("bound", RING_BASE + 64 * slot + 8, 0, 48)
         bound = {"SEQ": job.seq, "STATUS": fd.ST_ABORTED, "TAG": job.desc["TAG"],
                  "FRAME_TS": earliest, "STROBES": 0, "SAT_CNT": 0}
         unbound = {"SEQ": job.seq, "STATUS": fd.ST_ABORTED, "TAG": job.desc["TAG"]}
         for record, when in ((bound, "$bound"), (unbound, "!$bound")):
-            sc.expect([(addr + 8 * index, beat, MASK64, 0)
-                       for index, beat in enumerate(fd.pack_record(record))], when=when)
+            sc.expect(sc.ring_words(record, slot), when=when)
 
         # Check that the counters and tables follow the same decision
         sc.keep("frames_after", fd.A_CNT_FRAMES)
