@@ -89,9 +89,10 @@ following reading:
 * An abort or a zeroize that meets the end of a job is decided by the cycle
   in which the record is handed to the DMA, which the ports show only as
   the VERDICT interrupt up to three cycles later. A zeroize takes effect
-  within 16 cycles of its handshake, and the model takes the same bound for
-  an abort. An end taken 20 or more cycles before the VERDICT interrupt
-  that the job raises without it must give the ABORTED or ZEROIZED record.
+  within 16 cycles of its handshake. The specification gives no bound for an
+  abort, and the tests hold an abort to the same one. An end taken 20 or more
+  cycles before the VERDICT interrupt that the job raises without it must
+  give the ABORTED or ZEROIZED record.
   A later end may give that record or the job's full result, and the tests
   accept whichever of the two memory matches whole.
 
