@@ -1522,7 +1522,8 @@ the test when the port takes beats in two cycles in a row.
      - As ``top_abort_bind``, with CTRL.ABORT taken from 4 cycles before to
        8 cycles after the cycle in which the beat that holds EARLIEST is
        offered, after 12 idle cycles
-     - As ``top_abort_bind``, with CNT_IGNORED at zero
+     - As ``top_abort_bind``, with CNT_IGNORED at zero, and that beat taken
+       in the cycle it is offered when the abort comes in that cycle or later
    * - ``top_verify_host_candidate``
      - A legitimate frame with the host's candidate, two frames of noise only
        (E_FLOOR above E, and E_NOISE above E) and an all-zero frame

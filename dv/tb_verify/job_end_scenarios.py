@@ -143,7 +143,11 @@ def _abort_bind(sc):
         x_i, x_q, bind = bind_capture(sc, job, pre, pre + 64)
         x_i[pre:] = np.clip(x_i[pre:], -127, 126)
         x_q[pre:] = np.clip(x_q[pre:], -127, 126)
-        add_bound_capture(sc, job, x_i, x_q, pre, bind, lead=BIND_LEAD)
+        # The armed port is ready for the beat after the idle cycles, so an abort taken
+        # from its offer on must find it taken as offered. An earlier abort may end the
+        # job first, and the port can then hold the rest of the capture back.
+        add_bound_capture(sc, job, x_i, x_q, pre, bind, lead=BIND_LEAD,
+                          no_stall=int(offset >= 0))
         sc.wait_bind("bind")
         write_end(sc, "abort", 0,
                   lambda addr, data: sc.timed_write("end", "$bind", offset, addr, data))
