@@ -89,9 +89,10 @@ following reading:
 * An abort or a zeroize that meets the end of a job is decided by the cycle
   in which the record is handed to the DMA, which the ports show only as
   the VERDICT interrupt up to three cycles later. A zeroize takes effect
-  within 16 cycles of its handshake, and the model takes the same bound for
-  an abort. An end taken 20 or more cycles before the VERDICT interrupt
-  that the job raises without it must give the ABORTED or ZEROIZED record.
+  within 16 cycles of its handshake. The specification gives no bound for an
+  abort, and the tests hold an abort to the same one. An end taken 20 or more
+  cycles before the VERDICT interrupt that the job raises without it must
+  give the ABORTED or ZEROIZED record.
   A later end may give that record or the job's full result, and the tests
   accept whichever of the two memory matches whole.
 
@@ -1521,7 +1522,8 @@ the test when the port takes beats in two cycles in a row.
      - As ``top_abort_bind``, with CTRL.ABORT taken from 4 cycles before to
        8 cycles after the cycle in which the beat that holds EARLIEST is
        offered, after 12 idle cycles
-     - As ``top_abort_bind``, with CNT_IGNORED at zero
+     - As ``top_abort_bind``, with CNT_IGNORED at zero, and that beat taken
+       in the cycle it is offered when the abort comes in that cycle or later
    * - ``top_verify_host_candidate``
      - A legitimate frame with the host's candidate, two frames of noise only
        (E_FLOOR above E, and E_NOISE above E) and an all-zero frame
