@@ -1503,6 +1503,21 @@ the test when the port takes beats in two cycles in a row.
    * - ``top_verify_queued``
      - Four jobs queued, four captures back to back
      - Records in order
+   * - ``top_verify_ring_tight``, ``top_verify_ring_tight_seed2``
+     - 73 short jobs on record rings of two and three slots that the host
+       holds full and frees one slot at a time by a RING_RD write. With
+       three slots the write lands from 10 cycles before to 5 after the
+       last record's address handshake and from 4 before to 8 after its
+       write response, with two slots from 0 to 10 cycles after the write
+       response, and with a job pushed into a full ring from 8 to 4 cycles
+       before and from 4 to 12 cycles after the push
+     - Records bit-exact in slot order and RING_WR after each. A monitor in
+       every verify test fails a record burst into a slot that RING_RD has
+       not released or out of slot order, and ``s_axis_tready`` high while
+       the next record has no slot. While the ring is held full for 600
+       cycles: ``s_axis_tready`` low, STATUS and QUEUE show the job waiting
+       and not armed, CNT_FRAMES unchanged, CNT_MISSED, CNT_IGNORED and
+       CNT_IN_JOB zero
    * - ``top_verify_abort``
      - Abort of an armed and a queued job, then of a bound job on a capture
        with saturated samples
