@@ -10,6 +10,7 @@ package mrm_tb_pkg;
   localparam bit [11:0] A_RING_BASE_LO = 12'h100;
   localparam bit [11:0] A_RING_BASE_HI = 12'h104;
   localparam bit [11:0] A_RING_SIZE = 12'h108;
+  localparam bit [11:0] A_RING_RD = 12'h110;
   localparam int DESC_WORDS = 32;
   localparam int RING_SIZE_RESET = 2;
   localparam bit [63:0] RECORD_KEY_MASK = 64'h0000_03FF_00FF_FFFF;
@@ -288,9 +289,28 @@ package mrm_tb_pkg;
     longint w_beats;
     int responses[4];
 
+    // Record ring as the host has set it up and released it, and the
+    // record bursts offered into it
+    longint unsigned ring_base;
+    int ring_size;
+    int ring_rd;
+    int ring_wr;
+    int ring_in_flight;
+    int ring_records;
+    bit ring_offer_open;
+    bit lite_aw_taken;
+    bit lite_w_taken;
+    bit [11:0] lite_addr;
+    bit [31:0] lite_data;
+    bit [3:0] lite_strobe;
+    bit lite_owed;
+    bit [11:0] owed_addr;
+    bit [31:0] owed_data;
+
     function new(virtual mrm_tb_if vif);
       this.vif = vif;
       w_beats  = 0;
+      ring_records = 0;
       foreach (responses[k]) responses[k] = 0;
       reset_state();
     endfunction
@@ -305,6 +325,93 @@ package mrm_tb_pkg;
       b_due_q.delete();
       beat_index  = 0;
       outstanding = 0;
+      ring_base = 0;
+      ring_size = RING_SIZE_RESET;
+      ring_rd = 0;
+      ring_wr = 0;
+      ring_in_flight = 0;
+      ring_offer_open = 0;
+      lite_aw_taken = 0;
+      lite_w_taken = 0;
+      lite_owed = 0;
+    endfunction
+
+    // Ring slot of a burst that starts a record, or -1
+    function int ring_slot(longint unsigned addr);
+      longint unsigned offset;
+      if (addr < ring_base) return -1;
+      offset = addr - ring_base;
+      if (offset >= 64 * longint'(ring_size) || offset % 64 != 0) return -1;
+      return int'(offset / 64);
+    endfunction
+
+    // Check a new record burst against the slots that the host has released.
+    // The DMA writes the slots in ring order, one past its write index for
+    // each record still owed a response, and never the slot before RING_RD.
+    function void check_record_offer();
+      int slot, expected;
+      slot = ring_slot(vif.m_axi_awaddr);
+      if (slot < 0) return;
+      ring_records++;
+      expected = (ring_wr + ring_in_flight) % ring_size;
+      if (vif.m_axi_awlen != 7)
+        Log::error($sformatf("record burst into slot %0d has awlen %0d", slot, vif.m_axi_awlen));
+      if (slot != expected)
+        Log::error($sformatf("record written into slot %0d, the next slot is %0d", slot, expected));
+      if ((slot + 1) % ring_size == ring_rd)
+        Log::error($sformatf(
+                   "record written into slot %0d of %0d while RING_RD is %0d, so the ring is full",
+                   slot,
+                   ring_size,
+                   ring_rd
+                   ));
+      ring_in_flight++;
+    endfunction
+
+    // Follow the host's ring writes. A RING_RD write frees its slot from the
+    // cycle after its handshake, and the other ring registers, which change
+    // only while the block is idle, take effect at their OKAY response.
+    function void watch_lite();
+      bit [15:0] index;
+      bit [11:0] word;
+      if (vif.s_axil_awvalid && vif.s_axil_awready) begin
+        lite_aw_taken = 1;
+        lite_addr = vif.s_axil_awaddr;
+      end
+      if (vif.s_axil_wvalid && vif.s_axil_wready) begin
+        lite_w_taken = 1;
+        lite_data = vif.s_axil_wdata;
+        lite_strobe = vif.s_axil_wstrb;
+      end
+      if (vif.s_axil_bvalid && vif.s_axil_bready && lite_owed) begin
+        lite_owed = 0;
+        word = {owed_addr[11:2], 2'b00};
+        if (vif.s_axil_bresp == 2'b00) begin
+          case (word)
+            A_RING_BASE_LO: ring_base[31:0] = {owed_data[31:6], 6'd0};
+            A_RING_BASE_HI: ring_base[63:32] = owed_data;
+            A_RING_SIZE: begin
+              ring_size = int'(owed_data[15:0]);
+              ring_rd   = 0;
+              ring_wr   = 0;
+            end
+            default: ;
+          endcase
+        end
+      end
+      if (lite_aw_taken && lite_w_taken) begin
+        lite_aw_taken = 0;
+        lite_w_taken = 0;
+        index = lite_data[15:0];
+        word = {lite_addr[11:2], 2'b00};
+        if (word == A_RING_RD) begin
+          if (lite_strobe == 4'hF && int'(index) < ring_size) ring_rd = int'(index);
+        end else begin
+          lite_owed = 1;
+          owed_addr = lite_addr;
+          owed_data = lite_data;
+        end
+      end
     endfunction
 
     function bit in_error_range(longint unsigned addr);
@@ -325,7 +432,9 @@ package mrm_tb_pkg;
         return;
       end
 
-      // Write address
+      // Write address, checked at its first cycle against the released slots
+      if (vif.m_axi_awvalid && !ring_offer_open) check_record_offer();
+      ring_offer_open = vif.m_axi_awvalid && !vif.m_axi_awready;
       if (vif.m_axi_awvalid && vif.m_axi_awready) begin
         addr = vif.m_axi_awaddr;
         if (vif.m_axi_awid != 0) Log::error("awid not 0");
@@ -369,8 +478,12 @@ package mrm_tb_pkg;
         end
       end
 
-      // Write response
+      // Write response, which moves the write index past a record
       if (vif.m_axi_bvalid && vif.m_axi_bready) begin
+        if (ring_slot(b_addr_q[0]) >= 0) begin
+          ring_wr = (ring_wr + 1) % ring_size;
+          ring_in_flight--;
+        end
         for (int k = 0; k <= b_len_q[0]; k++) done[b_addr_q[0]+8*k] = 1;
         responses[b_resp_q[0]]++;
         void'(b_addr_q.pop_front());
@@ -379,6 +492,7 @@ package mrm_tb_pkg;
         void'(b_due_q.pop_front());
         outstanding--;
       end
+      watch_lite();
     endtask
 
     // Fail a burst whose address was taken but whose data never came
@@ -392,6 +506,7 @@ package mrm_tb_pkg;
                    ));
       $display("%0d write beats, responses OKAY %0d, EXOKAY %0d, SLVERR %0d, DECERR %0d", w_beats,
                responses[0], responses[1], responses[2], responses[3]);
+      $display("%0d record bursts checked against the released ring slots", ring_records);
     endfunction
 
     task drive();
