@@ -18,6 +18,7 @@ from dv.model import span_vectors  # noqa: E402,F401
 from dv.model import vectors  # noqa: E402
 from dv.tb import cover_scenarios  # noqa: E402,F401
 from dv.tb import job_end_scenarios  # noqa: E402,F401
+from dv.tb import ring_scenarios  # noqa: E402,F401
 
 BUILD = os.path.join(ROOT, "build", "model")
 SIM_NAME = "model_top"
