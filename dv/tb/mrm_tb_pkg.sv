@@ -307,6 +307,10 @@ package mrm_tb_pkg;
     bit [11:0] owed_addr;
     bit [31:0] owed_data;
 
+    // Cycle of the last address handshake and write response at each address
+    longint last_aw[longint unsigned];
+    longint last_b[longint unsigned];
+
     function new(virtual mrm_tb_if vif);
       this.vif = vif;
       w_beats  = 0;
@@ -334,6 +338,14 @@ package mrm_tb_pkg;
       lite_aw_taken = 0;
       lite_w_taken = 0;
       lite_owed = 0;
+      last_aw.delete();
+      last_b.delete();
+    endfunction
+
+    // The next record has no slot: (RING_WR + 1) mod RING_SIZE would equal
+    // RING_RD once the records offered so far are written
+    function bit ring_full_for_next();
+      return ((ring_wr + ring_in_flight) % ring_size + 1) % ring_size == ring_rd;
     endfunction
 
     // Ring slot of a burst that starts a record, or -1
@@ -437,6 +449,7 @@ package mrm_tb_pkg;
       ring_offer_open = vif.m_axi_awvalid && !vif.m_axi_awready;
       if (vif.m_axi_awvalid && vif.m_axi_awready) begin
         addr = vif.m_axi_awaddr;
+        last_aw[addr] = vif.cycle;
         if (vif.m_axi_awid != 0) Log::error("awid not 0");
         if (vif.m_axi_awsize != 3) Log::error("awsize not 3");
         if (vif.m_axi_awburst != 2'b01) Log::error("awburst not INCR");
@@ -484,7 +497,10 @@ package mrm_tb_pkg;
           ring_wr = (ring_wr + 1) % ring_size;
           ring_in_flight--;
         end
-        for (int k = 0; k <= b_len_q[0]; k++) done[b_addr_q[0]+8*k] = 1;
+        for (int k = 0; k <= b_len_q[0]; k++) begin
+          done[b_addr_q[0]+8*k]   = 1;
+          last_b[b_addr_q[0]+8*k] = vif.cycle;
+        end
         responses[b_resp_q[0]]++;
         void'(b_addr_q.pop_front());
         void'(b_len_q.pop_front());

@@ -6,7 +6,6 @@ package mrm_tbv_pkg;
   localparam int FLAG_NO_STALL = 1;
   localparam int FLAG_SPAN_END = 2;
   localparam int FLAG_BIND = 4;
-  localparam bit [11:0] RING_RD_ADDR = 12'h110;
 
   // AXI4-Stream source replaying beat files, one beat a line:
   // idle cycles before the beat, TUSER, TLAST, flags, TDATA
@@ -160,208 +159,68 @@ package mrm_tbv_pkg;
     endfunction
   endclass
 
-  // Record ring checks at the ports: every record burst goes to the slot that
-  // RING_WR names and only into a slot that RING_RD has released, and
-  // s_axis_tready stays low while the ring holds no slot for the next record.
-  // The ring registers follow the host's writes from their handshake, which is
-  // the earliest cycle the block can act on them, and a write answered with an
-  // error is undone.
-  class RecordRingMonitor;
+  // Stream port while the record ring is full. s_axis_tready must stay low
+  // while the next record has no slot and no capture is open, and the cycles
+  // from a release to the next ready are printed.
+  class RingStallCheck;
     virtual mrm_tb_if vif;
     virtual mrm_tbv_stream_if sif;
-
-    // Ring registers as the host wrote them, and the slot of the last record
-    longint unsigned base;
-    int size;
-    int rd;
-    int last_slot;
-
-    // Register write in progress, and the ring registers before it
-    bit lite_aw;
-    bit lite_w;
-    bit [11:0] lite_addr;
-    bit [31:0] lite_data;
-    bit [3:0] lite_strobe;
-    bit lite_ring;
-    longint unsigned saved_base;
-    int saved_size;
-    int saved_rd;
-    int saved_slot;
-
-    // Capture open at the stream port, from the beats it accepted
+    MemSlave memory;
     bit capture_open;
-
-    // Bursts owed a response, and the last address and response cycles
-    longint unsigned burst_addr_q[$];
-    int burst_len_q[$];
-    longint last_aw[longint unsigned];
-    longint last_b[longint unsigned];
-
-    // Counts for the summary, and the cycle of the last write that gave the
-    // next record a slot, until s_axis_tready next rises
-    longint records;
-    longint blocked_cycles;
+    bit was_full;
     longint freed_cycle;
+    longint blocked_cycles;
 
-    function new(virtual mrm_tb_if vif, virtual mrm_tbv_stream_if sif);
+    function new(virtual mrm_tb_if vif, virtual mrm_tbv_stream_if sif, MemSlave memory);
       this.vif = vif;
       this.sif = sif;
-      records = 0;
+      this.memory = memory;
       blocked_cycles = 0;
       reset_state();
     endfunction
 
     function void reset_state();
-      base = 0;
-      size = RING_SIZE_RESET;
-      rd = 0;
-      last_slot = -1;
-      lite_aw = 0;
-      lite_w = 0;
-      lite_ring = 0;
       capture_open = 0;
+      was_full = 0;
       freed_cycle = -1;
-      burst_addr_q.delete();
-      burst_len_q.delete();
-      last_aw.delete();
-      last_b.delete();
     endfunction
 
-    function int next_slot();
-      return (last_slot + 1) % size;
-    endfunction
-
-    // The record of the next job has no slot: (RING_WR + 1) mod RING_SIZE
-    // equals RING_RD once that record would be written
-    function bit blocked();
-      return (next_slot() + 1) % size == rd;
-    endfunction
-
-    function bit in_ring(longint unsigned addr);
-      return addr >= base && addr - base < 64 * longint'(size);
-    endfunction
-
-    // Apply a register write that both handshakes have taken
-    function void host_write();
-      bit [11:0] word;
-      word = {lite_addr[11:2], 2'b00};
-      lite_ring = 0;
-      if (lite_strobe != 4'hF) return;
-      if (word != A_RING_BASE_LO && word != A_RING_BASE_HI && word != A_RING_SIZE &&
-          word != RING_RD_ADDR)
-        return;
-      lite_ring  = 1;
-      saved_base = base;
-      saved_size = size;
-      saved_rd   = rd;
-      saved_slot = last_slot;
-      if (word == A_RING_BASE_LO) begin
-        base[31:0] = {lite_data[31:6], 6'd0};
-      end else if (word == A_RING_BASE_HI) begin
-        base[63:32] = lite_data;
-      end else if (word == A_RING_SIZE) begin
-        // Keep the modulus valid until the error response undoes the write
-        size = int'(lite_data[15:0]);
-        if (size < 2) size = 2;
-        rd = 0;
-        last_slot = -1;
-      end else begin
-        rd = int'(lite_data[15:0]);
-      end
-    endfunction
-
-    // Check and follow one cycle, before the rising edge updates the design
+    // Check one cycle against the ring state before this edge, so call it
+    // ahead of the memory's sample
     function void sample ();
-      longint unsigned addr;
-      int slot;
+      bit full;
       if (!vif.run) begin
         reset_state();
         return;
       end
+      full = memory.ring_full_for_next();
 
-      // Stream port while the ring is full
-      if (blocked() && !capture_open) begin
+      // Ready while the ring is full
+      if (full && !capture_open) begin
         blocked_cycles++;
         if (sif.s_axis_tready)
           Log::error($sformatf(
-                     "[%0d] s_axis_tready high while the ring has no slot for the next record (slot %0d, RING_RD %0d, RING_SIZE %0d)",
+                     "[%0d] s_axis_tready high while the ring has no slot for the next record (RING_WR %0d, RING_RD %0d, RING_SIZE %0d)",
                      vif.cycle,
-                     next_slot(),
-                     rd,
-                     size
+                     memory.ring_wr,
+                     memory.ring_rd,
+                     memory.ring_size
                      ));
       end
+
+      // Report the delay from the release to the next ready
+      if (was_full && !full) freed_cycle = vif.cycle;
+      was_full = full;
       if (sif.s_axis_tready && freed_cycle >= 0) begin
-        $display("[%0d] s_axis_tready high %0d cycles after the write that freed the slot",
+        $display("[%0d] s_axis_tready high %0d cycles after the ring slot was freed",
                  vif.cycle, vif.cycle - freed_cycle);
         freed_cycle = -1;
       end
+
+      // Track the open capture from the accepted beats
       if (sif.s_axis_tvalid && sif.s_axis_tready) begin
         if (sif.s_axis_tuser) capture_open = 1;
         else if (sif.s_axis_tlast) capture_open = 0;
-      end
-
-      // Record bursts
-      if (vif.m_axi_awvalid && vif.m_axi_awready) begin
-        addr = vif.m_axi_awaddr;
-        last_aw[addr] = vif.cycle;
-        burst_addr_q.push_back(addr);
-        burst_len_q.push_back(int'(vif.m_axi_awlen));
-        if (in_ring(addr)) begin
-          slot = int'((addr - base) / 64);
-          if ((slot + 1) % size == rd)
-            Log::error($sformatf(
-                       "[%0d] record burst at %h into slot %0d, which RING_RD %0d has not released",
-                       vif.cycle,
-                       addr,
-                       slot,
-                       rd
-                       ));
-          if ((addr - base) % 64 == 0) begin
-            if (slot != next_slot())
-              Log::error($sformatf(
-                         "[%0d] record written to slot %0d, expected slot %0d",
-                         vif.cycle,
-                         slot,
-                         next_slot()
-                         ));
-            last_slot = slot;
-            records++;
-          end
-        end
-      end
-      if (vif.m_axi_bvalid && vif.m_axi_bready && burst_addr_q.size() != 0) begin
-        for (int k = 0; k <= burst_len_q[0]; k++) last_b[burst_addr_q[0]+8*k] = vif.cycle;
-        void'(burst_addr_q.pop_front());
-        void'(burst_len_q.pop_front());
-      end
-
-      // Register writes, undone when answered with an error
-      if (vif.s_axil_bvalid && vif.s_axil_bready) begin
-        if (lite_ring && vif.s_axil_bresp != 2'b00) begin
-          base = saved_base;
-          size = saved_size;
-          rd = saved_rd;
-          last_slot = saved_slot;
-        end
-        lite_ring = 0;
-      end
-      if (vif.s_axil_awvalid && vif.s_axil_awready) begin
-        lite_aw   = 1;
-        lite_addr = vif.s_axil_awaddr;
-      end
-      if (vif.s_axil_wvalid && vif.s_axil_wready) begin
-        lite_w = 1;
-        lite_data = vif.s_axil_wdata;
-        lite_strobe = vif.s_axil_wstrb;
-      end
-      if (lite_aw && lite_w) begin
-        bit was_blocked;
-        was_blocked = blocked();
-        host_write();
-        if (was_blocked && !blocked()) freed_cycle = vif.cycle;
-        lite_aw = 0;
-        lite_w  = 0;
       end
     endfunction
   endclass

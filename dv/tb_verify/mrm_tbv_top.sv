@@ -61,7 +61,7 @@ module mrm_tbv_top;
 
   AdcDriver unused_adc;
   StreamDriver stream;
-  RecordRingMonitor ring_monitor;
+  RingStallCheck ring_check;
   int latency_armed = 0;
   int latency_limit;
   longint latency_worst = -1;
@@ -75,9 +75,9 @@ module mrm_tbv_top;
   // Per-cycle agents and checks
   always @(posedge clk) begin
     total_cycles <= total_cycles + 1;
+    if (ring_check != null) ring_check.sample();
     if (memory != null) memory.sample();
     if (stream != null) stream.sample();
-    if (ring_monitor != null) ring_monitor.sample();
     if (!tb.run && tb.rst_n === 1'b0 && !reset_seen) reset_seen = 1'b1;
     else if (!tb.run && tb.rst_n !== 1'bx) begin
       if (tb.s_axil_awready || tb.s_axil_wready || tb.s_axil_arready || tb.s_axil_bvalid ||
@@ -217,9 +217,9 @@ module mrm_tbv_top;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 4000000;
     unused_adc = new(tb, dir);
     stream = new(tb, st, dir);
-    ring_monitor = new(tb, st);
     host = new(tb);
     memory = new(tb);
+    ring_check = new(tb, st, memory);
     board = new(memory, unused_adc, dir);
     host.idle();
 
@@ -342,10 +342,10 @@ module mrm_tbv_top;
           end else if (kind == "aw" || kind == "b") begin
             n = $sscanf(line, "F %s %s %h", name, kind, addr);
             need_fields(n, 3, lines, line);
-            if (kind == "aw" && ring_monitor.last_aw.exists(addr))
-              values[name] = ring_monitor.last_aw[addr];
-            else if (kind == "b" && ring_monitor.last_b.exists(addr))
-              values[name] = ring_monitor.last_b[addr];
+            if (kind == "aw" && memory.last_aw.exists(addr))
+              values[name] = memory.last_aw[addr];
+            else if (kind == "b" && memory.last_b.exists(addr))
+              values[name] = memory.last_b[addr];
             else begin
               Log::error($sformatf("line %0d: no %s handshake at %h", lines, kind, addr));
               values[name] = 0;
@@ -378,12 +378,8 @@ module mrm_tbv_top;
     if (latency_armed != 0) Log::error("a verdict latency measurement never completed");
     if (latency_worst >= 0)
       $display("worst verdict latency %0d cycles over %0d jobs", latency_worst, latency_count);
-    if (ring_monitor.blocked_cycles > 0)
-      $display(
-          "%0d records, %0d cycles with the ring full for the next record",
-          ring_monitor.records,
-          ring_monitor.blocked_cycles
-      );
+    if (ring_check.blocked_cycles > 0)
+      $display("%0d cycles with the ring full for the next record", ring_check.blocked_cycles);
     if (stream.span_beats > 0)
       $display("%0d span beats at full rate, %0d stalled", stream.span_beats, stream.stalls);
     if (value_checks > 0)
