@@ -141,9 +141,11 @@ module mrm_sched_checker #(
 
   assign ending = arm_past_q && !seq_arm && !seq_end;
 
+  // A keystream block may still be taken in the seq_end cycle, because both
+  // sides drop it there (a_end_clear)
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
-      !seq_arm && !ending |-> !wr_en && !sts_blk_ready)
+      !seq_arm && !ending |-> !wr_en && (!sts_blk_ready || seq_end))
   else $error("mrm_sched %m: activity without an armed job");
 
   // No polarity stays in the pipeline after a job end or reset

@@ -336,8 +336,10 @@ module mrm_sched (
     end
   end
 
-  // Take a keystream block when the previous one is spent
-  assign sts_blk_ready = (state_q == ST_RUN) && !blk_full_q && !seq_end;
+  // Take a keystream block when the previous one is spent. A block taken
+  // in the seq_end cycle is cleared here and in the keystream buffer, so the
+  // ready leaves seq_end out and has no path from an input port.
+  assign sts_blk_ready = (state_q == ST_RUN) && !blk_full_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
