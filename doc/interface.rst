@@ -1369,6 +1369,8 @@ writes slot RING_WR and advances RING_WR (modulo RING_SIZE) after the
 record's write response, whether the response was OKAY or an error. The
 ring is full when (RING_WR + 1) mod RING_SIZE equals RING_RD; a record
 then waits, and no job is admitted until a slot is free for its record.
+A record that has been formed but not yet written holds its slot, so the
+next job is admitted only when the ring has a slot for both records.
 
 CIR snapshot and metrics block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

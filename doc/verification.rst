@@ -546,6 +546,21 @@ run like any other test.
        DMA_ERR on metrics data and on a record, MISSED with a two-slot ring
      - Records, IRQ_STATUS and ``irq`` after each, with every source
        enabled
+   * - ``top_ring_tight_2``, ``top_ring_tight_3``
+     - About 195 short jobs each on a record ring of two or three slots.
+       The next job is pushed at every cycle from 28 cycles before to 4
+       after the REC_WRITTEN interrupt of the record that fills the ring,
+       the host's release is placed at every cycle from 40 cycles before
+       to 8 after the BLOCK_DONE interrupt of a job with a metrics block,
+       and a push and a release follow each other 3 to 14 cycles apart in
+       both orders
+     - Records bit-exact in slot order and RING_WR after each. The memory
+       model of both testbenches fails a record burst into a slot that
+       RING_RD has not released or out of slot order. While the ring is
+       held full: STATUS and QUEUE show the job waiting and not armed, an
+       edge counts in CNT_MISSED and raises IRQ MISSED (in CNT_IGNORED
+       with no job queued), and all four edge counters match the edges
+       sent
    * - ``top_latency_sweep``
      - 60 back-to-back jobs with AXI backpressure over spacing, W, one or
        four segments, PLACE, blocks on and off, and the checker base at
@@ -1511,10 +1526,10 @@ the test when the port takes beats in two cycles in a row.
        write response, with two slots from 0 to 10 cycles after the write
        response, and with a job pushed into a full ring from 8 to 4 cycles
        before and from 4 to 12 cycles after the push
-     - Records bit-exact in slot order and RING_WR after each. A monitor in
-       every verify test fails a record burst into a slot that RING_RD has
-       not released or out of slot order, and ``s_axis_tready`` high while
-       the next record has no slot. While the ring is held full for 600
+     - Records bit-exact in slot order and RING_WR after each, the memory
+       model's ring checks as in ``top_ring_tight_2``, and in every verify
+       test ``s_axis_tready`` low while the next record has no slot and no
+       capture is open. While the ring is held full for 600
        cycles: ``s_axis_tready`` low, STATUS and QUEUE show the job waiting
        and not armed, CNT_FRAMES unchanged, CNT_MISSED, CNT_IGNORED and
        CNT_IN_JOB zero
