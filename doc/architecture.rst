@@ -533,7 +533,9 @@ with sample-timed readers (smallest lead 246 samples at spacing 4,
 W = 512 and base 448 over 16,384 pulses at -40 ppm).
 
 No polarity outlives its job in the scheduler. ``seq_end`` clears the held
-keystream block, the NEG bit of the issue stage and the packed event of the
+keystream block (also one taken in the ``seq_end`` cycle, which both sides
+drop, because ``sts_blk_ready`` leaves ``seq_end`` out to keep inputs off
+the output's logic), the NEG bit of the issue stage and the packed event of the
 write stage, and the read queues (``mrm_fifo`` with ``CLEAR_DATA``) zero
 their entries on the flush. The buffer RAM is too large to clear at once,
 so a scrub pointer then writes zero to one entry a cycle through the
@@ -2410,8 +2412,15 @@ the minimum -20 ps. A path that crosses a boundary gets the margin in both
 units. The margin is not a clock uncertainty, because that would also
 apply to every path inside the unit, whose skew the propagated clock
 already gives. Hold is repaired before detailed routing with a margin of
-40 ps (``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``). ``make synth``
-times the ports with the same SDC on ideal clocks.
+40 ps (``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``), and of 10 ps for
+``mrm_seq`` and ``mrm_dma`` (``PNR_HOLD_MARGIN_<unit>`` in the Makefile),
+whose many input bits that go straight into flops would otherwise take
+more hold buffers than the resizer allows. ``make synth`` times the ports
+with the same SDC on ideal clocks. Because both sides of a boundary take
+half the cycle, no unit output may depend on an input through logic
+alone. ``mrm_chk``, which has not been laid out, breaks this rule with
+``chk_done`` and ``chk_overrun``, which it gates with ``seq_end`` so that
+nothing of an ended job leaves it in the end cycle.
 
 .. list-table:: Unit layouts (``make pnr-units``, ``make pnr-table``) of the latest run of each unit
    :header-rows: 1
@@ -2448,40 +2457,46 @@ times the ports with the same SDC on ideal clocks.
      - Pass, peak memory 4.8 GB, power 2.14 and 3.39 mW, 1 h 27 min on
        3 cores. 644 hold buffers in clock tree synthesis. The worst setup
        path runs from the port ``seq_queue_count[2]`` into ``reg_desc``
-   * - ``mrm_sched`` (RTL of 3cec069, earlier SDC)
-     - 13,569
-     - 2,237, 37.4%
-     - +188.5, +84.0
-     - +297.4, +38.2
+   * - ``mrm_sched`` (RTL of 3bde3c5)
+     - 16,465
+     - 2,539, 39.1%
+     - -7.0, +81.4
+     - +494.9, +32.2
      - 0
-     - Pass on the earlier SDC, peak memory 6.3 GB, power 8.59 and
-       10.40 mW. Not yet laid out on the present SDC
-   * - ``mrm_dma`` (RTL of 30307dd)
-     - 13,542 after placement
-     - 1,726, 38.1%
-     - -433.4 setup in clock tree synthesis
-     - Not routed
-     - Not routed
-     - Stopped in clock tree synthesis at the resizer's buffer limit
-       (2,758 hold buffers). The failing setup path runs from the port
-       ``reg_ring_rd[11]`` through logic alone to the port
-       ``dma_ring_free``. On the earlier SDC (RTL of 3cec069) it routed
-       clean with +78.2, +81.2 and +256.7, +37.5
-   * - ``mrm_stsgen`` (RTL of 82f08d4, earlier SDC)
-     - 31,445
-     - 3,872, 36.9%
-     - +212.2, +85.6
-     - +712.9, +37.8
+     - Fails setup at WC, peak memory 5.1 GB, power 8.82 and 10.70 mW,
+       on 2 cores. The failing path runs from the port ``seq_desc[2]``
+       through about 900 ps of the pulse position logic into
+       ``acc_low_q[24]``. The run before it (RTL of 9e88417) failed by
+       261.6 ps at WC and 194.3 ps at BC on ``seq_end`` through logic
+       alone to the port ``sts_blk_ready``, which no longer depends on
+       ``seq_end``
+   * - ``mrm_dma`` (RTL of cbd3ddb)
+     - 15,973
+     - 1,963, 42.6%
+     - +236.3, +34.4
+     - +612.9, +7.9
      - 0
-     - Pass on the earlier SDC, peak memory 10.2 GB, power 3.56 and
-       5.64 mW. Not yet laid out on the present SDC
+     - Pass with a hold margin of 10 ps, peak memory 4.5 GB, power 5.64
+       and 9.05 mW, 1 h 41 min on 1 core. 1,903 hold buffers in clock
+       tree synthesis. With the 40 ps margin the run stopped there at the
+       resizer's buffer limit (2,815 buffers). The worst setup path runs
+       from the port ``reg_ring_base[29]`` into ``slot_mid_q``
+   * - ``mrm_stsgen`` (RTL of 9e88417)
+     - 32,031
+     - 3,916, 37.3%
+     - +33.2, +85.2
+     - +475.5, +32.0
+     - 0
+     - Pass, peak memory 10.1 GB, power 3.59 and 5.69 mW, 2 h on 3 cores.
+       917 hold buffers in clock tree synthesis. The worst setup path runs
+       from the port ``seq_desc[5]`` into slice 1 of the AES counter
    * - ``mrm_seq`` (RTL of 30307dd)
      - 43,406
      - 5,257, 42.6%
      - +173.0, +43.0
      - +544.4, +5.6
      - 0
-     - Pass with ``HOLD_SLACK_MARGIN=10``, peak memory 11.4 GB, power
+     - Pass with a hold margin of 10 ps, peak memory 11.4 GB, power
        15.10 and 24.20 mW, on 2 cores. 3,704 hold buffers in clock tree
        synthesis. With the 40 ps margin the run stopped there at the
        resizer's buffer limit (7,934 buffers), because about 5,000 input
@@ -2517,18 +2532,12 @@ times the ports with the same SDC on ideal clocks.
      - Laid out with three hard blocks instead (section "Hierarchical
        layout")
 
-The ``mrm_ingress``, ``mrm_derot``, ``mrm_regs``, ``mrm_seq`` and
-``mrm_dma`` runs are on the present SDC, made on 2 or 3 cores beside other
+Every routed row is on the present SDC, made on 1 to 3 cores beside other
 layouts on a machine shared with other builds at a load of 10 to 45. The
-RTL of the ``mrm_derot`` and ``mrm_regs`` runs (94bc699) and of the
-``mrm_ingress`` run (79396f8) is that of the present tree for those
-units. The run of ``mrm_stsgen``
-on the present SDC was killed in detailed routing at 12.2 GB, with 7,740
-violations after the first pass, while the machine had about 1.5 GB free.
-The other rows are on the earlier SDC, made on 4 cores. That SDC gave every
-unit port a maximum delay of 40% of the period and minimum delays of 5%
-(inputs) and 2% (outputs), with no margin for the skew between trees, so
-those results do not show that the units meet the present SDC. The cell
+RTL of each run is that of the present tree for its unit. An earlier SDC
+gave every unit port a maximum delay of 40% of the period and minimum
+delays of 5% (inputs) and 2% (outputs), with no margin for the skew
+between trees, and the hierarchical layouts below were made on it. The cell
 counts of routed units include tap cells, clock buffers and the buffers
 that timing repair added. Power is the flow's estimate at its default
 switching activity, not from a simulation. The expected memory of a unit

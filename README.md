@@ -222,8 +222,8 @@ requirement's targets are given beside them.
 | DMA alone, one 52-bit CIR lane at its port | 11,779 cells, 1,690 um2 and 1,105 port bits (25,948 cells and 7,703 port bits with the whole row), worst setup slack +152.7 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_dma` |
 | Checker alone at full size with the span check, sample window in 16 macros, descriptor registered at the input | 453,604 cells, 76,200 um2, worst setup slack +540.3 ps before placement; of these the alias engine 150,318 cells (21,703 um2, +744.1 ps alone), the span unit 85,233 and the polarity sums 25,644 (159,488 cells and 31,476 um2 before the span check) | 2.003 ns at the slow corner | `make synth DESIGN=mrm_chk`, `make synth DESIGN=mrm_chk_alias` |
 | Full-size synthesis, verify, at commit 350082a | 318,928 cells, 52,669 um2 with 23 RAM macros, worst setup slack +315.8 ps before placement (data pins only), 1 h 39 min and 1.3 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f NUM_CORES=2` |
-| Layouts in the stock flow, WC and BC corners, each unit alone or with hard blocks | On the present SDC: `mrm_ingress`, `mrm_derot`, `mrm_regs` and `mrm_seq` routed clean, `mrm_dma` fails setup on a feed-through port and stopped in clock tree synthesis, `mrm_stsgen` killed in detailed routing at 12.2 GB. On the earlier SDC: `mrm_sched`, `mrm_dma` and `mrm_stsgen` routed clean, every block routed clean (`mrm_mf_lane`, and `mrm_corr_lanes`, `mrm_corr_window` and `mrm_corr_issue` at the `corr_sweep` size), `mrm_corr` at that size with the three blocks as macros stopped for memory at 11.8 GB in detailed routing, and `mrm_mf` with its four lane blocks as macros stopped in detailed routing for lack of time. `mrm_fp`, `mrm_chk` and the full-size correlator not run (layout table below) | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-hier`, `make pnr-table` |
-| Routed netlist against its unit testbench, from random initial state in Verilator, and reset from X in Icarus | `mrm_derot` (present SDC): 27 frames, 1,472,280 samples, 0 errors, every output known after reset; `mrm_regs` (present SDC): 4,744 checks, 0 errors, every output known after reset; `mrm_ingress` (earlier SDC): 78 jobs, 142,028 samples compared, 0 errors, every control output known after reset | pass | `make gls UNIT=mrm_derot`, `make gls UNIT=mrm_ingress`, `make gls UNIT=mrm_regs` |
+| Layouts in the stock flow, WC and BC corners, each unit alone or with hard blocks | On the present SDC: `mrm_ingress`, `mrm_derot`, `mrm_regs`, `mrm_dma`, `mrm_seq` and `mrm_stsgen` routed clean, `mrm_sched` routed with no DRC error but fails setup at WC by 7.0 ps. On the earlier SDC: every block routed clean (`mrm_mf_lane`, and `mrm_corr_lanes`, `mrm_corr_window` and `mrm_corr_issue` at the `corr_sweep` size), `mrm_corr` at that size with the three blocks as macros stopped for memory at 11.8 GB in detailed routing, and `mrm_mf` with its four lane blocks as macros stopped in detailed routing for lack of time. `mrm_fp`, `mrm_chk` and the full-size correlator not run (layout table below) | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-hier`, `make pnr-table` |
+| Routed netlist against its unit testbench, from random initial state in Verilator, and reset from X in Icarus | `mrm_derot` (present SDC): 27 frames, 1,472,280 samples, 0 errors, every output known after reset; `mrm_regs` (present SDC): 4,744 checks, 0 errors, every output known after reset; `mrm_ingress` (present SDC): 82 jobs, 145,504 samples compared, 316 checks, 0 errors, every control output known after reset | pass | `make gls UNIT=mrm_derot`, `make gls UNIT=mrm_ingress`, `make gls UNIT=mrm_regs` |
 
 The rate, timestamp and first-path figures, the host policy that produced
 them, what each check adds and where the targets are missed are in the
@@ -280,10 +280,10 @@ trees, and do not show that the design meets the present SDC.
 | `mrm_ingress` | 79396f8 | 4,616 | +173.5, +76.5 | +596.3, +35.5 | 0 | 2.0 GB | Pass |
 | `mrm_derot` | 94bc699 | 8,550 | +19.8, +87.2 | +510.8, +36.4 | 0 | 3.4 GB | Pass |
 | `mrm_regs` | 94bc699 | 13,216 | +157.9, +83.5 | +561.1, +37.9 | 0 | 4.8 GB | Pass |
-| `mrm_sched` | 3cec069 | 13,569 | +188.5, +84.0 | +297.4, +38.2 | 0 | 6.3 GB | Pass on the earlier SDC |
-| `mrm_dma` | 30307dd | 13,542 after placement | -433.4 setup estimated in clock tree synthesis | | not routed | 0.6 GB | Stopped in clock tree synthesis at the resizer's buffer limit (2,758 hold buffers); routed clean on the earlier SDC (3cec069, +78.2, +81.2 and +256.7, +37.5) |
+| `mrm_sched` | 3bde3c5 | 16,465 | -7.0, +81.4 | +494.9, +32.2 | 0 | 5.1 GB | Fails setup at WC by 7.0 ps on `seq_desc[2]` into `acc_low_q[24]` |
+| `mrm_dma` | cbd3ddb | 15,973 | +236.3, +34.4 | +612.9, +7.9 | 0 | 4.5 GB | Pass, with a hold repair margin of 10 ps |
 | `mrm_seq` | 30307dd | 43,406 | +173.0, +43.0 | +544.4, +5.6 | 0 | 11.4 GB | Pass, with a hold repair margin of 10 ps |
-| `mrm_stsgen` | 750a6d0 | 31,445 | +212.2, +85.6 | +712.9, +37.8 | 0 | 10.2 GB | Pass on the earlier SDC |
+| `mrm_stsgen` | 9e88417 | 32,031 | +33.2, +85.2 | +475.5, +32.0 | 0 | 10.1 GB | Pass |
 | `mrm_mf_lane`, block of `mrm_mf` (4 instances) | 47f4566 | 13,590 | +293.0, +86.0 | +675.3, +42.9 | 0 | 5.1 GB | Pass on the earlier SDC |
 | `mrm_mf`, the four lane blocks as macros | 47f4566 | 6,151 after synthesis, 19,825 after global routing | +300.2, +40.6 estimated after global routing | | not routed | 8.9 GB when stopped | Stopped in detailed routing for lack of time, at 10% of the first pass with no violation, on the earlier SDC |
 | `mrm_corr_lanes` at LANES 8, block up to M5 | a8da2bf | 17,062 | +288.8, +83.5 | +672.5, +50.9 | 0 | 7.6 GB | Pass on the earlier SDC |
@@ -448,29 +448,29 @@ RAM sizing include).
 - `make rates-full` has not been run on the current model (its last run,
   before the first-path revision and the causal attack model, gave 0.51%
   false alarms and 89.0% Cicada detection on 200 frames of each kind).
-- On the present SDC `mrm_ingress`, `mrm_derot`, `mrm_regs` and `mrm_seq`
-  route with no DRC error and no negative slack at either corner.
-  `mrm_seq` takes about 5,000 input bits straight into flops (the
-  descriptor queue and the record), and with the flow's 40 ps hold repair
-  margin its clock tree synthesis stopped at the resizer's buffer limit
-  (7,934 hold buffers), so it is laid out with
-  `make pnr-units UNITS=mrm_seq HOLD_SLACK_MARGIN=10` (3,704 hold buffers,
-  BC hold +5.6 ps after routing). `mrm_dma` (RTL of 30307dd) missed. Its
-  `dma_ring_free` output was formed from the `reg_ring_rd` input through
-  logic alone, a path between `mrm_regs` and `mrm_seq` that the half-cycle
-  budgets leave no time for (-433.4 ps in clock tree synthesis), and its
-  hold repair stopped at the resizer's buffer limit (2,758 buffers, mostly
-  on the record flops, which take 653 input bits straight from the
-  `mrm_seq` ports). `dma_ring_free` now comes from a flop, and `mrm_dma`
-  has not been laid out again since. The run of `mrm_stsgen` was killed in detailed
-  routing at 12.2 GB, with 7,740 violations after the first pass, on a
-  machine short of memory, and `mrm_sched` has not been laid out on the
-  present SDC. `mrm_sched`, `mrm_dma` and `mrm_stsgen` routed clean
-  on the earlier SDC, which budgeted 40% of the
-  cycle outside a unit and minimum port delays of 5% and 2% with no margin
-  between trees, so those runs do not show that a path between two units
-  fits.
-  `mrm_mf` does not fit flat in this machine's memory and is laid out
+- On the present SDC `mrm_ingress`, `mrm_derot`, `mrm_regs`, `mrm_dma`,
+  `mrm_seq` and `mrm_stsgen` route with no DRC error and no negative slack
+  at either corner. `mrm_seq` (about 5,000) and `mrm_dma` (about 650) take
+  input bits straight into flops, and with the flow's 40 ps hold repair
+  margin their clock tree synthesis stopped at the resizer's buffer limit
+  (7,934 and 2,815 hold buffers), so `make pnr-units` lays them out with a
+  margin of 10 ps (`PNR_HOLD_MARGIN_<unit>` in the Makefile). Their BC hold
+  slack after routing is +5.6 and +7.9 ps. `mrm_sched` misses. Its first
+  run failed setup by 261.6 ps on `seq_end` to `sts_blk_ready`, a path
+  from an input to an output through logic alone, which the half-cycle
+  budgets leave no time for, and the ready no longer depends on `seq_end`.
+  The second run fails setup at WC by 7.0 ps on a path from the descriptor
+  input `seq_desc[2]` through about 900 ps of the pulse position logic
+  into `acc_low_q[24]` (BC +494.9 ps, hold clean at both corners, no DRC
+  error). A register on the descriptor fields that the position logic
+  reads would take that logic out of the input's half cycle. It has not
+  been made.
+- `mrm_chk` gates `chk_done` and `chk_overrun` with the `seq_end` input,
+  so that nothing of an ended job leaves the checker in the end cycle.
+  Both are paths from an input to an output through logic alone, which a
+  unit layout of `mrm_chk` on the present SDC would fail unless they are
+  budgeted as feed-throughs. `mrm_chk` has not been laid out.
+- `mrm_mf` does not fit flat in this machine's memory and is laid out
   with its four lanes as hard blocks. The lane block routes clean, and
   the unit passed global routing and was stopped in detailed routing for
   lack of time. `mrm_fp`, `mrm_chk` and the full-size correlator (325,702
@@ -481,7 +481,7 @@ RAM sizing include).
   may take here and was stopped. Its wires cross the blocks on M6 and M7,
   because each block's pins are placed on all four edges without regard
   to the unit (architecture section "Hierarchical layout"). The blocks and
-  the hierarchical units were laid out on the earlier SDC. `make pnr` on
+  the hierarchical units were laid out on the earlier SDC only. `make pnr` on
   a whole build has never run. The gate-level runs cover `mrm_ingress`,
   `mrm_regs` and `mrm_derot` only, because the other unit testbenches
   read internal signals, and they are not in CI, which has no routed
