@@ -2416,7 +2416,7 @@ minute and a later change of the RTL can break it. A mutant whose
 simulation hangs is stopped at three times the unchanged run of its test,
 and never before ten minutes.
 
-CI does not run the whole table, which took 375.7 CPU-minutes in the run
+CI does not run the whole table, which took 155.8 CPU-minutes in the run
 that the record below holds (on a machine loaded with layouts and other
 tests), more than two cores can give within an hour beside the other tests.
 
@@ -3750,10 +3750,8 @@ reduction replaced, it read past the end of the exponent array, which
 simulation returns as zero, and it was neither killed nor proved. Its row
 carries no note, and its outcome on the new line is not recorded.
 
-``dv/mutants/last_run.tsv`` predates these rows and holds none of them,
-so the ``mutants`` test runs each of them that carries no note, together
-with every row of the units that the span check changed. To decide them
-yourself, run ``make mutants MUTANT_IDS="..."`` with the row ids.
+To decide these rows alone, run ``make mutants MUTANT_IDS="..."`` with the
+row ids.
 
 Some rows were removed. m814, m819 and m821 lost their lines when the
 residual spread's second copy of its held inputs and the width tests that
@@ -3765,6 +3763,29 @@ m099 left the table, because its line, the trailer's fixed metrics count,
 is gone. The rows of the checker, the first-path unit, the core frame, the
 sequencer, the DMA and the scheduler that the span check shifted moved
 with their text to their new lines.
+
+The registered ring flag
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+When ``dma_ring_free`` became a register, four rows were written by hand
+over its lines of ``mrm_dma.v``. m989 and m990 drop the term that holds
+the next job back while a record waits to be written, m991 leaves the
+record take out of the next value of that wait, and m992 reads the wait
+before the edge instead of after it. ``dma_small`` kills m989, m991 and
+m992 with its check of the flag in every cycle. m990 names
+``top_ring_tight_2``, which kills it through the DMA checker's
+``mrm_dma_ring_free``. With that assertion removed from a copy, the same
+test still fails on the fault at its STATUS, counter and record checks
+(a run made once by hand, not part of the table). m074, whose clear value
+of the ring's second index moved into the next-state assignment, keeps
+its fault on the new line, and m984 on its realigned line.
+
+``scripts/mutants_relocate.py`` follows every line through the diff from
+HEAD. It used to keep a row on any line that still read its text, so
+m435 and m437, on the second of two identical job-end clears in
+``mrm_sched.v``, were left on the first when the lines above them moved,
+and a whole-table run at 3bde3c5 tried them there (m435 survived). Both
+are back on their own lines and killed.
 
 Gate-level simulation
 ---------------------

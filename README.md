@@ -156,7 +156,7 @@ that measured it.
 | Line, branch and functional coverage | | `make coverage` | results table below, at commit 350082a |
 | Synthesis, layout and gate-level simulation | | `make synth`, `make pnr`, `make pnr-units`, `make pnr-table`, `make pnr-hier`, `make gls` | results table below |
 
-The whole mutant table took 375.7 CPU-minutes in the run that the record
+The whole mutant table took 155.8 CPU-minutes in the run that the record
 holds, on a machine loaded with layouts and other tests, which two cores cannot
 give within the hour beside the other tests, so CI runs only part of it.
 `make mutants` decides every row and writes the record, which holds the commit it ran on, a
@@ -213,7 +213,7 @@ requirement's targets are given beside them.
 | Detection with the span check, causal early-detect/late-commit frames counted the same way | inline 1,741 of 2,000 (87.05%, 85.50% to 88.49%), 45,685 drawn; verify 1,158 of 1,323 (87.53%); delayed copies (no target) 64 of 500 (12.80%) | at least 99% | `make rates FULL_JOBS=4 EXTRA_FRAMES=500` |
 | The same with SPAN_EN clear, the checks at F alone with all 16 MF taps | false alarms 2 of 477 (0.42%), Cicada 422 of 500 (84.40%), early-detect/late-commit 353 of 500 (70.60%), delayed copies 64 of 500 (12.80%); at 2,000 frames before the far paths, the carrier error and the union counting 0.68%, 86.65% and 72.75% | as above | `python3 -m dv.model.rates --frames 500 --seed 12 --jobs 3 --no-span`, `make rates` at f6b715f |
 | Formal proofs | 14 proofs in 29 tasks, all pass (depths below), 16.4 CPU-minutes with two tasks at a time in the two-core CI run at 791263d | all pass | `make formal` |
-| Mutants (deliberate one-line faults, applied to copies) | the whole table of 541 rows at commit 30307dd, as `dv/mutants/last_run.tsv` records it: 496 killed, 36 proved equivalent, 7 open (m304, m307, m860 to m863 and m867, known issues below), 2 waived, none survived, failed to build, timed out or not run, 375.7 CPU-minutes on a machine loaded with layouts and other tests | every mutant killed or proved equivalent, at most two waived | `make mutants MUTANT_JOBS=5 TEST_TIMEOUT=1800` (the whole table, outside CI, in a separate work tree on a machine shared with other jobs) |
+| Mutants (deliberate one-line faults, applied to copies) | the whole table of 545 rows at commit adf9215, as `dv/mutants/last_run.tsv` records it: 500 killed, 36 proved equivalent, 7 open (m304, m307, m860 to m863 and m867, known issues below), 2 waived, none survived, failed to build, timed out or not run, 155.8 CPU-minutes on a machine loaded with layouts and other tests | every mutant killed or proved equivalent, at most two waived | `make mutants MUTANT_JOBS=6 TEST_TIMEOUT=1800` (the whole table, outside CI, in a separate work tree on a machine shared with other jobs) |
 | Line and branch coverage, every test of `dv/tests.txt` that simulates RTL (116 tests), at commit 350082a | 99.4% of lines (1,384 of 1,392) and 99.8% of branches (1,032 of 1,034), every unit at 98% or more, 9 points excluded with reasons, 1 line point uncovered (unreachable after reset, listed in the known issues), 10 of 10 checker cover properties hit | 90% per unit | `make coverage COVERAGE_JOBS=3 COVERAGE_TIMEOUT=12000` |
 | Functional coverage of the top-level testbenches (72 tests), at commit 350082a | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
 | Full-size synthesis, inline, at commit 350082a | 750,102 cells, 126,621 um2 with 186 RAM macros, worst setup slack +360.1 ps before placement (data pins only), 2 h 21 min and 3.5 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_inline DESIGN_LIST=rtl/inline.f NUM_CORES=2` |
@@ -401,10 +401,10 @@ RAM sizing include).
   No test can reach it after reset. Verilator's line and branch points
   leave out continuous assignments, and toggle and expression coverage are
   not collected.
-- CI runs 30 of the 541 mutant rows while the record matches the RTL. A
+- CI runs 30 of the 545 mutant rows while the record matches the RTL. A
   change to a unit adds every row of that unit, and a change to
   `rtl/include/mrm_defs.vh` adds the rows of every unit that includes it,
-  which is nearly the whole table (375.7 CPU-minutes in the recorded run,
+  which is nearly the whole table (155.8 CPU-minutes in the recorded run,
   on a loaded machine).
   On two cores such a run takes well over an hour, so a landing that
   changes the RTL should also commit a record written by `make mutants`.
