@@ -465,6 +465,16 @@ RAM sizing include).
   error). A register on the descriptor fields that the position logic
   reads would take that logic out of the input's half cycle. It has not
   been made.
+- The job-end sweeps end a job up to the cycle before its VERDICT
+  interrupt (`top_abort_chk_done`, `top_zeroize_chk_done` and their verify
+  twins) and none ends it in or after that cycle, where the full result
+  must stand, and no test checks that the outcome changes only once, from
+  the cut record to the full one, as the end moves later. The alias sweeps
+  (`top_span_abort_alias`, `top_span_zeroize_alias`) place their ends 1,670
+  to 1,700 cycles after the push and do not check that each end lands
+  while the alias engine gives results. The specification gives no time
+  bound for CTRL.ABORT, and the tests hold an abort to the 16 cycles of a
+  zeroize.
 - `mrm_chk` gates `chk_done` and `chk_overrun` with the `seq_end` input,
   so that nothing of an ended job leaves the checker in the end cycle.
   Both are paths from an input to an output through logic alone, which a
