@@ -2458,18 +2458,19 @@ nothing of an ended job leaves it in the end cycle.
        3 cores. 644 hold buffers in clock tree synthesis. The worst setup
        path runs from the port ``seq_queue_count[2]`` into ``reg_desc``
    * - ``mrm_sched`` (RTL of 3bde3c5)
-     - 16,465
-     - 2,539, 39.1%
-     - -7.0, +81.4
-     - +494.9, +32.2
+     - 16,440
+     - 2,537, 39.1%
+     - -1.8, +83.6
+     - +502.1, +35.5
      - 0
-     - Fails setup at WC, peak memory 5.1 GB, power 8.82 and 10.70 mW,
-       on 2 cores. The failing path runs from the port ``seq_desc[2]``
-       through about 900 ps of the pulse position logic into
-       ``acc_low_q[24]``. The run before it (RTL of 9e88417) failed by
-       261.6 ps at WC and 194.3 ps at BC on ``seq_end`` through logic
-       alone to the port ``sts_blk_ready``, which no longer depends on
-       ``seq_end``
+     - Fails setup at WC with a setup repair margin of 20 ps
+       (``SETUP_SLACK_MARGIN=20``), peak memory 5.0 GB, power 8.80 and
+       10.70 mW, 31 min on 2 cores. The failing path runs from the port
+       ``seq_desc[2]`` through about 900 ps of the pulse position logic
+       into ``acc_low_q[24]``. Without the margin the same path failed by
+       7.0 ps. The run before both (RTL of 9e88417) failed by 261.6 ps
+       at WC and 194.3 ps at BC on ``seq_end`` through logic alone to the
+       port ``sts_blk_ready``, which no longer depends on ``seq_end``
    * - ``mrm_dma`` (RTL of cbd3ddb)
      - 15,973
      - 1,963, 42.6%

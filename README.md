@@ -222,7 +222,7 @@ requirement's targets are given beside them.
 | DMA alone, one 52-bit CIR lane at its port | 11,779 cells, 1,690 um2 and 1,105 port bits (25,948 cells and 7,703 port bits with the whole row), worst setup slack +152.7 ps before placement | 2.003 ns at the slow corner | `make synth DESIGN=mrm_dma` |
 | Checker alone at full size with the span check, sample window in 16 macros, descriptor registered at the input | 453,604 cells, 76,200 um2, worst setup slack +540.3 ps before placement; of these the alias engine 150,318 cells (21,703 um2, +744.1 ps alone), the span unit 85,233 and the polarity sums 25,644 (159,488 cells and 31,476 um2 before the span check) | 2.003 ns at the slow corner | `make synth DESIGN=mrm_chk`, `make synth DESIGN=mrm_chk_alias` |
 | Full-size synthesis, verify, at commit 350082a | 318,928 cells, 52,669 um2 with 23 RAM macros, worst setup slack +315.8 ps before placement (data pins only), 1 h 39 min and 1.3 GB peak on a shared machine | 2.003 ns at the slow corner | `make synth DESIGN=mrm_verify DESIGN_LIST=rtl/verify.f NUM_CORES=2` |
-| Layouts in the stock flow, WC and BC corners, each unit alone or with hard blocks | On the present SDC: `mrm_ingress`, `mrm_derot`, `mrm_regs`, `mrm_dma`, `mrm_seq` and `mrm_stsgen` routed clean, `mrm_sched` routed with no DRC error but fails setup at WC by 7.0 ps. On the earlier SDC: every block routed clean (`mrm_mf_lane`, and `mrm_corr_lanes`, `mrm_corr_window` and `mrm_corr_issue` at the `corr_sweep` size), `mrm_corr` at that size with the three blocks as macros stopped for memory at 11.8 GB in detailed routing, and `mrm_mf` with its four lane blocks as macros stopped in detailed routing for lack of time. `mrm_fp`, `mrm_chk` and the full-size correlator not run (layout table below) | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-hier`, `make pnr-table` |
+| Layouts in the stock flow, WC and BC corners, each unit alone or with hard blocks | On the present SDC: `mrm_ingress`, `mrm_derot`, `mrm_regs`, `mrm_dma`, `mrm_seq` and `mrm_stsgen` routed clean, `mrm_sched` routed with no DRC error but fails setup at WC by 1.8 ps. On the earlier SDC: every block routed clean (`mrm_mf_lane`, and `mrm_corr_lanes`, `mrm_corr_window` and `mrm_corr_issue` at the `corr_sweep` size), `mrm_corr` at that size with the three blocks as macros stopped for memory at 11.8 GB in detailed routing, and `mrm_mf` with its four lane blocks as macros stopped in detailed routing for lack of time. `mrm_fp`, `mrm_chk` and the full-size correlator not run (layout table below) | every unit routed, no DRC error, no negative slack | `make pnr-units`, `make pnr-hier`, `make pnr-table` |
 | Routed netlist against its unit testbench, from random initial state in Verilator, and reset from X in Icarus | `mrm_derot` (present SDC): 27 frames, 1,472,280 samples, 0 errors, every output known after reset; `mrm_regs` (present SDC): 4,744 checks, 0 errors, every output known after reset; `mrm_ingress` (present SDC): 82 jobs, 145,504 samples compared, 316 checks, 0 errors, every control output known after reset | pass | `make gls UNIT=mrm_derot`, `make gls UNIT=mrm_ingress`, `make gls UNIT=mrm_regs` |
 
 The rate, timestamp and first-path figures, the host policy that produced
@@ -280,7 +280,7 @@ trees, and do not show that the design meets the present SDC.
 | `mrm_ingress` | 79396f8 | 4,616 | +173.5, +76.5 | +596.3, +35.5 | 0 | 2.0 GB | Pass |
 | `mrm_derot` | 94bc699 | 8,550 | +19.8, +87.2 | +510.8, +36.4 | 0 | 3.4 GB | Pass |
 | `mrm_regs` | 94bc699 | 13,216 | +157.9, +83.5 | +561.1, +37.9 | 0 | 4.8 GB | Pass |
-| `mrm_sched` | 3bde3c5 | 16,465 | -7.0, +81.4 | +494.9, +32.2 | 0 | 5.1 GB | Fails setup at WC by 7.0 ps on `seq_desc[2]` into `acc_low_q[24]` |
+| `mrm_sched` | 3bde3c5 | 16,440 | -1.8, +83.6 | +502.1, +35.5 | 0 | 5.0 GB | Fails setup at WC by 1.8 ps on `seq_desc[2]` into `acc_low_q[24]`, with a setup repair margin of 20 ps |
 | `mrm_dma` | cbd3ddb | 15,973 | +236.3, +34.4 | +612.9, +7.9 | 0 | 4.5 GB | Pass, with a hold repair margin of 10 ps |
 | `mrm_seq` | 30307dd | 43,406 | +173.0, +43.0 | +544.4, +5.6 | 0 | 11.4 GB | Pass, with a hold repair margin of 10 ps |
 | `mrm_stsgen` | 9e88417 | 32,031 | +33.2, +85.2 | +475.5, +32.0 | 0 | 10.1 GB | Pass |
@@ -462,7 +462,9 @@ RAM sizing include).
   The second run fails setup at WC by 7.0 ps on a path from the descriptor
   input `seq_desc[2]` through about 900 ps of the pulse position logic
   into `acc_low_q[24]` (BC +494.9 ps, hold clean at both corners, no DRC
-  error). A register on the descriptor fields that the position logic
+  error), and a third with a setup repair margin of 20 ps
+  (`make pnr-units UNITS=mrm_sched SETUP_SLACK_MARGIN=20`) by 1.8 ps on
+  the same path (BC +502.1 ps). A register on the descriptor fields that the position logic
   reads would take that logic out of the input's half cycle. It has not
   been made.
 - The job-end sweeps end a job up to the cycle before its VERDICT
