@@ -147,7 +147,7 @@ that measured it.
 | Check | In CI (`make ci`) | Only outside CI | Last figure |
 |---|---|---|---|
 | Lint and elaboration of both builds | tests `lint` and `elab` | `make lint` and `make elab` alone | pass, two-core CI run at 791263d |
-| Unit and top-level tests of both builds, directed and random, with the latency, bit-exact, long-STS, heavy-load and full-rate measurements | every test of `dv/tests.txt` | `make test` alone | 211 passed, 0 failed, 1 known issue (`model_span_cases`), the whole run 35.5 min and 70.7 CPU-minutes, two-core CI run at 791263d |
+| Unit and top-level tests of both builds, directed and random, with the latency, bit-exact, long-STS, heavy-load and full-rate measurements | every test of `dv/tests.txt` | `make test` alone | 215 passed, 0 failed, 1 known issue (`model_span_cases`), the whole run 33.7 min and 67.3 CPU-minutes, two-core CI run at bd4981e |
 | Proofs | test `formal`, every task at its stated depth | `make formal` alone | 29 tasks of 14 proofs pass, 16.4 CPU-minutes, two-core CI run at 791263d |
 | Mutants | test `mutants` (`make mutants MUTANT_CI=1`): the 30 sign-off rows m001 to m032, and every row of a unit whose RTL differs from the record `dv/mutants/last_run.tsv` | `make mutants`: the whole table, which writes that record | CI: the 30 sign-off rows of 541, no unit differing from the record, 23 killed, 6 equivalent, 1 waived, 11.1 CPU-minutes, two-core CI run at 791263d. Whole table: the results table below |
 | Check rates | tests `model_rates` (the span check) and `model_rates_no_span` (the checks at F alone), regression checks of 500 legitimate frames and 500 frames of each target attack against the misses and false alarms of the committed model | `make rates` (2,000 frames, decides the targets), `make rates-full` (up to 16,384 pulses, not run on the span check) | results table below |
@@ -193,7 +193,7 @@ requirement's targets are given beside them.
 
 | Measure | Result | Target | Measured by |
 |---|---|---|---|
-| Checks in CI (lint and elab of both builds, the unit and top-level tests, the sign-off mutants, the proofs and the model's measurements in their CI form) | 211 passed, 0 failed, 1 known issue (`model_span_cases`), 35.5 min and 70.7 CPU-minutes on two cores (the mutants 11.1, the proofs 16.4), 428 MB in `build/` at the end, at commit 791263d | all pass within 60 minutes on two cores | `.ci/run` on a clean clone with an empty HOME under `taskset -c 0,1` |
+| Checks in CI (lint and elab of both builds, the unit and top-level tests, the sign-off mutants, the proofs and the model's measurements in their CI form) | 215 passed, 0 failed, 1 known issue (`model_span_cases`), 33.7 min and 67.3 CPU-minutes on two cores (the mutants 11.8, the proofs 15.2), 436 MB in `build/` at the end, at commit bd4981e | all pass within 60 minutes on two cores | `.ci/run` on a clean clone with an empty HOME under `taskset -c 0,1` |
 | Bit-exact frames against the model, inline | 40 of 40 random frames, 8,919 words | 40 frames | test `top_random40` |
 | Bit-exact frames against the model, verify | 40 of 40 random frames, 2,384 words | 40 frames | test `top_verify_random40` |
 | Bit-exact attacked frames, Cicada and the three early-detect/late-commit variants at spacings 4, 8 and 16, -10 to +20 dB, 64 to 4,096 pulses | 12 of 12 frames in each build (9,720 words inline, 1,644 verify), and 3 of 3 aliased spacing-4 multipath frames (1,438 words) | every kind and variant | tests `top_attack_variants`, `top_verify_attack_variants`, `top_alias_s4` |
