@@ -342,10 +342,15 @@ package mrm_tb_pkg;
       last_b.delete();
     endfunction
 
+    // Slot of the next record, one past RING_WR for each record owed a response
+    function int next_record_slot();
+      return (ring_wr + ring_in_flight) % ring_size;
+    endfunction
+
     // The next record has no slot: (RING_WR + 1) mod RING_SIZE would equal
     // RING_RD once the records offered so far are written
     function bit ring_full_for_next();
-      return ((ring_wr + ring_in_flight) % ring_size + 1) % ring_size == ring_rd;
+      return (next_record_slot() + 1) % ring_size == ring_rd;
     endfunction
 
     // Ring slot of a burst that starts a record, or -1
@@ -358,14 +363,13 @@ package mrm_tb_pkg;
     endfunction
 
     // Check a new record burst against the slots that the host has released.
-    // The DMA writes the slots in ring order, one past its write index for
-    // each record still owed a response, and never the slot before RING_RD.
+    // The DMA writes the slots in ring order and never the slot before RING_RD.
     function void check_record_offer();
       int slot, expected;
       slot = ring_slot(vif.m_axi_awaddr);
       if (slot < 0) return;
       ring_records++;
-      expected = (ring_wr + ring_in_flight) % ring_size;
+      expected = next_record_slot();
       if (vif.m_axi_awlen != 7)
         Log::error($sformatf("record burst into slot %0d has awlen %0d", slot, vif.m_axi_awlen));
       if (slot != expected)
