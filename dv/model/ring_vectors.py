@@ -98,7 +98,7 @@ class Ring:
             self.release()
         while self.unread() < keep:
             self.sc.note("job to leave %d records unread" % keep)
-            job = take(self.sc, stage(self.sc, self.next_desc()))
+            job = take(self.sc, self.sc.stage(self.next_desc()))
             self.sc.write(fd.A_DESC_PUSH, 0)
             run_armed(self.sc, self, job)
 
@@ -125,24 +125,6 @@ def short_desc(tag, seed, slot, **fields):
     """One segment of 64 pulses at spacing 4 and W = 256, so each job is short."""
     return default_desc(SPACING=0, WINDOW=256, SEG_LEN0=64, DC_LOG2=4, STS_OFFSET=64,
                         FP_SHIFT=0, SLOT=slot, TAG=tag, SEED=seed, **fields)
-
-
-def commit_key(sc, slot, key):
-    """Commit a known key, which clears the slot's high-water mark."""
-    for k in range(4):
-        sc.write(fd.A_KEY_STAGE0 + 4 * k, int.from_bytes(key[4 * k:4 * k + 4], "big"))
-    sc.write(fd.A_KEY_CMD, (1 << 8) | slot)
-    sc.poll(fd.A_KEY_STATUS, 1 << 16, 0)
-    sc.block.keys.commit(slot, key)
-
-
-def stage(sc, desc):
-    """Write the staging registers and return the words that a push will take."""
-    words = fd.pack_desc(desc)
-    sc.note("descriptor tag %04x" % desc["TAG"])
-    for k, word in enumerate(words):
-        sc.write(fd.A_DESC0 + 4 * k, word)
-    return words
 
 
 def take(sc, words):
@@ -200,17 +182,17 @@ class Replay:
     def __init__(self, sc, **fields):
         self.fields = fields
         self.desc = short_desc(0, REPLAY_SEED, 0, **fields)
-        commit_key(sc, 0, REPLAY_KEY)
+        sc.load_key(0, REPLAY_KEY)
         frame = quiet_frame(sc, self.desc, snr_db=5.0)
         self.x_i, self.x_q = frame.x_i, frame.x_q
 
     def push(self, sc, ring):
         """Push the job with the next tag and replay its frame FRAME_DELAY cycles later."""
         desc = ring.next_desc(slot=0, **self.fields)
-        commit_key(sc, 0, REPLAY_KEY)
+        sc.load_key(0, REPLAY_KEY)
         sc.forget_trailers(desc)
         sc.write(fd.A_IRQ_STATUS, 0x1F)
-        job = take(sc, stage(sc, desc))
+        job = take(sc, sc.stage(desc))
         sc.write(fd.A_DESC_PUSH, 0)
         sc.block.run(job, self.x_i, self.x_q)
         index = sc.start_frame(self.x_i, self.x_q, "P", FRAME_DELAY)
@@ -232,7 +214,7 @@ def fill_sweep(sc, ring):
         else:
             sc.note("fill: next job pushed %+d cycles from REC_WRITTEN" % point)
         first, index = replay.push(sc, ring)
-        words = stage(sc, ring.next_desc())
+        words = sc.stage(ring.next_desc())
         if point == "reference":
             sc.mark_irq()
             sc.write(fd.A_DESC_PUSH, 0)
@@ -266,7 +248,7 @@ def release_sweep(sc, ring):
         else:
             sc.note("release: %+d cycles from BLOCK_DONE" % value)
         first, index = replay.push(sc, ring)
-        words = stage(sc, ring.next_desc())
+        words = sc.stage(ring.next_desc())
         sc.write_at("P", QUEUE_AT, fd.A_DESC_PUSH, 0)
         queued = take(sc, words)
 
@@ -295,7 +277,7 @@ def chain_sweep(sc, ring):
     sc.note("chain: first job")
     ring.settle(ring.size - 2)
     sc.write(fd.A_IRQ_STATUS, 0x1F)
-    job = take(sc, stage(sc, ring.next_desc()))
+    job = take(sc, sc.stage(ring.next_desc()))
     sc.write(fd.A_DESC_PUSH, 0)
     run_armed(sc, ring, job, mark=True)
     for distance in CHAIN_OFFSETS:
@@ -306,7 +288,7 @@ def chain_sweep(sc, ring):
         ring.edge("ignored")
         sc.read(fd.A_CNT_IGNORED, ring.edges["ignored"])
         sc.read(fd.A_IRQ_STATUS, 0, MISSED)
-        words = stage(sc, ring.next_desc())
+        words = sc.stage(ring.next_desc())
         if distance > 0:
             sc.write_at("H", CHAIN_AT, fd.A_DESC_PUSH, 0)
             ring.release("P", distance)

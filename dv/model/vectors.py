@@ -180,11 +180,16 @@ class Scenario:
         self.block.keys.commit(slot, key)
         return key
 
-    def push(self, desc):
+    def stage(self, desc):
+        """Write the staging registers and return the words that a push will take."""
         words = fd.pack_desc(desc)
         self.note("descriptor tag %04x" % desc["TAG"])
         for k, word in enumerate(words):
             self.write(fd.A_DESC0 + 4 * k, word)
+        return words
+
+    def push(self, desc):
+        words = self.stage(desc)
         self.write(fd.A_DESC_PUSH, 0)
         return self.block.push(fd.unpack_desc(words))
 
