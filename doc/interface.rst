@@ -1696,8 +1696,8 @@ the shadow set and gives it the next generation number (4 bits, wrapping).
 BUILDING is high while the tables are built (at most 256 cycles) and
 PENDING is high from the
 commit until a job that needs the new generation binds, when the sets swap.
-PENDING is low from the fifth cycle after the binding edge (inline build)
-or the third cycle after the binding beat is accepted (verify build).
+PENDING is low from the fourth cycle after the binding edge (inline build)
+or the second cycle after the binding beat is accepted (verify build).
 Tap or template writes and a second commit while PENDING is high give
 SLVERR and write nothing. A job that needs a generation that is still
 BUILDING is not admitted until the build ends.
