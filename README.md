@@ -146,10 +146,10 @@ that measured it.
 
 | Check | In CI (`make ci`) | Only outside CI | Last figure |
 |---|---|---|---|
-| Lint and elaboration of both builds | tests `lint` and `elab` | `make lint` and `make elab` alone | pass, two-core CI run at 9c210f2 |
-| Unit and top-level tests of both builds, directed and random, with the latency, bit-exact, long-STS, heavy-load and full-rate measurements | every test of `dv/tests.txt` | `make test` alone | 215 passed, 0 failed, 1 known issue (`model_span_cases`), the whole run 35.9 min and 71.5 CPU-minutes, two-core CI run at 9c210f2 |
-| Proofs | test `formal`, every task at its stated depth | `make formal` alone | 29 tasks of 14 proofs pass, 17.5 CPU-minutes, two-core CI run at 9c210f2 |
-| Mutants | test `mutants` (`make mutants MUTANT_CI=1`): the 30 sign-off rows m001 to m032, and every row of a unit whose RTL differs from the record `dv/mutants/last_run.tsv` | `make mutants`: the whole table, which writes that record | CI: the 30 sign-off rows of 545, no unit differing from the record, 23 killed, 6 equivalent, 1 waived, 12.3 CPU-minutes, two-core CI run at 9c210f2. Whole table: the results table below |
+| Lint and elaboration of both builds | tests `lint` and `elab` | `make lint` and `make elab` alone | pass, two-core CI run at f3d3e65 |
+| Unit and top-level tests of both builds, directed and random, with the latency, bit-exact, long-STS, heavy-load and full-rate measurements | every test of `dv/tests.txt` | `make test` alone | 215 passed, 0 failed, 1 known issue (`model_span_cases`), the whole run 36.4 min and 72.5 CPU-minutes, two-core CI run at f3d3e65 |
+| Proofs | test `formal`, every task at its stated depth | `make formal` alone | 29 tasks of 14 proofs pass, 18.4 CPU-minutes, two-core CI run at f3d3e65 |
+| Mutants | test `mutants` (`make mutants MUTANT_CI=1`): the 30 sign-off rows m001 to m032, and every row of a unit whose RTL differs from the record `dv/mutants/last_run.tsv` | `make mutants`: the whole table, which writes that record | CI: the 30 sign-off rows of 545, no unit differing from the record, 23 killed, 6 equivalent, 1 waived, 12.9 CPU-minutes, two-core CI run at f3d3e65. Whole table: the results table below |
 | Check rates | tests `model_rates` (the span check) and `model_rates_no_span` (the checks at F alone), regression checks of 500 legitimate frames and 500 frames of each target attack against the misses and false alarms of the committed model | `make rates` (2,000 frames, decides the targets), `make rates-full` (up to 16,384 pulses, not run on the span check) | results table below |
 | Timestamp accuracy | tests `model_ts_accuracy`, `model_ts_accuracy_seed8` and `model_ts_accuracy_seed9`, 2,000 frames each of up to 1,024 pulses | `make ts-full` (up to 16,384 pulses) | results table below |
 | First path against the true delay | | `make fp-error` | results table below |
@@ -193,7 +193,7 @@ requirement's targets are given beside them.
 
 | Measure | Result | Target | Measured by |
 |---|---|---|---|
-| Checks in CI (lint and elab of both builds, the unit and top-level tests, the sign-off mutants, the proofs and the model's measurements in their CI form) | 215 passed, 0 failed, 1 known issue (`model_span_cases`), 35.9 min and 71.5 CPU-minutes on two cores (the mutants 12.3, the proofs 17.5), 436 MB in `build/` at the end, at commit 9c210f2 | all pass within 60 minutes on two cores | `.ci/run` on a clean clone with an empty HOME under `taskset -c 0,1` |
+| Checks in CI (lint and elab of both builds, the unit and top-level tests, the sign-off mutants, the proofs and the model's measurements in their CI form) | 215 passed, 0 failed, 1 known issue (`model_span_cases`), 36.4 min and 72.5 CPU-minutes on two cores (the mutants 12.9, the proofs 18.4), 436 MB in `build/` at the end, at commit f3d3e65; on eight cores at the same commit 10.6 min and 66.4 CPU-minutes | all pass within 60 minutes on two cores | `.ci/run` on a clean clone with an empty HOME under `taskset -c 0,1`, and without it on eight cores |
 | Bit-exact frames against the model, inline | 40 of 40 random frames, 8,919 words | 40 frames | test `top_random40` |
 | Bit-exact frames against the model, verify | 40 of 40 random frames, 2,384 words | 40 frames | test `top_verify_random40` |
 | Bit-exact attacked frames, Cicada and the three early-detect/late-commit variants at spacings 4, 8 and 16, -10 to +20 dB, 64 to 4,096 pulses | 12 of 12 frames in each build (9,720 words inline, 1,644 verify), and 3 of 3 aliased spacing-4 multipath frames (1,438 words) | every kind and variant | tests `top_attack_variants`, `top_verify_attack_variants`, `top_alias_s4` |
@@ -212,7 +212,7 @@ requirement's targets are given beside them.
 | Detection with the span check, Cicada frames that moved the first path 1 m or more ahead of the twin or of the true first path | inline 1,986 of 2,000 (99.30%, 98.83% to 99.62%), 36,532 drawn; verify 1,320 of 1,325 (99.62%) | at least 99% | `make rates FULL_JOBS=4 EXTRA_FRAMES=500` |
 | Detection with the span check, causal early-detect/late-commit frames counted the same way | inline 1,741 of 2,000 (87.05%, 85.50% to 88.49%), 45,685 drawn; verify 1,158 of 1,323 (87.53%); delayed copies (no target) 64 of 500 (12.80%) | at least 99% | `make rates FULL_JOBS=4 EXTRA_FRAMES=500` |
 | The same with SPAN_EN clear, the checks at F alone with all 16 MF taps | false alarms 2 of 477 (0.42%), Cicada 422 of 500 (84.40%), early-detect/late-commit 353 of 500 (70.60%), delayed copies 64 of 500 (12.80%); at 2,000 frames before the far paths, the carrier error and the union counting 0.68%, 86.65% and 72.75% | as above | `python3 -m dv.model.rates --frames 500 --seed 12 --jobs 3 --no-span`, `make rates` at f6b715f |
-| Formal proofs | 14 proofs in 29 tasks, all pass (depths below), 17.5 CPU-minutes with two tasks at a time in the two-core CI run at 9c210f2 | all pass | `make formal` |
+| Formal proofs | 14 proofs in 29 tasks, all pass (depths below), 18.4 CPU-minutes with two tasks at a time in the two-core CI run at f3d3e65 | all pass | `make formal` |
 | Mutants (deliberate one-line faults, applied to copies) | the whole table of 545 rows at commit adf9215, as `dv/mutants/last_run.tsv` records it: 500 killed, 36 proved equivalent, 7 open (m304, m307, m860 to m863 and m867, known issues below), 2 waived, none survived, failed to build, timed out or not run, 155.8 CPU-minutes on a machine loaded with layouts and other tests | every mutant killed or proved equivalent, at most two waived | `make mutants MUTANT_JOBS=6 TEST_TIMEOUT=1800` (the whole table, outside CI, in a separate work tree on a machine shared with other jobs) |
 | Line and branch coverage, every test of `dv/tests.txt` that simulates RTL (116 tests), at commit 350082a | 99.4% of lines (1,384 of 1,392) and 99.8% of branches (1,032 of 1,034), every unit at 98% or more, 9 points excluded with reasons, 1 line point uncovered (unreachable after reset, listed in the known issues), 10 of 10 checker cover properties hit | 90% per unit | `make coverage COVERAGE_JOBS=3 COVERAGE_TIMEOUT=12000` |
 | Functional coverage of the top-level testbenches (72 tests), at commit 350082a | inline 77 bins hit, verify 65 bins hit, none missed, 6 excluded in each with reasons | every reachable bin | `make coverage COVERAGE_MODE=functional` |
